@@ -1,0 +1,22 @@
+#!/usr/bin/env bash
+# Build and run one testbench in Verilator.
+# Usage: verilate.sh BUILD_DIR TOP SEED FILELIST [PLUSARGS...]
+# COVERAGE=1 adds line and branch coverage; RANDOM_STATE=1 starts flops from random values.
+set -euo pipefail
+build=$1; top=$2; seed=$3; filelist=$4; shift 4
+mkdir -p "$build"
+filelist=$(cd "$(dirname "$filelist")" && pwd)/$(basename "$filelist")
+opts=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique
+      -O2 --output-split 20000 -j "$(nproc)" -Mdir "$build/obj_$top" --top-module "$top")
+if [ "${COVERAGE:-0}" = 1 ]; then
+  opts+=(--coverage-line --coverage-user)
+fi
+echo "verilator: building $top"
+verilator "${opts[@]}" -F "$filelist" > "$build/verilate_$top.log" 2>&1 || { tail -40 "$build/verilate_$top.log"; exit 1; }
+run=(+verilator+seed+"$seed")
+if [ "${RANDOM_STATE:-0}" = 1 ]; then
+  run+=(+verilator+rand+reset+2)
+fi
+cd "$build"
+echo "verilator: running $top seed $seed"
+exec "obj_$top/V$top" "${run[@]}" "$@"
