@@ -1,0 +1,156 @@
+Design review
+=============
+
+The architecture was reviewed before any design work by reviewers who had
+only the requirements and the plan, and it was read again later for cases
+where requests meet, resets and error paths. Each row gives a failing case
+found on the plan, its severity, the fix now in the design, and the test or
+run that covers it. A row whose test does not exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - One sector takes six global iterations among neighbours that converge
+       in one pass. It finishes about 10 T after capture, and with eight
+       result entries the ninth newer sector finds none free and is dropped.
+     - serious
+     - Twelve result entries in the large build and six in the small. The
+       schedule is given in the buffer chapter.
+     - not yet covered (top-level throughput test)
+   * - 2
+     - Sync marks matched against bit decisions cannot work, because the
+       slicer decides levels and two patterns can give one level.
+     - serious
+     - Each mark, with the two known bits before it, is expanded through the
+       zone target and matched in the level domain.
+     - ``acq_sync``
+   * - 3
+     - A tone freeze watching for period-4 decisions fires on every preamble.
+     - moderate
+     - The tone guard acts on decision-directed adaptation only.
+     - not yet covered (acquisition and tone-sequence tests)
+   * - 4
+     - A codeword reached in the last allowed local iteration is reported as
+       not converged.
+     - moderate
+     - The write-back forms the full syndrome from the rotated decisions of
+       all 144 block columns.
+     - ``ldpc``
+   * - 5
+     - Levels indexed by the full 5-bit branch pattern need bits the 16-state
+       trellis does not hold.
+     - moderate
+     - Levels are indexed by the three bits the target spans. Predictors stay
+       indexed by the 5-bit pattern.
+     - not yet covered (adaptive levels are not built)
+   * - 6
+     - A lower-triangular parity part leaves its last column with weight 1.
+     - moderate
+     - Dual-diagonal parity in the IEEE 802.11n form with a weight-3 first
+       parity column.
+     - ``code_gen`` (weights and girth)
+   * - 7
+     - With the buffer full of sectors that exhaust their iterations, a
+       reclaim inside the decoder's write-back mixes two iterations, and one
+       before the first run ends streams stale data with a good CRC.
+     - serious
+     - Result entries carry a valid bit. A started write-back finishes.
+       Sample and LLR memories have separate owners. A sector with no valid
+       entry sends its status word alone.
+     - ``sbuf``
+   * - 8
+     - A zone swap reloads the detector's levels while an older sector of the
+       old zone has not had its first pass.
+     - serious
+     - Each descriptor carries the zone epoch, and the detector reloads when
+       the first pass of a sector with another epoch starts.
+     - not yet covered (adaptive levels are not built)
+   * - 9
+     - Stream framing is lost after a write underrun or a channel reset
+       mid-packet.
+     - serious
+     - Write sectors are framed by TLAST and a broken sector is discarded up
+       to it. The read stream's host side completes an open packet with
+       filler and an aborted status word.
+     - ``fmt`` (read stream); write stream not yet covered
+   * - 10
+     - After a channel reset alone the active zone set is lost and never sent
+       again.
+     - serious
+     - The set has a valid bit, and the host side sends the selected entry
+       again when the channel leaves reset.
+     - ``regs``
+   * - 11
+     - Acquisition took at least 34 clocks before SM1 could be matched,
+       against 200 bits allowed.
+     - serious
+     - Continuous correlation on the port samples, a one-stage phase and gain
+       step, lock from the slicer error and an immediate sync search.
+     - not yet covered (acquisition sweep)
+   * - 12
+     - Engines starting together meet on one single-port slot memory.
+     - serious
+     - Engine e starts e clocks late, with assembly and prefetch registers.
+     - ``det`` (pass time), assertion in the buffer
+   * - 13
+     - The decoder's APP, Q and sign memories need a read and a write per
+       clock, and unplanned banks collide in half the clocks.
+     - moderate
+     - Banks chosen with the base matrix and the schedule, stalls counted in
+       the 650-clock budget.
+     - ``ldpc`` (cycle count)
+   * - 14
+     - An APB write to the entry being copied gives a mixed set.
+     - moderate
+     - The write waits with PREADY low until the copy has read the entry.
+     - ``regs``
+   * - 15
+     - At a 125 MHz host clock the backlog after the six-iteration case lasts
+       about 40 T.
+     - moderate
+     - The buffer chapter states the drain time for each host clock.
+     - not yet covered (throughput test at two host clocks)
+   * - 16
+     - A one-cycle reset of one domain is missed by the other clock, leaving
+       FIFO pointers out of step and the zone set never re-sent.
+     - serious
+     - Each domain latches its reset event until the other acknowledges it,
+       and both ends of every crossing stay in reset until the handshake
+       completes.
+     - ``cdc``
+   * - 17
+     - A gate raised just after a zone selection uses the old zone without
+       any flag.
+     - serious
+     - The ``ZONE_SEL`` write completes only after the channel has seen the
+       commit, and a gate that rises while it is pending is refused with an
+       error status.
+     - ``regs``; the refusal in ``acq_sync``
+   * - 18
+     - Taps damaged in one sector carry over and block every later sector
+       of the zone, including rereads.
+     - serious
+     - Loop states are saved at each sector's start and restored after a
+       sector without sync or with the runaway freeze. A commit of the same
+       zone reloads the initial values.
+     - not yet covered (top-level front-end test)
+   * - 19
+     - The detector misses a zone change when the first sector of the new
+       zone is never captured.
+     - moderate
+     - The detector's running set is tagged with the epoch and reloaded
+       whenever a first pass sees a different epoch.
+     - not yet covered (adaptive levels are not built)
+   * - 20
+     - Updating the selected entry word by word puts half-updated sets into
+       use, because every write to it copied it again.
+     - serious
+     - Table writes never copy. Only a ``ZONE_SEL`` write commits.
+     - ``regs``
