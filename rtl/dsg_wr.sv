@@ -3,27 +3,134 @@
 module dsg_wr
   import dsg_pkg::*;
 #(
-  parameter dsg_cfg_t CFG = DSG_LARGE
+    parameter dsg_cfg_t CFG = DSG_LARGE,
+    parameter type status_t = dsg_wr_status_t
 ) (
-  input  logic                                clk,
-  input  logic                                rst_n,
-  input  logic                                chan_xing_rst_n,
-  input  dsg_set_t                            set,
-  input  logic                                write_gate,
-  input  logic                                read_gate,
-  input  logic                                zone_busy,
-  output logic                                wd_valid,
-  output logic [CFG.lanes-1:0]                wd_nrz,
-  output logic [CFG.lanes-1:0][PRECOMP_W-1:0] wd_precomp,
-  output logic                                idle,
-  output logic                                status_valid,
-  output dsg_wr_status_t                      status,
-  input  logic                                host_clk,
-  input  logic                                host_rst_n,
-  input  logic                                host_xing_rst_n,
-  input  logic                                s_axis_tvalid,
-  output logic                                s_axis_tready,
-  input  logic [AXIS_W-1:0]                   s_axis_tdata,
-  input  logic                                s_axis_tlast
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    chan_xing_rst_n,
+    input  dsg_set_t                                set,
+    input  logic                                    write_gate,
+    input  logic                                    read_gate,
+    input  logic                                    zone_busy,
+    output logic                                    wd_valid,
+    output logic     [CFG.lanes-1:0]                wd_nrz,
+    output logic     [CFG.lanes-1:0][PRECOMP_W-1:0] wd_precomp,
+    output logic                                    idle,
+    output logic                                    status_valid,
+    output status_t                                 status,
+    input  logic                                    host_clk,
+    input  logic                                    host_rst_n,
+    input  logic                                    host_xing_rst_n,
+    input  logic                                    s_axis_tvalid,
+    output logic                                    s_axis_tready,
+    input  logic     [   AXIS_W-1:0]                s_axis_tdata,
+    input  logic                                    s_axis_tlast
 );
+
+  localparam int unsigned FIFO_DEPTH = 32;
+
+  logic            fifo_wr_valid;
+  logic            fifo_wr_ready;
+  logic            fifo_rd_valid;
+  logic            fifo_rd_ready;
+  logic [AXIS_W:0] fifo_rd_data;
+  logic            host_in_sector;
+  logic            host_discard;
+
+  // Hold the stream while the crossing is in reset, then drop a cut sector
+  assign s_axis_tready = host_xing_rst_n && (host_discard || fifo_wr_ready);
+  assign fifo_wr_valid = s_axis_tvalid && host_xing_rst_n && !host_discard;
+
+  always_ff @(posedge host_clk or negedge host_rst_n) begin
+    if (!host_rst_n) begin
+      host_in_sector <= 1'b0;
+      host_discard   <= 1'b0;
+    end else if (!host_xing_rst_n) begin
+      if (host_in_sector) begin
+        host_discard <= 1'b1;
+      end
+      host_in_sector <= 1'b0;
+    end else if (s_axis_tvalid && s_axis_tready) begin
+      if (s_axis_tlast) begin
+        host_in_sector <= 1'b0;
+        host_discard   <= 1'b0;
+      end else if (!host_discard) begin
+        host_in_sector <= 1'b1;
+      end
+    end
+  end
+
+  // Cross the words into the channel domain
+  dsg_cdc_fifo #(
+      .WIDTH(AXIS_W + 1),
+      .DEPTH(FIFO_DEPTH)
+  ) u_fifo (
+      .wr_clk  (host_clk),
+      .wr_rst_n(host_xing_rst_n),
+      .wr_valid(fifo_wr_valid),
+      .wr_ready(fifo_wr_ready),
+      .wr_data ({s_axis_tlast, s_axis_tdata}),
+      .rd_clk  (clk),
+      .rd_rst_n(chan_xing_rst_n),
+      .rd_valid(fifo_rd_valid),
+      .rd_ready(fifo_rd_ready),
+      .rd_data (fifo_rd_data)
+  );
+
+  // Scramble and encode
+  logic              enc_start;
+  logic              enc_abandon;
+  logic              word_valid;
+  logic              word_ready;
+  logic [AXIS_W-1:0] word_data;
+  logic              short_sector;
+  logic              bad_last;
+
+  dsg_wr_enc u_enc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (enc_start),
+      .abandon     (enc_abandon),
+      .in_valid    (fifo_rd_valid),
+      .in_ready    (fifo_rd_ready),
+      .in_data     (fifo_rd_data),
+      .word_valid  (word_valid),
+      .word_ready  (word_ready),
+      .word_data   (word_data),
+      .short_sector(short_sector),
+      .bad_last    (bad_last)
+  );
+
+  // Frame and drive the sector
+  dsg_wr_frame #(
+      .CFG     (CFG),
+      .status_t(status_t)
+  ) u_frame (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .set         (set),
+      .write_gate  (write_gate),
+      .read_gate   (read_gate),
+      .zone_busy   (zone_busy),
+      .enc_start   (enc_start),
+      .enc_abandon (enc_abandon),
+      .word_valid  (word_valid),
+      .word_ready  (word_ready),
+      .word_data   (word_data),
+      .short_sector(short_sector),
+      .bad_last    (bad_last),
+      .wd_valid    (wd_valid),
+      .wd_nrz      (wd_nrz),
+      .wd_precomp  (wd_precomp),
+      .idle        (idle),
+      .status_valid(status_valid),
+      .status      (status)
+  );
+
+`ifndef SYNTHESIS
+  stream_held_in_reset :
+  assert property (@(posedge host_clk) !host_xing_rst_n |-> !s_axis_tready);
+`endif
+
 endmodule

@@ -1,0 +1,113 @@
+Write path
+==========
+
+The write path takes sectors from the write stream, appends the CRC,
+scrambles, encodes and frames each sector, and drives it to your write driver
+as ``LANES`` NRZ bits per clock, each with a write-precompensation code.
+
+Normal operation
+----------------
+
+You send a sector as 1,023 words on the write stream, the last with
+``TLAST``. The words cross into the channel domain through a 32-word FIFO.
+The write stream sustains one word per host clock, and at 125 MHz or more the
+host side keeps ahead of the write port at the top zone's rate.
+
+A sector is written when the synchronized write gate rises while the write
+path is idle, the active zone set is valid, no commit is pending and the read
+gate is low. The write path then drives the sector from its first preamble bit
+with ``wd_valid`` high in every clock, and ``wd_valid`` falls after the last
+postamble bit. One sector is written per rising write gate, and you must lower
+the gate before the next sector. Data words that are already in the FIFO when
+the gate rises are used for the sector, and you should have at least the
+first 16 words there before you raise the gate.
+
+The fields follow the sector format in :doc:`interface`, using the active
+zone's ``preamble_len`` and ``gap_len`` and the ``SM1``, ``SM2`` and
+``SM_LEN`` of the active set. The write path needs every field to be a whole
+number of clocks, so it uses ``SM_LEN`` rounded down to a multiple of 8 (16,
+24 or 32). Use one of these three values, because the read path searches for
+the length you program.
+
+Encoding
+--------
+
+The information words are scrambled as they arrive and collected into block
+columns of 256 bits (eight words). Word ``8 c + k`` of the sector fills bits
+``32 k`` to ``32 k + 31`` of block column ``c``. Each finished column ``u`` is
+rotated by the shift ``s`` of each of its four nonzero circulants and added
+into the accumulator of that block row, so that accumulator ``r`` ends as
+
+.. math::
+
+   \lambda_r = \sum_c P^{s_{rc}} u_c, \qquad (P^s u)_i = u_{(i + s) \bmod 256}.
+
+After the last information column the parity columns follow by forward
+substitution, one per clock:
+
+.. math::
+
+   p_0 = \sum_r \lambda_r, \quad
+   p_1 = \lambda_0 + P^{1} p_0, \quad
+   p_{j+1} = \lambda_j + p_j + [j = 7]\, p_0 \quad (j = 1 \ldots 14).
+
+Parity column ``p_j`` is block column ``128 + j``. The accumulators take one
+clock per column, and the substitution takes 17 clocks, so the parity is
+ready long before the write port reaches it, provided the stream keeps at
+least one block column ahead of the port.
+
+Write-precompensation
+---------------------
+
+Each written bit ``b_k`` gets the code ``precomp[i]`` of the active zone,
+where ``i = 4 t_{k+1} + 2 t_k + t_{k-1}`` and ``t_k = b_k xor b_{k-1}`` is the
+transition into bit ``k``. Bits outside the sector are taken as 0 for this
+purpose. Because the code of a bit depends on the next bit, the write port
+runs one clock behind the bit generator.
+
+Errors
+------
+
+Every sector the write path takes or refuses ends with one status, which
+crosses to the ``WR_STATUS`` register and the interrupt.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Behaviour
+     - Status
+   * - The FIFO runs dry when the port needs a data word
+     - Zeros are written from there to the end of the sector, and the rest of
+       the sector's words are discarded up to its ``TLAST``.
+     - ``underrun``, ``done``
+   * - ``TLAST`` comes before word 1,023
+     - The sector ends there on the stream. Zeros are written from the first
+       missing word to the end of the sector.
+     - ``bad_last``, ``done``
+   * - Word 1,023 comes without ``TLAST``
+     - The sector is written normally, and the words that follow are
+       discarded up to and including the next ``TLAST``.
+     - ``bad_last``, ``done``
+   * - The write gate falls before the sector ends
+     - ``wd_valid`` falls and the rest of the sector's words are discarded up
+       to its ``TLAST``.
+     - ``gate_drop``, ``done``
+   * - The write gate rises while the read gate is high, no zone set is
+       valid, or a commit is pending
+     - Nothing is written and no word is taken from the FIFO, so the sector
+       waits for the next accepted gate.
+     - ``refused``
+   * - Channel reset alone while a sector is being received
+     - ``s_axis_tready`` stays low while the channel is in reset, the FIFO is
+       emptied, and the host side discards the words that follow up to the
+       sector's ``TLAST``.
+     - none
+
+Timing
+------
+
+The first preamble bits appear on ``wd_nrz`` with ``wd_valid`` in the third
+clock after the clock in which the write path sees the synchronized write gate
+high (the gate itself passes a two-flop synchronizer first). After the write
+gate falls mid-sector, ``wd_valid`` is low from the third clock on.
