@@ -85,9 +85,17 @@ def run_one(name, row, sims, build, seed, timeout):
                 results.append((name, sim, False, secs, f"prep exit {code}", log))
             return results
 
-    filelist = ROOT / "dv" / "tb" / f"tb_{name}.f"
+    # Take an explicit top or file list given as top=NAME or list=FILE
     top = f"tb_{name}"
-    plusargs = [f"+vec={vec}"] + row[1:]
+    filelist = ROOT / "dv" / "tb" / f"tb_{name}.f"
+    plusargs = [f"+vec={vec}"]
+    for word in row[1:]:
+        if word.startswith("top="):
+            top = word[4:]
+        elif word.startswith("list="):
+            filelist = ROOT / "dv" / "tb" / word[5:]
+        else:
+            plusargs.append(word)
     for sim in sims:
         log = test_dir / f"{sim}.log"
         if not filelist.exists():

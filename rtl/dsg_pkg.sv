@@ -339,15 +339,15 @@ package dsg_pkg;
       input logic signed [TGT_W-1:0] g2,
       input logic [2:0]              bits
   );
-    logic signed [EQ_W+1:0] term0;
-    logic signed [EQ_W+1:0] term1;
-    logic signed [EQ_W+1:0] term2;
-    logic signed [EQ_W+1:0] sum;
-    term0 = (EQ_W + 2)'(g0);
-    term1 = (EQ_W + 2)'(g1);
-    term2 = (EQ_W + 2)'(g2);
+    logic signed [EQ_W-1:0] term0;
+    logic signed [EQ_W-1:0] term1;
+    logic signed [EQ_W-1:0] term2;
+    logic signed [EQ_W-1:0] sum;
+    term0 = EQ_W'(g0);
+    term1 = EQ_W'(g1);
+    term2 = EQ_W'(g2);
     sum = (bits[2] ? term0 : -term0) + (bits[1] ? term1 : -term1) + (bits[0] ? term2 : -term2);
-    return sum[EQ_W-1:0];
+    return sum;
   endfunction
 
 endpackage

@@ -1,2 +1,11 @@
 `verilator_config
 // Lint waivers, each with its reason
+// Package constants serve every unit and both builds, so each unit leaves some unused
+lint_off -rule UNUSEDPARAM -file "*dsg_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*dsg_code_pkg.sv"
+// Every unit takes the whole active set and reads only its own fields
+lint_off -rule UNUSEDSIGNAL -file "*" -match "*'set'*"
+// Assertions disable on the asynchronous resets, which lint reads as a synchronous use
+lint_off -rule SYNCASYNCNET
+// Every front-end loop takes the whole loop control and reads only the fields it needs
+lint_off -rule UNUSEDSIGNAL -file "*" -match "*'loop_ctl'*"
