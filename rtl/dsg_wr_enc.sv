@@ -27,39 +27,22 @@ module dsg_wr_enc
   localparam int unsigned COL_W = $clog2(INFO_COLS);
   localparam int unsigned ROW_IDX_W = $clog2(BLOCK_ROWS);
   localparam int unsigned SHIFT_IDX_W = $clog2(CIRC);
-  localparam int unsigned COL_WEIGHT = 4;
+  localparam int unsigned HALF_ROWS = BLOCK_ROWS / 2;
   localparam int unsigned PAR_STEP_W = $clog2(BLOCK_ROWS + 1);
   localparam logic [31:0] CRC_POLY = 32'hEDB88320;
   localparam logic [15:0] LFSR_SEED = 16'hACE1;
 
   typedef logic [CIRC-1:0] column_t;
-  typedef logic [ROW_IDX_W+SHIFT_IDX_W-1:0] edge_t;
-  typedef logic [INFO_COLS-1:0][COL_WEIGHT-1:0][ROW_IDX_W+SHIFT_IDX_W-1:0] col_table_t;
-
-  // Build the row and shift of each information column's circulants
-  function automatic col_table_t build_col_table();
-    col_table_t table_out;
-    int count;
-    table_out = '0;
-    for (int col = 0; col < int'(INFO_COLS); col++) begin
-      count = 0;
-      for (int row = 0; row < int'(BLOCK_ROWS); row++) begin
-        if (CODE_SHIFT[row][col] >= 0 && count < int'(COL_WEIGHT)) begin
-          table_out[col][count] = {ROW_IDX_W'(row), SHIFT_IDX_W'(CODE_SHIFT[row][col])};
-          count++;
-        end
-      end
-    end
-    return table_out;
-  endfunction
-
-  localparam col_table_t COL_TABLE = build_col_table();
-
   // Rotate a column: bit i of the result is bit (i + shift) mod 256
   function automatic column_t rotate(input column_t value, input logic [SHIFT_IDX_W-1:0] shift);
-    logic [2*CIRC-1:0] doubled;
-    doubled = {value, value};
-    return doubled[{1'b0, shift}+:CIRC];
+    column_t result;
+    result = value;
+    for (int stage = 0; stage < int'(SHIFT_IDX_W); stage++) begin
+      if (shift[stage]) begin
+        result = (result >> (1 << stage)) | (result << (CIRC - (1 << stage)));
+      end
+    end
+    return result;
   endfunction
 
   // Advance the CRC over one word, bit 0 first
@@ -109,9 +92,19 @@ module dsg_wr_enc
   logic                                 col_ready;
   logic    [     COL_W-1:0]             col_index;
   logic    [       COL_W:0]             cols_done;
+  column_t                              col_hold;
+  logic    [     COL_W-1:0]             hold_index;
+  logic                                 row_busy;
+  logic    [ ROW_IDX_W-2:0]             row_step;
   logic                                 rot_valid;
-  column_t                              rot_value    [COL_WEIGHT];
-  logic    [ ROW_IDX_W-1:0]             rot_row      [COL_WEIGHT];
+  logic    [ ROW_IDX_W-2:0]             rot_step;
+  logic                                 rot_last;
+  column_t                              rot_low;
+  column_t                              rot_high;
+  logic                                 use_low;
+  logic                                 use_high;
+  int                                   shift_low;
+  int                                   shift_high;
   column_t                              accum        [BLOCK_ROWS];
   column_t                              parity_first;
   logic    [PAR_STEP_W-1:0]             par_step;
@@ -254,21 +247,46 @@ module dsg_wr_enc
     end
   end
 
-  // Rotate the column for each of its circulants
+  // Walk the column's rows two at a time, one from each half of the matrix
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      row_busy  <= 1'b0;
+      row_step  <= '0;
       rot_valid <= 1'b0;
+      rot_step  <= '0;
+      rot_last  <= 1'b0;
     end else begin
-      rot_valid <= col_ready;
+      if (col_ready) begin
+        row_busy <= 1'b1;
+        row_step <= '0;
+      end else if (row_busy) begin
+        row_step <= row_step + 1'b1;
+        if (row_step == (ROW_IDX_W - 1)'(HALF_ROWS - 1)) begin
+          row_busy <= 1'b0;
+        end
+      end
+      rot_valid <= row_busy;
+      rot_step  <= row_step;
+      rot_last  <= row_busy && (row_step == (ROW_IDX_W - 1)'(HALF_ROWS - 1));
     end
   end
 
   always_ff @(posedge clk) begin
     if (col_ready) begin
-      for (int k = 0; k < int'(COL_WEIGHT); k++) begin
-        rot_row[k]   <= COL_TABLE[col_index][k][SHIFT_IDX_W+:ROW_IDX_W];
-        rot_value[k] <= rotate(col_reg, COL_TABLE[col_index][k][SHIFT_IDX_W-1:0]);
-      end
+      col_hold   <= col_reg;
+      hold_index <= col_index;
+    end
+  end
+
+  assign shift_low  = CODE_SHIFT[{1'b0, row_step}][{1'b0, hold_index}];
+  assign shift_high = CODE_SHIFT[{1'b1, row_step}][{1'b0, hold_index}];
+
+  always_ff @(posedge clk) begin
+    if (row_busy) begin
+      use_low  <= shift_low >= 0;
+      use_high <= shift_high >= 0;
+      rot_low  <= rotate(col_hold, SHIFT_IDX_W'(shift_low));
+      rot_high <= rotate(col_hold, SHIFT_IDX_W'(shift_high));
     end
   end
 
@@ -279,12 +297,11 @@ module dsg_wr_enc
         accum[row] <= '0;
       end
     end else if (rot_valid) begin
-      for (int row = 0; row < int'(BLOCK_ROWS); row++) begin
-        for (int k = 0; k < int'(COL_WEIGHT); k++) begin
-          if (rot_row[k] == ROW_IDX_W'(row)) begin
-            accum[row] <= accum[row] ^ rot_value[k];
-          end
-        end
+      if (use_low) begin
+        accum[{1'b0, rot_step}] <= accum[{1'b0, rot_step}] ^ rot_low;
+      end
+      if (use_high) begin
+        accum[{1'b1, rot_step}] <= accum[{1'b1, rot_step}] ^ rot_high;
       end
     end else begin
       for (int row = 0; row < int'(BLOCK_ROWS - 1); row++) begin
@@ -327,7 +344,7 @@ module dsg_wr_enc
       par_step     <= '0;
       parity_ready <= 1'b0;
     end else begin
-      if (rot_valid) begin
+      if (rot_last) begin
         cols_done <= cols_done + 1'b1;
       end
       if (par_step == '0 && cols_done == (COL_W + 1)'(INFO_COLS) && !parity_ready) begin
