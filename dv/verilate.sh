@@ -7,9 +7,14 @@ build=$1; top=$2; seed=$3; filelist=$4; shift 4
 mkdir -p "$build"
 filelist=$(cd "$(dirname "$filelist")" && pwd)/$(basename "$filelist")
 opts=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique
-      -O2 --output-split 20000 -j "$(nproc)" -Mdir "$build/obj_$top" --top-module "$top")
+      -O2 --output-split 5000 --output-split-cfuncs 500 --output-split-ctrace 500 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -j "$(nproc)" -Mdir "$build/obj_$top" --top-module "$top")
 if [ "${COVERAGE:-0}" = 1 ]; then
   opts+=(--coverage-line --coverage-user)
+fi
+# Share compiled objects between testbenches when ccache is present
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR="${CCACHE_DIR:-$(cd "$build/.." && pwd)/ccache}"
 fi
 echo "verilator: building $top"
 verilator "${opts[@]}" -F "$filelist" > "$build/verilate_$top.log" 2>&1 || { tail -40 "$build/verilate_$top.log"; exit 1; }
