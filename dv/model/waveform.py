@@ -1,0 +1,117 @@
+"""Lorentzian read-back waveform at 128 phases per bit, as integers."""
+
+import numpy as np
+
+OVERSAMPLE = 128
+# Waveform units per ADC LSB at gain code 128 (0 dB)
+WAVE_PER_LSB = 64
+# Kernel half-length in bits
+KERNEL_BITS = 128
+# Preamble peak in ADC LSB at 0 dB gain error and the zone's initial gain code
+NOMINAL_PEAK_LSB = 16.0
+
+
+def lorentzian(t, pw50):
+    return 1.0 / (1.0 + (2.0 * t / pw50) ** 2)
+
+
+def noiseless(bits, pw50, freq_ppm=0.0):
+    """Response to NRZ bits (1 is +1) with unit isolated-transition peak.
+
+    The transition into bit k sits at t = k (1 + freq_ppm 1e-6) bits, rounded to
+    the 1/128-bit grid. The result has OVERSAMPLE samples per bit.
+    """
+    # Hold the first bit for a kernel length before the record
+    nrz = 2.0 * np.asarray(bits, dtype=np.float64) - 1.0
+    nrz = np.concatenate([np.full(KERNEL_BITS, nrz[0]), nrz])
+    count = nrz.size
+    steps = np.zeros(count)
+    steps[1:] = (nrz[1:] - nrz[:-1]) / 2.0
+    scale = 1.0 + freq_ppm * 1e-6
+    where = np.rint(np.arange(count) * scale * OVERSAMPLE).astype(np.int64)
+    length = count * OVERSAMPLE
+    keep = where < length
+    impulses = np.zeros(length)
+    impulses[where[keep]] = steps[keep]
+    kernel = lorentzian(np.arange(-KERNEL_BITS * OVERSAMPLE, KERNEL_BITS * OVERSAMPLE + 1)
+                        / OVERSAMPLE, pw50)
+    half = KERNEL_BITS * OVERSAMPLE
+    size = length + kernel.size - 1
+    fft_size = 1 << int(np.ceil(np.log2(size)))
+    full = np.fft.irfft(np.fft.rfft(impulses, fft_size) * np.fft.rfft(kernel, fft_size), fft_size)
+    signal = full[half:half + length]
+    return signal[KERNEL_BITS * OVERSAMPLE:]
+
+
+def preamble_peak(pw50):
+    """Peak of the 1100 pattern over all phases, for unit isolated-transition peak."""
+    bits = np.array([1, 1, 0, 0] * 160, dtype=np.uint8)
+    wave = noiseless(bits, pw50)
+    middle = wave[OVERSAMPLE * 240:OVERSAMPLE * 400]
+    return float(np.max(np.abs(middle)))
+
+
+def bandlimited_noise(count_bits, sigma, rng):
+    """White noise in the bit bandwidth (|f| < 1/2T), variance sigma^2 at every phase."""
+    white = rng.standard_normal(count_bits) * sigma
+    spectrum = np.fft.rfft(white)
+    length = count_bits * OVERSAMPLE
+    padded = np.zeros(length // 2 + 1, dtype=np.complex128)
+    padded[:spectrum.size] = spectrum
+    if count_bits % 2 == 0:
+        padded[spectrum.size - 1] *= 0.5
+    return np.fft.irfft(padded, length) * OVERSAMPLE
+
+
+def asperity(count_bits, start_bit, height, rise_bits, decay_bits):
+    """Thermal asperity: linear rise, then exponential decay, in waveform units."""
+    t = np.arange(count_bits * OVERSAMPLE) / OVERSAMPLE - start_bit
+    out = np.zeros(t.size)
+    rising = (t >= 0) & (t < rise_bits)
+    out[rising] = height * t[rising] / rise_bits
+    falling = t >= rise_bits
+    out[falling] = height * np.exp(-(t[falling] - rise_bits) / decay_bits)
+    return out
+
+
+def amplitude(pw50, gain_ref=128, gain_error_db=0.0):
+    """Isolated-transition peak in waveform units.
+
+    At gain code gain_ref the 1100 preamble then peaks at NOMINAL_PEAK_LSB ADC LSB,
+    times the gain error.
+    """
+    peak_lsb = NOMINAL_PEAK_LSB * 10.0 ** (gain_error_db / 20.0)
+    peak_wave = peak_lsb * WAVE_PER_LSB / 2.0 ** ((gain_ref - 128) / 32.0)
+    return peak_wave / preamble_peak(pw50)
+
+
+def make(bits, pw50, snr_db=None, gain_ref=128, gain_error_db=0.0, freq_ppm=0.0,
+         asperities=(), seed=1):
+    """Integer waveform for the front-end model.
+
+    snr_db is the isolated-transition peak over the RMS noise in the bit bandwidth
+    (None for no noise). Each asperity is (start_bit, ratio, rise_bits, decay_bits),
+    with a height of ratio times the signal range (twice the isolated peak).
+    """
+    rng = np.random.default_rng(seed)
+    peak = amplitude(pw50, gain_ref, gain_error_db)
+    wave = peak * noiseless(bits, pw50, freq_ppm)
+    count = len(bits)
+    if snr_db is not None:
+        wave += bandlimited_noise(count, peak * 10.0 ** (-snr_db / 20.0), rng)
+    for start_bit, ratio, rise_bits, decay_bits in asperities:
+        wave += asperity(count, start_bit, ratio * 2.0 * peak, rise_bits, decay_bits)
+    return np.rint(wave).astype(np.int64)
+
+
+def write_hex(path, values, digits=8):
+    """One two's-complement hex word a line, as $readmemh reads it."""
+    values = np.asarray(values, dtype=np.int64)
+    mask = (1 << (4 * digits)) - 1
+    words = (values & mask).astype(np.uint64)
+    table = np.frombuffer(b"0123456789abcdef", dtype=np.uint8)
+    text = np.empty((words.size, digits + 1), dtype=np.uint8)
+    for i in range(digits):
+        text[:, i] = table[(words >> np.uint64(4 * (digits - 1 - i))) & np.uint64(15)]
+    text[:, digits] = ord("\n")
+    text.tofile(path)

@@ -1,0 +1,3 @@
+../../rtl/dsg_pkg.sv
+dsg_fe_model.sv
+tb_fe_model.sv
