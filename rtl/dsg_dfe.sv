@@ -3,21 +3,422 @@
 module dsg_dfe
   import dsg_pkg::*;
 #(
-  parameter dsg_cfg_t CFG = DSG_LARGE
+    parameter dsg_cfg_t CFG = DSG_LARGE
 ) (
-  input  logic                                clk,
-  input  logic                                rst_n,
-  input  dsg_set_t                            set,
-  input  logic                                set_load,
-  input  dsg_loop_ctl_t                       loop_ctl,
-  input  logic                                adc_valid,
-  input  logic [CFG.lanes-1:0][ADC_W-1:0]     adc_sample,
-  input  logic                                eq_valid,
-  input  logic [CFG.lanes-1:0][ERR_W-1:0]     eq_err,
-  output logic                                dfe_valid,
-  output logic [CFG.lanes-1:0][SMP_W-1:0]     dfe_sample,
-  output logic [CFG.lanes-1:0]                dfe_erasure,
-  output logic [POLE_W-1:0]                   fe_pole,
-  output logic                                ta_active
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  dsg_set_t                                 set,
+    input  logic                                     set_load,
+    input  dsg_loop_ctl_t                            loop_ctl,
+    input  logic                                     adc_valid,
+    input  logic          [CFG.lanes-1:0][ADC_W-1:0] adc_sample,
+    input  logic                                     eq_valid,
+    input  logic          [CFG.lanes-1:0][ERR_W-1:0] eq_err,
+    output logic                                     dfe_valid,
+    output logic          [CFG.lanes-1:0][SMP_W-1:0] dfe_sample,
+    output logic          [CFG.lanes-1:0]            dfe_erasure,
+    output logic          [   POLE_W-1:0]            fe_pole,
+    output logic                                     ta_active
 );
+
+  localparam int unsigned LANES = CFG.lanes;
+  localparam int unsigned LANE_LOG2 = $clog2(LANES);
+  localparam int unsigned GROUPS = (LANES + 3) / 4;
+  localparam int unsigned SQUARE_W = 11;
+  localparam int unsigned ASYM_W = 20;
+  localparam int unsigned ASYM_DROP = 7;
+  localparam int unsigned CORR_W = 14;
+  localparam int unsigned CORR_DROP = 4;
+  localparam int unsigned OFFSET_W = 24;
+  localparam int unsigned OFFSET_FRAC = 16;
+  localparam int unsigned OFFSET_Q_W = 13;
+  localparam int unsigned OFFSET_Q_DROP = OFFSET_FRAC - CORR_DROP;
+  localparam int unsigned ROUND_HALF = 8;
+  localparam int unsigned GROUP_W = ERR_W + 2;
+  localparam int unsigned TOTAL_W = ERR_W + 3;
+  localparam int unsigned STEP_W = TOTAL_W + OFFSET_FRAC;
+  localparam int unsigned WIDE_W = OFFSET_W + 4;
+  localparam int unsigned SHIFT_SUM_W = SHIFT_W + 1;
+
+  typedef logic signed [GROUP_W-1:0] group_t;
+
+  // Asperity detector
+  localparam int unsigned TA_CLOCKS = 4;
+  localparam int unsigned TA_CLOCKS_LOG2 = 2;
+  localparam int unsigned TA_HANG = 4;
+  localparam int unsigned TA_HANG_W = 3;
+  localparam int unsigned TA_GROUP_W = ADC_W + 2;
+  localparam int unsigned TA_SUM_W = ADC_W + 3;
+  localparam int unsigned TA_CLIP_W = 4;
+  localparam int unsigned TA_WINDOW_W = TA_SUM_W + TA_CLOCKS_LOG2;
+  localparam int unsigned TA_WINDOW_CLIP_W = TA_CLIP_W + TA_CLOCKS_LOG2;
+  localparam int unsigned TA_LIMIT_W = 8 + TA_CLOCKS_LOG2 + 3;
+  localparam logic [ADC_W-1:0] ADC_MAX = {1'b0, {(ADC_W - 1) {1'b1}}};
+  localparam logic [ADC_W-1:0] ADC_MIN = {1'b1, {(ADC_W - 1) {1'b0}}};
+
+  typedef logic signed [TA_SUM_W-1:0] ta_sum_t;
+
+  localparam logic signed [OFFSET_W-1:0] OFFSET_MAX = {1'b0, {(OFFSET_W - 1) {1'b1}}};
+  localparam logic signed [OFFSET_W-1:0] OFFSET_MIN = {1'b1, {(OFFSET_W - 1) {1'b0}}};
+
+  // Loop control copies
+  logic               gate_q;
+  logic               started;
+  logic [ GEAR_W-1:0] gear_count;
+  logic               gate_rise;
+  logic               flush;
+  logic               adapt;
+  logic [SHIFT_W-1:0] shift_now;
+
+  assign gate_rise = loop_ctl.gate && !gate_q;
+  assign flush = set_load || loop_ctl.restore;
+  assign adapt = eq_valid && loop_ctl.gate && started && !loop_ctl.hold && !ta_active;
+  assign shift_now = (gear_count >= set.zone.eq_gear) ? set.zone.dfe_trk : set.zone.dfe_acq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_q     <= 1'b0;
+      started    <= 1'b0;
+      gear_count <= '0;
+    end else begin
+      gate_q  <= loop_ctl.gate;
+      started <= loop_ctl.gate && (started || loop_ctl.start);
+      if (loop_ctl.start) begin
+        gear_count <= GEAR_W'(1);
+      end else if (gear_count != '1) begin
+        gear_count <= gear_count + GEAR_W'(1);
+      end
+    end
+  end
+
+  // Port register
+  logic                        port_valid;
+  logic [LANES-1:0][ADC_W-1:0] port_sample;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_valid  <= 1'b0;
+      port_sample <= '0;
+    end else begin
+      port_valid  <= adc_valid;
+      port_sample <= adc_sample;
+    end
+  end
+
+  // Correct asymmetry and offset. The square of a 6-bit code is small, so the
+  // stage holds one 8 by 11 multiply and a three-input sum.
+  logic signed [OFFSET_Q_W-1:0]            offset_q;
+  logic        [     LANES-1:0][SMP_W-1:0] corrected_sample;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic signed [   ADC_W-1:0] x;
+      logic        [SQUARE_W-1:0] square;
+      logic signed [  ASYM_W-1:0] asym;
+      logic signed [  CORR_W-1:0] corr;
+      logic signed [  CORR_W-1:0] scaled;
+      x      = $signed(port_sample[lane]);
+      square = SQUARE_W'(x * x);
+      asym   = ASYM_W'($signed(set.zone.asym_a) * $signed({1'b0, square}));
+      corr   = (CORR_W'(x) <<< 5) - CORR_W'(asym >>> ASYM_DROP) - CORR_W'(offset_q);
+      scaled = corr >>> CORR_DROP;
+      if (scaled > CORR_W'(127)) begin
+        corrected_sample[lane] = 8'sd127;
+      end else if (scaled < -CORR_W'(128)) begin
+        corrected_sample[lane] = -8'sd128;
+      end else begin
+        corrected_sample[lane] = scaled[SMP_W-1:0];
+      end
+    end
+  end
+
+  // Sum the raw samples and count clipped ones
+  logic        [ LANES-1:0]                 clipped;
+  logic signed [GROUPS-1:0][TA_GROUP_W-1:0] ta_group_sum;
+  logic        [GROUPS-1:0][           2:0] ta_group_clips;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      clipped[lane] = port_valid && ((port_sample[lane] == ADC_MAX) || (port_sample[lane] == ADC_MIN));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ta_group_sum   <= '0;
+      ta_group_clips <= '0;
+    end else begin
+      for (int group = 0; group < GROUPS; group++) begin
+        logic signed [TA_GROUP_W-1:0] sum;
+        logic [2:0] clips;
+        sum   = '0;
+        clips = '0;
+        for (int lane = 4 * group; lane < 4 * group + 4; lane++) begin
+          if (lane < LANES) begin
+            sum   = sum + TA_GROUP_W'($signed(port_sample[lane]));
+            clips = clips + 3'(clipped[lane]);
+          end
+        end
+        ta_group_sum[group]   <= port_valid ? sum : '0;
+        ta_group_clips[group] <= clips;
+      end
+    end
+  end
+
+  // Keep the last clocks of sums
+  ta_sum_t [TA_CLOCKS-1:0]                ta_sum_line;
+  logic    [TA_CLOCKS-1:0][TA_CLIP_W-1:0] ta_clip_line;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ta_sum_line  <= '0;
+      ta_clip_line <= '0;
+    end else begin
+      ta_sum_t sum;
+      logic [TA_CLIP_W-1:0] clips;
+      sum   = '0;
+      clips = '0;
+      for (int group = 0; group < GROUPS; group++) begin
+        sum   = sum + TA_SUM_W'($signed(ta_group_sum[group]));
+        clips = clips + TA_CLIP_W'(ta_group_clips[group]);
+      end
+      ta_sum_line[0]  <= sum;
+      ta_clip_line[0] <= clips;
+      for (int index = 1; index < TA_CLOCKS; index++) begin
+        ta_sum_line[index]  <= ta_sum_line[index-1];
+        ta_clip_line[index] <= ta_clip_line[index-1];
+      end
+    end
+  end
+
+  // Sum the window
+  logic signed [     TA_WINDOW_W-1:0] ta_window_sum;
+  logic        [TA_WINDOW_CLIP_W-1:0] ta_window_clips;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ta_window_sum   <= '0;
+      ta_window_clips <= '0;
+    end else begin
+      ta_window_sum <= TA_WINDOW_W'(ta_sum_line[0]) + TA_WINDOW_W'(ta_sum_line[1]) +
+          TA_WINDOW_W'(ta_sum_line[2]) + TA_WINDOW_W'(ta_sum_line[3]);
+      ta_window_clips <= TA_WINDOW_CLIP_W'(ta_clip_line[0]) + TA_WINDOW_CLIP_W'(ta_clip_line[1]) +
+          TA_WINDOW_CLIP_W'(ta_clip_line[2]) + TA_WINDOW_CLIP_W'(ta_clip_line[3]);
+    end
+  end
+
+  // Compare against the zone thresholds and hold for the hang time
+  logic [TA_LIMIT_W-1:0] ta_magnitude;
+  logic [TA_LIMIT_W-1:0] ta_limit;
+  logic                  ta_detect;
+  logic [ TA_HANG_W-1:0] ta_hang;
+  logic [ TA_HANG_W-1:0] ta_hang_next;
+  logic                  ta_active_next;
+
+  assign ta_magnitude = ta_window_sum[TA_WINDOW_W-1] ? TA_LIMIT_W'(-ta_window_sum) : TA_LIMIT_W'(ta_window_sum);
+  assign ta_limit = TA_LIMIT_W'(set.zone.ta_level) << (TA_CLOCKS_LOG2 + LANE_LOG2);
+  assign ta_detect = set.glb.ta_enable &&
+      ((ta_magnitude > ta_limit) ||
+       ((set.zone.ta_clip_count != '0) &&
+        (TA_WINDOW_CLIP_W'(set.zone.ta_clip_count) <= ta_window_clips)));
+  assign ta_hang_next = ta_detect ? TA_HANG_W'(TA_HANG) : ((ta_hang != '0) ? ta_hang - TA_HANG_W'(1) : '0);
+  assign ta_active_next = (ta_hang_next != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ta_hang   <= '0;
+      ta_active <= 1'b0;
+    end else begin
+      ta_hang   <= ta_hang_next;
+      ta_active <= ta_active_next;
+    end
+  end
+
+  // Register the outputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dfe_valid   <= 1'b0;
+      dfe_sample  <= '0;
+      dfe_erasure <= '0;
+      fe_pole     <= '0;
+    end else begin
+      dfe_valid  <= port_valid;
+      dfe_sample <= corrected_sample;
+      for (int lane = 0; lane < LANES; lane++) begin
+        dfe_erasure[lane] <= set.glb.ta_enable && (ta_active || clipped[lane]);
+      end
+      fe_pole <= ta_active_next ? set.zone.pole_ta : set.zone.pole_code;
+    end
+  end
+
+  // Register the error
+  logic                          err_live;
+  logic [SHIFT_W-1:0]            err_shift;
+  logic [  LANES-1:0][ERR_W-1:0] err_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_live  <= 1'b0;
+      err_shift <= '0;
+      err_q     <= '0;
+    end else begin
+      err_live  <= adapt && !flush;
+      err_shift <= shift_now;
+      err_q     <= eq_err;
+    end
+  end
+
+  // Sum groups of four lanes
+  logic                 group_live;
+  logic   [SHIFT_W-1:0] group_shift;
+  group_t [ GROUPS-1:0] group_sum;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_live  <= 1'b0;
+      group_shift <= '0;
+      group_sum   <= '0;
+    end else begin
+      group_live  <= err_live && !flush;
+      group_shift <= err_shift;
+      for (int group = 0; group < GROUPS; group++) begin
+        logic signed [GROUP_W-1:0] sum;
+        sum = '0;
+        for (int lane = 4 * group; lane < 4 * group + 4; lane++) begin
+          if (lane < LANES) begin
+            sum = sum + GROUP_W'($signed(err_q[lane]));
+          end
+        end
+        group_sum[group] <= sum;
+      end
+    end
+  end
+
+  // Scale the mean error
+  logic signed [    TOTAL_W-1:0] total;
+  logic        [SHIFT_SUM_W-1:0] step_shift;
+  logic                          step_live;
+  logic signed [     STEP_W-1:0] step;
+
+  always_comb begin
+    total = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      total = total + TOTAL_W'(group_sum[group]);
+    end
+  end
+
+  assign step_shift = SHIFT_SUM_W'(group_shift) + SHIFT_SUM_W'(LANE_LOG2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_live <= 1'b0;
+      step      <= '0;
+    end else begin
+      step_live <= group_live && !flush;
+      step      <= (STEP_W'(total) <<< OFFSET_FRAC) >>> step_shift;
+    end
+  end
+
+  // Integrate the offset
+  logic signed [OFFSET_W-1:0] offset_acc;
+  logic signed [OFFSET_W-1:0] offset_saved;
+  logic signed [  WIDE_W-1:0] offset_wide;
+  logic signed [OFFSET_W-1:0] offset_next;
+
+  assign offset_wide = WIDE_W'(offset_acc) + WIDE_W'(step);
+
+  always_comb begin
+    if (offset_wide > WIDE_W'(OFFSET_MAX)) begin
+      offset_next = OFFSET_MAX;
+    end else if (offset_wide < WIDE_W'(OFFSET_MIN)) begin
+      offset_next = OFFSET_MIN;
+    end else begin
+      offset_next = offset_wide[OFFSET_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offset_acc   <= '0;
+      offset_saved <= '0;
+    end else begin
+      if (set_load) begin
+        offset_acc <= '0;
+      end else if (loop_ctl.restore) begin
+        offset_acc <= offset_saved;
+      end else if (step_live) begin
+        offset_acc <= offset_next;
+      end
+      if (set_load) begin
+        offset_saved <= '0;
+      end else if (gate_rise) begin
+        offset_saved <= offset_acc;
+      end
+    end
+  end
+
+  // Round the applied offset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offset_q <= '0;
+    end else begin
+      offset_q <= OFFSET_Q_W'(offset_acc >>> OFFSET_Q_DROP) - OFFSET_Q_W'(ROUND_HALF);
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Shadow registers for the checks
+  logic        [         1:0] valid_line;
+  logic        [         1:0] settle;
+  logic signed [OFFSET_W-1:0] offset_acc_q;
+  logic                       ta_enable_q;
+  logic                       ta_active_q;
+  logic        [  POLE_W-1:0] pole_ta_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_line   <= '0;
+      settle       <= '0;
+      offset_acc_q <= '0;
+      ta_enable_q  <= 1'b0;
+      ta_active_q  <= 1'b0;
+      pole_ta_q    <= '0;
+    end else begin
+      valid_line   <= {valid_line[0], adc_valid};
+      settle       <= (settle == '1) ? settle : settle + 2'd1;
+      offset_acc_q <= offset_acc;
+      ta_enable_q  <= set.glb.ta_enable;
+      ta_active_q  <= ta_active;
+      pole_ta_q    <= set.zone.pole_ta;
+    end
+  end
+
+  // Assertions
+  assert_valid_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (settle == '1) |-> (dfe_valid == valid_line[1]));
+
+  assert_offset_no_wrap_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (step_live && !flush && step >= 0) |=> (offset_acc >= offset_acc_q));
+
+  assert_offset_no_wrap_down :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (step_live && !flush && step < 0) |=> (offset_acc <= offset_acc_q));
+
+  assert_offset_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!step_live && !flush) |=> (offset_acc == offset_acc_q));
+
+  assert_started_in_gate :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> gate_q);
+
+  assert_asperity_pole :
+  assert property (@(posedge clk) disable iff (!rst_n) ta_active |-> (fe_pole == pole_ta_q));
+
+  assert_asperity_erases :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ta_enable_q && ta_active_q) |-> (dfe_erasure == '1));
+`endif
+
 endmodule

@@ -1,0 +1,505 @@
+Offset correction and equalizer
+===============================
+
+The read front end runs in two units. ``dsg_dfe`` registers the ADC samples,
+corrects the MR asymmetry, subtracts the DC and baseline-wander offset that its
+own loop estimates, and drives the highpass-pole code. ``dsg_eq`` filters the
+corrected samples with an adaptive FIR, slices each output against the levels
+of the zone's 3-tap target, and forms the slicer error that the gain, timing,
+offset and tap loops share. This chapter gives every computation of both units
+exactly, so that you can write a bit-exact model of them without the RTL.
+
+Conventions
+-----------
+
+Clock t is the interval between rising edges t and t+1. An input "in clock t"
+is the value sampled at edge t+1. A register written "at the end of clock t"
+holds its new value in clock t+1. ``L`` is the lane count (8 or 4) and ``T``
+the tap count (10 or 8). Samples are numbered along the stream, so lane l of a
+clock is sample k and lane 0 of the next clock is sample k+1 when l = L-1.
+
+All arithmetic is on two's-complement integers. ``a >>> n`` is an arithmetic
+right shift (floor division by 2^n) and ``sat_W(v)`` clamps v to the signed
+W-bit range [-2^(W-1), 2^(W-1)-1]. Every register of both units resets to
+zero, and a model starts from that state. Zone fields are read from the
+active set of the clock that uses them unless a delay is stated.
+
+``loop_ctl`` comes from ``dsg_acq`` and is aligned with the equalizer output:
+its fields in clock t describe the eq output of clock t. Both units keep their
+own copies of these control registers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Next value at the end of clock t
+   * - ``gate_q``
+     - ``loop_ctl.gate``
+   * - ``started``
+     - ``loop_ctl.gate and (started or loop_ctl.start)``
+   * - ``gear_count`` (16 bits)
+     - 1 if ``loop_ctl.start``, else ``min(gear_count + 1, 65535)``
+
+A gate rise is a clock with ``loop_ctl.gate`` high and ``gate_q`` low, and a
+gate fall is a clock with ``loop_ctl.gate`` low and ``gate_q`` high. A loop
+uses its track gain in clock t when ``gear_count >= eq_gear``, and its acquire
+gain otherwise. The gearshift therefore comes ``eq_gear`` clocks after the
+start pulse, and both units use the equalizer's ``eq_gear`` because the zone
+has no gearshift point of its own for the offset loop.
+
+Offset and asymmetry correction
+-------------------------------
+
+Sample path
+~~~~~~~~~~~
+
+The unit has two stages. The port register holds ``adc_sample`` and
+``adc_valid`` of clock t-1 in clock t, written x (signed 6 bits, -32 to 31) and
+v. The correction stage then writes the output registers at the end of clock
+t, so a sample at the port in clock n leaves as ``dfe_sample`` in clock n+2.
+
+Per lane, with a = ``asym_a`` (signed 8 bits) of the active set in clock t and
+``offset_q`` the offset register of clock t:
+
+::
+
+   corrected  = 32 x - ((a * x * x) >>> 7) - offset_q      (14 bits)
+   dfe_sample = sat_8(corrected >>> 4)
+   dfe_valid  = v
+
+The output is in units of half an ADC step, so with a = 0 and a zero offset
+``dfe_sample`` is exactly 2 x. The asymmetry term a x^2 / 2^12 is in ADC steps
+(a = 26 takes 1.6 steps, 10 %, off a peak of 16). The square of the 6-bit code
+is a constant function of the code, at most 1,024, so the stage holds one
+8-bit by 11-bit multiply and a three-input sum.
+
+Offset loop
+~~~~~~~~~~~
+
+The offset accumulator ``offset_acc`` is signed 24 bits with 16 fraction bits
+in ``dfe_sample`` units, so it spans -128 to +128 half steps. The loop sums the
+slicer error over the lanes and integrates its mean:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Step
+   * - t
+     - ``eq_err`` of every lane (signed 8 bits) and the enable
+       ``en = eq_valid and loop_ctl.gate and started and not loop_ctl.hold
+       and not ta_active`` are registered. The shift s is ``dfe_trk`` if
+       ``gear_count >= eq_gear`` and ``dfe_acq`` otherwise.
+   * - t+1
+     - Each group of four lanes is summed.
+   * - t+2
+     - ``step = (sum_of_all_lanes * 2^16) >>> (s + log2(L))`` is registered.
+   * - t+3
+     - If the update is still live, ``offset_acc = sat_24(offset_acc +
+       step)``.
+   * - t+4
+     - ``offset_q = (offset_acc >>> 12) - 8`` is registered (13 bits). The
+       constant 8 rounds the final shift of the sample path half up.
+   * - t+5
+     - The correction stage uses the new ``offset_q``.
+
+An error in clock t therefore changes ``offset_acc`` in clock t+4 and
+``dfe_sample`` in clock t+6. From the ADC port, a sample in clock n reaches
+the slicer in clock n+6, changes ``offset_q`` in clock n+11 and moves the
+samples that leave ``dsg_dfe`` in clock n+12.
+
+A positive mean error raises the offset, which lowers the samples. The loop
+gain per clock is about (DC gain of the FIR) x 2^-s, so keep s at 3 or more.
+
+Offset carry-over
+~~~~~~~~~~~~~~~~~
+
+The unit keeps ``offset_saved`` beside the accumulator. The first matching row
+below decides the accumulator's next value at the end of clock t.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition in clock t
+     - ``offset_acc``
+     - ``offset_saved``
+   * - ``set_load``
+     - 0
+     - 0
+   * - ``loop_ctl.restore``
+     - ``offset_saved``
+     - unchanged
+   * - gate rise
+     - update as above
+     - ``offset_acc``
+   * - otherwise
+     - update as above
+     - unchanged
+
+An update is live in clock t+3 only if neither ``set_load`` nor
+``loop_ctl.restore`` was high in any clock from t to t+3.
+
+Thermal asperities
+~~~~~~~~~~~~~~~~~~
+
+A thermal asperity offsets the head's output by about 2 to 8 times the signal
+range, and the ADC then clips (*LMS Filter Adaptation in PRML Channels*,
+section 2.2). The detector watches the raw port samples over a window of four
+clocks (32 samples in the large build, 16 in the small one) and runs only while
+``glb.ta_enable`` is set.
+
+For the port register of clock c, the clock sum is the sum of the lane values
+x and the clock clip count is the number of lanes at -32 or +31, both taken as
+zero when v is low. The window of clock c covers clocks c-3 to c, and
+
+::
+
+   detect = ta_enable and (|window_sum| > ta_level * 4 L
+            or (ta_clip_count != 0 and window_clips >= ta_clip_count))
+   hang   = detect ? 4 : max(hang - 1, 0)
+   ta_active = (hang != 0)
+
+``ta_level`` is therefore the mean offset in ADC steps. The window is summed
+over pipeline stages, so a detecting window of clock c holds ``ta_active``
+high in clocks c+4 to c+7. For a sample at the ADC port in clock n that is
+clock n+5 onward.
+
+While ``ta_active`` is high, ``fe_pole`` carries the zone's ``pole_ta`` in
+place of ``pole_code``, the offset loop and the tap loop hold (the gain and
+timing loops receive ``ta_active`` too), and every sample leaving the unit is
+marked in ``dfe_erasure``. A clipped sample is also marked by itself, without
+the detector's delay:
+
+::
+
+   dfe_erasure_l = ta_enable and (ta_active or x_l is -32 or +31)
+
+``dfe_erasure`` is written with the sample, from ``ta_active`` of the same
+clock. ``fe_pole`` is registered from the next value of ``ta_active``, so it
+changes in the same clock as ``ta_active``, and otherwise follows the set with
+one clock of delay.
+
+Equalizer
+---------
+
+FIR
+~~~
+
+Each tap is held in an accumulator ``acc[i]`` (i = 0 to T-1), signed 24 bits
+with 14 fraction bits below the 10-bit tap. The tap that the FIR uses is
+``h[i] = acc[i] >>> 14`` (signed 10 bits), a tap of 256 being a gain of one.
+For sample k, taken in clock m,
+
+::
+
+   y_k = 128 + sum over i = 0 .. T-1 of h[i] * x_{k-i}     (22 bits)
+
+where x is ``dfe_sample`` and h is the tap value in clock m. Lanes of clock m
+reach back into the samples of earlier clocks. The history of the last T-1
+samples shifts only in clocks with ``dfe_valid`` high, and samples before the
+first valid clock are zero. The FIR is causal, so tap 0
+multiplies the newest sample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Stage
+   * - m
+     - ``dfe_sample`` in, products h[i] x (10 by 8 bits) registered
+   * - m+1
+     - first sum: products in groups of four (taps 0-3, 4-7, 8 and up, the
+       constant 128 in the last group)
+   * - m+2
+     - second sum: the groups summed to y_k
+   * - m+3
+     - slicer, output registers written
+   * - m+4
+     - ``eq_sample``, ``eq_level``, ``eq_erasure`` and ``eq_valid``
+       (``dfe_valid`` of clock m) are out, and ``eq_err`` is formed
+
+::
+
+   eq_sample = sat_7(y_k >>> 8)
+
+The constant 128 rounds half up.
+
+Slicer
+~~~~~~
+
+The slicer decides the nearest of the eight target levels
+``target_level(g0, g1, g2, bits)`` of ``dsg_pkg``. Because the level set is
+symmetric about zero, the slicer sorts the magnitudes once and compares
+against the positive half. With P >= Q >= R the sorted magnitudes of the
+zone's ``target_g0``, ``target_g1`` and ``target_g2``, the non-negative
+levels are
+
+::
+
+   S7 = P + Q + R     S6 = P + Q - R     S5 = P - Q + R     S4 = |P - Q - R|
+
+and S4 <= S5 <= S6 <= S7. The thresholds are t45 = S4 + S5, t56 = S5 + S6 and
+t67 = S6 + S7. For an output e = ``eq_sample``:
+
+::
+
+   e >= 0:  level = S7 if 2e > t67, else S6 if 2e > t56, else S5 if 2e > t45,
+            else S4
+   e <  0:  level = -S7 if 2e < -t67, else -S6 if 2e < -t56,
+            else -S5 if 2e < -t45, else -S4
+
+A sample exactly halfway between two levels takes the level nearer zero, and
+zero takes +S4. The magnitudes of g0, g1 and g2 must add up to 63 or less. The
+thresholds come from the set through three pipeline registers, so the output
+of sample k in clock m+4 uses the target of the set in clock m.
+
+Slicer error
+~~~~~~~~~~~~
+
+``dsg_acq`` drives ``ref_valid`` and ``ref_level`` from registers in the clock
+of the output they apply to, so ``eq_err`` is formed after the output
+registers, in clock m+4:
+
+::
+
+   eq_err = sat_8(eq_sample - (ref_valid ? ref_level : eq_level))
+
+Note that ``eq_err`` is therefore a subtract behind a register, and every unit
+that reads it must register it before further logic.
+
+Tap adaptation
+~~~~~~~~~~~~~~
+
+The taps follow the delayed LMS update h(k+1) = h(k) - mu e(k) x(k) of
+*LMS Filter Adaptation in PRML Channels*, section 1, equation (1). The error
+is data-directed where ``dsg_acq`` supplies the known level (the preamble and
+the gap) and decision-directed on the data field, where the slicer supplies
+it. The update of one clock sums the gradient over all lanes.
+
+For an eq output in clock t (the error clock), the enable and the lane mask
+are
+
+::
+
+   en   = eq_valid and loop_ctl.gate and started and not loop_ctl.hold
+          and not glb.eq_freeze and not ta_active and not runaway and not tone
+   keep_l = (ref_valid_l or loop_ctl.data_field) and not eq_erasure_l
+   e_l  = keep_l ? eq_err_l : 0
+   mu   = (gear_count >= eq_gear) ? eq_mu_trk : eq_mu_acq
+
+So the taps hold on the sync marks and wherever neither a known level nor the
+data field applies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Step
+   * - t
+     - e_l, en and mu are registered together with the FIR input window of
+       the output (the samples x_{k-i} of every lane and tap, as used in
+       clock t-4)
+   * - t+1
+     - products p[i][l] = e_l * x_{k_l - i}, registered
+   * - t+2
+     - each group of four lanes summed
+   * - t+3
+     - ``g[i] = sum over lanes``, ``u[i] = (g[i] * 2^10) >>> mu``
+       registered, and ``leak[i]`` registered from the accumulator
+   * - t+4
+     - if the update is live, ``acc[i] = sat_24(acc[i] - u[i] - leak[i])``
+       for every tap outside the constrained set
+
+The large build (``CFG.lms = LMS_FULL``) uses the full product of the 8-bit
+error and the 8-bit sample. The small build (``LMS_SIGN_SIGN``) uses
+p[i][l] = sgn(e_l) sgn(x), with sgn(0) = 0, which is the sign-sign update of
+*A PRML Equalizer for Hard Disk Drives with Low Sensitivity to Sampling Phase
+Variation*, section 2.2, equation (4). The two share the rest of the
+pipeline. The step is mu = 2^-(12 + ``eq_mu``) in units of tap gain (a tap
+of 256) per unit of the product e x.
+
+``leak[i]`` is ``acc[i] >>> (eq_leak + 8)`` of the accumulator in clock t+3,
+or 0 when ``eq_leak`` is 0, so leakage pulls each adapted tap toward zero
+with a time constant of 2^(eq_leak + 8) updating clocks. The floor makes a
+positive accumulator below 2^(eq_leak + 8) stop leaking, while a negative one
+leaks to zero.
+
+An error in clock t changes the taps in clock t+5. From the ADC port, a sample
+in clock n reaches the slicer in clock n+6 and changes the taps in clock n+11,
+and the first output filtered with them leaves in clock n+15.
+
+Constrained taps
+~~~~~~~~~~~~~~~~
+
+The center tap C = (T - 1) / 2, rounded down (4 in the large build, 3 in the
+small one), and the pair C-1 and C+1 around it never adapt and never leak.
+The center tap is left to the gain loop, and the difference of the pair,
+which sets the phase, is left to the timing loop, so the FIR does not fight
+either. The zone's ``tap_init`` must place the main cursor on tap C, and then
+the output of sample k carries the target level of bits
+(a_{k-C+1}, a_{k-C}, a_{k-C-1}), newest first.
+
+Saturation
+~~~~~~~~~~
+
+Every accumulator saturates at -2^23 and 2^23 - 1, so a tap sticks at -512 or
++511 and never wraps. An assertion checks on every tap that the accumulator
+never moves against the sign of the applied change.
+
+Freezes
+~~~~~~~
+
+The taps hold while ``glb.eq_freeze``, ``loop_ctl.hold`` or ``ta_active`` is
+high. Two guards of their own watch the data field.
+
+The runaway guard counts decision errors, because decision errors can run LMS
+away (*LMS Filter Adaptation in PRML Channels*, section 3). In clock t a lane
+counts when ``eq_valid``, ``loop_ctl.data_field`` and not ``eq_erasure`` hold
+and ``|eq_err| > eq_err_thresh``. The counts are registered (clock t+1),
+summed over lanes (n, registered at the end of clock t+1) and then, in clock
+t+2, with ``data_field`` and ``eq_valid`` delayed alongside:
+
+::
+
+   if not data_field:  window = 0, count = 0
+   else if valid:      next = (window == 0 ? 0 : count) + n
+                       count = next, window = (window + 1) mod 64
+                       runaway is set if next > eq_err_limit
+
+``runaway`` is written at the end of clock t+2 and clears in any clock with
+``set_load`` or with ``loop_ctl.gate`` low. Windows are 64 valid clocks of the
+data field. At the gate fall that ends a sector in which ``runaway`` was set,
+the taps return to their saved values.
+
+The tone guard freezes decision-directed adaptation while the decided levels
+repeat, because a single-frequency pattern drives LMS toward a bandpass
+response (*LMS Filter Adaptation in PRML Channels*, section 2.1). A clock
+matches when ``eq_valid`` is high and every lane's ``eq_level`` equals the
+level 8 samples earlier. Periods 1, 2, 4 and 8 all divide 8, so one compare
+covers them. The level history shifts only in valid clocks.
+
+::
+
+   match, data_field and eq_valid of clock t are registered, and from them
+   tone_count (8 bits) is written at the end of clock t+1:
+     if not data_field:  0
+     else if eq_valid:   match ? min(tone_count + 1, 255) : 0
+     else:               unchanged
+   tone = loop_ctl.data_field and tone_window != 0
+          and tone_count >= tone_window     (in the current clock)
+
+The guard never acts on the preamble or the gap, because it needs the data
+field, and ``tone_window`` of 0 turns it off.
+
+Tap carry-over
+~~~~~~~~~~~~~~
+
+The unit keeps ``saved[i]`` beside each accumulator. The first matching row
+decides the next value at the end of clock t:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition in clock t
+     - ``acc[i]``
+     - ``saved[i]``
+   * - ``set_load``
+     - ``tap_init[i] * 2^14``
+     - ``tap_init[i] * 2^14``
+   * - ``loop_ctl.restore``, or a gate fall while ``runaway`` is set
+     - ``saved[i]``
+     - unchanged
+   * - gate rise
+     - update as above
+     - ``acc[i]``
+   * - otherwise
+     - update as above
+     - unchanged
+
+An update is live in clock t+4 only if none of these three events (set load,
+restore, runaway revert) came in any clock from its error clock t to t+4.
+
+Pipelines and loop latencies
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Clocks
+   * - ADC port to ``dfe_sample``
+     - 2
+   * - ``dfe_sample`` to eq outputs
+     - 4
+   * - ``eq_err`` to ``offset_acc``, to ``dfe_sample``
+     - 4, 6
+   * - ``eq_err`` to the taps, to the eq output they shape
+     - 5, 9
+   * - ADC port to the offset register, to the taps
+     - 11, 11
+   * - ADC port to ``ta_active`` and the asperity pole code
+     - 5
+   * - set to ``fe_pole``
+     - 1
+   * - set to slicer levels (as seen by the eq output)
+     - 4
+
+Unit test vectors
+-----------------
+
+The unit test ``eq`` runs both builds, one after the other (``DSG_LARGE``
+and ``DSG_SMALL``), from vectors that ``dv/model/eq_vectors.py`` writes into the
+folder given as ``+vec=<dir>``. Its model is ``dv/model/eq_model.py``, whose
+entry point is ``run(cfg, sets, stimulus)``, returning one expected record per
+clock. Every value is a decimal integer (negative values with a minus sign),
+and fields are separated by single spaces.
+
+``sets.txt`` holds one zone set per line, referenced by its line number from
+0. Fields absent here are zero in the testbench.
+
+::
+
+   g0 g1 g2 eq_mu_acq eq_mu_trk eq_leak eq_gear eq_err_thresh eq_err_limit
+   tone_window eq_freeze tap_init[0] ... tap_init[9]
+
+``stim_large.txt`` and ``stim_small.txt`` hold one line per clock from the
+first clock after reset, with L lanes:
+
+::
+
+   set set_load gate start locked data_field hold restore ta_active
+   dfe_valid erasure[0..L-1] sample[0..L-1] ref_valid[0..L-1]
+   ref_level[0..L-1]
+
+``exp_large.txt`` and ``exp_small.txt`` hold the matching line per clock:
+
+::
+
+   eq_valid erasure[0..L-1] eq_sample[0..L-1] eq_level[0..L-1]
+   eq_err[0..L-1] acc[0..T-1]
+
+The testbench drives each stimulus line in its clock, compares ``eq_valid``
+and every ``acc[i]`` in every clock, and compares the sample fields only where
+``eq_valid`` is 1. ``eq_err`` is compared in the same clock, after the
+stimulus of that clock is applied. The vectors should cover both LMS modes,
+saturation at both rails, the constrained taps, leakage, the gearshift, every
+freeze, restore, the runaway revert and ``set_load``.
+
+Directed checks
+---------------
+
+The unit test ``eq`` also runs, before the vectors, an identity equalizer (the
+center tap at 256) on both builds with six targets, including asymmetric ones
+and one whose largest term is g2. It checks that every output equals the input
+delayed by C samples, that the level is the nearest target level by the tie
+rule above (found by searching all eight ``target_level`` values), that the
+error follows the known or decided level, and that ``eq_valid`` follows
+``dfe_valid`` by four clocks.
+
+The unit test ``dfe`` checks both builds for these, from the formulas of this
+chapter: a = 0 gives exactly 2 x, two nonzero asymmetry coefficients, a
+two-clock latency with random gaps in ``adc_valid``, the offset and sample
+latency of one error pulse (4 and 6 clocks), removal of a DC step of 6 ADC
+steps through a stand-in equalizer, hold, restore and ``set_load``, and two
+asperities (a slow positive and a fast negative one) with detection on and off,
+against a reference detector in the testbench.

@@ -1,0 +1,395 @@
+"""Bit-exact per-clock model of dsg_dfe and dsg_eq."""
+
+from dataclasses import dataclass
+
+LARGE = {"lanes": 8, "taps": 10, "lms": "full"}
+SMALL = {"lanes": 4, "taps": 8, "lms": "sign_sign"}
+
+ACC_W = 24
+ACC_FRAC = 14
+OFFSET_W = 24
+GEAR_MAX = 65535
+TONE_MAX = 255
+RUNAWAY_WINDOW = 64
+TAP_LATENCY = 4
+OFFSET_LATENCY = 3
+RUNAWAY_LATENCY = 2
+
+SET_FIELDS = ("g0", "g1", "g2", "eq_mu_acq", "eq_mu_trk", "eq_leak", "eq_gear",
+              "eq_err_thresh", "eq_err_limit", "tone_window", "eq_freeze")
+
+CTL_FIELDS = ("gate", "start", "locked", "data_field", "hold", "restore")
+
+
+def sat(value, width):
+    low = -(1 << (width - 1))
+    high = (1 << (width - 1)) - 1
+    return min(max(value, low), high)
+
+
+def sgn(value):
+    return (value > 0) - (value < 0)
+
+
+def slicer_levels(g0, g1, g2):
+    """Non-negative levels S4..S7 and the thresholds t45, t56, t67."""
+    p, q, r = sorted((abs(g0), abs(g1), abs(g2)), reverse=True)
+    s7 = p + q + r
+    s6 = p + q - r
+    s5 = p - q + r
+    s4 = abs(p - q - r)
+    return (s4, s5, s6, s7), (s4 + s5, s5 + s6, s6 + s7)
+
+
+def slice_level(e, g0, g1, g2):
+    (s4, s5, s6, s7), (t45, t56, t67) = slicer_levels(g0, g1, g2)
+    if e >= 0:
+        if 2 * e > t67:
+            return s7
+        if 2 * e > t56:
+            return s6
+        if 2 * e > t45:
+            return s5
+        return s4
+    if 2 * e < -t67:
+        return -s7
+    if 2 * e < -t56:
+        return -s6
+    if 2 * e < -t45:
+        return -s5
+    return -s4
+
+
+def target_level(g0, g1, g2, bits):
+    """Level of three NRZ bits, bits[2] the newest, as dsg_pkg computes it (7 bits)."""
+    total = ((g0 if bits[2] else -g0) + (g1 if bits[1] else -g1)
+             + (g2 if bits[0] else -g2))
+    total &= 0x7F
+    return total - 128 if total & 0x40 else total
+
+
+@dataclass
+class Ctl:
+    gate: int = 0
+    start: int = 0
+    locked: int = 0
+    data_field: int = 0
+    hold: int = 0
+    restore: int = 0
+
+
+class LoopControl:
+    """gate_q, started and gear_count, the copies each unit keeps."""
+
+    def __init__(self):
+        self.gate_q = 0
+        self.started = 0
+        self.gear_count = 0
+
+    def rise(self, ctl):
+        return ctl.gate and not self.gate_q
+
+    def fall(self, ctl):
+        return (not ctl.gate) and self.gate_q
+
+    def advance(self, ctl):
+        self.started = int(bool(ctl.gate and (self.started or ctl.start)))
+        self.gear_count = 1 if ctl.start else min(self.gear_count + 1, GEAR_MAX)
+        self.gate_q = int(bool(ctl.gate))
+
+
+class Dfe:
+    """dsg_dfe: port register, asymmetry and offset correction, offset loop."""
+
+    def __init__(self, cfg):
+        self.lanes = cfg["lanes"]
+        self.ctl = LoopControl()
+        self.port_x = [0] * self.lanes
+        self.port_v = 0
+        self.out_sample = [0] * self.lanes
+        self.out_valid = 0
+        self.offset_acc = 0
+        self.offset_saved = 0
+        self.offset_q = 0
+        self.pole = 0
+        # Error pipeline: (registered errors, en, shift, error clock)
+        self.err_q = None
+        self.group_q = None
+        self.step_q = None
+        self.events = []
+        self.clock = 0
+
+    def outputs(self):
+        return {"dfe_valid": self.out_valid, "dfe_sample": list(self.out_sample),
+                "dfe_erasure": [0] * self.lanes, "fe_pole": self.pole, "ta_active": 0}
+
+    def step(self, zone, set_load, ctl, adc_valid, adc_sample, eq_valid, eq_err):
+        """Advance one clock with the inputs of this clock."""
+        t = self.clock
+        if set_load or ctl.restore:
+            self.events.append(t)
+
+        # Correct the port-registered samples
+        a = zone["asym_a"]
+        new_out = []
+        for x in self.port_x:
+            corrected = 32 * x - ((a * x * x) >> 7) - self.offset_q
+            new_out.append(sat(corrected >> 4, 8))
+        new_valid = self.port_v
+
+        # Offset register from the accumulator
+        new_offset_q = (self.offset_acc >> 12) - 8
+
+        # Accumulator update from the step of the error in clock t-3
+        acc = self.offset_acc
+        if self.step_q is not None:
+            step, en, err_clock = self.step_q
+            live = not any(err_clock <= e <= t for e in self.events)
+            if en and live:
+                acc = sat(acc + step, OFFSET_W)
+        if set_load:
+            self.offset_acc = 0
+            self.offset_saved = 0
+        elif ctl.restore:
+            self.offset_acc = self.offset_saved
+        else:
+            if self.ctl.rise(ctl):
+                self.offset_saved = self.offset_acc
+            self.offset_acc = acc
+
+        # Error pipeline
+        lanes_log = self.lanes.bit_length() - 1
+        new_step = None
+        if self.group_q is not None:
+            total, en, shift, err_clock = self.group_q
+            new_step = (((total << 16) >> (shift + lanes_log)), en, err_clock)
+        new_group = None
+        if self.err_q is not None:
+            errs, en, shift, err_clock = self.err_q
+            new_group = (sum(errs), en, shift, err_clock)
+        en = int(bool(eq_valid and ctl.gate and self.ctl.started and not ctl.hold))
+        shift = zone["dfe_trk"] if self.ctl.gear_count >= zone["eq_gear"] else zone["dfe_acq"]
+        self.err_q = (list(eq_err), en, shift, t)
+        self.group_q = new_group
+        self.step_q = new_step
+
+        self.out_sample = new_out
+        self.out_valid = new_valid
+        self.offset_q = new_offset_q
+        self.port_x = list(adc_sample)
+        self.port_v = adc_valid
+        self.pole = zone["pole_code"]
+        self.ctl.advance(ctl)
+        self.events = [e for e in self.events if e > t - 8]
+        self.clock += 1
+
+
+class Eq:
+    """dsg_eq: FIR, slicer, slicer error, delayed LMS, guards and carry-over."""
+
+    def __init__(self, cfg):
+        self.lanes = cfg["lanes"]
+        self.taps = cfg["taps"]
+        self.sign_sign = cfg["lms"] == "sign_sign"
+        self.center = (self.taps - 1) // 2
+        self.fixed = {self.center - 1, self.center, self.center + 1}
+        self.ctl = LoopControl()
+        self.acc = [0] * self.taps
+        self.saved = [0] * self.taps
+        self.history = [0] * (2 * self.lanes)
+        # FIR pipeline, one entry a stage: (y or products, valid, erasure, window, target)
+        self.fir = [None, None, None]
+        self.out_valid = 0
+        self.out_erasure = [0] * self.lanes
+        self.out_sample = [0] * self.lanes
+        self.out_level = [0] * self.lanes
+        self.out_window = [[0] * self.taps for _ in range(self.lanes)]
+        # LMS pipeline
+        self.lms = [None, None, None, None]
+        self.events = []
+        # Runaway guard
+        self.run_flags_q = None
+        self.run_n_q = None
+        self.run_window = 0
+        self.run_count = 0
+        self.runaway = 0
+        # Tone guard
+        self.level_history = [[0] * self.lanes for _ in range(8 // self.lanes)]
+        self.tone_q = None
+        self.tone_count = 0
+        self.clock = 0
+
+    def taps_now(self):
+        return [a >> ACC_FRAC for a in self.acc]
+
+    def outputs(self, ref_valid, ref_level):
+        err = []
+        for lane in range(self.lanes):
+            ref = ref_level[lane] if ref_valid[lane] else self.out_level[lane]
+            err.append(sat(self.out_sample[lane] - ref, 8))
+        return {"eq_valid": self.out_valid, "eq_erasure": list(self.out_erasure),
+                "eq_sample": list(self.out_sample), "eq_level": list(self.out_level),
+                "eq_err": err, "acc": list(self.acc)}
+
+    def step(self, zone, glb, set_load, ctl, ta_active, dfe_valid, dfe_sample,
+             dfe_erasure, ref_valid, ref_level):
+        """Advance one clock with the inputs of this clock; return this clock's outputs."""
+        t = self.clock
+        out = self.outputs(ref_valid, ref_level)
+        gate_fall_revert = self.ctl.fall(ctl) and self.runaway
+        if set_load or ctl.restore or gate_fall_revert:
+            self.events.append(t)
+
+        # Stage m: products from this clock's taps
+        h = self.taps_now()
+        seq = self.history + list(dfe_sample)
+        windows = []
+        for lane in range(self.lanes):
+            k = 2 * self.lanes + lane
+            windows.append([seq[k - i] for i in range(self.taps)])
+        ys = [128 + sum(h[i] * w[i] for i in range(self.taps)) for w in windows]
+        stage0 = (ys, dfe_valid, list(dfe_erasure), windows, (zone["g0"], zone["g1"], zone["g2"]))
+        if dfe_valid:
+            self.history = seq[self.lanes:]
+
+        # Stage m+3: slicer into the output registers
+        last = self.fir[2]
+        if last is not None:
+            ys3, valid3, erasure3, windows3, target3 = last
+            samples = [sat(y >> 8, 7) for y in ys3]
+            new_out = (valid3, erasure3, samples,
+                       [slice_level(s, *target3) for s in samples], windows3)
+        else:
+            new_out = None
+        self.fir = [stage0, self.fir[0], self.fir[1]]
+
+        # Error clock t: register errors, enable and step
+        tone = int(bool(ctl.data_field and zone["tone_window"] != 0
+                        and self.tone_count >= zone["tone_window"]))
+        en = int(bool(out["eq_valid"] and ctl.gate and self.ctl.started and not ctl.hold
+                      and not glb["eq_freeze"] and not ta_active and not self.runaway
+                      and not tone))
+        errs = []
+        for lane in range(self.lanes):
+            keep = (ref_valid[lane] or ctl.data_field) and not out["eq_erasure"][lane]
+            errs.append(out["eq_err"][lane] if keep else 0)
+        mu = zone["eq_mu_trk"] if self.ctl.gear_count >= zone["eq_gear"] else zone["eq_mu_acq"]
+        lms0 = (errs, en, mu, [list(w) for w in self.out_window], t)
+        out["runaway"] = self.runaway
+        out["tone"] = tone
+        out["lms_enable"] = en
+
+        # Stage t+4: apply the update registered in clock t+3
+        new_acc = list(self.acc)
+        apply = self.lms[3]
+        if apply is not None:
+            u, leak, en4, err_clock = apply
+            live = not any(err_clock <= e <= t for e in self.events)
+            if en4 and live:
+                for i in range(self.taps):
+                    if i not in self.fixed:
+                        new_acc[i] = sat(self.acc[i] - u[i] - leak[i], ACC_W)
+
+        # Stage t+3: gradient, step and leak
+        stage3 = None
+        if self.lms[2] is not None:
+            sums, en2, mu2, err_clock = self.lms[2]
+            u = [(g << 10) >> mu2 for g in sums]
+            if zone["eq_leak"] == 0:
+                leak = [0] * self.taps
+            else:
+                leak = [a >> (zone["eq_leak"] + 8) for a in self.acc]
+            stage3 = (u, leak, en2, err_clock)
+
+        # Stage t+2 and t+1: lane sums and products
+        stage2 = None
+        if self.lms[1] is not None:
+            products, en1, mu1, err_clock = self.lms[1]
+            stage2 = ([sum(p[i] for p in products) for i in range(self.taps)], en1, mu1,
+                      err_clock)
+        stage1 = None
+        if self.lms[0] is not None:
+            errs0, en0, mu0, windows0, err_clock = self.lms[0]
+            products = []
+            for lane in range(self.lanes):
+                e = errs0[lane]
+                if self.sign_sign:
+                    products.append([sgn(e) * sgn(x) for x in windows0[lane]])
+                else:
+                    products.append([e * x for x in windows0[lane]])
+            stage1 = (products, en0, mu0, err_clock)
+        self.lms = [lms0, stage1, stage2, stage3]
+
+        # Carry-over of the taps
+        if set_load:
+            init = [zone["tap_init"][i] << ACC_FRAC for i in range(self.taps)]
+            self.acc = list(init)
+            self.saved = list(init)
+        elif ctl.restore or gate_fall_revert:
+            self.acc = list(self.saved)
+        else:
+            if self.ctl.rise(ctl):
+                self.saved = list(self.acc)
+            self.acc = new_acc
+
+        # Runaway guard
+        if self.run_n_q is not None:
+            n, data_field2, valid2 = self.run_n_q
+            if not data_field2:
+                self.run_window = 0
+                self.run_count = 0
+            elif valid2:
+                following = (0 if self.run_window == 0 else self.run_count) + n
+                self.run_count = following
+                self.run_window = (self.run_window + 1) % RUNAWAY_WINDOW
+                if following > zone["eq_err_limit"]:
+                    self.runaway = 1
+        if set_load or not ctl.gate:
+            self.runaway = 0
+        self.run_n_q = None
+        if self.run_flags_q is not None:
+            flags, data_field1, valid1 = self.run_flags_q
+            self.run_n_q = (sum(flags), data_field1, valid1)
+        flags = [int(bool(out["eq_valid"] and ctl.data_field and not out["eq_erasure"][lane]
+                          and abs(out["eq_err"][lane]) > zone["eq_err_thresh"]))
+                 for lane in range(self.lanes)]
+        self.run_flags_q = (flags, ctl.data_field, out["eq_valid"])
+
+        # Tone guard
+        if self.tone_q is not None:
+            match_q, data_field_q, valid_q = self.tone_q
+            if not data_field_q:
+                self.tone_count = 0
+            elif valid_q:
+                self.tone_count = min(self.tone_count + 1, TONE_MAX) if match_q else 0
+        match = int(bool(out["eq_valid"] and out["eq_level"] == self.level_history[0]))
+        self.tone_q = (match, ctl.data_field, out["eq_valid"])
+        if out["eq_valid"]:
+            self.level_history = self.level_history[1:] + [list(out["eq_level"])]
+
+        # Output registers
+        if new_out is not None:
+            (self.out_valid, self.out_erasure, self.out_sample, self.out_level,
+             self.out_window) = new_out
+        self.ctl.advance(ctl)
+        self.events = [e for e in self.events if e > t - 8]
+        self.clock += 1
+        return out
+
+
+def run(cfg, sets, stimulus):
+    """Run dsg_eq over per-clock stimulus; return one expected record per clock.
+
+    sets is a list of zone-set dicts (SET_FIELDS and tap_init). Each stimulus
+    record holds set, set_load, the loop_ctl fields, ta_active, dfe_valid and
+    the per-lane lists erasure, sample, ref_valid and ref_level.
+    """
+    eq = Eq(cfg)
+    records = []
+    for s in stimulus:
+        zone = sets[s["set"]]
+        glb = {"eq_freeze": zone["eq_freeze"]}
+        ctl = Ctl(**{name: s[name] for name in CTL_FIELDS})
+        records.append(eq.step(zone, glb, s["set_load"], ctl, s["ta_active"], s["dfe_valid"],
+                               s["sample"], s["erasure"], s["ref_valid"], s["ref_level"]))
+    return records

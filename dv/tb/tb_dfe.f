@@ -1,0 +1,3 @@
+../../rtl/dsg_pkg.sv
+../../rtl/dsg_dfe.sv
+tb_dfe.sv

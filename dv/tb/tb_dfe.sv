@@ -1,0 +1,491 @@
+// Offset and asymmetry front end unit testbench
+
+module tb_dfe;
+  import dsg_pkg::*;
+
+  localparam int unsigned BUILDS = 2;
+  localparam int unsigned LARGE = 0;
+  localparam int unsigned SMALL = 1;
+  localparam int unsigned OFFSET_W = 24;
+  localparam int unsigned WATCHDOG_CLOCKS = 100000;
+  localparam int unsigned REPORT_LIMIT = 10;
+  localparam int unsigned EQ_DELAY = 4;
+
+  // Clock, reset and watchdog
+  logic clk;
+  logic rst_n;
+  int unsigned clocks;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    clocks <= clocks + 1;
+    if (clocks > WATCHDOG_CLOCKS) begin
+      $display("tb_dfe: watchdog expired after %0d clocks", clocks);
+      $display("TEST FAILED");
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Stimulus and results of both builds at the widest size
+  dsg_set_t                                 set_in     [BUILDS];
+  logic                                     set_load   [BUILDS];
+  dsg_loop_ctl_t                            loop_ctl   [BUILDS];
+  logic                                     adc_valid  [BUILDS];
+  logic          [MAX_LANES-1:0][ADC_W-1:0] adc_sample [BUILDS];
+  logic                                     eq_valid   [BUILDS];
+  logic          [MAX_LANES-1:0][ERR_W-1:0] eq_err     [BUILDS];
+  logic                                     dfe_valid  [BUILDS];
+  logic          [MAX_LANES-1:0][SMP_W-1:0] dfe_sample [BUILDS];
+  logic          [MAX_LANES-1:0]            dfe_erasure[BUILDS];
+  logic          [   POLE_W-1:0]            fe_pole    [BUILDS];
+  logic                                     ta_active  [BUILDS];
+  logic          [ OFFSET_W-1:0]            offset_acc [BUILDS];
+  int unsigned                              lanes_of   [BUILDS];
+
+  assign lanes_of[LARGE]   = DSG_LARGE.lanes;
+  assign lanes_of[SMALL]   = DSG_SMALL.lanes;
+  assign offset_acc[LARGE] = u_large.offset_acc;
+  assign offset_acc[SMALL] = u_small.offset_acc;
+
+  dsg_dfe #(
+      .CFG(DSG_LARGE)
+  ) u_large (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .set        (set_in[LARGE]),
+      .set_load   (set_load[LARGE]),
+      .loop_ctl   (loop_ctl[LARGE]),
+      .adc_valid  (adc_valid[LARGE]),
+      .adc_sample (adc_sample[LARGE][DSG_LARGE.lanes-1:0]),
+      .eq_valid   (eq_valid[LARGE]),
+      .eq_err     (eq_err[LARGE][DSG_LARGE.lanes-1:0]),
+      .dfe_valid  (dfe_valid[LARGE]),
+      .dfe_sample (dfe_sample[LARGE][DSG_LARGE.lanes-1:0]),
+      .dfe_erasure(dfe_erasure[LARGE][DSG_LARGE.lanes-1:0]),
+      .fe_pole    (fe_pole[LARGE]),
+      .ta_active  (ta_active[LARGE])
+  );
+
+  dsg_dfe #(
+      .CFG(DSG_SMALL)
+  ) u_small (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .set        (set_in[SMALL]),
+      .set_load   (set_load[SMALL]),
+      .loop_ctl   (loop_ctl[SMALL]),
+      .adc_valid  (adc_valid[SMALL]),
+      .adc_sample (adc_sample[SMALL][DSG_SMALL.lanes-1:0]),
+      .eq_valid   (eq_valid[SMALL]),
+      .eq_err     (eq_err[SMALL][DSG_SMALL.lanes-1:0]),
+      .dfe_valid  (dfe_valid[SMALL]),
+      .dfe_sample (dfe_sample[SMALL][DSG_SMALL.lanes-1:0]),
+      .dfe_erasure(dfe_erasure[SMALL][DSG_SMALL.lanes-1:0]),
+      .fe_pole    (fe_pole[SMALL]),
+      .ta_active  (ta_active[SMALL])
+  );
+
+  int errors;
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= REPORT_LIMIT) begin
+      $display("tb_dfe: mismatch at %0t: %s", $time, what);
+    end
+  endtask
+
+  task automatic idle(input int b);
+    set_load[b]   = 1'b0;
+    loop_ctl[b]   = '0;
+    adc_valid[b]  = 1'b0;
+    adc_sample[b] = '0;
+    eq_valid[b]   = 1'b0;
+    eq_err[b]     = '0;
+  endtask
+
+  task automatic next_clock();
+    @(posedge clk);
+    #1;
+  endtask
+
+  // Load a zone with the given asymmetry coefficient and loop shifts
+  task automatic load_zone(input int b, input int asym, input int acquire, input int track,
+                           input int gear);
+    set_in[b] = '0;
+    set_in[b].valid = 1'b1;
+    set_in[b].zone.asym_a = 8'(asym);
+    set_in[b].zone.dfe_acq = SHIFT_W'(acquire);
+    set_in[b].zone.dfe_trk = SHIFT_W'(track);
+    set_in[b].zone.eq_gear = GEAR_W'(gear);
+    set_in[b].zone.pole_code = POLE_W'(b + 5);
+    set_load[b] = 1'b1;
+    next_clock();
+    set_load[b] = 1'b0;
+  endtask
+
+  // Expected output from the stated formula with a zero offset
+  function automatic int corrected(input int x, input int asym);
+    int value;
+    value = (32 * x - ((asym * x * x) >>> 7) + 8) >>> 4;
+    if (value > 127) value = 127;
+    if (value < -128) value = -128;
+    return value;
+  endfunction
+
+  // Asymmetry correction and latency with the loop idle
+  task automatic check_transfer(input int b, input int asym);
+    int unsigned lanes;
+    int samples[$];
+    logic valids[$];
+    lanes = lanes_of[b];
+    $display("tb_dfe: transfer check, %0d lanes, a = %0d", lanes, asym);
+    idle(b);
+    load_zone(b, asym, 4, 8, 100);
+    for (int clock = 0; clock < 300; clock++) begin
+      adc_valid[b] = 1'($urandom_range(3) != 0);
+      valids.push_back(adc_valid[b]);
+      for (int lane = 0; lane < int'(lanes); lane++) begin
+        int value;
+        value = $urandom_range(63) - 32;
+        adc_sample[b][lane] = ADC_W'(value);
+        samples.push_back(value);
+      end
+      #1;
+      if (clock >= 2) begin
+        if (dfe_valid[b] !== valids[clock-2]) begin
+          fail($sformatf("dfe_valid in clock %0d is not the port valid two clocks earlier", clock));
+        end
+        for (int lane = 0; lane < int'(lanes); lane++) begin
+          int x;
+          int expected;
+          int index;
+          index = (clock - 2) * int'(lanes) + lane;
+          x = samples[index];
+          if (asym == 0) begin
+            expected = 2 * x;
+          end else begin
+            expected = corrected(x, asym);
+          end
+          if (int'($signed(dfe_sample[b][lane])) != expected) begin
+            fail($sformatf(
+                 "lane %0d x = %0d a = %0d: got %0d expected %0d",
+                 lane,
+                 x,
+                 asym,
+                 $signed(
+                     dfe_sample[b][lane]
+                 ),
+                 expected
+                 ));
+          end
+        end
+      end
+      for (int lane = 0; lane < int'(lanes); lane++) begin
+        if (dfe_erasure[b][lane] !== 1'b0) fail("erasure raised");
+      end
+      if (ta_active[b] !== 1'b0) fail("asperity raised");
+      if (fe_pole[b] !== POLE_W'(b + 5)) fail("fe_pole is not the zone's pole code");
+      next_clock();
+    end
+    idle(b);
+  endtask
+
+  // One error pulse moves the offset after the stated latency
+  task automatic check_loop_latency(input int b);
+    int unsigned lanes;
+    int base_output;
+    int offset_start;
+    lanes = lanes_of[b];
+    $display("tb_dfe: loop latency check, %0d lanes", lanes);
+    idle(b);
+    load_zone(b, 0, 4, 4, 100);
+    adc_valid[b] = 1'b1;
+    for (int lane = 0; lane < int'(lanes); lane++) begin
+      adc_sample[b][lane] = ADC_W'(10);
+    end
+    loop_ctl[b].gate = 1'b1;
+    next_clock();
+    loop_ctl[b].start = 1'b1;
+    next_clock();
+    loop_ctl[b].start = 1'b0;
+    eq_valid[b] = 1'b1;
+    repeat (8) next_clock();
+    base_output  = int'($signed(dfe_sample[b][0]));
+    offset_start = int'($signed(offset_acc[b]));
+    if (base_output != 20 || offset_start != 0) begin
+      fail($sformatf("idle loop moved: sample %0d offset %0d", base_output, offset_start));
+    end
+
+    // Error of 64 on every lane for one clock
+    for (int lane = 0; lane < int'(lanes); lane++) begin
+      eq_err[b][lane] = ERR_W'(64);
+    end
+    #1;
+    next_clock();
+    eq_err[b] = '0;
+    for (int delay = 1; delay <= 8; delay++) begin
+      int offset_now;
+      int sample_now;
+      #1;
+      offset_now = int'($signed(offset_acc[b]));
+      sample_now = int'($signed(dfe_sample[b][0]));
+      // Step is the mean error of 64 at shift 4, which is 4 half steps
+      if ((delay < 4 && offset_now != 0) || (delay >= 4 && offset_now != (4 << 16))) begin
+        fail($sformatf("offset %0d clocks after the error is %0d", delay, offset_now));
+      end
+      if ((delay < 6 && sample_now != 20) || (delay >= 6 && sample_now != 16)) begin
+        fail($sformatf("sample %0d clocks after the error is %0d", delay, sample_now));
+      end
+      next_clock();
+    end
+    idle(b);
+  endtask
+
+  // Close the loop through a stand-in equalizer and remove a DC step
+  task automatic check_dc_step(input int b);
+    int unsigned lanes;
+    int bits[$];
+    int eq_line[$];
+    int dc;
+    int error_sum;
+    int saved_offset;
+    lanes = lanes_of[b];
+    dc = 6;
+    $display("tb_dfe: DC step check, %0d lanes, step of %0d ADC steps", lanes, dc);
+    idle(b);
+    load_zone(b, 0, 3, 6, 300);
+    loop_ctl[b].gate = 1'b1;
+    next_clock();
+    saved_offset = int'($signed(offset_acc[b]));
+    loop_ctl[b].start = 1'b1;
+    for (int clock = 0; clock < 1500; clock++) begin
+      int error_mean;
+      adc_valid[b] = 1'b1;
+      for (int lane = 0; lane < int'(lanes); lane++) begin
+        int bit_value;
+        bit_value = $urandom_range(1) ? 1 : -1;
+        bits.push_back(bit_value);
+        adc_sample[b][lane] = ADC_W'(8 * bit_value + ((clock >= 200) ? dc : 0));
+      end
+
+      // Stand-in equalizer: half the corrected sample against the known level
+      eq_valid[b] = 1'b0;
+      eq_err[b]   = '0;
+      error_sum   = 0;
+      if (clock >= 2 + EQ_DELAY) begin
+        eq_valid[b] = 1'b1;
+        for (int lane = 0; lane < int'(lanes); lane++) begin
+          int known;
+          int value;
+          int index;
+          index = (clock - 2 - int'(EQ_DELAY)) * int'(lanes) + lane;
+          known = 8 * bits[index];
+          index = (clock - int'(EQ_DELAY)) * int'(lanes) + lane;
+          value = eq_line[index] - known;
+          eq_err[b][lane] = ERR_W'(value);
+          error_sum += value;
+        end
+      end
+      #1;
+      for (int lane = 0; lane < int'(lanes); lane++) begin
+        eq_line.push_back(int'($signed(dfe_sample[b][lane])) >>> 1);
+      end
+      error_mean = error_sum / int'(lanes);
+      if (clock == 150 && error_mean != 0) begin
+        fail($sformatf("mean error %0d before the step", error_mean));
+      end
+      if (clock == 208 && error_mean != dc) begin
+        fail($sformatf("mean error %0d just after the step", error_mean));
+      end
+      if (clock >= 1200 && (error_mean > 1 || error_mean < -1)) begin
+        fail($sformatf("mean error %0d in clock %0d after settling", error_mean, clock));
+      end
+      if (clock % 250 == 0) begin
+        $display("tb_dfe: clock %0d mean error %0d offset %0d", clock, error_mean, $signed
+                 (offset_acc[b]) >>> 16);
+      end
+      next_clock();
+      loop_ctl[b].start = 1'b0;
+    end
+
+    // Hold freezes the loop
+    loop_ctl[b].hold = 1'b1;
+    for (int lane = 0; lane < int'(lanes); lane++) begin
+      eq_err[b][lane] = ERR_W'(40);
+    end
+    repeat (5) next_clock();
+    begin
+      int held;
+      held = int'($signed(offset_acc[b]));
+      repeat (20) next_clock();
+      if (int'($signed(offset_acc[b])) != held) fail("offset moved under hold");
+    end
+
+    // Restore returns to the value saved at the gate rise
+    loop_ctl[b].hold = 1'b0;
+    eq_err[b] = '0;
+    repeat (6) next_clock();
+    loop_ctl[b].restore = 1'b1;
+    next_clock();
+    loop_ctl[b].restore = 1'b0;
+    loop_ctl[b].gate = 1'b0;
+    if (int'($signed(offset_acc[b])) != saved_offset) begin
+      fail($sformatf("restore gave %0d, saved %0d", $signed(offset_acc[b]), saved_offset));
+    end
+
+    // A reload clears the offset
+    set_load[b] = 1'b1;
+    next_clock();
+    set_load[b] = 1'b0;
+    if (offset_acc[b] !== '0) fail("set_load left an offset");
+    idle(b);
+  endtask
+
+
+  // Asperity: moving average and clip count against the zone thresholds
+  task automatic check_asperity(input int b, input bit enable);
+    int unsigned lanes;
+    int clock_sums[$];
+    int clock_clips[$];
+    int lane_clipped[$];
+    int hang[$];
+    int clip_limit;
+    int pole_code;
+    int pole_ta;
+    int active_clocks;
+    lanes = lanes_of[b];
+    active_clocks = 0;
+    clip_limit = 3 * int'(lanes) / 2;
+    pole_code = 3;
+    pole_ta = 12;
+    $display("tb_dfe: asperity check, %0d lanes, detection %s", lanes, enable ? "on" : "off");
+    idle(b);
+    load_zone(b, 0, 4, 8, 100);
+    set_in[b].glb.ta_enable = enable;
+    set_in[b].zone.ta_level = 8'd12;
+    set_in[b].zone.ta_clip_count = 8'(clip_limit);
+    set_in[b].zone.pole_code = POLE_W'(pole_code);
+    set_in[b].zone.pole_ta = POLE_W'(pole_ta);
+    for (int clock = 0; clock < 700; clock++) begin
+      int offset;
+      int sum;
+      int clips;
+      int detect;
+      int active;
+      int window_sum;
+      int window_clips;
+
+      // Two asperities, one up with a slow decay and one down with a fast one
+      offset = 0;
+      if (clock >= 100 && clock < 104) offset = 20 * (clock - 99);
+      else if (clock >= 104 && clock < 300) offset = (80 * (300 - clock)) / 196;
+      else if (clock >= 400 && clock < 402) offset = -60 * (clock - 399);
+      else if (clock >= 402 && clock < 460) offset = (-120 * (460 - clock)) / 58;
+      adc_valid[b] = 1'($urandom_range(15) != 0);
+      sum = 0;
+      clips = 0;
+      for (int lane = 0; lane < int'(lanes); lane++) begin
+        int value;
+        value = ($urandom_range(1) ? 8 : -8) + offset + $urandom_range(2) - 1;
+        if (value > 31) value = 31;
+        if (value < -32) value = -32;
+        adc_sample[b][lane] = ADC_W'(value);
+        if (adc_valid[b]) begin
+          sum += value;
+          if (value == 31 || value == -32) clips++;
+        end
+        lane_clipped.push_back((adc_valid[b] && (value == 31 || value == -32)) ? 1 : 0);
+      end
+      clock_sums.push_back(sum);
+      clock_clips.push_back(clips);
+
+      // Reference detector over this clock and the three before it
+      window_sum   = 0;
+      window_clips = 0;
+      for (int back = 0; back < 4; back++) begin
+        if (clock >= back) begin
+          window_sum += clock_sums[clock-back];
+          window_clips += clock_clips[clock-back];
+        end
+      end
+      if (window_sum < 0) window_sum = -window_sum;
+      detect = enable && ((window_sum > 12 * 4 * int'(lanes)) || (window_clips >= clip_limit));
+      if (detect) hang.push_back(4);
+      else if (clock > 0 && hang[clock-1] > 0) hang.push_back(hang[clock-1] - 1);
+      else hang.push_back(0);
+      #1;
+
+      // Compare after the history has been flushed
+      if (clock >= 20) begin
+        active = (hang[clock-5] != 0);
+        if (int'(ta_active[b]) != active) begin
+          fail($sformatf("ta_active in clock %0d is %0d, expected %0d", clock, ta_active[b], active
+               ));
+        end
+        if (int'(fe_pole[b]) != (active ? pole_ta : pole_code)) begin
+          fail($sformatf("fe_pole in clock %0d is %0d", clock, fe_pole[b]));
+        end
+        for (int lane = 0; lane < int'(lanes); lane++) begin
+          int expected;
+          int index;
+          index = (clock - 2) * int'(lanes) + lane;
+          expected = enable && ((hang[clock-6] != 0) || (lane_clipped[index] != 0));
+          if (int'(dfe_erasure[b][lane]) != expected) begin
+            fail($sformatf(
+                 "erasure lane %0d in clock %0d is %0d, expected %0d",
+                 lane,
+                 clock,
+                 dfe_erasure[b][lane],
+                 expected
+                 ));
+          end
+        end
+      end
+      if (clock == 110 || clock == 410) begin
+        $display("tb_dfe: clock %0d ta_active %0d fe_pole %0d", clock, ta_active[b], fe_pole[b]);
+      end
+      if (ta_active[b]) active_clocks++;
+      next_clock();
+    end
+    $display("tb_dfe: asperity active in %0d clocks", active_clocks);
+    if (enable && active_clocks < 100) fail("asperities barely detected");
+    idle(b);
+  endtask
+
+  initial begin
+    errors = 0;
+    clocks = 0;
+    for (int b = 0; b < int'(BUILDS); b++) begin
+      idle(b);
+      set_in[b] = '0;
+    end
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+
+    for (int b = 0; b < int'(BUILDS); b++) begin
+      check_transfer(b, 0);
+      check_transfer(b, 37);
+      check_transfer(b, -101);
+      check_loop_latency(b);
+      check_dc_step(b);
+      check_asperity(b, 1'b1);
+      check_asperity(b, 1'b0);
+    end
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("tb_dfe: %0d mismatches", errors);
+      $display("TEST FAILED");
+      $fatal(1, "tb_dfe");
+    end
+  end
+
+endmodule

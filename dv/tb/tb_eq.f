@@ -1,0 +1,4 @@
+../../rtl/dsg_pkg.sv
+../../rtl/dsg_eq_guard.sv
+../../rtl/dsg_eq.sv
+tb_eq.sv
