@@ -33,7 +33,8 @@ def read_list(path):
 def read_known():
     known = {}
     for row in read_list(KNOWN):
-        known[row[0]] = " ".join(row[1:]) or "no reason given"
+        if row[0] != "-":
+            known[row[0]] = " ".join(row[1:]) or "no reason given"
     return known
 
 
