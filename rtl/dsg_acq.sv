@@ -1,30 +1,685 @@
 // Read-gate sequencer and sync search
 
+// Assertions are disabled by the reset, which lint reads as a synchronous use
+// verilator lint_off SYNCASYNCNET
 module dsg_acq
   import dsg_pkg::*;
+  import dsg_acq_table_pkg::*;
 #(
-  parameter dsg_cfg_t CFG = DSG_LARGE,
-  parameter type cap_req_t = dsg_cap_req_t,
-  parameter type cap_rsp_t = dsg_cap_rsp_t
+    parameter dsg_cfg_t CFG = DSG_LARGE,
+    parameter type cap_req_t = dsg_cap_req_t,
+    parameter type cap_rsp_t = dsg_cap_rsp_t
 ) (
-  input  logic                                clk,
-  input  logic                                rst_n,
-  input  dsg_set_t                            set,
-  input  logic                                read_gate,
-  input  logic                                write_gate,
-  input  logic                                zone_busy,
-  input  dsg_corr_t                           corr,
-  input  logic                                eq_valid,
-  input  logic [CFG.lanes-1:0][EQ_W-1:0]      eq_sample,
-  input  logic [CFG.lanes-1:0][EQ_W-1:0]      eq_level,
-  input  logic [CFG.lanes-1:0][ERR_W-1:0]     eq_err,
-  input  logic [CFG.lanes-1:0]                eq_erasure,
-  output dsg_loop_ctl_t                       loop_ctl,
-  output logic [CFG.lanes-1:0]                ref_valid,
-  output logic [CFG.lanes-1:0][EQ_W-1:0]      ref_level,
-  output cap_req_t                            cap_req,
-  output logic [CFG.lanes-1:0][EQ_W:0]        cap_sample,
-  input  cap_rsp_t                            cap_rsp,
-  output logic                                idle
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  dsg_set_t                                 set,
+    input  logic                                     read_gate,
+    input  logic                                     write_gate,
+    input  logic                                     zone_busy,
+    input  dsg_corr_t                                corr,
+    input  logic                                     eq_valid,
+    input  logic          [CFG.lanes-1:0][ EQ_W-1:0] eq_sample,
+    input  logic          [CFG.lanes-1:0][ EQ_W-1:0] eq_level,
+    input  logic          [CFG.lanes-1:0][ERR_W-1:0] eq_err,
+    input  logic          [CFG.lanes-1:0]            eq_erasure,
+    output dsg_loop_ctl_t                            loop_ctl,
+    output logic          [CFG.lanes-1:0]            ref_valid,
+    output logic          [CFG.lanes-1:0][ EQ_W-1:0] ref_level,
+    output cap_req_t                                 cap_req,
+    output logic          [CFG.lanes-1:0][   EQ_W:0] cap_sample,
+    input  cap_rsp_t                                 cap_rsp,
+    output logic                                     idle
 );
+
+  localparam int unsigned LANES = CFG.lanes;
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned MARK_MAX = 32;
+  localparam int unsigned MARK_IDX_W = 6;
+  localparam int unsigned HIST_SAMPLES = LANES + MARK_MAX;
+  localparam int unsigned COUNT_W = 6;
+  localparam int unsigned BEATS = SLOT_BITS / LANES;
+  localparam int unsigned BEAT_W = $clog2(BEATS);
+  localparam int unsigned POS_W = 12;
+  localparam int unsigned INDEX_W = 13;
+  localparam int unsigned DELAY = 5;
+  localparam int unsigned SETTLE = 10;
+  localparam int unsigned TONE_SLACK = 16;
+  localparam int unsigned TONE_HOLD = 32 / LANES / 2 + 1;
+  localparam int unsigned TONE_RUN_W = 4;
+  localparam int unsigned TONE_W = 10;
+  localparam int unsigned CAP_W = EQ_W + 1;
+  localparam int unsigned PRBS_W = 8;
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_OPEN,
+    ST_ANSWER,
+    ST_TONE,
+    ST_SETTLE,
+    ST_SEARCH,
+    ST_WAIT,
+    ST_DATA
+  } state_e;
+
+  typedef enum logic [0:0] {
+    MARK_SM1 = 1'b0,
+    MARK_SM2 = 1'b1
+  } mark_e;
+
+  // One period of the gap sequence, padded to a power of two so that every index is defined
+  localparam logic [127:0] PRBS_PERIOD_BITS = {ACQ_PRBS[0], ACQ_PRBS};
+  logic [127:0] prbs_period;
+
+  assign prbs_period = PRBS_PERIOD_BITS;
+
+  // Zone fields in use
+  logic signed [TGT_W-1:0] target_g0;
+  logic signed [TGT_W-1:0] target_g1;
+  logic signed [TGT_W-1:0] target_g2;
+  logic        [     10:0] gap_len;
+  logic        [      9:0] preamble_len;
+  logic        [      3:0] sync_tol;
+  logic        [     15:0] sync_timeout;
+  logic        [      7:0] eq_err_thresh;
+
+  function automatic logic [PRBS_W-1:0] mod127(input logic [INDEX_W-1:0] x);
+    logic [PRBS_W-1:0] folded;
+    folded = PRBS_W'(x[INDEX_W-1:7]) + PRBS_W'(x[6:0]);
+    folded = (folded >= PRBS_W'(ACQ_PRBS_PERIOD)) ? folded - PRBS_W'(ACQ_PRBS_PERIOD) : folded;
+    folded = (folded >= PRBS_W'(ACQ_PRBS_PERIOD)) ? folded - PRBS_W'(ACQ_PRBS_PERIOD) : folded;
+    return folded;
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [EQ_W-1:0] level_of(input logic [2:0] bits);
+    return target_level(target_g0, target_g1, target_g2, bits);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Zone constants, registered
+  logic [         3:0][EQ_W-1:0] pre_level;
+  logic [    EQ_W-1:0]           mark_level [2][MARK_MAX];
+  logic [MARK_MAX-1:0]           mark_mask;
+  logic [ INDEX_W-1:0]           known_end;
+  logic [ INDEX_W-1:0]           sm2_last;
+  logic [  TONE_W-1:0]           tone_limit;
+
+  assign target_g0     = set.zone.target_g0;
+  assign target_g1     = set.zone.target_g1;
+  assign target_g2     = set.zone.target_g2;
+  assign gap_len       = set.zone.gap_len;
+  assign preamble_len  = set.zone.preamble_len;
+  assign sync_tol      = set.zone.sync_tol;
+  assign sync_timeout  = set.zone.sync_timeout;
+  assign eq_err_thresh = set.zone.eq_err_thresh;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_level  <= '0;
+      mark_level <= '{default: '0};
+      mark_mask  <= '0;
+      known_end  <= '0;
+      sm2_last   <= '0;
+      tone_limit <= '0;
+    end else begin
+      logic [MARK_IDX_W-1:0] len;
+      logic [  MARK_MAX+1:0] ext1;
+      logic [  MARK_MAX+1:0] ext2;
+      logic                  gap_newer;
+      logic                  gap_older;
+      len = (set.glb.sm_len > MARK_IDX_W'(MARK_MAX)) ? MARK_IDX_W'(MARK_MAX) : set.glb.sm_len;
+      gap_newer = prbs_period[7'(mod127(INDEX_W'(gap_len)-INDEX_W'(1)))];
+      gap_older = prbs_period[7'(mod127(INDEX_W'(gap_len)-INDEX_W'(2)))];
+      ext1 = (MARK_MAX + 2)'(set.glb.sm1) & (((MARK_MAX + 2)'(1) << len) - 1'b1);
+      ext2 = ((MARK_MAX + 2)'(set.glb.sm2) & (((MARK_MAX + 2)'(1) << len) - 1'b1))
+           | ((MARK_MAX + 2)'({gap_older, gap_newer}) << len);
+      for (int j = 0; j < MARK_MAX; j++) begin
+        mark_level[MARK_SM1][j] <= level_of({ext1[j], ext1[j+1], ext1[j+2]});
+        mark_level[MARK_SM2][j] <= level_of({ext2[j], ext2[j+1], ext2[j+2]});
+        mark_mask[j]            <= j < int'(len);
+      end
+      pre_level[0] <= level_of(3'b100);
+      pre_level[1] <= level_of(3'b110);
+      pre_level[2] <= level_of(3'b011);
+      pre_level[3] <= level_of(3'b001);
+      known_end    <= INDEX_W'(gap_len) + INDEX_W'(len);
+      sm2_last     <= INDEX_W'(gap_len) + INDEX_W'(len) - 1'b1;
+      tone_limit   <= TONE_W'(preamble_len >> LANE_W) + TONE_W'(TONE_SLACK);
+    end
+  end
+
+  // Sequencer state
+  state_e                    state;
+  logic                      gate_q;
+  logic                      gate_rise;
+  dsg_end_e                  refusal;
+  logic                      refusal_set;
+  logic     [    TONE_W-1:0] tone_count;
+  logic     [TONE_RUN_W-1:0] tone_run;
+  logic                      tone_ok;
+  logic     [    GEAR_W-1:0] step_count;
+  logic     [     POS_W-1:0] pos;
+  logic     [     POS_W-1:0] data_clock;
+  logic     [    LANE_W-1:0] data_lane;
+  logic     [    BEAT_W-1:0] beat_count;
+  logic                      framed_sm2;
+  logic     [           1:0] lock_q;
+  logic                      pre_refs;
+  logic                      gap_refs;
+  logic     [   INDEX_W-1:0] gap_base;
+  logic     [    PRBS_W-1:0] gap_ptr;
+
+  assign gate_rise = read_gate && !gate_q;
+
+  // Lock check
+  logic       lock_hit;
+  logic [1:0] lock_rot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_hit <= 1'b0;
+      lock_rot <= '0;
+    end else begin
+      logic       err_ok;
+      logic [3:0] match;
+      err_ok = 1'b1;
+      match  = '1;
+      for (int l = 0; l < LANES; l++) begin
+        logic signed [ERR_W-1:0] err;
+        logic        [ERR_W-1:0] err_abs;
+        err     = $signed(eq_err[l]);
+        err_abs = err[ERR_W-1] ? ERR_W'(-err) : ERR_W'(err);
+        if (err_abs > eq_err_thresh) begin
+          err_ok = 1'b0;
+        end
+        for (int q = 0; q < 4; q++) begin
+          if (eq_level[l] != pre_level[(l+q)%4]) match[q] = 1'b0;
+        end
+      end
+      lock_hit <= eq_valid && (state == ST_SETTLE) && (step_count >= GEAR_W'(SETTLE)) && err_ok
+                  && (match != '0);
+      lock_rot <= match[0] ? 2'd0 : match[1] ? 2'd1 : match[2] ? 2'd2 : 2'd3;
+    end
+  end
+
+  // Level history, newest sample first
+  logic [EQ_W-1:0] hist       [HIST_SAMPLES];
+  logic            search_en1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist       <= '{default: '0};
+      search_en1 <= 1'b0;
+    end else begin
+      search_en1 <= eq_valid && (state == ST_SEARCH);
+      if (eq_valid) begin
+        for (int a = 0; a < HIST_SAMPLES; a++) begin
+          if (a < LANES) begin
+            hist[a] <= eq_level[LANES-1-a];
+          end else begin
+            hist[a] <= hist[a-LANES];
+          end
+        end
+      end
+    end
+  end
+
+  // Mismatches per mark, end lane and mark bit
+  logic [MARK_MAX-1:0] miss       [2][LANES];
+  logic                search_en2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss       <= '{default: '0};
+      search_en2 <= 1'b0;
+    end else begin
+      search_en2 <= search_en1;
+      for (int k = 0; k < 2; k++) begin
+        for (int o = 0; o < LANES; o++) begin
+          for (int j = 0; j < MARK_MAX; j++) begin
+            miss[k][o][j] <= mark_mask[j] && (hist[LANES-1-o+j] != mark_level[k][j]);
+          end
+        end
+      end
+    end
+  end
+
+  // Mismatch counts
+  logic [1:0][LANES-1:0][COUNT_W-1:0] miss_count;
+  logic                               search_en3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_count <= '0;
+      search_en3 <= 1'b0;
+    end else begin
+      search_en3 <= search_en2;
+      for (int k = 0; k < 2; k++) begin
+        for (int o = 0; o < LANES; o++) begin
+          logic [COUNT_W-1:0] total;
+          total = '0;
+          for (int j = 0; j < MARK_MAX; j++) begin
+            total = total + COUNT_W'(miss[k][o][j]);
+          end
+          miss_count[k][o] <= total;
+        end
+      end
+    end
+  end
+
+  // Hits against the tolerance
+  logic [1:0][LANES-1:0] mark_hit;
+  logic                  search_en4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_hit   <= '0;
+      search_en4 <= 1'b0;
+    end else begin
+      search_en4 <= search_en3;
+      for (int k = 0; k < 2; k++) begin
+        for (int o = 0; o < LANES; o++) begin
+          mark_hit[k][o] <= miss_count[k][o] <= COUNT_W'(sync_tol);
+        end
+      end
+    end
+  end
+
+  // Found mark and its end lane
+  logic              found;
+  logic              found_sm2;
+  logic [LANE_W-1:0] found_lane;
+
+  always_comb begin
+    found      = 1'b0;
+    found_sm2  = 1'b0;
+    found_lane = '0;
+    if (search_en4 && (state == ST_SEARCH)) begin
+      if (mark_hit[MARK_SM1] != '0) begin
+        found = 1'b1;
+        for (int o = LANES - 1; o >= 0; o--) begin
+          if (mark_hit[MARK_SM1][o]) found_lane = LANE_W'(o);
+        end
+      end else if (mark_hit[MARK_SM2] != '0) begin
+        found     = 1'b1;
+        found_sm2 = 1'b1;
+        for (int o = LANES - 1; o >= 0; o--) begin
+          if (mark_hit[MARK_SM2][o]) found_lane = LANE_W'(o);
+        end
+      end
+    end
+  end
+
+  // Data field start, in samples after lane 0 of the mark's clock
+  logic [INDEX_W-1:0] data_offset;
+
+  assign data_offset = INDEX_W'(found_lane) + 1'b1 + (found_sm2 ? '0 : known_end);
+
+  // Capture delay line
+  logic [LANES-1:0][CAP_W-1:0] delay_line[DELAY];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delay_line <= '{default: '0};
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        delay_line[0][l] <= {eq_erasure[l], eq_sample[l]};
+      end
+      for (int d = 1; d < DELAY; d++) begin
+        delay_line[d] <= delay_line[d-1];
+      end
+    end
+  end
+
+  // Lane-aligned beat
+  logic [LANES-1:0][CAP_W-1:0] beat_samples;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      logic [LANE_W:0] source;
+      source = (LANE_W + 1)'(data_lane) + (LANE_W + 1)'(l);
+      if (source < (LANE_W + 1)'(LANES)) begin
+        beat_samples[l] = delay_line[DELAY-1][source[LANE_W-1:0]];
+      end else begin
+        beat_samples[l] = delay_line[DELAY-2][source[LANE_W-1:0]];
+      end
+    end
+  end
+
+  // Gap and SM2 levels after SM1
+  logic [LANES-1:0]           gap_valid;
+  logic [LANES-1:0][EQ_W-1:0] gap_level;
+
+  always_comb begin
+    logic [LANES+1:0] bits;
+    for (int j = 0; j < LANES + 2; j++) begin
+      logic        [INDEX_W-1:0] index;
+      logic signed [   PRBS_W:0] ptr;
+      logic        [        4:0] sm2_index;
+      index = gap_base + INDEX_W'(j) - INDEX_W'(2);
+      ptr   = $signed({1'b0, gap_ptr}) + (PRBS_W + 1)'(j) - (PRBS_W + 1)'(2);
+      if (ptr < 0) begin
+        ptr = ptr + (PRBS_W + 1)'(ACQ_PRBS_PERIOD);
+      end else if (ptr >= (PRBS_W + 1)'(ACQ_PRBS_PERIOD)) begin
+        ptr = ptr - (PRBS_W + 1)'(ACQ_PRBS_PERIOD);
+      end
+      sm2_index = 5'(sm2_last - index);
+      if (index < INDEX_W'(gap_len)) begin
+        bits[j] = prbs_period[ptr[6:0]];
+      end else begin
+        bits[j] = set.glb.sm2[sm2_index];
+      end
+    end
+    for (int l = 0; l < LANES; l++) begin
+      gap_valid[l] = gap_refs && ((gap_base + INDEX_W'(l)) < known_end);
+      gap_level[l] = level_of({bits[l+2], bits[l+1], bits[l]});
+    end
+  end
+
+  // Preamble pattern check for the known preamble levels
+  logic [LANES-1:0][EQ_W-1:0] pre_pattern;
+  logic                       pre_match;
+
+  always_comb begin
+    int misses;
+    misses = 0;
+    for (int l = 0; l < LANES; l++) begin
+      pre_pattern[l] = pre_level[(LANE_W'(l)+LANE_W'(lock_q))%4];
+      if (eq_level[l] != pre_pattern[l]) misses++;
+    end
+    pre_match = eq_valid && (misses <= 1);
+  end
+
+  // Tone held long enough that the whole window lies in the preamble
+  assign tone_ok = corr.valid && corr.tone && (tone_run >= TONE_RUN_W'(TONE_HOLD - 1));
+
+  // Sequencer
+  state_e   state_next;
+  cap_req_t req_next;
+  logic     start_next;
+  logic     restore_next;
+
+  always_comb begin
+    state_next   = state;
+    req_next     = '0;
+    start_next   = 1'b0;
+    restore_next = 1'b0;
+    unique case (state)
+      ST_IDLE: begin
+        if (gate_rise) state_next = ST_OPEN;
+      end
+      ST_OPEN: begin
+        state_next = ST_ANSWER;
+      end
+      ST_ANSWER: begin
+        if (cap_rsp.accept && refusal_set) begin
+          req_next.close  = 1'b1;
+          req_next.reason = refusal;
+          state_next      = ST_IDLE;
+        end else if (cap_rsp.accept) begin
+          state_next = ST_TONE;
+        end else begin
+          state_next = ST_IDLE;
+        end
+      end
+      ST_TONE: begin
+        if (!read_gate || (!tone_ok && tone_count == tone_limit)) begin
+          req_next.close  = 1'b1;
+          req_next.reason = END_NO_TONE;
+          restore_next    = 1'b1;
+          state_next      = ST_IDLE;
+        end else if (tone_ok) begin
+          start_next = 1'b1;
+          state_next = ST_SETTLE;
+        end
+      end
+      ST_SETTLE: begin
+        if (!read_gate) begin
+          req_next.close  = 1'b1;
+          req_next.reason = END_GATE_DROP;
+          restore_next    = 1'b1;
+          state_next      = ST_IDLE;
+        end else if (lock_hit) begin
+          state_next = ST_SEARCH;
+        end else if (step_count >= sync_timeout) begin
+          req_next.close  = 1'b1;
+          req_next.reason = END_SYNC_TIMEOUT;
+          restore_next    = 1'b1;
+          state_next      = ST_IDLE;
+        end
+      end
+      ST_SEARCH: begin
+        if (!read_gate) begin
+          req_next.close  = 1'b1;
+          req_next.reason = END_GATE_DROP;
+          restore_next    = 1'b1;
+          state_next      = ST_IDLE;
+        end else if (found) begin
+          state_next = ST_WAIT;
+        end else if (step_count == sync_timeout) begin
+          req_next.close  = 1'b1;
+          req_next.reason = END_SYNC_TIMEOUT;
+          restore_next    = 1'b1;
+          state_next      = ST_IDLE;
+        end
+      end
+      ST_WAIT: begin
+        if (!read_gate) begin
+          req_next.close  = 1'b1;
+          req_next.reason = END_GATE_DROP;
+          state_next      = ST_IDLE;
+        end else if (pos == data_clock + POS_W'(DELAY)) begin
+          req_next.beat       = 1'b1;
+          req_next.first      = 1'b1;
+          req_next.sm2_framed = framed_sm2;
+          state_next          = ST_DATA;
+        end
+      end
+      ST_DATA: begin
+        if (!read_gate) begin
+          req_next.close  = 1'b1;
+          req_next.reason = END_GATE_DROP;
+          state_next      = ST_IDLE;
+        end else begin
+          req_next.beat = 1'b1;
+          if (beat_count == BEAT_W'(BEATS - 1)) begin
+            req_next.last = 1'b1;
+            state_next    = ST_IDLE;
+          end
+        end
+      end
+      default: state_next = ST_IDLE;
+    endcase
+    if (state_next == ST_OPEN) begin
+      req_next.open = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state       <= ST_IDLE;
+      gate_q      <= 1'b1;
+      refusal     <= END_OK;
+      refusal_set <= 1'b0;
+      tone_count  <= '0;
+      tone_run    <= '0;
+      step_count  <= '0;
+      pos         <= '0;
+      data_clock  <= '0;
+      data_lane   <= '0;
+      beat_count  <= '0;
+      framed_sm2  <= 1'b0;
+      lock_q      <= '0;
+      pre_refs    <= 1'b0;
+      gap_refs    <= 1'b0;
+      gap_base    <= '0;
+      gap_ptr     <= '0;
+      cap_req     <= '0;
+      cap_sample  <= '0;
+      loop_ctl    <= '0;
+      ref_valid   <= '0;
+      ref_level   <= '0;
+    end else begin
+      state  <= state_next;
+      gate_q <= read_gate;
+
+      // Latch the refusal reason with the rising gate
+      if (state == ST_IDLE && gate_rise) begin
+        refusal_set <= write_gate || zone_busy || !set.valid;
+        refusal     <= write_gate ? END_ABORTED : END_NO_ZONE;
+      end
+
+      // Count clocks in the waiting states
+      tone_count <= (state == ST_TONE) ? tone_count + 1'b1 : '0;
+      if (!(corr.valid && corr.tone)) begin
+        tone_run <= '0;
+      end else if (tone_run != '1) begin
+        tone_run <= tone_run + 1'b1;
+      end
+      if (start_next || (state == ST_SETTLE && state_next == ST_SEARCH)) begin
+        step_count <= '0;
+      end else if (step_count != '1) begin
+        step_count <= step_count + 1'b1;
+      end
+
+      // Record the lock rotation, and end the preamble levels at the first clock off the pattern
+      if (state == ST_SETTLE && lock_hit) begin
+        lock_q <= lock_rot;
+      end
+      pre_refs <= (state == ST_SETTLE) ? lock_hit : pre_refs && pre_match && (state_next == ST_SEARCH);
+
+      // Place the data field
+      if (state == ST_SEARCH && state_next == ST_WAIT) begin
+        pos        <= POS_W'(DELAY);
+        data_clock <= POS_W'(data_offset >> LANE_W);
+        data_lane  <= data_offset[LANE_W-1:0];
+        framed_sm2 <= found_sm2;
+        gap_refs   <= !found_sm2;
+        gap_base   <= INDEX_W'(6 * LANES) - INDEX_W'(found_lane) - 1'b1;
+        gap_ptr    <= PRBS_W'(6 * LANES) - PRBS_W'(found_lane) - 1'b1;
+      end else begin
+        pos <= (pos != '1) ? pos + 1'b1 : pos;
+        if (gap_refs) begin
+          gap_base <= gap_base + INDEX_W'(LANES);
+          gap_ptr  <= mod127(INDEX_W'(gap_ptr) + INDEX_W'(LANES));
+        end
+      end
+      if (state_next == ST_IDLE || (gap_refs && gap_base >= known_end)) begin
+        gap_refs <= 1'b0;
+      end
+
+      // Count beats
+      if (req_next.first) begin
+        beat_count <= BEAT_W'(1);
+      end else if (req_next.beat) begin
+        beat_count <= beat_count + 1'b1;
+      end
+
+      // Capture outputs
+      cap_req <= req_next;
+      if (req_next.beat) begin
+        cap_sample <= beat_samples;
+      end
+
+      // Loop control
+      loop_ctl.gate <= state_next inside {ST_TONE, ST_SETTLE, ST_SEARCH, ST_WAIT, ST_DATA};
+      loop_ctl.start <= start_next;
+      loop_ctl.locked <= state_next inside {ST_SEARCH, ST_WAIT, ST_DATA};
+      loop_ctl.data_field <= (state_next inside {ST_WAIT, ST_DATA})
+                             && (((state == ST_SEARCH) ? POS_W'(DELAY) : pos + 1'b1)
+                                 >= ((state == ST_SEARCH) ? POS_W'(data_offset >> LANE_W)
+                                                          : data_clock));
+      loop_ctl.hold <= set.glb.loop_freeze;
+      loop_ctl.restore <= restore_next;
+
+      // Known levels for the next eq output
+      if (state == ST_SEARCH && state_next == ST_SEARCH) begin
+        ref_valid <= {LANES{pre_refs && pre_match}};
+        ref_level <= pre_pattern;
+      end else if (gap_refs && state_next != ST_IDLE) begin
+        ref_valid <= gap_valid;
+        ref_level <= gap_level;
+      end else begin
+        ref_valid <= '0;
+        ref_level <= '0;
+      end
+    end
+  end
+
+  assign idle = (state == ST_IDLE) && !read_gate;
+
+  // Inputs and bits that this unit does not read
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_inputs;
+  assign unused_inputs = ^{set, corr, cap_rsp};
+  // verilator lint_on UNUSEDSIGNAL
+
+`ifndef SYNTHESIS
+  // Sector bookkeeping for the checks below
+  logic            sector_open;
+  logic [BEAT_W:0] beats_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sector_open <= 1'b0;
+      beats_seen  <= '0;
+    end else begin
+      if (state == ST_ANSWER && cap_rsp.accept) begin
+        sector_open <= 1'b1;
+      end else if (cap_req.close || cap_req.last) begin
+        sector_open <= 1'b0;
+      end
+      if (cap_req.first) begin
+        beats_seen <= 1;
+      end else if (cap_req.beat) begin
+        beats_seen <= beats_seen + 1'b1;
+      end
+    end
+  end
+
+  a_open_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cap_req.open |=> (cap_rsp.accept != cap_rsp.refuse))
+  else $error("open not answered by exactly one of accept and refuse");
+
+  a_answer_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cap_rsp.accept && cap_rsp.refuse))
+  else $error("accept and refuse together");
+
+  a_req_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {cap_req.open, cap_req.close, cap_req.beat}
+  ))
+  else $error("open, close and beat together");
+
+  a_first_is_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) (cap_req.first || cap_req.last) |-> cap_req.beat)
+  else $error("first or last without a beat");
+
+  a_end_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (cap_req.close || cap_req.last) |-> (sector_open || $past(
+      state == ST_ANSWER
+  )))
+  else $error("sector ended twice");
+
+  a_beats_in_sector :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_req.beat |-> sector_open)
+  else $error("beat outside an accepted sector");
+
+  a_beat_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cap_req.last |-> (beats_seen == (BEAT_W + 1)'(BEATS - 1)))
+  else $error("wrong number of beats");
+
+  a_start_with_gate :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_ctl.start |-> loop_ctl.gate)
+  else $error("start without gate");
+
+  a_restore_with_close :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_ctl.restore |-> cap_req.close)
+  else $error("restore without close");
+`endif
+
 endmodule
+// verilator lint_on SYNCASYNCNET

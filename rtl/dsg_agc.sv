@@ -1,20 +1,262 @@
 // Gain loop
 
+// Assertions are disabled by the reset, which lint reads as a synchronous use
+// verilator lint_off SYNCASYNCNET
 module dsg_agc
   import dsg_pkg::*;
+  import dsg_acq_table_pkg::*;
 #(
-  parameter dsg_cfg_t CFG = DSG_LARGE
+    parameter dsg_cfg_t CFG = DSG_LARGE
 ) (
-  input  logic                                clk,
-  input  logic                                rst_n,
-  input  dsg_set_t                            set,
-  input  logic                                set_load,
-  input  dsg_loop_ctl_t                       loop_ctl,
-  input  logic                                ta_active,
-  input  dsg_corr_t                           corr,
-  input  logic                                eq_valid,
-  input  logic [CFG.lanes-1:0][EQ_W-1:0]      eq_level,
-  input  logic [CFG.lanes-1:0][ERR_W-1:0]     eq_err,
-  output logic [GAIN_W-1:0]                   fe_gain
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  dsg_set_t                                 set,
+    input  logic                                     set_load,
+    input  dsg_loop_ctl_t                            loop_ctl,
+    input  logic                                     ta_active,
+    input  dsg_corr_t                                corr,
+    input  logic                                     eq_valid,
+    input  logic          [CFG.lanes-1:0][ EQ_W-1:0] eq_level,
+    input  logic          [CFG.lanes-1:0][ERR_W-1:0] eq_err,
+    output logic          [   GAIN_W-1:0]            fe_gain
 );
+
+  localparam int unsigned LANES = CFG.lanes;
+  localparam int unsigned CORR_W = 16;
+  localparam int unsigned MAG_W = 18;
+  localparam int unsigned LOG_W = 12;
+  localparam int unsigned LANE_ERR_W = ERR_W + 1;
+  localparam int unsigned ESUM_W = 12;
+  localparam int unsigned FRAC_W = 12;
+  localparam int unsigned ACC_W = GAIN_W + FRAC_W;
+  localparam int unsigned DELTA_W = 24;
+  localparam int unsigned STEP_W = 14;
+  localparam int unsigned SETTLE = 10;
+  localparam int unsigned LOG_REF = 1025;
+
+  // Leading-one logarithm, 128 steps per octave
+  function automatic logic [LOG_W-1:0] log_code(input logic [CORR_W-1:0] x);
+    logic [3:0] lead;
+    // verilator lint_off UNUSEDSIGNAL
+    logic [CORR_W+5:0] scaled;
+    // verilator lint_on UNUSEDSIGNAL
+    lead = '0;
+    for (int b = 0; b < CORR_W; b++) begin
+      if (x[b]) lead = 4'(b);
+    end
+    scaled = {x, 6'b000000} >> lead;
+    return LOG_W'({lead, 7'b0000000}) + LOG_W'(ACQ_LOG[scaled[5:0]]);
+  endfunction
+
+  function automatic logic [CORR_W-1:0] magnitude(input logic signed [CORR_W-1:0] x);
+    return x[CORR_W-1] ? CORR_W'(-x) : CORR_W'(x);
+  endfunction
+
+  // Loop control copies
+  logic              gate_q;
+  logic              started;
+  logic [GEAR_W-1:0] gear_count;
+  logic              gate_rise;
+  logic              flush;
+
+  assign gate_rise = loop_ctl.gate && !gate_q;
+  assign flush     = set_load || loop_ctl.restore;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_q     <= 1'b0;
+      started    <= 1'b0;
+      gear_count <= '0;
+    end else begin
+      gate_q  <= loop_ctl.gate;
+      started <= loop_ctl.gate && (started || loop_ctl.start);
+      if (loop_ctl.start) begin
+        gear_count <= GEAR_W'(1);
+      end else if (gear_count != '1) begin
+        gear_count <= gear_count + 1'b1;
+      end
+    end
+  end
+
+  // Gain step, magnitude legs
+  logic [CORR_W-1:0] leg_max;
+  logic [CORR_W-1:0] leg_min;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leg_max <= '0;
+      leg_min <= '0;
+    end else begin
+      logic [CORR_W-1:0] abs_i;
+      logic [CORR_W-1:0] abs_q;
+      abs_i = magnitude(corr.in_phase);
+      abs_q = magnitude(corr.quadrature);
+      leg_max <= (abs_i >= abs_q) ? abs_i : abs_q;
+      leg_min <= (abs_i >= abs_q) ? abs_q : abs_i;
+    end
+  end
+
+  // Gain step, magnitude estimate
+  logic [MAG_W-1:0] tone_mag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tone_mag <= '0;
+    end else begin
+      logic [MAG_W-1:0] blend;
+      blend = MAG_W'(leg_max) - MAG_W'(leg_max >> 3) + MAG_W'(leg_min >> 1);
+      tone_mag <= (blend > MAG_W'(leg_max)) ? blend : MAG_W'(leg_max);
+    end
+  end
+
+  // Gain step, logarithm
+  logic signed [STEP_W-1:0] gain_step;
+  logic                     start_q;
+  logic                     start_qq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gain_step <= '0;
+      start_q   <= 1'b0;
+      start_qq  <= 1'b0;
+    end else begin
+      logic [CORR_W-1:0] mag_clip;
+      mag_clip = (tone_mag > MAG_W'(2 ** CORR_W - 1)) ? '1 : CORR_W'(tone_mag);
+      if (tone_mag == '0) begin
+        gain_step <= '0;
+      end else begin
+        gain_step <= STEP_W'((int'(LOG_REF) - int'(log_code(mag_clip)) + 2) >>> 2);
+      end
+      start_q  <= loop_ctl.start;
+      start_qq <= start_q;
+    end
+  end
+
+  // Gain error per lane
+  logic signed [LANES-1:0][LANE_ERR_W-1:0] lane_err;
+  logic                                    err_en1;
+  logic                                    err_trk1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_err <= '0;
+      err_en1  <= 1'b0;
+      err_trk1 <= 1'b0;
+    end else begin
+      err_en1 <= eq_valid && loop_ctl.gate && started && (gear_count >= GEAR_W'(SETTLE))
+                 && !loop_ctl.hold && !ta_active && !flush;
+      err_trk1 <= gear_count >= set.zone.agc_gear;
+      for (int l = 0; l < LANES; l++) begin
+        logic signed [LANE_ERR_W-1:0] err;
+        logic signed [      EQ_W-1:0] level;
+        err   = LANE_ERR_W'($signed(eq_err[l]));
+        level = $signed(eq_level[l]);
+        if (level > 0) begin
+          lane_err[l] <= err;
+        end else if (level < 0) begin
+          lane_err[l] <= -err;
+        end else begin
+          lane_err[l] <= '0;
+        end
+      end
+    end
+  end
+
+  // Gain error sum
+  logic signed [ESUM_W-1:0] err_sum;
+  logic                     err_en2;
+  logic                     err_trk2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_sum  <= '0;
+      err_en2  <= 1'b0;
+      err_trk2 <= 1'b0;
+    end else begin
+      logic signed [ESUM_W-1:0] sum;
+      sum = '0;
+      for (int l = 0; l < LANES; l++) begin
+        sum = sum + ESUM_W'($signed(lane_err[l]));
+      end
+      err_sum  <= sum;
+      err_en2  <= err_en1 && !flush;
+      err_trk2 <= err_trk1;
+    end
+  end
+
+  // Gain accumulator
+  logic        [SHIFT_W-1:0] gain_shift;
+  logic signed [DELTA_W-1:0] gain_delta;
+  logic signed [DELTA_W-1:0] acc_sum;
+  logic        [  ACC_W-1:0] gain_acc;
+  logic        [  ACC_W-1:0] saved_acc;
+  logic        [  ACC_W-1:0] acc_next;
+
+  assign gain_shift = err_trk2 ? set.zone.agc_trk : set.zone.agc_acq;
+  assign gain_delta = (DELTA_W'(err_sum) <<< 8) >>> gain_shift;
+
+  always_comb begin
+    acc_sum = $signed(DELTA_W'(gain_acc)) - (err_en2 ? gain_delta : '0) +
+        (start_qq ? DELTA_W'($signed({gain_step, {FRAC_W{1'b0}}})) : '0);
+    if (acc_sum < 0) begin
+      acc_next = '0;
+    end else if (acc_sum > DELTA_W'(2 ** ACC_W - 1)) begin
+      acc_next = '1;
+    end else begin
+      acc_next = ACC_W'(acc_sum);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gain_acc  <= '0;
+      saved_acc <= '0;
+    end else begin
+      if (set_load) begin
+        gain_acc  <= {set.zone.gain_init, {FRAC_W{1'b0}}};
+        saved_acc <= {set.zone.gain_init, {FRAC_W{1'b0}}};
+      end else if (loop_ctl.restore) begin
+        gain_acc <= saved_acc;
+      end else begin
+        gain_acc <= acc_next;
+        if (gate_rise) begin
+          saved_acc <= gain_acc;
+        end
+      end
+    end
+  end
+
+  assign fe_gain = gain_acc[ACC_W-1:FRAC_W];
+
+  // Inputs and bits that this unit does not read
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_inputs;
+  assign unused_inputs = ^{set, loop_ctl, corr};
+  // verilator lint_on UNUSEDSIGNAL
+
+`ifndef SYNTHESIS
+  // Accumulator saturates and never wraps
+  a_gain_down :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!flush && !start_qq && err_en2 && gain_delta > 0) |=> (gain_acc <= $past(
+      gain_acc
+  )))
+  else $error("gain accumulator wrapped upward");
+
+  a_gain_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!flush && !start_qq && err_en2 && gain_delta < 0) |=> (gain_acc >= $past(
+      gain_acc
+  )))
+  else $error("gain accumulator wrapped downward");
+
+  a_step_only_on_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!flush && !start_qq && !err_en2) |=> (gain_acc == $past(
+      gain_acc
+  )))
+  else $error("gain code moved without an update");
+`endif
+
 endmodule
+// verilator lint_on SYNCASYNCNET

@@ -1,23 +1,518 @@
 // Timing recovery
 
+// Assertions are disabled by the reset, which lint reads as a synchronous use
+// verilator lint_off SYNCASYNCNET
 module dsg_tim
   import dsg_pkg::*;
+  import dsg_acq_table_pkg::*;
 #(
-  parameter dsg_cfg_t CFG = DSG_LARGE
+    parameter dsg_cfg_t CFG = DSG_LARGE
 ) (
-  input  logic                                clk,
-  input  logic                                rst_n,
-  input  dsg_set_t                            set,
-  input  logic                                set_load,
-  input  dsg_loop_ctl_t                       loop_ctl,
-  input  logic                                ta_active,
-  input  logic                                adc_valid,
-  input  logic [CFG.lanes-1:0][ADC_W-1:0]     adc_sample,
-  input  logic                                eq_valid,
-  input  logic [CFG.lanes-1:0][EQ_W-1:0]      eq_sample,
-  input  logic [CFG.lanes-1:0][EQ_W-1:0]      eq_level,
-  input  logic [CFG.lanes-1:0][ERR_W-1:0]     eq_err,
-  output dsg_corr_t                           corr,
-  output logic [PHASE_W-1:0]                  fe_phase
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  dsg_set_t                                 set,
+    input  logic                                     set_load,
+    input  dsg_loop_ctl_t                            loop_ctl,
+    input  logic                                     ta_active,
+    input  logic                                     adc_valid,
+    input  logic          [CFG.lanes-1:0][ADC_W-1:0] adc_sample,
+    input  logic                                     eq_valid,
+    input  logic          [CFG.lanes-1:0][ EQ_W-1:0] eq_sample,
+    input  logic          [CFG.lanes-1:0][ EQ_W-1:0] eq_level,
+    input  logic          [CFG.lanes-1:0][ERR_W-1:0] eq_err,
+    output dsg_corr_t                                corr,
+    output logic          [  PHASE_W-1:0]            fe_phase
 );
+
+  localparam int unsigned LANES = CFG.lanes;
+  localparam int unsigned WINDOW = 32 / LANES;
+  localparam int unsigned PART_W = 10;
+  localparam int unsigned SUM_W = 14;
+  localparam int unsigned CORR_W = 16;
+  localparam int unsigned LOG_W = 12;
+  localparam int unsigned REF_W = 9;
+  localparam int unsigned PROD_W = EQ_W + REF_W;
+  localparam int unsigned TED_W = 20;
+  localparam int unsigned FRAC_W = 12;
+  localparam int unsigned ACC_W = PHASE_W + FRAC_W;
+  localparam int unsigned DELTA_W = 30;
+  localparam int unsigned FIR_SUM_W = TAP_W + 3;
+  localparam int unsigned SETTLE = 10;
+  localparam int unsigned TONE_FLOOR = 64;
+  localparam int MAX_MOVE = 63 * (2 ** FRAC_W);
+
+  // Leading-one logarithm, 128 steps per octave
+  function automatic logic [LOG_W-1:0] log_code(input logic [CORR_W-1:0] x);
+    logic [3:0] lead;
+    // verilator lint_off UNUSEDSIGNAL
+    logic [CORR_W+5:0] scaled;
+    // verilator lint_on UNUSEDSIGNAL
+    lead = '0;
+    for (int b = 0; b < CORR_W; b++) begin
+      if (x[b]) lead = 4'(b);
+    end
+    scaled = {x, 6'b000000} >> lead;
+    return LOG_W'({lead, 7'b0000000}) + LOG_W'(ACQ_LOG[scaled[5:0]]);
+  endfunction
+
+  function automatic logic [CORR_W-1:0] magnitude(input logic signed [CORR_W-1:0] x);
+    return x[CORR_W-1] ? CORR_W'(-x) : CORR_W'(x);
+  endfunction
+
+  // Quadrant fold of a vector into the logarithms of its two legs
+  typedef struct packed {
+    logic             zero;
+    logic [LOG_W-1:0] log_u;
+    logic [LOG_W-1:0] log_v;
+  } fold_t;
+
+  function automatic fold_t fold_vector(input logic signed [CORR_W-1:0] x,
+                                        input logic signed [CORR_W-1:0] y);
+    logic  [CORR_W-1:0] ax;
+    logic  [CORR_W-1:0] ay;
+    logic               same;
+    fold_t              result;
+    ax = magnitude(x);
+    ay = magnitude(y);
+    same = (x > 0 && y >= 0) || (x < 0 && y <= 0);
+    result.zero = (ax == '0) || (ay == '0);
+    result.log_u = same ? log_code(ax) : log_code(ay);
+    result.log_v = same ? log_code(ay) : log_code(ax);
+    return result;
+  endfunction
+
+  function automatic logic [PHASE_W-1:0] fold_angle(input fold_t f);
+    logic signed [    LOG_W:0] diff;
+    logic        [    LOG_W:0] distance;
+    logic        [        7:0] index;
+    logic        [PHASE_W-1:0] angle;
+    diff = $signed({1'b0, f.log_u}) - $signed({1'b0, f.log_v});
+    distance = diff[LOG_W] ? (LOG_W + 1)'(-diff) : (LOG_W + 1)'(diff);
+    distance = distance + (LOG_W + 1)'(2);
+    index = (distance > (LOG_W + 1)'(1023)) ? 8'd255 : distance[9:2];
+    angle = ACQ_ATAN[index];
+    if (f.zero) return '0;
+    return diff > 0 ? angle : PHASE_W'(-angle);
+  endfunction
+
+  // Loop control copies
+  logic              gate_q;
+  logic              started;
+  logic [GEAR_W-1:0] gear_count;
+  logic              gate_rise;
+  logic              flush;
+
+  assign gate_rise = loop_ctl.gate && !gate_q;
+  assign flush     = set_load || loop_ctl.restore;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_q     <= 1'b0;
+      started    <= 1'b0;
+      gear_count <= '0;
+    end else begin
+      gate_q  <= loop_ctl.gate;
+      started <= loop_ctl.gate && (started || loop_ctl.start);
+      if (loop_ctl.start) begin
+        gear_count <= GEAR_W'(1);
+      end else if (gear_count != '1) begin
+        gear_count <= gear_count + 1'b1;
+      end
+    end
+  end
+
+  // Correlator port register
+  logic [LANES-1:0][ADC_W-1:0] port_sample;
+  logic                        port_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_sample <= '0;
+      port_valid  <= 1'b0;
+    end else begin
+      port_sample <= adc_sample;
+      port_valid  <= adc_valid;
+    end
+  end
+
+  // Partial sums of one clock
+  logic signed [PART_W-1:0] part_in_phase;
+  logic signed [PART_W-1:0] part_quadrature;
+  logic        [PART_W-1:0] part_abs;
+
+  always_comb begin
+    part_in_phase   = '0;
+    part_quadrature = '0;
+    part_abs        = '0;
+    for (int l = 0; l < LANES; l++) begin
+      logic signed [PART_W-1:0] x;
+      x = PART_W'($signed(port_sample[l]));
+      case (l % 4)
+        0: part_in_phase = part_in_phase + x;
+        1: part_quadrature = part_quadrature - x;
+        2: part_in_phase = part_in_phase - x;
+        default: part_quadrature = part_quadrature + x;
+      endcase
+      part_abs = part_abs + (x < 0 ? PART_W'(-x) : PART_W'(x));
+    end
+  end
+
+  // Window history
+  logic signed [WINDOW-1:0][PART_W-1:0] hist_in_phase;
+  logic signed [WINDOW-1:0][PART_W-1:0] hist_quadrature;
+  logic        [WINDOW-1:0][PART_W-1:0] hist_abs;
+  logic        [WINDOW-1:0]             hist_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_in_phase   <= '0;
+      hist_quadrature <= '0;
+      hist_abs        <= '0;
+      hist_valid      <= '0;
+    end else begin
+      hist_in_phase[0]   <= part_in_phase;
+      hist_quadrature[0] <= part_quadrature;
+      hist_abs[0]        <= part_abs;
+      hist_valid[0]      <= port_valid;
+      for (int w = 1; w < WINDOW; w++) begin
+        hist_in_phase[w]   <= hist_in_phase[w-1];
+        hist_quadrature[w] <= hist_quadrature[w-1];
+        hist_abs[w]        <= hist_abs[w-1];
+        hist_valid[w]      <= hist_valid[w-1];
+      end
+    end
+  end
+
+  // Window sums
+  logic signed [SUM_W-1:0] win_in_phase;
+  logic signed [SUM_W-1:0] win_quadrature;
+  logic        [SUM_W-1:0] win_abs;
+  logic        [SUM_W-1:0] win_abs3;
+  logic                    win_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_in_phase   <= '0;
+      win_quadrature <= '0;
+      win_abs        <= '0;
+      win_abs3       <= '0;
+      win_valid      <= 1'b0;
+    end else begin
+      logic signed [SUM_W-1:0] sum_i;
+      logic signed [SUM_W-1:0] sum_q;
+      logic        [SUM_W-1:0] sum_a;
+      logic        [SUM_W-1:0] sum_a3;
+      sum_i  = '0;
+      sum_q  = '0;
+      sum_a  = '0;
+      sum_a3 = '0;
+      for (int w = 0; w < WINDOW; w++) begin
+        sum_i  = sum_i + SUM_W'($signed(hist_in_phase[w]));
+        sum_q  = sum_q + SUM_W'($signed(hist_quadrature[w]));
+        sum_a  = sum_a + SUM_W'(hist_abs[w]);
+        sum_a3 = sum_a3 + SUM_W'(hist_abs[w]) + SUM_W'({hist_abs[w], 1'b0});
+      end
+      win_in_phase   <= sum_i;
+      win_quadrature <= sum_q;
+      win_abs        <= sum_a;
+      win_abs3       <= sum_a3;
+      win_valid      <= &hist_valid;
+    end
+  end
+
+  // Tone test and result register
+  logic [SUM_W+3:0] tone_energy;
+
+  assign tone_energy = ((SUM_W + 4)'(magnitude(
+      CORR_W'(win_in_phase)
+  )) + (SUM_W + 4)'(magnitude(
+      CORR_W'(win_quadrature)
+  ))) << 2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr <= '0;
+    end else begin
+      corr.valid <= win_valid;
+      corr.tone       <= win_valid && (win_abs >= SUM_W'(TONE_FLOOR))
+                         && (tone_energy >= (SUM_W + 4)'(win_abs3));
+      corr.in_phase <= CORR_W'(win_in_phase);
+      corr.quadrature <= CORR_W'(win_quadrature);
+    end
+  end
+
+  // Phase step, fold stage
+  logic signed [TGT_W+2:0] target_x;
+  logic signed [TGT_W+2:0] target_y;
+  fold_t                   meas_fold;
+  fold_t                   target_fold;
+
+  assign target_x = (TGT_W + 3)'($signed(
+      set.zone.target_g0
+  )) - (TGT_W + 3)'($signed(
+      set.zone.target_g1
+  )) - (TGT_W + 3)'($signed(
+      set.zone.target_g2
+  ));
+  assign target_y = (TGT_W + 3)'($signed(
+      set.zone.target_g2
+  )) - (TGT_W + 3)'($signed(
+      set.zone.target_g0
+  )) - (TGT_W + 3)'($signed(
+      set.zone.target_g1
+  ));
+
+  // Tone response of the initial taps
+  logic signed [FIR_SUM_W-1:0] fir_x;
+  logic signed [FIR_SUM_W-1:0] fir_y;
+  fold_t                       fir_fold;
+
+  always_comb begin
+    fir_x = '0;
+    fir_y = '0;
+    for (int n = 0; n < CFG.taps; n++) begin
+      logic signed [FIR_SUM_W-1:0] tap;
+      tap = FIR_SUM_W'($signed(set.zone.tap_init[n]));
+      case (n % 4)
+        0: fir_x = fir_x + tap;
+        1: fir_y = fir_y - tap;
+        2: fir_x = fir_x - tap;
+        default: fir_y = fir_y + tap;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meas_fold   <= '0;
+      target_fold <= '0;
+      fir_fold    <= '0;
+    end else begin
+      meas_fold   <= fold_vector(corr.in_phase, corr.quadrature);
+      target_fold <= fold_vector(CORR_W'(target_x), CORR_W'(target_y));
+      fir_fold    <= fold_vector(CORR_W'(fir_x), CORR_W'(fir_y));
+    end
+  end
+
+  // Phase step, angle stage
+  logic [PHASE_W-1:0] phi_meas;
+  logic [PHASE_W-1:0] phi_target;
+  logic [PHASE_W-1:0] phi_fir;
+  logic [PHASE_W-1:0] phi_ref;
+  logic               start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phi_meas   <= '0;
+      phi_target <= '0;
+      phi_fir    <= '0;
+      phi_ref    <= '0;
+      start_q    <= 1'b0;
+    end else begin
+      phi_meas   <= fold_angle(meas_fold);
+      phi_target <= fold_angle(target_fold);
+      phi_fir    <= fold_angle(fir_fold);
+      phi_ref    <= phi_target - phi_fir;
+      start_q    <= loop_ctl.start;
+    end
+  end
+
+  logic signed [PHASE_W-1:0] phase_diff;
+  logic signed [PHASE_W-1:0] phase_step;
+
+  assign phase_diff = $signed(phi_ref - phi_meas);
+  assign phase_step = (phase_diff == -64) ? -PHASE_W'(63) : phase_diff;
+
+  // Detector input register
+  logic        [LANES-1:0][ EQ_W-1:0] ted_y;
+  logic signed [LANES-1:0][REF_W-1:0] ted_r;
+  logic        [ EQ_W-1:0]            prev_y;
+  logic signed [REF_W-1:0]            prev_r;
+  logic                               ted_en1;
+  logic                               ted_trk1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ted_y    <= '0;
+      ted_r    <= '0;
+      prev_y   <= '0;
+      prev_r   <= '0;
+      ted_en1  <= 1'b0;
+      ted_trk1 <= 1'b0;
+    end else begin
+      ted_en1 <= eq_valid && loop_ctl.gate && started && (gear_count >= GEAR_W'(SETTLE))
+                 && !loop_ctl.hold && !ta_active && !flush;
+      if (eq_valid) begin
+        prev_y   <= ted_y[LANES-1];
+        prev_r   <= ted_r[LANES-1];
+        ted_trk1 <= gear_count >= set.zone.tim_gear;
+        for (int l = 0; l < LANES; l++) begin
+          ted_y[l] <= eq_sample[l];
+          ted_r[l] <= REF_W'($signed(eq_sample[l])) - REF_W'($signed(eq_err[l]));
+        end
+      end
+    end
+  end
+
+  // Detector products
+  logic signed [LANES-1:0][PROD_W-1:0] prod_late;
+  logic signed [LANES-1:0][PROD_W-1:0] prod_early;
+  logic                                ted_en2;
+  logic                                ted_trk2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prod_late  <= '0;
+      prod_early <= '0;
+      ted_en2    <= 1'b0;
+      ted_trk2   <= 1'b0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        logic signed [ EQ_W-1:0] y_prev;
+        logic signed [REF_W-1:0] r_prev;
+        y_prev = (l == 0) ? $signed(prev_y) : $signed(ted_y[(l+LANES-1)%LANES]);
+        r_prev = (l == 0) ? prev_r : $signed(ted_r[(l+LANES-1)%LANES]);
+        prod_late[l]  <= $signed(ted_y[l]) * r_prev;
+        prod_early[l] <= y_prev * $signed(ted_r[l]);
+      end
+      ted_en2  <= ted_en1 && !flush;
+      ted_trk2 <= ted_trk1;
+    end
+  end
+
+  // Detector sum
+  logic signed [TED_W-1:0] ted;
+  logic                    ted_en3;
+  logic                    ted_trk3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ted      <= '0;
+      ted_en3  <= 1'b0;
+      ted_trk3 <= 1'b0;
+    end else begin
+      logic signed [TED_W-1:0] sum;
+      sum = '0;
+      for (int l = 0; l < LANES; l++) begin
+        sum = sum + TED_W'($signed(prod_late[l])) - TED_W'($signed(prod_early[l]));
+      end
+      ted      <= sum;
+      ted_en3  <= ted_en2 && !flush;
+      ted_trk3 <= ted_trk2;
+    end
+  end
+
+  // Loop filter terms
+  logic        [  ACC_W-1:0] phase_acc;
+  logic signed [ FREQ_W-1:0] freq;
+  logic        [SHIFT_W-1:0] kp;
+  logic        [SHIFT_W-1:0] ki;
+  logic signed [DELTA_W-1:0] prop_term;
+  logic signed [  TED_W-1:0] int_term;
+  logic signed [ FREQ_W+4:0] freq_sum;
+  logic signed [ FREQ_W-1:0] freq_next;
+
+  assign kp        = ted_trk3 ? set.zone.tim_kp_trk : set.zone.tim_kp_acq;
+  assign ki        = ted_trk3 ? set.zone.tim_ki_trk : set.zone.tim_ki_acq;
+  assign prop_term = (DELTA_W'(ted) <<< 8) >>> kp;
+  assign int_term  = ted >>> ki;
+  assign freq_sum  = (FREQ_W + 5)'(freq) + (FREQ_W + 5)'(int_term);
+
+  always_comb begin
+    if (freq_sum > (FREQ_W + 5)'(2 ** (FREQ_W - 1) - 1)) begin
+      freq_next = FREQ_W'(2 ** (FREQ_W - 1) - 1);
+    end else if (freq_sum < -(FREQ_W + 5)'(2 ** (FREQ_W - 1))) begin
+      freq_next = FREQ_W'(-(2 ** (FREQ_W - 1)));
+    end else begin
+      freq_next = FREQ_W'(freq_sum);
+    end
+  end
+
+  // Phase accumulator and frequency register
+  logic        [  ACC_W-1:0] saved_phase;
+  logic signed [ FREQ_W-1:0] saved_freq;
+  logic signed [DELTA_W-1:0] delta_raw;
+  logic signed [DELTA_W-1:0] delta;
+  logic signed [  ACC_W-1:0] load_diff;
+  logic                      run;
+
+  assign run = loop_ctl.gate && started;
+
+  always_comb begin
+    load_diff = '0;
+    if (set_load) begin
+      load_diff = $signed(ACC_W'(0) - phase_acc);
+    end else if (loop_ctl.restore) begin
+      load_diff = $signed(saved_phase - phase_acc);
+    end
+    if (flush) begin
+      delta_raw = DELTA_W'(load_diff);
+    end else begin
+      delta_raw = (run ? DELTA_W'(freq) : '0) + (ted_en3 ? prop_term : '0)
+                + (start_q ? DELTA_W'($signed({phase_step, {FRAC_W{1'b0}}})) : '0);
+    end
+    if (delta_raw > DELTA_W'(MAX_MOVE)) begin
+      delta = DELTA_W'(MAX_MOVE);
+    end else if (delta_raw < -DELTA_W'(MAX_MOVE)) begin
+      delta = -DELTA_W'(MAX_MOVE);
+    end else begin
+      delta = delta_raw;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_acc   <= '0;
+      freq        <= '0;
+      saved_phase <= '0;
+      saved_freq  <= '0;
+    end else begin
+      phase_acc <= phase_acc + ACC_W'(delta);
+      if (set_load) begin
+        freq        <= set.zone.tim_freq;
+        saved_phase <= '0;
+        saved_freq  <= set.zone.tim_freq;
+      end else if (loop_ctl.restore) begin
+        freq <= saved_freq;
+      end else begin
+        if (ted_en3) begin
+          freq <= freq_next;
+        end
+        if (gate_rise) begin
+          saved_phase <= phase_acc;
+          saved_freq  <= freq;
+        end
+      end
+    end
+  end
+
+  assign fe_phase = phase_acc[ACC_W-1:FRAC_W];
+
+  // Inputs and bits that this unit does not read
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_inputs;
+  assign unused_inputs = ^{set, loop_ctl, eq_level, delta};
+  // verilator lint_on UNUSEDSIGNAL
+
+`ifndef SYNTHESIS
+  // Front end follows the short way round
+  a_phase_move :
+  assert property (@(posedge clk) disable iff (!rst_n) (fe_phase - $past(fe_phase)) != 7'h40)
+  else $error("fe_phase moved by 64 codes");
+
+  a_tone_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) corr.tone |-> corr.valid)
+  else $error("tone without a valid window");
+
+  a_freq_sat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ted_en3 && !flush && int_term > 0) |=> ($signed(
+      freq
+  ) >= $past(
+      $signed(freq)
+  )))
+  else $error("frequency register wrapped");
+`endif
+
 endmodule
+// verilator lint_on SYNCASYNCNET

@@ -1,0 +1,665 @@
+Acquisition, timing and gain
+============================
+
+Three units take a sector from a rising read gate to the first sample of the
+data field. ``dsg_tim`` runs the preamble correlator and tone detector on the
+ADC samples and closes the timing loop. ``dsg_agc`` closes the gain loop.
+``dsg_acq`` is the read-gate sequencer: it opens the capture with the sector
+buffer, starts the loops from the correlator's measurement, declares lock,
+searches for both sync marks, places the data field and hands it to the
+buffer lane-aligned. This chapter gives their arithmetic and timing exactly,
+so that you can model the closed loop bit for bit together with the
+:doc:`equalizer` chapter.
+
+The conventions are those of the :doc:`equalizer` chapter. Clock t is the
+interval between rising edges t and t+1, an input "in clock t" is the value
+sampled at edge t+1, and a register written "at the end of clock t" holds its
+new value in clock t+1. ``L`` is the lane count and ``W = 32 / L`` the
+correlator window in clocks (4 in the large build, 8 in the small one).
+``a >>> n`` is an arithmetic right shift, ``sat_W(v)`` clamps to the signed
+W-bit range, and ``clamp(v, lo, hi)`` clamps to [lo, hi]. Every register of
+the three units resets to zero unless stated otherwise.
+
+Overview of one sector
+----------------------
+
+In the large build, with the read gate rising at the pin in the same clock as
+the first preamble sample reaches the ADC port (clock 0):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Clocks
+     - Clock reached
+   * - Gate synchronizer, then ``open`` and ``accept``
+     - 5
+     - sequencer waits for the tone from clock 5
+   * - Correlator window (port clocks 0 to 3) and its four stages
+     - 8
+     - window wholly in the preamble in clock 7
+   * - Tone held for W/2 + 1 clocks
+     - 1 to 3
+     - ``start`` in clock 8 to 10
+   * - Phase step, gain step and code registers
+     - 3
+     - ``fe_phase`` moves in clock 10, ``fe_gain`` in clock 11
+   * - Front-end model
+     - 1
+     - first port sample at both new codes in clock 12
+   * - DFE, FIR and slicer
+     - 6
+     - first corrected eq output in clock 18
+   * - Lock check
+     - 2
+     - ``loop_ctl.locked`` in clock 20 (160 bits)
+   * - Sync search
+     - 4
+     - a mark that ends in eq clock m is found in clock m+4
+
+The rows after the tone assume the earliest start. The tone test passes on a
+window that is half preamble, so the start waits until the tone has held for
+W/2 + 1 clocks, by which time the window lies wholly in the preamble. With a
+preamble of 200 bits, SM1 reaches the slicer from clock 31, so the search has
+at least 9 clocks of margin. The small build takes 24 to 28 clocks (96 to 112
+bits) to lock, because its window is 8 clocks long. The lock clock is the
+earliest possible one, since lock needs every lane of one eq clock within the
+error threshold.
+
+Loop control
+------------
+
+``dsg_acq`` drives ``loop_ctl``. Each field in clock t describes the eq output
+of clock t.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - High
+   * - ``gate``
+     - in states TONE, SETTLE, SEARCH, WAIT and DATA
+   * - ``start``
+     - in the first clock of SETTLE, one clock
+   * - ``locked``
+     - in states SEARCH, WAIT and DATA
+   * - ``data_field``
+     - in WAIT and DATA from the eq clock that holds codeword bit 0
+   * - ``hold``
+     - ``glb.loop_freeze`` of the set, registered
+   * - ``restore``
+     - with a ``close`` of a sector in which no sync mark was found
+
+``dsg_tim`` and ``dsg_agc`` keep ``gate_q``, ``started`` and ``gear_count``
+exactly as the :doc:`equalizer` chapter defines them, so ``gear_count`` is
+t - s in clock t after a start pulse in clock s. A gate rise is a clock with
+``loop_ctl.gate`` high and ``gate_q`` low. An eq output of clock m updates a
+loop only when
+
+.. code-block:: none
+
+   en(m) = eq_valid and loop_ctl.gate and started and gear_count >= 10
+           and not loop_ctl.hold and not ta_active
+
+and it uses the loop's track gain when ``gear_count >= gear`` (``tim_gear``
+or ``agc_gear``) and its acquire gain otherwise. The first ten clocks after
+the start carry outputs sampled before the steps took effect, and the steps
+already contain what those outputs would say.
+
+Correlator and tone detector
+----------------------------
+
+The correlator in ``dsg_tim`` runs in every clock on ``adc_sample`` (signed 6
+bits, x). The preamble is a tone at a quarter of the bit rate. A clock holds a
+multiple of four samples, so lane l always sits at quarter phase l mod 4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Stage
+   * - n
+     - ``adc_sample`` and ``adc_valid`` at the port
+   * - n+1
+     - port register
+   * - n+2
+     - partial sums of the clock, registered into a W-deep history
+   * - n+3
+     - window sums over the history, registered
+   * - n+4
+     - ``corr`` registered
+
+.. code-block:: none
+
+   pi = sum(x_l, l mod 4 = 0) - sum(x_l, l mod 4 = 2)
+   pq = sum(x_l, l mod 4 = 3) - sum(x_l, l mod 4 = 1)
+   pa = sum(|x_l|)
+   I, Q, S = pi, pq, pa summed over the last W partials
+   valid   = adc_valid in all W of those clocks
+   corr.in_phase   = I
+   corr.quadrature = Q
+   corr.valid      = valid
+   corr.tone       = valid and S >= 64 and 4 (|I| + |Q|) >= 3 S
+
+So ``corr`` in clock c covers the port samples of clocks c-W-3 to c-4. For a
+sampled tone x_k = A cos(pi k / 2 + theta), I = 16 A cos(theta) and
+Q = 16 A sin(theta), and |I| + |Q| equals S exactly, which is why the tone
+test needs no threshold register. Random data at PW50/T 2.5 gives a ratio
+between about 0.2 and 0.5.
+
+Zero-phase start
+----------------
+
+The phase step turns the measured tone phase into the phase that the zone
+target expects, modulo a quarter of the tone period, which is one bit or 128
+phase codes. The quarter that remains is the preamble's bit alignment, which
+lock finds.
+
+Logarithm and arctangent tables
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both steps use ``LOG(x)`` of an unsigned 16-bit x >= 1, which is log2(x) in
+steps of 1/128 octave, formed from the leading one and a table. With
+e = floor(log2 x) and f the six bits below the leading one (zero-filled below
+bit 0), f = floor(x 2^(6-e)) - 64, and
+
+.. code-block:: none
+
+   LOG(x) = 128 e + LT[f]
+   LT[f]  = round(128 log2(1 + (2 f + 1) / 128)),  f = 0 .. 63
+   A[k]   = round(atan(2^(-k/32)) * 256 / pi),     k = 0 .. 255
+
+``rtl/dsg_acq_table_gen.py`` writes both tables into
+``rtl/dsg_acq_table_pkg.sv`` with NumPy's round (half to even). A model should
+take the tables from that package rather than recompute them.
+
+Phase of a vector
+~~~~~~~~~~~~~~~~~
+
+``PHI(X, Y)`` maps a signed vector to its angle modulo 90 degrees in codes
+(0 to 127). With ax = |X| and ay = |Y|, the quadrant is folded first:
+
+.. code-block:: none
+
+   same   = (X > 0 and Y >= 0) or (X < 0 and Y <= 0)
+   u, v   = same ? (ax, ay) : (ay, ax)
+   if u == 0 or v == 0:     PHI = 0
+   else:
+     k = min((|LOG(u) - LOG(v)| + 2) >> 2, 255)
+     PHI = LOG(v) < LOG(u) ? A[k] : (128 - A[k]) mod 128
+
+The target's own preamble vector comes from the four levels of the 1100
+pattern, P0 = target_level(100), P1 = target_level(110), P2 =
+target_level(011) and P3 = target_level(001) (bits newest first). The FIR
+turns the tone by the angle of its response at a quarter of the bit rate, so
+the vector of the zone's initial taps h[n] (``tap_init``, n = 0 .. T-1) is
+taken off:
+
+.. code-block:: none
+
+   XT = g0 - g1 - g2          YT = g2 - g0 - g1
+   XH = sum(h[n], n mod 4 = 0) - sum(h[n], n mod 4 = 2)
+   YH = sum(h[n], n mod 4 = 3) - sum(h[n], n mod 4 = 1)
+   phi_ref  = (PHI(XT, YT) - PHI(XH, YH)) mod 128
+   phi_meas = PHI(corr.in_phase, corr.quadrature)
+   d    = (phi_ref - phi_meas) mod 128, taken in -64 .. 63
+   step = max(d, -63)
+
+For (8, 16, 8) the target vector lies at 45 degrees modulo 90 (PHI = 64), and
+for (6, 16, 10) at 31 degrees (44). A single center tap does not turn the tone
+(PHI = 0). A code one higher samples later and turns the measured vector by
++90/128 degrees, so the step moves the tone at the FIR output onto the
+target's phase. The taps that set the phase never adapt, so the initial taps
+stay a good guide. The timing loop takes out what remains.
+
+Gain step
+~~~~~~~~~
+
+.. code-block:: none
+
+   mx, mn = max(|I|, |Q|), min(|I|, |Q|)
+   M      = max(mx, mx - (mx >> 3) + (mn >> 1))
+   gstep  = M == 0 ? 0 : (1025 - LOG(min(M, 65535)) + 2) >>> 2
+
+M estimates 16 A to within -2.8 % and +0.8 %, and LOG(256) is 1025, so gstep
+is 32 log2(16 / A) codes. The reference is a tone of 16 ADC steps peak, which
+the zone's ``gain_init`` and initial taps are set for. On noise-free tones of
+8 to 31 steps at 16 phases the unit test finds the gain step within 1.5 codes
+of 32 log2(256 / sqrt(I^2 + Q^2)), and the phase step within 1.5 degrees of
+the target's angle.
+
+Timing of both steps
+~~~~~~~~~~~~~~~~~~~~
+
+Both units compute their step in every clock, from ``corr`` of the clock
+before. With ``start`` high in clock s, ``dsg_acq`` saw the tone in ``corr``
+of clock s-1, and both steps come from that value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - ``dsg_tim``
+     - ``dsg_agc``
+   * - s-1
+     - ``corr`` in; LOG(u), LOG(v) and the zero test registered
+     - ``corr`` in; mx and mn registered
+   * - s
+     - phi_meas registered
+     - M registered
+   * - s+1
+     - the step enters the phase accumulator
+     - gstep registered
+   * - s+2
+     - ``fe_phase`` moves
+     - the step enters the gain accumulator
+   * - s+3
+     -
+     - ``fe_gain`` moves
+
+The target and tap vectors pass through the same two registers from the
+active set, and phi_ref is registered once more, so it follows a change of
+the set three clocks later.
+
+Timing loop
+-----------
+
+Mueller-Muller detector
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The detector uses every lane, including the pair that spans two clocks. For
+the eq output of clock m, y_l is ``eq_sample`` and r_l = y_l - ``eq_err``
+is the reference level that the error was taken against (the known level
+where ``ref_valid`` is high, the decided level elsewhere). Lane -1 is lane
+L-1 of the previous clock with ``eq_valid`` high.
+
+.. code-block:: none
+
+   ted = sum over l = 0 .. L-1 of (y_l r_{l-1} - y_{l-1} r_l)     (20 bits)
+
+A late sampling phase makes ted negative.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Stage
+   * - m
+     - eq output in; y, r, en(m) and the gear flag registered (only when
+       ``eq_valid``)
+   * - m+1
+     - the 2 L products registered
+   * - m+2
+     - ted registered
+   * - m+3
+     - phase accumulator and frequency register written
+   * - m+4
+     - ``fe_phase`` moves
+
+Loop filter and phase accumulator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The phase accumulator ``phase_acc`` is 19 bits, a phase code with 12 fraction
+bits, and wraps modulo one bit. ``fe_phase`` is ``phase_acc[18:12]``. The
+frequency register ``freq`` is signed 16 bits in units of 2^-12 code per
+clock, so it spans plus and minus 8 codes per clock (0.78 % of the bit rate at 8
+lanes). With kp and ki the
+shifts in force for the eq output that produced ted:
+
+.. code-block:: none
+
+   p     = (ted * 2^8) >>> kp            (kp = tim_kp_acq or tim_kp_trk)
+   i     = ted >>> ki                    (ki = tim_ki_acq or tim_ki_trk)
+   delta = clamp(run * freq + upd * p + stp * step * 2^12,
+                 -63 * 2^12, 63 * 2^12)
+   phase_acc = (phase_acc + delta) mod 2^19
+   freq      = upd ? sat_16(freq + i) : freq
+
+``run`` is ``loop_ctl.gate and started`` in the clock of the write, ``upd``
+is en(m) of the eq output whose ted is written, and ``stp`` is high in clock
+s+1 after a start in clock s. The clamp keeps every change of ``fe_phase``
+within 63 codes, so the front end always follows the short way round.
+
+Carry-over
+~~~~~~~~~~
+
+The first matching row decides the values written at the end of clock t.
+An update in flight is dropped if ``set_load`` or ``loop_ctl.restore`` came in
+any clock from its eq clock to its write. A load of the phase goes through the
+same clamp as every other change: delta is the difference to the new value,
+taken modulo 2^19 in -2^18 .. 2^18 - 1 and clamped to 63 codes, so a load
+that lies exactly half a bit away ends one code short.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition in clock t
+     - ``phase_acc``, ``freq``
+     - saved copies
+   * - ``set_load``
+     - toward 0, ``tim_freq``
+     - 0, ``tim_freq``
+   * - ``loop_ctl.restore``
+     - toward the saved phase, saved frequency
+     - unchanged
+   * - gate rise
+     - update as above
+     - ``phase_acc``, ``freq`` of clock t
+   * - otherwise
+     - update as above
+     - unchanged
+
+Gain loop
+---------
+
+The gain error of a lane is its slicer error times the sign of its decided
+level, so an output larger than its level gives a positive error.
+
+.. code-block:: none
+
+   e_l   = eq_level_l > 0 ? eq_err_l : eq_level_l < 0 ? -eq_err_l : 0
+   esum  = sum over lanes of e_l                                 (12 bits)
+   dg    = (esum * 2^8) >>> k         (k = agc_acq or agc_trk)
+   gain_acc = clamp(gain_acc - upd * dg + stp * gstep * 2^12, 0, 2^20 - 1)
+   fe_gain  = gain_acc[19:12]
+
+``gain_acc`` is 20 bits, a gain code with 12 fraction bits, so the code
+saturates at 0 and 255. ``upd`` is en(m) of the eq output, and ``stp`` is high
+in clock s+2 after a start in clock s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Stage
+   * - m
+     - eq output in; e_l, en(m) and the gear flag registered
+   * - m+1
+     - esum registered
+   * - m+2
+     - ``gain_acc`` written
+   * - m+3
+     - ``fe_gain`` moves
+
+Carry-over follows the table of the timing loop, with ``gain_init * 2^12``
+loaded on ``set_load`` into ``gain_acc`` and its saved copy.
+
+Loop latencies
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Clocks
+   * - ADC port to ``corr``
+     - 4 (window end)
+   * - ``corr`` to ``fe_phase``, to ``fe_gain`` (through a start)
+     - 3, 4
+   * - eq output to ``fe_phase``
+     - 4
+   * - eq output to ``fe_gain``
+     - 3
+   * - ``fe_phase`` change to the first eq output sampled with it
+     - 7
+   * - Timing loop, code to code
+     - 11
+   * - Gain loop, code to code
+     - 10
+
+Sequencer
+---------
+
+The sequencer in ``dsg_acq`` sees ``read_gate`` and ``write_gate`` after the
+top level's synchronizer. It keeps ``gate_q``, the read gate of the previous
+clock, which resets to 1. A gate that is high when the channel reset ends is
+therefore taken only after it falls and rises again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - In clock t
+     - Next
+   * - IDLE
+     - ``read_gate`` and not ``gate_q``: latch the refusal reason
+       (``END_ABORTED`` if ``write_gate``, else ``END_NO_ZONE`` if
+       ``zone_busy`` or not ``set.valid``, else none)
+     - OPEN
+   * - OPEN
+     - ``cap_req.open`` is high
+     - ANSWER
+   * - ANSWER
+     - ``refuse``, or neither answer
+     - IDLE
+   * -
+     - ``accept`` with a refusal reason: ``close`` with that reason in
+       clock t+1
+     - IDLE
+   * -
+     - ``accept``
+     - TONE
+   * - TONE
+     - ``read_gate`` low, or no tone after the limit: ``close`` with
+       ``END_NO_TONE`` and ``restore``
+     - IDLE
+   * -
+     - tone held: ``start`` in clock t+1
+     - SETTLE
+   * - SETTLE
+     - ``read_gate`` low: ``close`` with ``END_GATE_DROP`` and ``restore``
+     - IDLE
+   * -
+     - lock
+     - SEARCH
+   * -
+     - ``sync_timeout`` clocks after the start: ``close`` with
+       ``END_SYNC_TIMEOUT`` and ``restore``
+     - IDLE
+   * - SEARCH
+     - ``read_gate`` low: ``close`` with ``END_GATE_DROP`` and ``restore``
+     - IDLE
+   * -
+     - a mark found
+     - WAIT
+   * -
+     - ``sync_timeout`` clocks after lock: ``close`` with
+       ``END_SYNC_TIMEOUT`` and ``restore``
+     - IDLE
+   * - WAIT
+     - ``read_gate`` low: ``close`` with ``END_GATE_DROP``
+     - IDLE
+   * -
+     - the first beat is formed (``first`` in clock t+1)
+     - DATA
+   * - DATA
+     - ``read_gate`` low: ``close`` with ``END_GATE_DROP``
+     - IDLE
+   * -
+     - the last beat is formed (``last`` in clock t+1)
+     - IDLE
+
+The rows of a state are tried in the order given. Every output named in the
+table is a register written at the end of clock t, so it is seen in clock
+t+1, in which the state is already the next one.
+
+The tone is held in clock t when ``corr.valid`` and ``corr.tone`` are high in
+clock t and in the W/2 clocks before it (3 clocks in all in the large build,
+5 in the small one), in any state. The tone limit is
+``(preamble_len >> log2(L)) + 16`` clocks: a tone not held in the clock in
+which the TONE counter (0 in the first TONE clock) equals the limit ends the
+sector.
+
+In SETTLE, with the start in clock s, the sector times out in the first clock
+t with t - s >= ``sync_timeout``. In SEARCH the counter starts at 0 in the
+first SEARCH clock and the sector times out in the clock in which it equals
+``sync_timeout``.
+
+Every rising read gate in IDLE sends ``open``, so the buffer gives every taken
+gate its sequence number and record. A rising gate in any other state is not
+taken. A write gate that rises while a read sector is open is the write path's
+to refuse, and the read sector goes on.
+
+Lock
+----
+
+The lock check looks at eq outputs of clocks m in SETTLE with
+``gear_count >= 10``. With the preamble levels P0 to P3 of the zero-phase
+start and ``eq_err_thresh`` of the zone:
+
+.. code-block:: none
+
+   err_ok   = |eq_err_l| <= eq_err_thresh for every lane
+   match_q  = eq_level_l == P[(l + q) mod 4] for every lane, q = 0 .. 3
+   hit      = eq_valid and err_ok and (any match_q)
+   q_lock   = the lowest q with match_q
+
+``hit`` and ``q_lock`` are registered at the end of clock m. The sequencer
+sees them in clock m+1 and is in SEARCH in clock m+2, so ``locked`` rises in
+clock m+2.
+
+From lock until the preamble ends, ``dsg_acq`` drives the preamble's known
+levels. Lane l gets P[(l + q_lock) mod 4], and ``ref_valid`` is high for
+every lane in clock t+1 when the sequencer is in SEARCH in clock t and stays
+there, and ``eq_level`` matched that pattern in at least L-1 lanes in every
+clock from the first SEARCH clock through clock t. The first clock that
+misses ends the preamble levels for the sector, so they stop within a clock of
+the preamble's end and never reach the gap. The clock after the last matching
+clock may carry the first bits of SM1, and there the levels are the
+preamble's.
+
+Sync search
+-----------
+
+Expected levels
+~~~~~~~~~~~~~~~
+
+A mark of n = ``glb.sm_len`` bits is sent from bit n-1 to bit 0. Number its
+bits by their distance from the mark's last sample, b[j] = mark[j] for
+j = 0 .. n-1, and extend it with the two known bits sent before it, b[n] (the
+newer) and b[n+1]. Before SM1 these are the last two preamble bits, which
+are both 0 because ``preamble_len`` is a multiple of four. Before SM2 they are
+the gap's bits ``gap_len``-1 and ``gap_len``-2, taken from the PRBS-7
+sequence (bit i of the gap is bit i mod 127 of the sequence). Then
+
+.. code-block:: none
+
+   exp[j] = target_level(g0, g1, g2, {b[j], b[j+1], b[j+2]}),  j = 0 .. n-1
+
+Both expected vectors follow the active set through a register.
+
+Search
+~~~~~~
+
+``dsg_acq`` keeps the ``eq_level`` history of the last L + 32 samples, and
+h[a] is the sample a samples before the newest. For every end lane o = 0 ..
+L-1 of eq clock m and both marks:
+
+.. code-block:: none
+
+   miss[o][j] = j < n and h[(L - 1 - o) + j] != exp[j]
+   count[o]   = sum over j of miss[o][j]
+   hit[o]     = count[o] <= sync_tol
+
+The eq output of clock m is searched when the sequencer is in SEARCH in clock
+m. The history is written at the end of clock m, the misses at the end of m+1,
+the counts at the end of m+2 and the hits at the end of m+3, and in clock m+4
+the sequencer takes them if it is still in SEARCH:
+
+* If any SM1 hit is set, SM1 is found at the lowest such o, and the data field
+  starts r = o + 1 + ``gap_len`` + n samples after lane 0 of clock m.
+* Otherwise, if any SM2 hit is set, SM2 is found at the lowest such o, the
+  data field starts r = o + 1 samples after lane 0 of clock m, and
+  ``sm2_framed`` is set.
+
+So SM1 wins when both marks hit in one clock, and the first mark found fixes
+the data field. After SM1 the search goes on, but no later hit of either mark
+moves the data field: a contradiction between the marks is always decided by
+SM1. A missed SM1 costs nothing when SM2 is found.
+
+Gap levels after SM1
+~~~~~~~~~~~~~~~~~~~~
+
+Once SM1 is found in clock m+4, the gap and SM2 are known. For eq clocks t from
+m+6 on, lane l holds sample i = (t - m) L + l - o - 1 counted from the first
+gap bit, and
+
+.. code-block:: none
+
+   bit(i)       = i < gap_len ? prbs[i mod 127] : sm2[n - 1 - (i - gap_len)]
+   ref_valid_l  = i < gap_len + n
+   ref_level_l  = target_level(g0, g1, g2, {bit(i), bit(i-1), bit(i-2)})
+
+where prbs[i] is output bit i of the PRBS-7 generator of the sector format.
+When SM2 frames the data field no gap levels are driven.
+
+Capture
+-------
+
+The capture interface (``cap_req``, ``cap_rsp``) connects ``dsg_acq`` to ``dsg_sbuf``.
+``dsg_acq`` keeps five clocks of eq outputs (``eq_sample`` and
+``eq_erasure``) and forms each beat from two consecutive clocks, so that lane
+0 of the first beat is codeword bit 0. With q = r >> log2(L) and a = r mod L:
+
+* beat k (k = 0 .. N-1, N = 36,928 / L) is driven in clock m + q + 6 + k;
+* its lanes 0 .. L-a-1 are lanes a .. L-1 of eq clock m + q + k, and its lanes
+  L-a .. L-1 are lanes 0 .. a-1 of eq clock m + q + k + 1;
+* ``cap_sample`` lane l is {``eq_erasure``, ``eq_sample``} of that sample;
+* beat 0 carries ``first`` and ``sm2_framed``, beat N-1 carries ``last``.
+
+N is 4,616 in the large build and 9,232 in the small one. ``data_field`` is
+high in clocks t >= m + q of states WAIT and DATA. A read gate that is low in
+any clock t in WAIT or DATA stops the beats from clock t+1, in which ``close``
+carries ``END_GATE_DROP``. With P the clock in which the last postamble
+sample reaches the ADC port, the last beat is driven in clock P+12 (P+11 when
+a > 0), so you must keep the read gate high at the pin through clock P+9.
+
+``idle`` is high when the state is IDLE and ``read_gate`` is low.
+
+Resets
+------
+
+A channel reset returns all three units to their reset state at once: the
+sequencer to IDLE with ``gate_q`` high, the accumulators to zero and the
+saved copies to zero. The loop states are not valid again until the next
+``set_load``, which the register block sends when it has copied the zone set
+again.
+
+Assertions
+----------
+
+Each unit carries concurrent assertions that are checked in simulation:
+
+* ``dsg_tim``: ``fe_phase`` never moves by 64 codes or more in one clock,
+  ``corr.tone`` implies ``corr.valid``, and the frequency register never
+  wraps.
+* ``dsg_agc``: the gain accumulator never moves against the sign of an
+  update (it saturates and never wraps), and it holds in every clock without
+  an update, a step, a restore or a set load.
+* ``dsg_acq``: an ``open`` is answered by exactly one of ``accept`` and
+  ``refuse`` in the next clock; ``open``, ``close`` and ``beat`` are never
+  high together; ``first`` and ``last`` come only with ``beat``; every
+  accepted sector ends with exactly one ``close`` or ``last``; N beats lie
+  between ``first`` and ``last``; ``start`` comes only with ``gate``.
+
+Unit tests
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``acq_sync``
+     - ``dsg_acq`` alone, both builds, with ``eq_level`` and ``corr``
+       driven from the zone target: targets (8, 16, 8) and (6, 16, 10),
+       tolerance 0 and above, errors inside a mark, each mark at every lane
+       offset, SM1 missed with SM2 found, copies of SM2 in the gap after
+       SM1, both missed, the timeout clock, a
+       late tone that must hold, a gate dropped in each state, a busy zone,
+       an invalid set, both gates together, a refused open, and a channel
+       reset in mid-data with the gate held high
+   * - ``tim_agc``
+     - ``dsg_tim`` and ``dsg_agc`` alone with a driven input: the 63-code
+       limit, both gain rails, the gearshift at the zone's count, restore and
+       ``set_load``, and both steps against a model of this chapter

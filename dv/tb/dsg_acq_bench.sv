@@ -1,0 +1,585 @@
+// Sequencer and sync-search bench for one build
+
+module dsg_acq_bench
+  import dsg_pkg::*;
+#(
+    parameter dsg_cfg_t    CFG  = DSG_LARGE,
+    parameter string       NAME = "large",
+    parameter int unsigned SEED = 1
+) (
+    input  logic clk,
+    output logic done,
+    output int   errors
+);
+
+  localparam int L = CFG.lanes;
+  localparam int BEATS = SLOT_BITS / L;
+  localparam int STREAM_MAX = 40000;
+  localparam int NEVER = 32'h7fff_ffff;
+  localparam int SETTLE = 10;
+  localparam int SECTOR_LIMIT = 20000;
+  localparam int TONE_HOLD = 32 / L / 2 + 1;
+
+  typedef enum int {
+    EXPECT_SM1,
+    EXPECT_SM2,
+    EXPECT_CLOSE,
+    EXPECT_NOTHING
+  } outcome_e;
+
+  // Device under test
+  logic                             rst_n;
+  dsg_set_t                         set;
+  logic                             read_gate;
+  logic                             write_gate;
+  logic                             zone_busy;
+  dsg_corr_t                        corr;
+  logic                             eq_valid;
+  logic          [L-1:0][ EQ_W-1:0] eq_sample;
+  logic          [L-1:0][ EQ_W-1:0] eq_level;
+  logic          [L-1:0][ERR_W-1:0] eq_err;
+  logic          [L-1:0]            eq_erasure;
+  dsg_loop_ctl_t                    loop_ctl;
+  logic          [L-1:0]            ref_valid;
+  logic          [L-1:0][ EQ_W-1:0] ref_level;
+  dsg_cap_req_t                     cap_req;
+  logic          [L-1:0][   EQ_W:0] cap_sample;
+  dsg_cap_rsp_t                     cap_rsp;
+  logic                             idle;
+
+  dsg_acq #(
+      .CFG(CFG)
+  ) u_acq (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .set       (set),
+      .read_gate (read_gate),
+      .write_gate(write_gate),
+      .zone_busy (zone_busy),
+      .corr      (corr),
+      .eq_valid  (eq_valid),
+      .eq_sample (eq_sample),
+      .eq_level  (eq_level),
+      .eq_err    (eq_err),
+      .eq_erasure(eq_erasure),
+      .loop_ctl  (loop_ctl),
+      .ref_valid (ref_valid),
+      .ref_level (ref_level),
+      .cap_req   (cap_req),
+      .cap_sample(cap_sample),
+      .cap_rsp   (cap_rsp),
+      .idle      (idle)
+  );
+
+  // Stream built by the scenario
+  bit                  stream_bit      [STREAM_MAX];
+  logic     [EQ_W-1:0] stream_true     [STREAM_MAX];
+  logic     [EQ_W-1:0] stream_level    [STREAM_MAX];
+  logic     [EQ_W-1:0] stream_sample   [STREAM_MAX];
+  bit                  stream_era      [STREAM_MAX];
+  bit                  stream_known    [STREAM_MAX];
+  int                  stream_len;
+  int                  preamble_first;
+  int                  preamble_last;
+  int                  sm1_last;
+  int                  gap_first;
+  int                  sm2_last;
+  int                  data_first;
+
+  // Scenario controls
+  int                  cyc = 0;
+  int                  gate_on;
+  int                  gate_off;
+  int                  tone_from;
+  int                  tone_lag;
+  int                  reset_at;
+  int                  reset_len;
+  bit                  refuse_mode;
+  bit                  write_gate_mode;
+  int                  rng;
+  bit                  want_restore;
+
+  // Sector observations
+  int                  seen_open;
+  int                  seen_close;
+  dsg_end_e            seen_reason;
+  int                  seen_first;
+  int                  seen_last;
+  int                  seen_beats;
+  bit                  seen_sm2;
+  int                  seen_start;
+  int                  seen_lock;
+  int                  seen_restore;
+  int                  beat_errors;
+  int                  ref_errors;
+  int                  ref_checked;
+  int                  expected_data;
+
+  // Zone target in use, for the independent level model
+  int                  g0;
+  int                  g1;
+  int                  g2;
+
+  function automatic int nrz(bit b);
+    return b ? 1 : -1;
+  endfunction
+
+  function automatic logic [EQ_W-1:0] model_level(bit newest, bit middle, bit oldest);
+    return EQ_W'(g0 * nrz(newest) + g1 * nrz(middle) + g2 * nrz(oldest));
+  endfunction
+
+  function automatic int next_random();
+    rng = rng * 1103515245 + 12345;
+    return (rng >>> 8) & 32'h00ff_ffff;
+  endfunction
+
+  // Clock counter and drivers
+  always @(posedge clk) begin
+    int c;
+    c = cyc + 1;
+    cyc <= c;
+    rst_n <= !(c >= reset_at && c < reset_at + reset_len);
+    read_gate <= (c >= gate_on) && (c < gate_off);
+    write_gate <= write_gate_mode && (c >= gate_on - 3) && (c < gate_off);
+    corr.valid <= 1'b1;
+    corr.tone <= (c >= tone_from) && (c < gate_off);
+    corr.in_phase <= 16'(c);
+    corr.quadrature <= 16'(-c);
+    eq_valid <= 1'b1;
+    for (int l = 0; l < L; l++) begin
+      int index;
+      index = (c - gate_on) * L + l;
+      if (gate_on != NEVER && index >= 0 && index < stream_len) begin
+        eq_level[l]   <= stream_level[index];
+        eq_sample[l]  <= stream_sample[index];
+        eq_erasure[l] <= stream_era[index];
+      end else begin
+        eq_level[l]   <= '0;
+        eq_sample[l]  <= EQ_W'(c + l);
+        eq_erasure[l] <= 1'b0;
+      end
+      eq_err[l] <= ERR_W'((c + l) % 3 - 1);
+    end
+  end
+
+  // Buffer responder
+  always @(posedge clk) begin
+    cap_rsp.accept     <= cap_req.open && !refuse_mode;
+    cap_rsp.refuse     <= cap_req.open && refuse_mode;
+    cap_rsp.alloc_ok   <= cap_req.first;
+    cap_rsp.alloc_fail <= 1'b0;
+  end
+
+  // Output monitor
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (cap_req.open) seen_open = cyc;
+      if (cap_req.close) begin
+        seen_close  = cyc;
+        seen_reason = cap_req.reason;
+      end
+      if (loop_ctl.start) seen_start = cyc;
+      if (loop_ctl.locked && seen_lock == NEVER) seen_lock = cyc;
+      if (loop_ctl.restore) seen_restore = cyc;
+      if (cap_req.beat) begin
+        if (cap_req.first) begin
+          seen_first = cyc;
+          seen_sm2   = cap_req.sm2_framed;
+          seen_beats = 0;
+        end
+        for (int l = 0; l < L; l++) begin
+          int index;
+          index = expected_data + seen_beats * L + l;
+          if (index < 0 || index >= stream_len
+              || cap_sample[l] != {stream_era[index], stream_sample[index]}) begin
+            beat_errors++;
+          end
+        end
+        seen_beats++;
+        if (cap_req.last) seen_last = cyc;
+      end
+
+      // Known levels must match the stream wherever they are given
+      for (int l = 0; l < L; l++) begin
+        int index;
+        index = (cyc - gate_on) * L + l;
+        if (ref_valid[l] && index >= 0 && index < stream_len) begin
+          if (stream_known[index]) begin
+            ref_checked++;
+            if (ref_level[l] != stream_true[index]) ref_errors++;
+          end
+        end
+      end
+    end
+  end
+
+  // Build one sector stream
+  task automatic build_stream(input int lead, input int preamble_len, input int gap_len,
+                              input int sm_len, input logic [31:0] sm1, input logic [31:0] sm2);
+    int k;
+    logic [6:0] prbs;
+    k = 0;
+    for (int i = 0; i < lead; i++) begin
+      stream_bit[k]   = next_random() % 2 == 1;
+      stream_known[k] = 1'b0;
+      k++;
+    end
+    preamble_first = k;
+    for (int i = 0; i < preamble_len; i++) begin
+      stream_bit[k]   = (i % 4) < 2;
+      stream_known[k] = 1'b1;
+      k++;
+    end
+    preamble_last = k - 1;
+    for (int i = sm_len - 1; i >= 0; i--) begin
+      stream_bit[k]   = sm1[i];
+      stream_known[k] = 1'b0;
+      k++;
+    end
+    sm1_last = k - 1;
+    gap_first = k;
+    prbs = 7'h7f;
+    for (int i = 0; i < gap_len; i++) begin
+      bit out;
+      out = prbs[6] ^ prbs[5];
+      prbs = {prbs[5:0], out};
+      stream_bit[k] = out;
+      stream_known[k] = 1'b1;
+      k++;
+    end
+    for (int i = sm_len - 1; i >= 0; i--) begin
+      stream_bit[k]   = sm2[i];
+      stream_known[k] = 1'b1;
+      k++;
+    end
+    sm2_last   = k - 1;
+    data_first = k;
+    for (int i = 0; i < SLOT_BITS + 64; i++) begin
+      stream_bit[k]   = (next_random() / 128) % 2 == 1;
+      stream_known[k] = 1'b0;
+      k++;
+    end
+    stream_len = k;
+    for (int i = 0; i < stream_len; i++) begin
+      bit b1;
+      bit b2;
+      b1 = (i >= 1) ? stream_bit[i-1] : 1'b0;
+      b2 = (i >= 2) ? stream_bit[i-2] : 1'b0;
+      stream_true[i]   = model_level(stream_bit[i], b1, b2);
+      stream_level[i]  = stream_true[i];
+      stream_sample[i] = EQ_W'(next_random());
+      stream_era[i]    = (next_random() % 16) == 0;
+    end
+  endtask
+
+  // Replace n levels of a mark, spread over it
+  task automatic damage_mark(input int last, input int sm_len, input int count);
+    for (int e = 0; e < count; e++) begin
+      int index;
+      index = last - (e * 5 + 1) % sm_len;
+      stream_level[index] = stream_true[index] + EQ_W'(5);
+    end
+  endtask
+
+  // Write a copy of a mark into the stream, which then holds no known levels there
+  task automatic copy_mark(input int first, input int sm_len, input logic [31:0] mark);
+    for (int i = 0; i < sm_len; i++) begin
+      stream_bit[first+i] = mark[sm_len-1-i];
+    end
+    for (int i = first; i < first + sm_len + 2; i++) begin
+      stream_true[i]  = model_level(stream_bit[i], stream_bit[i-1], stream_bit[i-2]);
+      stream_level[i] = stream_true[i];
+      stream_known[i] = 1'b0;
+    end
+  endtask
+
+  task automatic clear_observations();
+    seen_open    = NEVER;
+    seen_close   = NEVER;
+    seen_reason  = END_OK;
+    seen_first   = NEVER;
+    seen_last    = NEVER;
+    seen_beats   = 0;
+    seen_sm2     = 1'b0;
+    seen_start   = NEVER;
+    seen_lock    = NEVER;
+    seen_restore = NEVER;
+    beat_errors  = 0;
+    ref_errors   = 0;
+    ref_checked  = 0;
+  endtask
+
+  task automatic check(input bit condition, input string what);
+    if (!condition) begin
+      errors++;
+      $display("%s: FAIL %s (clock %0d)", NAME, what, cyc);
+    end
+  endtask
+
+  task automatic load_zone(input int t0, input int t1, input int t2, input int preamble_len,
+                           input int gap_len, input int sm_len, input logic [31:0] sm1,
+                           input logic [31:0] sm2, input int tol, input int timeout);
+    set = '0;
+    set.valid = 1'b1;
+    set.zone.target_g0 = TGT_W'(t0);
+    set.zone.target_g1 = TGT_W'(t1);
+    set.zone.target_g2 = TGT_W'(t2);
+    set.zone.preamble_len = 10'(preamble_len);
+    set.zone.gap_len = 11'(gap_len);
+    set.zone.sync_tol = 4'(tol);
+    set.zone.sync_timeout = 16'(timeout);
+    set.zone.eq_err_thresh = 8'd4;
+    set.glb.sm1 = sm1;
+    set.glb.sm2 = sm2;
+    set.glb.sm_len = 6'(sm_len);
+    g0 = t0;
+    g1 = t1;
+    g2 = t2;
+  endtask
+
+  task automatic wait_clocks(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // Run one sector and judge it
+  task automatic run_sector(input string label, input outcome_e outcome, input int drop_after,
+                            input dsg_end_e reason, input int close_at);
+    int start_clock;
+    int mark_last;
+    int extra;
+    int mark_clock;
+    int offset;
+    int q;
+    int expected_first;
+    int expected_start;
+    clear_observations();
+    wait_clocks(2);
+    start_clock = cyc + 4;
+    gate_on = start_clock;
+    gate_off = NEVER;
+    if (tone_from != NEVER) tone_from = start_clock + tone_lag;
+    expected_start = ((start_clock + 3 > tone_from + TONE_HOLD - 1) ? start_clock + 3
+                      : tone_from + TONE_HOLD - 1) + 1;
+
+    // Expected data placement from how the stream was built
+    mark_last = (outcome == EXPECT_SM2) ? sm2_last : sm1_last;
+    extra = (outcome == EXPECT_SM2) ? 0 : int'(set.zone.gap_len) + int'(set.glb.sm_len);
+    mark_clock = start_clock + mark_last / L;
+    offset = mark_last % L + 1 + extra;
+    q = offset / L;
+    expected_first = mark_clock + q + 6;
+    expected_data = data_first;
+
+    // Drop the gate where the scenario asks
+    if (drop_after != NEVER) begin
+      if (outcome == EXPECT_SM1 || outcome == EXPECT_SM2) begin
+        gate_off = expected_first + drop_after;
+      end else begin
+        gate_off = start_clock + drop_after;
+      end
+    end
+
+    // Wait for the end of the sector
+    for (int t = 0; t < SECTOR_LIMIT + BEATS; t++) begin
+      @(posedge clk);
+      if (seen_close != NEVER || seen_last != NEVER) break;
+      if (outcome == EXPECT_NOTHING && cyc > start_clock + 40) break;
+    end
+    wait_clocks(2);
+    gate_off = cyc + 1;
+    wait_clocks(4);
+
+    // Judge the outcome
+    check(seen_open == start_clock + 1, {label, ": open one clock after the rising gate"});
+    case (outcome)
+      EXPECT_SM1, EXPECT_SM2: begin
+        check(seen_start == expected_start, $sformatf(
+              "%s: start at %0d, expected %0d", label, seen_start, expected_start));
+        check(seen_lock == expected_start + SETTLE + 2, {label, ": lock"});
+        check(seen_first == expected_first, $sformatf(
+              "%s: first beat at %0d, expected %0d", label, seen_first, expected_first));
+        check(seen_sm2 == (outcome == EXPECT_SM2), {label, ": sm2_framed"});
+        check(beat_errors == 0, $sformatf("%s: %0d beat sample errors", label, beat_errors));
+        check(ref_errors == 0, $sformatf(
+              "%s: %0d known-level errors of %0d", label, ref_errors, ref_checked));
+        check(seen_restore == NEVER, {label, ": no restore after a mark"});
+        if (drop_after == NEVER) begin
+          check(seen_last == expected_first + BEATS - 1, {label, ": last beat"});
+          check(seen_beats == BEATS, $sformatf("%s: %0d beats", label, seen_beats));
+          check(seen_close == NEVER, {label, ": no close after the last beat"});
+        end else begin
+          check(seen_close == expected_first + drop_after + 1 && seen_reason == END_GATE_DROP, {
+                label, ": close on gate drop"});
+          check(seen_beats == drop_after + 1, $sformatf(
+                "%s: %0d beats before the drop", label, seen_beats));
+        end
+        if (outcome == EXPECT_SM1) begin
+          check(ref_checked > 0, {label, ": gap levels driven"});
+        end
+      end
+      EXPECT_CLOSE: begin
+        check(seen_close != NEVER && seen_reason == reason, $sformatf(
+              "%s: close reason %0d, expected %0d", label, seen_reason, reason));
+        if (close_at != NEVER) begin
+          check(seen_close == close_at, $sformatf(
+                "%s: close at %0d, expected %0d", label, seen_close, close_at));
+        end
+        check(seen_first == NEVER, {label, ": no data"});
+        if (want_restore) begin
+          check(seen_restore == seen_close, {label, ": restore with close"});
+        end else begin
+          check(seen_restore == NEVER, {label, ": no restore"});
+          if (reason inside {END_NO_ZONE, END_ABORTED}) begin
+            check(seen_start == NEVER, {label, ": no start"});
+          end
+        end
+      end
+      default: begin
+        check(seen_close == NEVER && seen_first == NEVER, {label, ": nothing captured"});
+      end
+    endcase
+    $display("%s: %s done (open %0d, start %0d, lock %0d, first %0d, close %0d)", NAME, label,
+             seen_open, seen_start, seen_lock, seen_first, seen_close);
+    gate_on   = NEVER;
+    tone_from = 0;
+    tone_lag  = -10;
+    wait_clocks(3);
+  endtask
+
+  // Scenarios
+  initial begin
+    int sm_len;
+    logic [31:0] sm1;
+    logic [31:0] sm2;
+    done            = 1'b0;
+    errors          = 0;
+    rng             = SEED;
+    gate_on         = NEVER;
+    gate_off        = NEVER;
+    tone_from       = 0;
+    tone_lag        = -10;
+    reset_at        = 1;
+    reset_len       = 3;
+    refuse_mode     = 1'b0;
+    write_gate_mode = 1'b0;
+    want_restore    = 1'b1;
+    zone_busy       = 1'b0;
+    stream_len      = 0;
+    sm1             = 32'h8f3a_b4e1;
+    sm2             = 32'h2d71_9c5b;
+    clear_observations();
+    wait_clocks(10);
+
+    // Every lane offset, both marks, tolerance 0, symmetric target
+    sm_len = 16;
+    load_zone(8, 16, 8, 200, 64, sm_len, sm1, sm2, 0, 400);
+    for (int lead = 0; lead < L; lead++) begin
+      build_stream(lead, 200, 64, sm_len, sm1, sm2);
+      run_sector($sformatf("sm1 offset %0d", (sm1_last % L)), EXPECT_SM1, 3, END_OK, NEVER);
+      build_stream(lead, 200, 64, sm_len, sm1, sm2);
+      damage_mark(sm1_last, sm_len, 1);
+      run_sector($sformatf("sm2 offset %0d", (sm2_last % L)), EXPECT_SM2, 3, END_OK, NEVER);
+    end
+
+    // Copies of SM2 after SM1 never move the data field
+    build_stream(2, 200, 64, sm_len, sm1, sm2);
+    copy_mark(gap_first + 3, sm_len, sm2);
+    copy_mark(gap_first + 3 * L + 1, sm_len, sm2);
+    run_sector("sm2 copies in the gap after sm1", EXPECT_SM1, 3, END_OK, NEVER);
+
+    // Asymmetric target, tolerance 2, longer marks
+    sm_len = 24;
+    load_zone(6, 16, 10, 256, 128, sm_len, sm1, sm2, 2, 400);
+    build_stream(3, 256, 128, sm_len, sm1, sm2);
+    damage_mark(sm1_last, sm_len, 2);
+    run_sector("sm1 with two errors at tolerance 2", EXPECT_SM1, 5, END_OK, NEVER);
+    build_stream(3, 256, 128, sm_len, sm1, sm2);
+    damage_mark(sm1_last, sm_len, 3);
+    damage_mark(sm2_last, sm_len, 2);
+    run_sector("sm1 with three errors, sm2 with two", EXPECT_SM2, 5, END_OK, NEVER);
+    build_stream(1, 256, 128, sm_len, sm1, sm2);
+    damage_mark(sm1_last, sm_len, 3);
+    damage_mark(sm2_last, sm_len, 3);
+    run_sector("both marks with three errors", EXPECT_CLOSE, NEVER, END_SYNC_TIMEOUT, NEVER);
+
+    // Timeout at its exact clock
+    sm_len = 32;
+    load_zone(6, 16, 10, 200, 64, sm_len, sm1, sm2, 1, 60);
+    build_stream(2, 200, 64, sm_len, sm1, sm2);
+    damage_mark(sm1_last, sm_len, 2);
+    damage_mark(sm2_last, sm_len, 2);
+    run_sector("timeout", EXPECT_CLOSE, NEVER, END_SYNC_TIMEOUT,
+               cyc + 2 + 4 + 4 + SETTLE + 2 + 60 + 1);
+
+    // Whole sectors to the last beat
+    load_zone(8, 16, 8, 200, 64, 16, sm1, sm2, 1, 400);
+    build_stream(5 % L, 200, 64, 16, sm1, sm2);
+    run_sector("whole sector framed by sm1", EXPECT_SM1, NEVER, END_OK, NEVER);
+    build_stream(2 % L, 200, 64, 16, sm1, sm2);
+    damage_mark(sm1_last, 16, 4);
+    run_sector("whole sector framed by sm2", EXPECT_SM2, NEVER, END_OK, NEVER);
+
+    // Tone that comes late must hold before the start
+    tone_lag = 7;
+    build_stream(3, 200, 64, 16, sm1, sm2);
+    run_sector("tone held after a late rise", EXPECT_SM1, 2, END_OK, NEVER);
+
+    // Gate dropped in each state
+    load_zone(8, 16, 8, 200, 64, 16, sm1, sm2, 0, 400);
+    build_stream(0, 200, 64, 16, sm1, sm2);
+    tone_from = NEVER;
+    run_sector("gate drop while waiting for the tone", EXPECT_CLOSE, 6, END_NO_TONE,
+               cyc + 2 + 4 + 6 + 1);
+    tone_from = NEVER;
+    run_sector("tone limit", EXPECT_CLOSE, NEVER, END_NO_TONE,
+               cyc + 2 + 4 + 3 + (200 / L + 16) + 1);
+    run_sector("gate drop before lock", EXPECT_CLOSE, 8, END_GATE_DROP, cyc + 2 + 4 + 8 + 1);
+    run_sector("gate drop before the mark", EXPECT_CLOSE, 18, END_GATE_DROP, cyc + 2 + 4 + 18 + 1);
+    want_restore = 1'b0;
+    run_sector("gate drop before the first beat", EXPECT_CLOSE, (sm1_last / L) + 8, END_GATE_DROP,
+               cyc + 2 + 4 + (sm1_last / L) + 8 + 1);
+
+    // Gates refused at the start
+    zone_busy = 1'b1;
+    run_sector("busy zone", EXPECT_CLOSE, NEVER, END_NO_ZONE, cyc + 2 + 4 + 3);
+    zone_busy = 1'b0;
+    set.valid = 1'b0;
+    run_sector("invalid set", EXPECT_CLOSE, NEVER, END_NO_ZONE, cyc + 2 + 4 + 3);
+    set.valid = 1'b1;
+    write_gate_mode = 1'b1;
+    run_sector("both gates", EXPECT_CLOSE, NEVER, END_ABORTED, cyc + 2 + 4 + 3);
+    write_gate_mode = 1'b0;
+    want_restore    = 1'b1;
+    refuse_mode = 1'b1;
+    run_sector("record queue full", EXPECT_NOTHING, NEVER, END_OK, NEVER);
+    refuse_mode = 1'b0;
+    build_stream(1, 200, 64, 16, sm1, sm2);
+    run_sector("sector after a refusal", EXPECT_SM1, 2, END_OK, NEVER);
+
+    // Channel reset in mid-data with the gate held high
+    build_stream(0, 200, 64, 16, sm1, sm2);
+    clear_observations();
+    wait_clocks(2);
+    gate_on   = cyc + 4;
+    gate_off  = NEVER;
+    tone_from = gate_on - 10;
+    wait (seen_first != NEVER);
+    wait_clocks(20);
+    reset_at  = cyc + 2;
+    reset_len = 3;
+    wait_clocks(10);
+    check(!idle && !loop_ctl.gate && !cap_req.beat, "reset: sequencer stopped with the gate high");
+    seen_open = NEVER;
+    wait_clocks(20);
+    check(seen_open == NEVER, "reset: gate high at reset release is not taken");
+    gate_off = cyc + 1;
+    wait_clocks(4);
+    check(idle == 1'b1, "reset: idle after the gate fell");
+    build_stream(2, 200, 64, 16, sm1, sm2);
+    run_sector("sector after a reset", EXPECT_SM1, 2, END_OK, NEVER);
+
+    $display("%s: finished with %0d errors", NAME, errors);
+    done = 1'b1;
+  end
+
+endmodule

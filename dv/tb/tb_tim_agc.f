@@ -1,0 +1,6 @@
+../../rtl/dsg_pkg.sv
+../../rtl/dsg_acq_table_pkg.sv
+../../rtl/dsg_tim.sv
+../../rtl/dsg_agc.sv
+dsg_tim_agc_bench.sv
+tb_tim_agc.sv
