@@ -585,10 +585,12 @@ module dsg_acq
       loop_ctl.gate <= state_next inside {ST_TONE, ST_SETTLE, ST_SEARCH, ST_WAIT, ST_DATA};
       loop_ctl.start <= start_next;
       loop_ctl.locked <= state_next inside {ST_SEARCH, ST_WAIT, ST_DATA};
+      // Hold the data field once it starts, because pos saturates within long sectors
       loop_ctl.data_field <= (state_next inside {ST_WAIT, ST_DATA})
-                             && (((state == ST_SEARCH) ? POS_W'(DELAY) : pos + 1'b1)
-                                 >= ((state == ST_SEARCH) ? POS_W'(data_offset >> LANE_W)
-                                                          : data_clock));
+                             && (loop_ctl.data_field
+                                 || ((state == ST_SEARCH) ? POS_W'(DELAY) : pos + 1'b1)
+                                    >= ((state == ST_SEARCH) ? POS_W'(data_offset >> LANE_W)
+                                                             : data_clock));
       loop_ctl.hold <= set.glb.loop_freeze;
       loop_ctl.restore <= restore_next;
 
