@@ -136,6 +136,9 @@ def main():
         return 2
     known = read_known()
     sims = ["sim", "verilator"] if args.sim == "both" else [args.sim]
+    # Share the cores between parallel Verilator builds
+    if args.jobs > 1:
+        os.environ.setdefault("VERILATOR_JOBS", str(max(1, (os.cpu_count() or 2) // args.jobs + 1)))
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
 

@@ -7,7 +7,7 @@ build=$1; top=$2; seed=$3; filelist=$4; shift 4
 mkdir -p "$build"
 filelist=$(cd "$(dirname "$filelist")" && pwd)/$(basename "$filelist")
 opts=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique
-      -O2 --output-split 5000 --output-split-cfuncs 500 --output-split-ctrace 500 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -j "$(nproc)" -Mdir "$build/obj_$top" --top-module "$top")
+      -O2 --output-split 5000 --output-split-cfuncs 500 --output-split-ctrace 500 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -j "${VERILATOR_JOBS:-$(nproc)}" -Mdir "$build/obj_$top" --top-module "$top")
 if [ "${COVERAGE:-0}" = 1 ]; then
   opts+=(--coverage-line --coverage-user)
 fi
