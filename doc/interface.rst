@@ -90,8 +90,9 @@ Clocks and resets
 The two clocks are asynchronous. The streams sustain the top zone's rate
 while ``host_clk`` runs at 125 MHz or more. Both resets are active low and
 asynchronous, and each is released synchronously in its own domain. A reset
-pulse of any length is seen by the other domain, because each domain latches
-its own reset event until the other domain acknowledges it. The two ends of
+pulse of any length is seen by the other domain, because each reset input
+clears flops in both domains at once and those flops hold the event until the
+other domain has seen it. The two ends of
 every crossing (stream FIFOs, the zone-set bundle, the status and credit
 paths) are held in reset until both domains are out of reset and the
 handshake has completed.
@@ -407,7 +408,339 @@ dry, a misplaced ``TLAST`` and a write gate that falls mid-sector are in
 Registers
 ---------
 
-The register map is written here.
+The registers sit in the host domain behind an APB4 slave with a 12-bit byte
+address and 32-bit data. ``PPROT`` is ignored. A register access completes
+with no wait state, except a ``ZONE_SEL`` write (see below). A zone table
+access takes one wait state because the table is a RAM with a read latency of
+one clock. A write with some strobes
+low changes only the bytes whose ``PSTRB`` bit is set, in registers and in
+the zone table alike. An address that is not listed below, including any
+address that is not a multiple of 4, answers ``PSLVERR``. Such a read
+returns 0 and such a write has no effect. Writes to read-only registers are
+ignored without an error. Bits that are not listed read as 0.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - Address
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - ``0x44534701``
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - [3:0] lanes, [7:4] taps, [8] sign-sign LMS, [13:9] detector engines,
+       [16:14] buffer slots, [21:17] result entries, all from the
+       configuration
+   * - 0x008
+     - ``CTRL``
+     - RW, reset 0
+     - [0] ``eq_freeze``, [1] ``loop_freeze``, [2] ``ta_enable``
+   * - 0x00C
+     - ``ZONE_SEL``
+     - RW, reset 0
+     - [4:0] zone. Every write commits (see below)
+   * - 0x010
+     - ``ZONE_STATUS``
+     - RO
+     - [4:0] active zone, [8] active set valid, [9] busy, [15:12] active
+       epoch
+   * - 0x014
+     - ``SM1``
+     - RW, reset 0
+     - sync mark 1 pattern, bit ``SM_LEN`` - 1 sent first
+   * - 0x018
+     - ``SM2``
+     - RW, reset 0
+     - sync mark 2 pattern
+   * - 0x01C
+     - ``SM_LEN``
+     - RW, reset 16
+     - [5:0] mark length. A value below 16 is stored as 16 and a value above
+       32 as 32
+   * - 0x020
+     - ``INT_STATUS``
+     - W1C, reset 0
+     - interrupt events (table below). Writing 1 to a bit clears it
+   * - 0x024
+     - ``INT_ENABLE``
+     - RW, reset 0
+     - one enable per ``INT_STATUS`` bit
+   * - 0x028
+     - ``LAST_STATUS``
+     - RO, reset 0
+     - the last status word sent on the read stream
+   * - 0x02C
+     - ``RECORD_COUNT``
+     - RO, reset 0
+     - records sent on the read stream, wraps
+   * - 0x030
+     - ``ERROR_COUNT``
+     - RO, reset 0
+     - records whose status word has bit 31 (``error``) set, wraps
+   * - 0x034
+     - ``OVERRUN_COUNT``
+     - RW, reset 0
+     - read gates ignored because 16 records were outstanding. Saturates at
+       all ones. Any write clears it, whatever its data and strobes
+   * - 0x038
+     - ``WR_STATUS``
+     - RO, reset 0
+     - status of the last write sector: [0] ``refused``, [1] ``bad_last``,
+       [2] ``gate_drop``, [3] ``underrun``, [4] ``done``
+   * - 0x03C
+     - ``WR_COUNT``
+     - RO, reset 0
+     - write sectors ended, wraps
+   * - 0x800 + 64 z + 4 w
+     - ``ZONE[z].W[w]``
+     - RW, not reset
+     - word w (0 to 15) of zone entry z (0 to 31)
+
+``BUILD`` reads ``0x001920A8`` in the large build and ``0x000CD184`` in the
+small build.
+
+Zone entry
+~~~~~~~~~~
+
+Each of the 32 entries holds 16 words. Every field maps to the field of the
+same name in ``dsg_zone_t``. Signed fields are two's complement. The table
+is a RAM that is not reset, so you must write an entry before you commit it.
+Bits outside the fields are not stored and read as 0.
+
+.. list-table:: Zone entry words
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Word
+     - Fields
+   * - 0
+     - [5:0] ``target_g0``, [13:8] ``target_g1``, [21:16] ``target_g2``
+       (signed)
+   * - 1
+     - [9:0] ``preamble_len``, [26:16] ``gap_len``
+   * - 2
+     - [3:0] ``sync_tol``, [31:16] ``sync_timeout``
+   * - 3
+     - [3:0] ``iter_local``, [11:8] ``iter_global``, [18:16]
+       ``ldpc_offset``
+   * - 4
+     - [9:0] ``tap_init[0]``, [19:10] ``tap_init[1]``, [29:20]
+       ``tap_init[2]``
+   * - 5
+     - ``tap_init[3]`` to ``tap_init[5]``, placed as in word 4
+   * - 6
+     - ``tap_init[6]`` to ``tap_init[8]``, placed as in word 4
+   * - 7
+     - [9:0] ``tap_init[9]``, [19:16] ``eq_mu_acq``, [23:20] ``eq_mu_trk``,
+       [27:24] ``eq_leak``
+   * - 8
+     - [15:0] ``eq_gear``, [23:16] ``eq_err_thresh``, [31:24]
+       ``eq_err_limit``
+   * - 9
+     - [7:0] ``gain_init``, [11:8] ``agc_acq``, [15:12] ``agc_trk``,
+       [31:16] ``agc_gear``
+   * - 10
+     - [3:0] ``tim_kp_acq``, [7:4] ``tim_kp_trk``, [11:8] ``tim_ki_acq``,
+       [15:12] ``tim_ki_trk``, [31:16] ``tim_gear``
+   * - 11
+     - [15:0] ``tim_freq`` (signed), [19:16] ``dfe_acq``, [23:20]
+       ``dfe_trk``, [31:24] ``asym_a`` (signed)
+   * - 12
+     - [7:0] ``ta_level``, [15:8] ``ta_clip_count``, [19:16]
+       ``pole_code``, [23:20] ``pole_ta``, [31:24] ``tone_window``
+   * - 13
+     - [6:0] ``det_level[0]``, [14:8] ``det_level[1]``, [22:16]
+       ``det_level[2]``, [30:24] ``det_level[3]``
+   * - 14
+     - ``det_level[4]`` to ``det_level[7]``, placed as in word 13
+   * - 15
+     - ``precomp[k]`` at [4k+3:4k] for k = 0 to 7
+
+Committing a zone
+~~~~~~~~~~~~~~~~~
+
+A write to ``ZONE_SEL`` commits, whatever its value and even if the zone is
+unchanged. Writes to the table never commit by themselves, so you update an
+entry first and then write ``ZONE_SEL``. A commit runs these steps:
+
+#. The host side takes the global settings (``CTRL``, ``SM1``, ``SM2`` and
+   ``SM_LEN``) and the next epoch, and reads the 16 words of the selected
+   entry from the table.
+#. The whole set crosses to the channel domain in one handshaked bundle and
+   becomes the pending set there. ``zone_busy`` rises in the channel domain
+   in the clock in which the bundle is taken.
+#. The ``ZONE_SEL`` write completes (``PREADY`` high) only after the channel
+   domain has acknowledged the bundle. A gate that rises after the APB write
+   has completed therefore always finds ``zone_busy`` high or the new set
+   already active.
+#. The pending set becomes active in a clock that follows a clock in which
+   ``chan_idle`` was high. In that clock ``set`` holds the new set and
+   ``set_load`` is high for one clock, also when the same zone was
+   committed again. ``zone_busy`` falls with the load.
+
+Outside reset, ``set`` never changes except in a clock with ``set_load`` high, and
+``set_load`` is never high unless ``chan_idle`` was high in the clock before.
+These two properties are asserted in the RTL. While ``zone_busy`` is high the
+read sequencer and the write path refuse any gate with an error status and
+capture or write nothing.
+
+A ``ZONE_SEL`` write takes about 20 host clocks for the copy plus a round
+trip through the crossing. If a commit is already pending and the channel is
+still busy, a second commit replaces the pending set, so only the newer set
+becomes active.
+
+The epoch is a 4-bit count of commits, kept on the host side and carried
+with each set, so ``set.epoch`` and ``ZONE_STATUS.epoch`` show the epoch of
+the commit that is active. The first commit after a host reset has epoch 1.
+A commit that is replaced while pending never becomes active, so the active
+epoch can then step by two or more.
+
+``ZONE_STATUS.busy`` is set from the start of a commit until the channel
+reports that set as active. It is also set while a resend after a channel
+reset is due. ``ZONE_STATUS`` bits [4:0], [8] and [15:12] follow the channel's
+active set a few clocks after each load.
+
+An APB write to the entry being copied waits with ``PREADY`` low until the
+copy has read the whole entry, and then lands. The set that crosses is
+therefore wholly old. Reads of that entry, and accesses to any other entry,
+proceed during the copy.
+
+Interrupts and counters
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Interrupt bits
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Bit
+     - Event
+   * - 0
+     - a record was sent on the read stream
+   * - 1
+     - a record with ``error`` (status bit 31) was sent
+   * - 2
+     - a read gate was ignored because the record queue was full (overrun)
+   * - 3
+     - a write sector ended, whatever its status
+   * - 4
+     - a write sector ended with ``refused``, ``bad_last``, ``gate_drop`` or
+       ``underrun`` set
+   * - 5
+     - a commit became active (the set that the last commit sent is loaded)
+   * - 6
+     - the host side saw a channel reset
+
+An event sets its bit, and the bit stays set until you write 1 to it. An
+event in the same clock as a clear of its bit wins, so the bit stays set.
+``irq`` is the OR of ``INT_STATUS`` and ``INT_ENABLE``, registered, so it
+follows a change of either register by one host clock.
+
+``LAST_STATUS``, ``RECORD_COUNT`` and ``ERROR_COUNT`` are updated in the host
+clock in which the status word is sent. Overrun events and write-sector
+status come from the channel domain and reach the registers a few host clocks
+after the event. An overrun that arrives in the same clock as a write to
+``OVERRUN_COUNT`` leaves the count at 1.
+
+Resets and the registers
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The APB slave is reset by the host reset, released two host clocks after
+``host_rst_n`` rises. While the host side is in reset ``PREADY`` is low and no
+transfer completes, and a transfer may start in the first host clock after
+the release. A transfer that is in its access phase when the host reset
+arrives is answered after the release as if it had just started.
+
+After a channel reset alone, the registers and the zone table keep their
+contents and ``set.valid`` is cleared in the channel domain. ``INT_STATUS``
+bit 6 is set, ``ZONE_STATUS`` shows the set as not valid, and once the
+crossings are released the host side commits the selected entry again, with
+the table contents and global settings of that moment and a new epoch. This
+happens only if a zone was committed since the last host reset. A
+``ZONE_SEL`` write while the channel is in reset completes at once and its
+commit is delivered when the crossings are released.
+
+After a host reset alone, every register returns to its reset value and the
+epoch count restarts. The zone table keeps its contents, because it is not
+reset. The channel core is reset with the host reset, so ``set.valid`` is
+cleared, and nothing is sent until software writes ``ZONE_SEL``.
+
+Reset bridge
+~~~~~~~~~~~~
+
+Each reset input clears, asynchronously, synchronizer flops in both clock
+domains. A reset pulse of any length, even one far shorter than the other
+domain's clock period, is therefore held in the other domain's synchronizer
+until that domain's own clock shifts it out, and is never missed. Every
+release is synchronous to the clock of the domain it releases.
+
+.. list-table:: Reset bridge outputs
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Output
+     - Domain
+     - Asserted
+   * - ``chan_rst_n``
+     - channel
+     - while ``rst_n`` or ``host_rst_n`` is low, released two channel clocks
+       after both are high
+   * - ``host_core_rst_n``
+     - host
+     - while ``host_rst_n`` is low, released two host clocks after it rises.
+       A channel reset does not reset it
+   * - ``chan_xing_rst_n``, ``host_xing_rst_n``
+     - channel, host
+     - at once in both domains when either reset input falls. Each is
+       released only after its own domain is out of reset and it has seen,
+       through a synchronizer, that the other domain is out of reset too
+   * - ``host_chan_reset``
+     - host
+     - high from the host clock after the host side sees a channel reset
+       until ``host_xing_rst_n`` is released
+
+Both ends of every crossing (stream FIFOs, bundles and toggle
+synchronizers) are reset together by the two crossing resets, so a FIFO
+always starts with both pointers at zero. The two ends are released a few
+clocks apart, and the end released first sees an empty FIFO or a peer that
+does not yet answer until the other end is released.
+
+Crossings
+~~~~~~~~~
+
+Three primitives carry every signal between the domains. Each is reset by
+the crossing resets at both ends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Behaviour
+   * - ``dsg_sync``
+     - two-flop synchronizer for levels and toggles
+   * - ``dsg_cdc_fifo``
+     - asynchronous FIFO with gray-coded pointers, parameters ``WIDTH`` and
+       ``DEPTH`` (a power of two, 4 or more). Valid/ready on both sides. It
+       holds ``DEPTH`` words plus one in its registered output, and the
+       write side sees space freed by a read a few write clocks later
+   * - ``dsg_cdc_bundle``
+     - a ``WIDTH``-bit bundle sent with a one-clock ``send`` while ``busy``
+       is low. The bundle is held in the source domain until the destination
+       acknowledges it, and the destination raises ``valid`` for one clock
+       with ``data`` stable from that clock until the next bundle. ``busy``
+       stays high until the acknowledgement returns
+
+The zone set crosses host to channel in a bundle, and the active-set report
+and the write-sector status cross channel to host in bundles. Overrun pulses
+cross as a toggle. Write-sector status and overrun pulses must be at least
+64 channel clocks apart, which covers a round trip at any clock ratio from
+112.5 to 450 MHz.
 
 Zone sets
 ---------

@@ -19,20 +19,20 @@ SIMULATORS = {
 }
 
 
-def read_list(path):
+def read_list(path, plain=False):
     rows = []
     if not path.exists():
         return rows
     for line in path.read_text().splitlines():
         line = line.split("#", 1)[0].strip()
         if line:
-            rows.append(shlex.split(line))
+            rows.append(line.split() if plain else shlex.split(line))
     return rows
 
 
 def read_known():
     known = {}
-    for row in read_list(KNOWN):
+    for row in read_list(KNOWN, plain=True):
         if row[0] != "-":
             known[row[0]] = " ".join(row[1:]) or "no reason given"
     return known

@@ -1,0 +1,7 @@
+../../rtl/dsg_pkg.sv
+../../rtl/dsg_sync.sv
+../../rtl/dsg_reset_sync.sv
+../../rtl/dsg_cdc_fifo.sv
+../../rtl/dsg_cdc_bundle.sv
+../../rtl/dsg_reset_bridge.sv
+tb_cdc.sv
