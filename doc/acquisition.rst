@@ -309,12 +309,15 @@ shifts in force for the eq output that produced ted:
 .. code-block:: none
 
    p     = (ted * 2^8) >>> kp            (kp = tim_kp_acq or tim_kp_trk)
-   i     = ted >>> ki                    (ki = tim_ki_acq or tim_ki_trk)
+   i     = (ted + h) >>> ki              (ki = tim_ki_acq or tim_ki_trk)
    delta = clamp(run * freq + upd * p + stp * step * 2^12,
                  -63 * 2^12, 63 * 2^12)
    phase_acc = (phase_acc + delta) mod 2^19
    freq      = upd ? sat_16(freq + i) : freq
 
+The integral step rounds half away from zero: h is 0 when ki is 0, and
+otherwise 2^(ki-1) for ted of 0 or more and 2^(ki-1) - 1 for negative ted.
+A floored step would let freq drift negative on noise.
 ``run`` is ``loop_ctl.gate and started`` in the clock of the write, ``upd``
 is en(m) of the eq output whose ted is written, and ``stp`` is high in clock
 s+1 after a start in clock s. The clamp keeps every change of ``fe_phase``

@@ -409,13 +409,16 @@ module dsg_tim
   logic        [SHIFT_W-1:0] ki;
   logic signed [DELTA_W-1:0] prop_term;
   logic signed [  TED_W-1:0] int_term;
+  logic signed [  TED_W-1:0] int_half;
   logic signed [ FREQ_W+4:0] freq_sum;
   logic signed [ FREQ_W-1:0] freq_next;
 
   assign kp        = ted_trk3 ? set.zone.tim_kp_trk : set.zone.tim_kp_acq;
   assign ki        = ted_trk3 ? set.zone.tim_ki_trk : set.zone.tim_ki_acq;
   assign prop_term = (DELTA_W'(ted) <<< 8) >>> kp;
-  assign int_term  = ted >>> ki;
+  // Round the integral step half away from zero; a floored shift ratchets freq negative on noise
+  assign int_half  = (ki == '0) ? '0 : (TED_W'(1) <<< (ki - 1'b1)) - TED_W'(ted < 0);
+  assign int_term  = (ted + int_half) >>> ki;
   assign freq_sum  = (FREQ_W + 5)'(freq) + (FREQ_W + 5)'(int_term);
 
   always_comb begin
