@@ -1,0 +1,348 @@
+Sector buffer and read stream
+=============================
+
+``dsg_sbuf`` holds every captured sector while the detector and the decoder
+iterate over it, and ``dsg_fmt`` sends the decoded sectors to your host on the
+read stream, in the order their read gates came. This chapter gives the rules
+both units follow, which are the rules that the buffer testbench's reference
+model and the proofs check.
+
+Slots, entries and owners
+-------------------------
+
+The buffer has ``CFG.slots`` slots and ``CFG.results`` result entries (4 and 12
+in the large build, 3 and 6 in the small build). A slot has two parts with
+owners of their own. The sample part holds the 36,928 captured samples of the
+data field and postamble, and the LLR part holds the channel LLRs that the
+detector writes and the extrinsic LLRs that the decoder writes. A result entry
+holds the 32,768 decided information bits of one sector and a valid bit.
+
+.. list-table:: Owners
+   :header-rows: 1
+
+   * - Part
+     - Owner
+     - From
+     - Until
+   * - Sample part
+     - writer
+     - the first beat of a capture that was given the slot
+     - one clock after the last beat (the last word is written then)
+   * - Sample part
+     - detector
+     - the end of the capture
+     - the sector leaves the slot
+   * - LLR part
+     - detector
+     - the slot is given to a capture
+     - the detector pass ends
+   * - LLR part
+     - decoder
+     - the detector pass ends
+     - the decoder run ends, or the sector is done
+   * - Result entry
+     - decoder
+     - the capture is given the entry
+     - the sector is done
+   * - Result entry
+     - output
+     - the sector is done with data
+     - the host side has sent the record's status word
+
+A part with no owner is free. Ownership means that the unit may touch the part.
+The detector touches its slot only during a pass that was granted to it, and
+the decoder only during a run. Every memory port in the buffer is given to the
+owner of the part behind it and to nobody else, so a request from a unit that
+does not own the part never reaches a memory. A request that does arrive from
+a non-owner is an error that the buffer's assertions report. The one exception
+is the clock of a detector cancel, in which the detector may still issue a
+request that is dropped.
+
+Each memory is a separate macro per slot or entry: the samples (256-bit words,
+32 samples a word), the channel LLRs and the extrinsic LLRs (1,536-bit words,
+one block column a word), and the results (128 words of 256 bits). A read
+presented in clock n returns its word in clock n+1, and a write takes effect at
+the end of the clock it is presented in.
+
+Capture
+-------
+
+The read sequencer (``dsg_acq``) opens a sector with a one-clock ``open``. The
+buffer answers exactly one clock later with ``accept``, or with ``refuse`` when
+16 records are outstanding. A refused gate produces no record and pulses
+``overrun_pulse`` in the same clock as ``refuse``, which the registers count.
+An accepted gate takes the next sequence number (0 after reset, modulo 256),
+and the buffer samples the descriptor from the active zone set in the clock of
+``open``: the zone id and epoch, the target, the detector levels, the local and
+global iteration limits, the decoder offset and the last four bits of SM2.
+
+After ``accept`` the sector ends in one of two ways:
+
+* ``close`` with a reason and no beats. The record has no data and carries the
+  reason.
+* ``first`` with the first beat, then one beat each clock, the last marked
+  ``last``. The buffer answers ``alloc_ok`` or ``alloc_fail`` one clock after
+  ``first``. After ``alloc_fail`` the beats are dropped and the record has no
+  data, with reason ``END_NO_SLOT``. A ``close`` during the beats frees the
+  slot and the entry at once and gives a record with no data and the close's
+  reason (``END_GATE_DROP``).
+
+The allocation needs a free result entry. It takes the lowest-numbered free
+slot, or, when every slot is busy, ends the oldest sector that is still
+iterating (reclaim, below). Without a free entry the capture fails, even when a
+slot is free. The writer packs LANES samples a beat into a 256-bit word and
+writes one word every 32 / LANES clocks, one clock after the word's last beat.
+
+Scheduling
+----------
+
+A sector is ready for the detector from the second clock after its last beat,
+and from the clock after a decoder run that returns it ends. It is ready for
+the decoder from the clock after its detector pass ends. In every clock in
+which the detector is idle, the buffer grants it the oldest ready sector (the
+lowest sequence number, taken modulo 256 over the 16 outstanding records), and
+the same for the decoder. The grant is visible one clock after it is decided,
+as ``start`` with the slot and the descriptor (and the entry, for the
+decoder). No grant is made in the clock of a ``first``, so that a slot that is
+reclaimed in that clock is never granted.
+
+A pass or run that has started is not interrupted, except by reclaim. The
+detector is idle when the buffer has no pass outstanding and ``busy`` is low.
+After a detector cancel the buffer waits three clocks and for ``busy`` to fall
+before the next grant. A ``done`` that the detector raises in the clock of its
+cancel is ignored.
+
+Global iteration
+----------------
+
+``desc.global_iter`` counts the decoder runs that a sector has completed. In
+the first detector pass it is 0, and the detector uses no priors. When a
+decoder run ends, the entry's valid bit is set and the count goes up by one.
+The sector is then done when the run converged or the count has reached the
+zone's ``iter_global`` (a limit of 0 counts as 1). A done sector frees its slot
+and passes its entry to the output. Otherwise it is ready for the detector
+again, and its next pass reads the extrinsic LLRs of the run that just ended.
+A sector therefore leaves after at most ``iter_global`` global iterations.
+
+Reclaim
+-------
+
+When a capture needs a slot and none is free, the oldest sector that is still
+iterating (waiting for or on the detector, waiting for or on the decoder) is
+ended in the clock of ``first``:
+
+* Its sample part goes to the writer at once.
+* A detector pass on it is cancelled (``det_req.cancel`` in the next clock).
+* A decoder run on it is cancelled (``dec_req.cancel`` in the next clock). If
+  the write-back has started, the decoder finishes it. Until the run ends, the
+  slot's LLR part stays with the decoder and the new sector is not ready for
+  the detector.
+* Its record carries the decisions of its last complete global iteration, with
+  ``partial`` set and reason ``END_OK``, when its entry is valid. When the
+  entry never became valid, the record has no data and reason
+  ``END_RECLAIMED``, and the entry is freed.
+
+A reclaimed sector that was on the decoder finishes its record when the run
+ends. If that run ended normally, it counts as a complete iteration. If the
+oldest iterating sector finishes on its own in the same clock, it leaves as a
+normal sector and the capture takes its slot. Captures are taken one at a time,
+so a sector that is being captured is never reclaimed.
+
+Records
+-------
+
+Every accepted gate produces exactly one record, and records leave in sequence
+order. The record queue holds 16 records, from acceptance until the host side
+has sent the status word. ``rec_valid`` is high while the oldest record not
+yet taken is finished, and ``rec_take`` takes it. ``rec_release`` is one pulse
+per status word sent, in order, and frees the oldest taken record and, if it
+has data, its entry.
+
+.. list-table:: Record and status fields
+   :header-rows: 1
+
+   * - Field
+     - Normal end
+     - Reclaimed
+     - No data
+   * - ``seq``
+     - gate's sequence number
+     - same
+     - same
+   * - ``zone_id``
+     - zone of the set at ``open``
+     - same
+     - same
+   * - ``has_data``
+     - 1
+     - entry valid
+     - 0
+   * - ``reason``
+     - ``END_OK``
+     - ``END_OK`` with data, else ``END_RECLAIMED``
+     - close reason or ``END_NO_SLOT``
+   * - ``partial``
+     - 0
+     - ``has_data``
+     - 0
+   * - ``converged``
+     - last run's result
+     - last complete run's result
+     - 0
+   * - ``global_iters``
+     - completed global iterations
+     - same
+     - 0
+   * - ``local_iters``
+     - last run's local iterations
+     - last complete run's
+     - 0
+   * - ``sums_applied``
+     - from the first detector pass
+     - same, 0 if that pass was cancelled
+     - 0
+   * - ``sm2_framed``
+     - from ``first``
+     - same
+     - from ``first`` when there was one, else 0
+
+Read stream
+-----------
+
+``dsg_fmt`` takes the oldest finished record once the stream crossing is out of
+reset. For a record with data it reads the 128 entry words in order, two ahead
+of use, and splits each into eight 32-bit words, word w being bits 32w+31 to
+32w of the sector's information bits. It descrambles every word with the
+sector LFSR (32 steps a clock), runs the CRC-32 over words 0 to 1,022 (32 bits
+a clock), pushes those 1,023 words into the stream FIFO, and compares word
+1,023 with the inverted CRC. The status word follows with ``TLAST``:
+``crc_ok`` is the comparison, ``aborted`` is 0, and ``error`` is set unless
+``has_data``, ``crc_ok`` and ``converged`` are all set. A record with no data
+is the status word alone. The channel side pushes one word a clock while the
+FIFO has room.
+
+The FIFO (33 bits, 16 words) carries each word with its ``TLAST`` into the host
+domain. The host side drives ``m_axis_*`` from its own output register, so
+``TVALID``, ``TDATA`` and ``TLAST`` stay stable until ``TREADY``, and it
+sustains one word per host clock. When a status word leaves on the stream, the
+host side copies it to the registers (``stat_valid`` one clock later) and
+returns one credit. Credits cross as a 5-bit gray count, and the channel side
+turns each new credit into one ``rec_release``.
+
+Resets
+------
+
+A channel reset alone clears the buffer and ``dsg_fmt``'s channel side. Every
+slot, entry and record is dropped, and sequence numbers restart from 0. The
+FIFO and both ends of the credit path are held in reset by the crossing resets,
+so no word or credit of the old records survives. The host side is not reset,
+and it behaves as follows while ``host_chan_reset`` is high:
+
+* It stops reading the FIFO at once.
+* A word already in its output register is still sent, but a status word sent
+  from there returns no credit.
+* If a packet is part-way out (at least one data word loaded and no status word
+  yet), the host side completes it with data words of 0 up to 1,023 data words,
+  then a status word with ``aborted`` = 1, ``error`` = 1, reason
+  ``END_ABORTED`` and every other field 0 except ``seq``.
+* The ``seq`` of that status word is one more than the ``seq`` of the last
+  status word the host side took from the FIFO, or 0 if it has taken none
+  since its own reset or the channel reset before. This is the sequence number
+  of the record that was cut, because records leave in order.
+
+The completion runs to its end even when the channel leaves reset first, and
+the FIFO is read again only after it. A record that had not started on the
+stream when the channel reset came is lost without a trace on the stream.
+
+A host reset resets the host side, which drops ``TVALID`` at once, so a packet
+in progress ends without its status word. The channel domain is reset with it
+(see the interface chapter), so the buffer and the channel side start again
+from sequence number 0. No record is taken from the buffer while the crossing
+is in reset.
+
+Six global iterations at the top zone
+-------------------------------------
+
+At the top zone of the large build T = 4,608 clocks, a detector pass takes at
+most 2,470 clocks and a decoder run of four local iterations at most
+290 + 4 x 650 = 2,890 clocks. Sectors arrive one every T, so in every T the
+detector is free for at least 2,138 clocks and the decoder for at least 1,718.
+A hard sector among neighbours that each need one pass and one run gets only
+that spare time. Its five extra decoder runs need 5 x 2,890 = 14,450 clocks,
+which at 1,718 spare clocks a T takes about 8.4 T, so the sector is done about
+10 T after its capture. Ten newer sectors are captured meanwhile, and each
+holds an entry until its record has streamed, which is why the large build has
+12 entries. In this schedule each neighbour has freed its slot before the
+sector three behind it arrives, so four slots give every capture a free slot
+and the hard sector is never reclaimed.
+
+The records of the ten neighbours wait behind the hard sector and then drain at
+the host rate. A record is 1,024 stream words, and the backlog drains at the
+host rate less one sector a T:
+
+.. list-table:: Drain of a 10-record backlog
+   :header-rows: 1
+
+   * - Host clock
+     - Records a T
+     - Drain time
+   * - 125 MHz
+     - 1.25
+     - about 40 T
+   * - 250 MHz
+     - 2.5
+     - about 7 T
+   * - 450 MHz
+     - 4.5
+     - about 3 T
+
+These figures are computed from the budgets. The schedule is replayed at the
+top level by the throughput test, which is where it is measured.
+
+Verification
+------------
+
+The buffer testbench (``tb_sbuf``, in the large build and in the small build as
+``sbuf_small``) drives the buffer with a capture source, a detector and a
+decoder that finish after random numbers of clocks, and an output side with
+random take and release delays. Sector contents are tagged with their sequence
+number and iteration, so the detector, the decoder and the output side each
+check every word they read. A reference model of the rules above predicts every
+``accept``, ``refuse``, ``alloc_ok``, ``alloc_fail`` and cancel, checks that
+each grant goes to the oldest ready sector, and predicts every record field.
+The test runs random traffic, a buffer full of sectors that all exhaust six
+global iterations with captures placed in the decoder's write-back, before the
+first decoder run ends and during detector passes, a full record queue, and a
+reset in mid-traffic followed by a gate in the first clock after it.
+
+The formatter testbench (``tb_fmt``) feeds records whose entries hold scrambled
+words with a correct CRC, and one with a corrupted bit, computed by the Python
+model from the sector rules. It uses random ``TREADY``, a record with no data,
+a channel reset alone and a host reset alone in mid-packet, and records offered
+from the first clock after each reset, at four clock ratios.
+
+The proofs (tasks ``sbuf_bmc`` and ``sbuf_cover`` of ``dv/formal/sbuf.sby``,
+run by ``python3 dv/formal/run_formal.py --only sbuf_bmc sbuf_cover``) use two
+slots, three entries, a record queue of four and sectors of two beats. The harness gives the buffer a detector and a
+decoder that finish after any number of clocks, a capture source that may
+open, close or send beats in any clock the handshake allows, and an output
+side that takes, reads, sends and releases at any time. The buffer's own
+``FORMAL`` checks state that every slot part and entry has exactly one owner or
+none, that every memory request comes from the owner of its part, that every
+outstanding unfinished record has exactly one holder (the capture, one slot or
+a draining decoder run), that the oldest record is offered first, and that no
+sector exceeds its global iteration bound. The harness checks that records are
+taken in sequence order, once each, and never more than four ahead of the
+accepted gates. The same properties run as concurrent assertions in both
+simulators.
+
+The ``bmc`` task is bounded at depth 20 from reset with smtbmc and bitwuzla,
+which covers three captures, a reclaim of a sector on the decoder and the
+record that follows. The ``cover`` task shows, within the same depth, a
+detector cancel, a decoder cancel, a partial record, a record with reason
+``END_RECLAIMED``, a record with full data, an ``alloc_fail``, a refused gate
+and a release. Reset is applied only in the first clock of the proof, and a
+reset in mid-traffic is covered by the buffer testbench alone. A run of the
+same task at depth 24 also passed, but it takes about 11 minutes on a loaded
+machine, which is past the runner's limit. An unbounded proof with abc pdr
+found no answer in 16 minutes and is not part of the task file.

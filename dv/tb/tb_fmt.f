@@ -1,0 +1,7 @@
+../../rtl/dsg_pkg.sv
+../../rtl/dsg_sync.sv
+../../rtl/dsg_cdc_fifo.sv
+../../rtl/dsg_fmt_chan.sv
+../../rtl/dsg_fmt_host.sv
+../../rtl/dsg_fmt.sv
+tb_fmt.sv
