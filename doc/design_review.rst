@@ -35,7 +35,9 @@ run that covers it. A row whose test does not exist yet says so.
      - A tone freeze watching for period-4 decisions fires on every preamble.
      - moderate
      - The tone guard acts on decision-directed adaptation only.
-     - not yet covered (acquisition and tone-sequence tests)
+     - ``eq`` (tone guard fires on decision-directed data only); ``acquisition``
+       (no freeze on the preamble). The 0.125, 0.375 and 0.25 tone sequence at
+       the top level is not yet covered.
    * - 4
      - A codeword reached in the last allowed local iteration is reported as
        not converged.
@@ -79,7 +81,7 @@ run that covers it. A row whose test does not exist yet says so.
      - Write sectors are framed by TLAST and a broken sector is discarded up
        to it. The read stream's host side completes an open packet with
        filler and an aborted status word.
-     - ``fmt`` (read stream); write stream not yet covered
+     - ``fmt`` (read stream), ``wr`` and ``wr_small`` (write stream)
    * - 10
      - After a channel reset alone the active zone set is lost and never sent
        again.
@@ -93,7 +95,8 @@ run that covers it. A row whose test does not exist yet says so.
      - serious
      - Continuous correlation on the port samples, a one-stage phase and gain
        step, lock from the slicer error and an immediate sync search.
-     - not yet covered (acquisition sweep)
+     - ``acquisition`` (CI points); the full sweep is ``make acquisition`` and
+       misses at some points (known issues)
    * - 12
      - Engines starting together meet on one single-port slot memory.
      - serious
@@ -132,7 +135,7 @@ run that covers it. A row whose test does not exist yet says so.
      - The ``ZONE_SEL`` write completes only after the channel has seen the
        commit, and a gate that rises while it is pending is refused with an
        error status.
-     - ``regs``; the refusal in ``acq_sync``
+     - ``regs``; the refusals in ``acq_sync`` and ``wr``
    * - 18
      - Taps damaged in one sector carry over and block every later sector
        of the zone, including rereads.
@@ -140,7 +143,8 @@ run that covers it. A row whose test does not exist yet says so.
      - Loop states are saved at each sector's start and restored after a
        sector without sync or with the runaway freeze. A commit of the same
        zone reloads the initial values.
-     - not yet covered (top-level front-end test)
+     - ``eq`` and ``tim_agc`` (save, restore and reload); not yet covered at the
+       top level
    * - 19
      - The detector misses a zone change when the first sector of the new
        zone is never captured.
