@@ -1,0 +1,8 @@
+../../rtl/dsg_pkg.sv
+../../rtl/dsg_det_pkg.sv
+../../rtl/dsg_det_bmu.sv
+../../rtl/dsg_det_acs.sv
+../../rtl/dsg_det_sova.sv
+../../rtl/dsg_det_engine.sv
+../../rtl/dsg_det.sv
+tb_det.sv

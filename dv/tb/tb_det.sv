@@ -1,0 +1,374 @@
+// Detector testbench
+
+`timescale 1ns / 1ps
+
+module tb_det;
+  import dsg_pkg::*;
+
+  localparam dsg_cfg_t CFG = DSG_BUILD;
+  localparam int unsigned ENGINES = CFG.engines;
+  localparam int unsigned SEG = CODE_BITS / ENGINES;
+  localparam int unsigned PASS_LIMIT = SEG + 166;
+  localparam int unsigned WATCHDOG = 4 * PASS_LIMIT;
+  localparam int unsigned MAX_CASES = 16;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1.0 clk = ~clk;
+
+  dsg_det_req_t                  req;
+  dsg_det_rsp_t                  rsp;
+  dsg_smp_rd_t                   smp_rd;
+  logic         [SMP_WORD_W-1:0] smp_data;
+  dsg_llr_rd_t                   ext_rd;
+  logic         [LLR_WORD_W-1:0] ext_data;
+  dsg_llr_wr_t                   chn_wr;
+
+  dsg_det #(
+      .CFG(CFG)
+  ) dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .req     (req),
+      .rsp     (rsp),
+      .smp_rd  (smp_rd),
+      .smp_data(smp_data),
+      .ext_rd  (ext_rd),
+      .ext_data(ext_data),
+      .chn_wr  (chn_wr)
+  );
+
+  string                        vec;
+  int                           errors = 0;
+  int unsigned                  cycle = 0;
+  int unsigned                  pass_cycles = 0;
+  logic        [SLOT_IDX_W-1:0] slot;
+  logic                         prior_on;
+
+  logic        [SMP_WORD_W-1:0] smp_mem         [ SMP_WORDS];
+  logic        [LLR_WORD_W-1:0] pri_mem         [BLOCK_COLS];
+  logic        [LLR_WORD_W-1:0] exp_llr         [BLOCK_COLS];
+  logic        [      CIRC-1:0] exp_bits        [BLOCK_COLS];
+  logic        [LLR_WORD_W-1:0] got_llr         [BLOCK_COLS];
+  int                           got_count       [BLOCK_COLS];
+
+  int unsigned                  start_seen = 0;
+  int unsigned                  done_seen = 0;
+
+  // Count clocks and note the start and done of each pass
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (req.start) begin
+      start_seen <= cycle;
+    end
+    if (rsp.done) begin
+      done_seen <= cycle;
+    end
+  end
+
+  // Serve the slot memories one clock after each request
+  always @(posedge clk) begin
+    smp_data <= 'x;
+    ext_data <= 'x;
+    if (smp_rd.valid) begin
+      if (smp_rd.slot != slot || 32'(smp_rd.addr) >= SMP_WORDS) begin
+        $error("tb_det: sample read of slot %0d word %0d out of the grant", smp_rd.slot,
+               smp_rd.addr);
+        errors++;
+      end else begin
+        smp_data <= smp_mem[smp_rd.addr];
+      end
+    end
+    if (ext_rd.valid) begin
+      if (!prior_on || ext_rd.slot != slot || 32'(ext_rd.col) >= BLOCK_COLS) begin
+        $error("tb_det: prior read of slot %0d column %0d not expected", ext_rd.slot, ext_rd.col);
+        errors++;
+      end else begin
+        ext_data <= pri_mem[ext_rd.col];
+      end
+    end
+    if (chn_wr.valid) begin
+      if (chn_wr.slot != slot || 32'(chn_wr.col) >= BLOCK_COLS) begin
+        $error("tb_det: LLR write of slot %0d column %0d out of the grant", chn_wr.slot,
+               chn_wr.col);
+        errors++;
+      end else begin
+        got_llr[chn_wr.col]   <= chn_wr.data;
+        got_count[chn_wr.col] <= got_count[chn_wr.col] + 1;
+      end
+    end
+  end
+
+  function automatic logic signed [LLR_W-1:0] llr_at(input logic [LLR_WORD_W-1:0] word,
+                                                     input int i);
+    return word[LLR_W*i+:LLR_W];
+  endfunction
+
+  // Wait until the clock of done
+  task automatic wait_done(input int unsigned start_cycle);
+    forever begin
+      @(negedge clk);
+      if (rsp.done) begin
+        break;
+      end
+      if (cycle - start_cycle > WATCHDOG) begin
+        $display("tb_det: watchdog, no done after %0d clocks", WATCHDOG);
+        $display("TEST FAILED");
+        $fatal(1, "watchdog");
+      end
+    end
+  endtask
+
+  // Start a pass and wait for its end
+  task automatic run_pass(input logic signed [TGT_W-1:0] g0, input logic signed [TGT_W-1:0] g1,
+                          input logic signed [TGT_W-1:0] g2, input logic [3:0] tail,
+                          input int global_iter, input int cancel_at, input bit chain = 1'b0);
+    int unsigned start_cycle;
+    for (int c = 0; c < BLOCK_COLS; c++) begin
+      got_count[c] = 0;
+    end
+    slot = SLOT_IDX_W'($urandom_range(CFG.slots - 1));
+    prior_on = (global_iter != 0);
+    @(posedge clk);
+    req <= '0;
+    req.start <= 1'b1;
+    req.slot <= slot;
+    req.desc.target_g0 <= g0;
+    req.desc.target_g1 <= g1;
+    req.desc.target_g2 <= g2;
+    req.desc.sm_tail <= tail;
+    req.desc.global_iter <= ITER_W'(global_iter);
+    @(posedge clk);
+    start_cycle = cycle - 1;
+    req.start <= 1'b0;
+    if (cancel_at > 0) begin
+      repeat (cancel_at - 1) @(posedge clk);
+      req.cancel <= 1'b1;
+      @(posedge clk);
+      req.cancel <= 1'b0;
+      // Expect silence from the clock after the cancel
+      for (int n = 0; n < PASS_LIMIT; n++) begin
+        #0.1;
+        if (smp_rd.valid || ext_rd.valid || chn_wr.valid || rsp.done) begin
+          $error("tb_det: activity %0d clocks after cancel", n + 1);
+          errors++;
+          break;
+        end
+        if (n >= 1 && rsp.busy) begin
+          $error("tb_det: busy still high %0d clocks after cancel", n + 1);
+          errors++;
+          break;
+        end
+        @(posedge clk);
+      end
+      $display("tb_det: pass cancelled after %0d clocks, quiet afterwards", cancel_at);
+      return;
+    end
+    wait_done(start_cycle);
+    // Start the same pass again in the clock of done
+    if (chain) begin
+      req.start = 1'b1;
+      @(posedge clk);
+      req.start <= 1'b0;
+      start_cycle = cycle;
+      $display("tb_det: next pass started in the clock of done");
+      wait_done(start_cycle);
+    end
+    @(posedge clk);
+    #0.1;
+    pass_cycles = done_seen - start_seen;
+    if (rsp.busy) begin
+      $error("tb_det: busy still high after done");
+      errors++;
+    end
+    for (int c = 0; c < BLOCK_COLS; c++) begin
+      if (got_count[c] != (chain ? 2 : 1)) begin
+        $error("tb_det: column %0d written %0d times", c, got_count[c]);
+        errors++;
+      end
+    end
+    if (pass_cycles > PASS_LIMIT) begin
+      $error("tb_det: pass took %0d clocks, limit %0d", pass_cycles, PASS_LIMIT);
+      errors++;
+    end
+  endtask
+
+  // Compare the written words with the expected ones
+  task automatic check_llr(input string name);
+    int wrong = 0;
+    for (int c = 0; c < BLOCK_COLS; c++) begin
+      for (int i = 0; i < CIRC; i++) begin
+        if (llr_at(got_llr[c], i) !== llr_at(exp_llr[c], i)) begin
+          if (wrong < 8) begin
+            $display("tb_det: %s bit %0d LLR %0d, expected %0d", name, CIRC * c + i, llr_at(
+                     got_llr[c], i), llr_at(exp_llr[c], i));
+          end
+          wrong++;
+        end
+      end
+    end
+    if (wrong != 0) begin
+      $error("tb_det: %s has %0d LLRs that differ from the model", name, wrong);
+      errors += wrong;
+    end
+  endtask
+
+  // Compare hard decisions with the written bits
+  task automatic check_bits(input string name);
+    int wrong = 0;
+    for (int c = 0; c < BLOCK_COLS; c++) begin
+      for (int i = 0; i < CIRC; i++) begin
+        logic decided;
+        decided = llr_at(got_llr[c], i) < 0;
+        if (decided !== exp_bits[c][i] || llr_at(got_llr[c], i) == 0) begin
+          if (wrong < 8) begin
+            $display("tb_det: %s bit %0d decided from LLR %0d, written %0d", name, CIRC * c + i,
+                     llr_at(got_llr[c], i), exp_bits[c][i]);
+          end
+          wrong++;
+        end
+      end
+    end
+    if (wrong != 0) begin
+      $error("tb_det: %s has %0d hard decisions that differ from the written bits", name, wrong);
+      errors += wrong;
+    end
+  endtask
+
+  // Build a clean sector from random bits, with erasure pairs where asked
+  task automatic make_sector(input logic signed [TGT_W-1:0] g0, input logic signed [TGT_W-1:0] g1,
+                             input logic signed [TGT_W-1:0] g2, input logic [3:0] tail,
+                             input bit erase);
+    logic [2:0] window;
+    window = {tail[0], tail[1], 1'b0};
+    for (int c = 0; c < BLOCK_COLS; c++) begin
+      for (int i = 0; i < CIRC; i++) begin
+        exp_bits[c][i] = 1'($urandom);
+      end
+      pri_mem[c] = '0;
+    end
+    for (int k = 0; k < int'(SLOT_BITS); k++) begin
+      logic bit_now;
+      logic [SMP_W-1:0] byte_now;
+      if (k < int'(CODE_BITS)) begin
+        bit_now = exp_bits[k/CIRC][k%CIRC];
+      end else begin
+        bit_now = ((k - CODE_BITS) % 4) < 2;
+      end
+      window   = {bit_now, window[2:1]};
+      byte_now = {1'b0, target_level(g0, g1, g2, {window[2], window[1], window[0]})};
+      if (erase && ((k % 997) == 5 || (k % int'(SEG)) == SEG - 1 || (k % int'(SEG)) == 0)) begin
+        byte_now[SMP_W-1]  = 1'b1;
+        byte_now[EQ_W-1:0] = EQ_W'($urandom);
+      end
+      smp_mem[k/SMP_PER_WORD][SMP_W*(k%SMP_PER_WORD)+:SMP_W] = byte_now;
+    end
+  endtask
+
+  // Run the cases the model wrote
+  task automatic run_vectors();
+    string dir;
+    string name;
+    string names[$];
+    int    fd;
+    int    g0;
+    int    g1;
+    int    g2;
+    int    tail;
+    int    global_iter;
+    dir = $sformatf("%s/e%0d", vec, ENGINES);
+    fd  = $fopen({dir, "/cases.txt"}, "r");
+    if (fd == 0) begin
+      $display("tb_det: no cases.txt in %s", dir);
+      $display("TEST FAILED");
+      $fatal(1, "missing vectors");
+    end
+    while ($fscanf(
+        fd, "%s", name
+    ) == 1) begin
+      names.push_back(name);
+    end
+    $fclose(fd);
+    if (names.size() == 0) begin
+      $display("tb_det: cases.txt lists no case");
+      $display("TEST FAILED");
+      $fatal(1, "no cases");
+    end
+    foreach (names[n]) begin
+      fd = $fopen({dir, "/", names[n], ".desc"}, "r");
+      if (fd == 0 || $fscanf(fd, "%d %d %d %d %d", g0, g1, g2, tail, global_iter) != 5) begin
+        $display("tb_det: cannot read %s.desc", names[n]);
+        $display("TEST FAILED");
+        $fatal(1, "bad descriptor file");
+      end
+      $fclose(fd);
+      $readmemh({dir, "/", names[n], ".smp"}, smp_mem);
+      $readmemh({dir, "/", names[n], ".pri"}, pri_mem);
+      $readmemh({dir, "/", names[n], ".llr"}, exp_llr);
+      $readmemh({dir, "/", names[n], ".bits"}, exp_bits);
+      $display("tb_det: case %s, target %0d %0d %0d, tail %0d, global iteration %0d", names[n], g0,
+               g1, g2, tail, global_iter);
+      run_pass(TGT_W'(g0), TGT_W'(g1), TGT_W'(g2), 4'(tail), global_iter, 0, n == names.size() - 1);
+      $display("tb_det: case %s pass time %0d clocks", names[n], pass_cycles);
+      check_llr(names[n]);
+      if (names[n] == "clean") begin
+        check_bits(names[n]);
+      end
+      // Cancel the first case in mid-pass, then run it again whole
+      if (n == 0) begin
+        run_pass(TGT_W'(g0), TGT_W'(g1), TGT_W'(g2), 4'(tail), global_iter, 100 + $urandom_range(
+                 PASS_LIMIT - 300));
+        run_pass(TGT_W'(g0), TGT_W'(g1), TGT_W'(g2), 4'(tail), global_iter, 0);
+        $display("tb_det: case %s again after the cancel", names[n]);
+        check_llr(names[n]);
+      end
+    end
+  endtask
+
+  // Run clean sectors made here and check the decisions
+  task automatic run_directed();
+    logic [3:0] tail;
+    for (int n = 0; n < 3; n++) begin
+      tail = 4'($urandom);
+      if (n == 2) begin
+        make_sector(6'sd6, 6'sd18, 6'sd10, tail, 1'b1);
+        $display("tb_det: clean sector with erasures, asymmetric target, tail %0d", tail);
+        run_pass(6'sd6, 6'sd18, 6'sd10, tail, 0, 0);
+      end else begin
+        make_sector(6'sd8, 6'sd16, 6'sd8, tail, n == 1);
+        $display("tb_det: clean sector %0s erasures, tail %0d", (n == 1) ? "with" : "without",
+                 tail);
+        run_pass(6'sd8, 6'sd16, 6'sd8, tail, 0, 0);
+      end
+      $display("tb_det: pass time %0d clocks", pass_cycles);
+      check_bits($sformatf("directed sector %0d", n));
+      if (n == 0) begin
+        run_pass(6'sd8, 6'sd16, 6'sd8, tail, 0, 100 + $urandom_range(PASS_LIMIT - 300));
+      end
+    end
+  endtask
+
+  initial begin
+    req = '0;
+    if (!$value$plusargs("vec=%s", vec)) begin
+      vec = "";
+    end
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    $display("tb_det: directed sectors, %0d engines", ENGINES);
+    run_directed();
+    $display("tb_det: model vectors from %s, %0d engines", vec, ENGINES);
+    run_vectors();
+    repeat (4) @(posedge clk);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("tb_det: %0d errors", errors);
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule
