@@ -9,3 +9,5 @@ lint_off -rule UNUSEDSIGNAL -file "*" -match "*'set'*"
 lint_off -rule SYNCASYNCNET
 // Every front-end loop takes the whole loop control and reads only the fields it needs
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*'loop_ctl'*"
+// The decoder is the same in both builds, so it takes the configuration only for the common port list
+lint_off -rule UNUSEDPARAM -file "*dsg_ldpc.sv" -match "*'CFG'*"
