@@ -1,0 +1,212 @@
+Formal proofs
+=============
+
+The properties that simulation misses most easily are proved with SymbiYosys
+on small configurations of single units. Each proof is a task file
+``dv/formal/<name>.sby`` and a harness module ``dv/formal/<name>_formal.sv``
+that instantiates the unit, drives its inputs freely or through a small
+abstract model of its neighbours, and states the properties as immediate
+assertions. The proof front end (Yosys with ``read_slang``) reads assertions
+of one plain expression only, so every implication is written out in the
+harness with registers that hold the previous clock.
+
+You run every proof from the repository root with::
+
+    python3 dv/formal/run_formal.py
+
+The runner starts one task per core. Each task runs in its own folder under
+``build/formal/`` and leaves its log next to it as ``build/formal/<task>.log``.
+For every task the runner prints the engine, whether the proof is bounded
+(with its depth) or unbounded, and one of four results:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Meaning
+   * - PASS
+     - proved, and the model holds at least one assertion
+   * - FAIL
+     - a counterexample was found, its trace is in the task folder
+   * - UNDECIDED
+     - the engine gave no answer (an induction that does not close) or the
+       task ran past ten minutes
+   * - ERROR
+     - the task file, the sources or a tool could not be read or run
+
+Only PASS counts as passed. The last line is ``N passed, N failed`` and the
+exit code is 1 if any task did not pass.
+
+Proofs
+------
+
+The harness sizes are those of the small build unless the table says
+otherwise. The results are those of the last run of the runner on the current
+sources.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Unit
+     - Task
+     - Engine
+     - Kind
+     - Result
+   * - Every slot part and result entry has one owner or none, records leave
+       in order, no record is lost or duplicated
+     - ``dsg_sbuf``
+     - ``sbuf_bmc``
+     - smtbmc bitwuzla
+     - bounded, depth 20
+     - PASS
+   * - Reclaim, cancels, refusals, a failed allocation and a release are
+       reachable in the buffer harness
+     - ``dsg_sbuf``
+     - ``sbuf_cover``
+     - smtbmc bitwuzla
+     - cover, depth 20
+     - PASS
+   * - Every sector leaves within its bound of global iterations
+     - ``dsg_sbuf``
+     - ``sbuf_iter_prove``
+     - smtbmc yices
+     - unbounded, k-induction
+     - PASS
+   * - A sector that has used its last global iteration gets no further
+       detector pass or decoder run
+     - ``dsg_sbuf``
+     - ``sbuf_iter_last_run``
+     - smtbmc bitwuzla
+     - bounded, depth 24
+     - PASS
+   * - Path metrics never overflow after normalization
+     - ``dsg_det_acs``
+     - ``det_acs_prove``
+     - abc pdr
+     - unbounded
+     - PASS
+   * - LMS taps saturate and never wrap (sign-sign, 4 lanes, 8 taps)
+     - ``dsg_eq``
+     - ``eq_taps_sign_sign``
+     - smtbmc bitwuzla
+     - unbounded, k-induction
+     - PASS
+   * - LMS taps saturate and never wrap (full LMS, 2 lanes, 6 taps)
+     - ``dsg_eq``
+     - ``eq_taps_full_lms``
+     - smtbmc bitwuzla
+     - unbounded, k-induction
+     - PASS
+   * - LMS taps saturate and never wrap (full LMS, large build)
+     - ``dsg_eq``
+     - ``eq_taps_large``
+     - smtbmc bitwuzla
+     - unbounded, k-induction
+     - PASS
+   * - The zone set changes only with ``set_load``, and ``set_load`` only
+       follows a clock with ``chan_idle`` high
+     - ``dsg_regs_chan``
+     - ``regs_set``
+     - smtbmc yices
+     - unbounded, k-induction
+     - PASS
+   * - The read and write sequencers are idle only between sectors, and the
+       zone set stays fixed while either has a sector open
+     - ``dsg_acq``, ``dsg_wr_frame``, ``dsg_regs_chan``
+     - ``chan_idle``
+     - smtbmc yices
+     - unbounded, k-induction
+     - PASS
+
+Iteration bound
+---------------
+
+The harness ``sbuf_iter_formal`` runs ``dsg_sbuf`` with two slots, three
+result entries and sectors of two beats. The capture source opens, closes and
+sends beats in any legal order. The detector and the decoder are abstract: a
+pass or a run ends after any number of clocks, a decoder run may write back or
+be cancelled, and its converged flag and local count are free. The output side
+takes, sends and releases records at free times. Reset is held in the first
+clock and is free afterwards.
+
+The zone set offers a free ``iter_global`` in every clock, and its zone number
+is made equal to that bound. Every descriptor and every record therefore shows
+the bound its sector was opened with. The bound in force is
+``max(iter_global, 1)``, because the first pass and run always take place. The
+proof checks that every detector pass and decoder run starts with a global
+iteration count below the bound, that every descriptor carries the bound of its
+zone, and that every record reports no more global iterations than the bound.
+The induction is closed by invariants of the buffer read through the hierarchy:
+the per-slot bound check that ``dsg_sbuf`` itself asserts, slot indices in
+range, and the bound carried in every slot, descriptor and stored record.
+
+The second task checks that, after a decoder run that was not cancelled ends
+with the count at the bound, no later pass or run carries that sector's
+sequence number until its record has been taken. An induction would need the
+sequence numbers of every holder of a sector, so this task is bounded. With two
+beats per sector, a sector can finish its last allowed run by clock 12, and
+depth 24 leaves room for the grants that would follow it.
+
+Path metrics
+------------
+
+The harness ``det_acs_formal`` runs one ``dsg_det_acs`` with a known start
+state (the configuration of engine 0). The 32 branch metrics are free at their
+full width of 13 bits in every clock, and ``init``, ``start_state`` and
+``step`` are free. The property is ``dsg_det_acs``'s own: no candidate metric
+reaches the top bit of the sum width in a clock that steps the trellis. The
+engines with an unknown start state (all metrics zero at ``init``) are not
+proved separately.
+
+Equalizer taps
+--------------
+
+The harness ``eq_taps_formal`` runs ``dsg_eq`` with every input free, the
+zone set included, and reset free after the first clock. Its three tasks use
+the small build, a full-LMS build of 2 lanes and 6 taps, and the large build.
+For every tap that adapts, the proof checks the property of ``dsg_eq`` (a
+positive change never lowers the tap and a negative change never raises it) and
+also the exact result. The accumulator takes the sum of its old value, the
+update and the leakage, or the limit on the side it crossed. The center tap and
+its two neighbours must not change in a clock that adapts. The update and
+leakage are read from the accumulator stage through the hierarchy, so the proof
+covers the saturation and not the arithmetic of the gradient pipeline.
+
+Zone set changes
+----------------
+
+The harness ``regs_set_formal`` runs ``dsg_regs_chan`` with a free
+``chan_idle``, a free commit handshake and a free set. It proves that the
+output set differs from that of the previous clock only when ``set_load`` is
+high, and that ``set_load`` is high only in the clock after one in which
+``chan_idle`` was high.
+
+The harness ``chan_idle_formal`` joins ``dsg_regs_chan``, ``dsg_acq`` and
+``dsg_wr_frame`` as ``dsg_top`` does, with ``chan_idle`` formed from both idle
+outputs. The gates, commits, equalizer outputs, correlator result and write
+data are free. The buffer answers every open with accept or refuse in the next
+clock. A read sector is open while the read gate is high, and from the
+accepted open until ``cap_req`` carries ``close`` or ``last``. A write sector is
+open while the write gate is high, and from ``enc_start`` until its status is
+reported. The proof checks that neither sequencer is idle while its
+gate is high or its sector is open, that the read sequencer is not idle while
+its loops run or in the middle of the beats, that the write framer produces no
+valid bits in the two clocks after an idle clock, and that the zone set does
+not change while either sector is open. The write framer stands in for
+``dsg_wr``, whose idle output is the framer's, so the host stream and its
+clock crossing are not part of the proof.
+
+Concurrent assertions
+---------------------
+
+The properties of the units also stand as concurrent assertions at the end of
+each module, which the simulator checks wherever the unit is simulated:
+``slot_iteration_bound`` and ``global_iter_bound`` in the buffer,
+``metric_no_overflow`` in the add-compare-select, ``assert_tap_no_wrap_up``,
+``assert_tap_no_wrap_down`` and ``assert_constrained_held`` in the equalizer,
+and ``set_changes_only_on_load`` and ``load_only_when_idle`` in the register
+file. The checks that exist only in the harnesses have no concurrent form
+yet: the bound carried by descriptors and records, the last-run check, the
+exact saturated tap value, and the idle checks of the read and write
+sequencers.
