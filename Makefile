@@ -7,7 +7,7 @@ PYTHON      ?= python3
 JOBS        ?= $(shell nproc)
 SEED        ?= 1
 
-.PHONY: all lint test elab ci clean codegen
+.PHONY: all lint test elab formal mutants ci clean codegen detection acquisition equalization
 
 all: lint elab test
 
@@ -33,11 +33,31 @@ elab:
 	done
 	@echo "elab: clean"
 
+# Prove the properties with SymbiYosys
+formal:
+	TMPDIR=/tmp $(PYTHON) dv/formal/run_formal.py
+
+# Run every mutant of the table against the test that should catch it
+mutants:
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
+
+# Measure the detection target over 200 sectors (outside CI)
+detection:
+	$(PYTHON) dv/model/detection.py --sectors 200
+
+# Sweep acquisition over phase and gain error (outside CI)
+acquisition:
+	$(PYTHON) dv/model/acq_sweep.py build/acquisition
+
+# Measure converged equalizer MSE against the Wiener optimum
+equalization:
+	$(PYTHON) dv/model/eq_target.py build/eq_target
+
 # Check that the generated code table matches its generator
 codegen:
 	$(PYTHON) rtl/dsg_code_gen.py --check
 
-ci: lint elab test
+ci: lint elab test formal mutants
 
 clean:
 	rm -rf build
