@@ -61,7 +61,11 @@ def slice_level(e, g0, g1, g2):
 
 
 def target_level(g0, g1, g2, bits):
-    """Level of three NRZ bits, bits[2] the newest, as dsg_pkg computes it (7 bits)."""
+    """Level of three NRZ bits, as dsg_pkg computes it (7 bits).
+
+    bits is indexed as the SystemVerilog vector: bits[2] is the newest, so the
+    tuple is written oldest first.
+    """
     total = ((g0 if bits[2] else -g0) + (g1 if bits[1] else -g1)
              + (g2 if bits[0] else -g2))
     total &= 0x7F

@@ -1,0 +1,370 @@
+Verification
+============
+
+The block is checked against one reference model written in Python from this
+specification alone. The model lives in ``dv/model`` and uses NumPy and SciPy
+only. Tests of single units drive the unit with vectors that the model wrote,
+and the top-level tests run ``dsg_top`` in closed loop with a front-end model
+that plays a recorded waveform at the phase and gain the block commands. The
+same front end is modelled in Python with integer arithmetic, so the
+testbench and the model see exactly the same samples.
+
+Every test runs under both the simulator and Verilator, and Verilator also
+measures line and branch coverage. You run one test, or all of them, with
+``python3 dv/run_tests.py [--only NAME ...] [--sim sim|verilator]``. Vectors
+are written at run time into the test's own build folder, which the
+testbench receives as ``+vec=<dir>``. No vector file is committed.
+
+Reference model
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``waveform.py``
+     - Lorentzian read-back waveform at 128 phases per bit
+   * - ``fe_model.py``
+     - integer front end (highpass, gain, sampling phase, ADC)
+   * - ``code.py``
+     - CRC, scrambler, LDPC encoder and the sector's fields
+   * - ``eq_model.py``
+     - ``dsg_dfe`` and ``dsg_eq``, bit-exact per clock
+   * - ``acq_model.py``
+     - ``dsg_tim``, ``dsg_agc`` and ``dsg_acq``, bit-exact per clock
+   * - ``frontend.py``
+     - the whole read front end in closed loop with the front-end model
+   * - ``fe_vectors.py``, ``eq_vectors.py``
+     - vector writers for the unit tests ``fe_model`` and ``eq``
+   * - ``top_vectors.py``, ``acq_vectors.py``
+     - scenarios for the top-level testbench
+   * - ``acq_sweep.py``, ``eq_target.py``
+     - the acquisition and equalization targets
+
+Expected values always come from the model or from an independent
+implementation (Python's ``zlib.crc32`` for the CRC, a dense GF(2) solve for
+the encoder), and never from a run of the design. Where the model and the RTL
+disagree, the chapter of the unit decides which one is wrong.
+
+Waveform generator
+------------------
+
+Channel
+~~~~~~~
+
+The channel is the Lorentzian channel of *A PRML Equalizer for Hard Disk
+Drives with Low Sensitivity to Sampling Phase Variation*, section 3, equation
+(5). The isolated transition response is
+
+.. code-block:: none
+
+   l(t) = 1 / (1 + (2 t / PW50)^2)
+
+with t and PW50 in bits, so PW50 is the density PW50/T. NRZ bits (1 is +1,
+0 is -1) become transitions d_k = (a_k - a_{k-1}) / 2, with no transition
+into the first bit, and the noiseless read-back is the sum of d_k l(t - t_k).
+The transition into bit k sits at t_k = k (1 + f 10^-6) for a frequency offset
+of f ppm, rounded to the 1/128-bit grid. The response is truncated at 128 bits
+on each side, and the first bit is taken as held for that long before the
+record.
+
+This response has no DC content, as a class-IV channel does, so an equalizer
+can only reach a target whose levels sum to zero at DC (g0 + g1 + g2 = 0).
+The top-level tests use the target (8, 0, -8). Without noise a 10-tap FIR
+reaches it at PW50/T 2.5 within a mean squared error of 0.003 with the
+symmetric taps (-1, -2, 5, -80, 199, -80, 5, -2, 0, -1) in units of 1/256,
+which is the ``tap_init`` the tests program (the small build drops the
+outer taps). A target such as (8, 16, 8) leaves a mean squared error of about 72
+(in ``eq_sample`` units) even without noise, and sync marks are then missed.
+
+Noise and SNR
+~~~~~~~~~~~~~
+
+SNR is the peak of the isolated transition response over the RMS of the noise
+in the bit bandwidth (|f| < 1/2T):
+
+.. code-block:: none
+
+   SNR = 20 log10(V_peak / sigma)
+
+This is the definition that *LMS Filter Adaptation in PRML Channels*, section
+1, uses for its 25 dB example at PW50/T 2.0 ("over the bandwidth of
+interest"), and it is used for every SNR in this project, including the 21 dB
+of the acquisition target. The noise is white Gaussian at one sample per bit
+with variance sigma^2, interpolated band-limited (zero-padded in frequency)
+onto the 128-phase grid. Every sampling phase therefore sees variance sigma^2,
+and samples one bit apart are uncorrelated.
+
+Scale
+~~~~~
+
+Waveform values are integers in units of 1/64 ADC step at 0 dB gain. The
+amplitude is set so that the 1100 preamble peaks at 16 ADC steps, over all
+phases, when the front-end gain code equals the zone's ``gain_init`` and the
+gain error is 0 dB. A gain error of G dB multiplies the whole waveform by
+10^(G/20). At PW50/T 2.5 the preamble peak is 0.562 of the isolated peak, so
+the isolated peak is about 28.5 ADC steps.
+
+Asperities
+~~~~~~~~~~
+
+A thermal asperity adds a baseline offset that rises linearly over r bits to
+its height H and then decays as H exp(-t/tau). H is given as a multiple of the
+signal range, taken as twice the isolated peak. The three asperities of *LMS
+Filter Adaptation in PRML Channels*, section 2.2, are a fast one of moderate
+height, one of the same rates and twice the height, and one of the first
+height whose rise is half as fast and whose decay is ten times slower.
+
+Files
+~~~~~
+
+A waveform is written as one 32-bit two's-complement hex word a line, 128
+lines a bit, from index 0. The testbench loads it with ``$readmemh``. A random
+seed is fixed in every generator, so a rerun writes the same file.
+
+Front-end model
+---------------
+
+The front end turns the waveform into ADC samples at the codes that the block
+drives. It is defined here once, and ``fe_model.py`` and
+``dv/tb/dsg_fe_model.sv`` implement it in integer arithmetic. The unit test
+``fe_model`` plays fixed code sequences (phase wraps both ways, the largest
+phase steps, every gain code, every pole code across an asperity, random
+codes and the end of the waveform) through both, at 8 and at 4 lanes, and
+compares them sample for sample.
+
+Play starts at a clock edge chosen by the testbench. At each edge while it
+plays, the model samples ``fe_phase``, ``fe_gain`` and ``fe_pole`` and computes
+the word of LANES samples that it drives, with ``adc_valid`` high, in the next
+clock. The codes driven in clock n therefore apply to the samples of clock
+n+1. Before play and after it ends, ``adc_valid`` is low.
+
+State
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Meaning
+     - At the start edge
+   * - w
+     - words delivered so far
+     - 0
+   * - P
+     - accumulated phase in 1/128 bit, unbounded
+     - ``phase_offset + fe_phase``
+   * - c
+     - previous phase code
+     - ``fe_phase``
+   * - B
+     - highpass state, waveform units times 2^16
+     - 0
+
+``phase_offset`` is the test's initial phase in 1/128 bit. It also sets where
+in the waveform play begins.
+
+Each edge
+~~~~~~~~~
+
+At every edge after the start edge, P takes the change of the phase code the
+short way round:
+
+.. code-block:: none
+
+   P = P + (((fe_phase - c + 64) mod 128) - 64)
+   c = fe_phase
+
+Then, for lane l = 0 to LANES-1 in order, with q = ``fe_pole`` and
+g = ``fe_gain``:
+
+.. code-block:: none
+
+   x = wave[128 (w LANES + l) + P]
+   y = x - (B >>> 16)
+   B = B + y * 2^q
+   v = y * M[g mod 32] * 2^(g >>> 5)
+   s = clamp((v + 2^24) >>> 25, -32, 31)
+
+and s is lane l's sample. w then increases by one. If any index of the word
+lies outside the waveform, play ends for good at that edge, and ``adc_valid``
+stays low until the testbench starts play again.
+
+The gain mantissa is M[f] = round(32768 x 2^(f/32)) for f = 0 to 31:
+
+.. code-block:: none
+
+   32768 33486 34219 34968 35734 36516 37316 38133
+   38968 39821 40693 41584 42495 43425 44376 45348
+   46341 47356 48393 49452 50535 51642 52773 53928
+   55109 56316 57549 58809 60097 61413 62757 64132
+
+so code 128 gives 2^19, which the final shift by 25 turns into a gain of one
+from 1/64 steps to ADC steps, and each code is 2^(1/32) (about 0.19 dB). The
+highpass is a first-order DC tracker on the sampled values, before the gain,
+with a time constant of 2^(16 - q) samples, so code 0 is the lowest corner
+(65,536 samples) and code 15 the highest (2 samples). The rounding is half up,
+and every shift is a floor.
+
+Closed-loop model
+-----------------
+
+``frontend.py`` runs the read front end one clock at a time, as the RTL
+does. In every clock it first takes the register outputs of each unit
+(``loop_ctl``, ``ref_valid`` and ``ref_level`` of ``dsg_acq``, the DFE output,
+the codes of ``dsg_tim``, ``dsg_agc`` and ``dsg_dfe``), then forms the
+equalizer output and its slicer error, and then advances every unit with the
+inputs of that clock. The codes of the clock go to the front-end model, whose
+word is the ADC input of the next clock. The read gate passes through the same
+two-flop synchronizer as in ``dsg_top``, and the sector buffer is taken to
+accept every ``open`` in the clock after the one in which ``open`` is seen.
+
+Clock 0 of the model is the clock in which the testbench starts the
+front-end model. The zone set is loaded 16 clocks earlier. Only the loop
+control registers depend on the exact clock of that load, and they are idle
+until the read gate, so the testbench may commit the zone at any earlier
+time.
+
+Front-end testbench
+-------------------
+
+``dv/tb/tb_frontend.sv`` wires ``dsg_dfe``, ``dsg_eq``, ``dsg_tim``,
+``dsg_agc`` and ``dsg_acq`` as ``dsg_top`` does, behind the same gate
+synchronizer, with the front-end model. It drives the zone set and
+``set_load`` itself, 16 clocks before clock 0 exactly as the model does, and
+answers every ``open`` with ``accept`` in the next clock. It reads the same
+scenario folders as the top-level testbench (without the register script)
+and compares the same fields in every clock. With ``+debug_from`` and
+``+debug_to`` it prints the DFE and equalizer lanes, the slicer errors,
+``ref_valid`` and ``loop_ctl`` of each clock in that range.
+
+Top-level testbench
+-------------------
+
+``dv/tb/tb_top.sv`` runs ``dsg_top`` of the build that its file list selects
+(``tb_top_large.f`` or ``tb_top_small.f``) with the front-end model, an APB
+driver, the read-stream checker ``dsg_axis_sink`` and the write-stream source
+``dsg_axis_source``. The channel clock runs at 450 MHz and the host clock at
+180 MHz unless ``+clk_half_ps`` and ``+host_half_ps`` say otherwise. A test
+folder lists its scenarios in ``scenarios_<build>.txt``, and each scenario
+folder holds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``meta_<build>.txt``
+     - waveform length, phase offset, clocks compared, gate rise and fall,
+       drain limit, whether records are checked, and the clock of the first
+       preamble sample at the port
+   * - ``wave_<build>.hex``
+     - the waveform
+   * - ``apb_<build>.txt``
+     - the register script: ``W addr data``, ``R addr value mask`` and
+       ``P addr value mask limit`` (poll)
+   * - ``loop_<build>.txt``
+     - per clock: the three codes, ``cap_req`` (open, beat, first, last,
+       close, reason, sm2_framed), ``loop_ctl`` (locked, gate, start,
+       data_field, restore), ``ref_valid`` as a lane mask and the capture
+       lanes
+   * - ``zone_<build>.txt``
+     - the zone set as name and value lines, for the front-end testbench
+   * - ``records_<build>.txt``
+     - the records the read stream must carry
+
+Each scenario starts from a reset of both domains. After the register script
+the testbench starts the front-end model and, in every clock, drives the read
+gate and compares the codes, the capture requests and the captured samples
+with the model. The capture interface is probed on ``u_dut.cap_req`` and
+``u_dut.cap_sample``, and lock on ``u_dut.loop_ctl``. Lock time is counted
+in bits from the clock in which the first preamble sample is at the ADC port
+to the first clock with ``locked`` high.
+
+Targets
+-------
+
+The acquisition target is measured on the large build at PW50/T 2.5 and
+21 dB SNR with a 200-bit preamble, random data before the sector, and the
+read gate rising in the clock in which the first preamble sample reaches the
+port. A point meets the target when lock comes within 200 bits and the data
+field is framed by SM1. The zone uses the target (8, 0, -8), ``sync_tol`` 2
+and ``eq_err_thresh`` 10. Both measurements run on the front-end testbench,
+which also checks every clock against the model. The test ``acquisition``
+runs four points, and ``python3 dv/model/acq_sweep.py build/acq`` runs every
+1/16 bit of initial phase at -6 dB and +6 dB and prints a table with the
+worst case.
+
+The equalization target compares the mean squared error of the converged
+equalizer output, over the second half of the data field and against the
+true levels, with the Wiener optimum of the same tap count. The Wiener filter
+is solved with SciPy from the same ``dfe_sample`` stream and the written
+codeword, with the output aligned as the sync mark frames it. The scenario is
+PW50/T 2.0 at 25 dB SNR. ``python3 dv/model/eq_target.py [DIR]`` measures it
+on the closed-loop model of both builds and then runs the front-end
+testbench on the same scenario, so the figure holds for the RTL only when
+the testbench finds it equal to the model in every clock.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - Covers
+     - Expected values
+   * - ``fe_model``
+     - front-end model in the testbench against ``fe_model.py``: phase
+       wraps both ways, steps of +63, -64 and 64, every gain code, every pole
+       code across two asperities, clipping, end of play, 8 and 4 lanes
+     - ``fe_model.py``
+   * - ``code_model``
+     - CRC, scrambler, encoder and sector layout of the Python model
+     - ``zlib.crc32``, dense GF(2) solve
+   * - ``eq``
+     - ``dsg_eq`` of both builds: FIR, slicer, slicer error, both LMS modes,
+       saturation, constrained taps, leakage, gearshift, freezes, restore,
+       runaway revert, ``set_load``
+     - ``eq_model.py``
+   * - ``frontend``, ``frontend_small``
+     - one sector at 21 dB through the five front-end units in closed loop:
+       every code, ``loop_ctl`` field and ``ref_valid`` lane in every clock,
+       the zero-phase start, lock, the sync search, the gap levels, the
+       framing and every captured sample
+     - ``frontend.py``
+   * - ``top_loop``, ``top_loop_small``
+     - one sector at 30 dB through ``dsg_top``: the register script (identity,
+       zone entry written and read back, commit, poll for the active set),
+       the same per-clock comparison, then the record on the read stream with
+       its status and all 1,023 data words
+     - ``frontend.py``, ``code.py``
+   * - ``top_loop_slow``
+     - ``top_loop`` with the channel clock at 112.5 MHz and the host clock at
+       125 MHz, the slowest pair the interface allows
+     - ``frontend.py``, ``code.py``
+   * - ``acquisition``
+     - the acquisition target at four points (design review row 11)
+     - ``frontend.py``
+   * - ``eq_target``
+     - the equalization target on both builds
+     - SciPy's solve of the Wiener equations
+
+Design review rows
+~~~~~~~~~~~~~~~~~~
+
+Row 11 (acquisition within 200 bits) is covered by ``acquisition`` in CI and
+by the sweep of ``acq_sweep.py`` outside it. The closed-loop tests also
+confirm, clock for clock, the parts of rows 2 and 10 that the front end sees:
+the level-domain sync search frames the data field in every sector, and the
+zone set is loaded from the register script before the first gate. The other
+rows are covered by the unit tests that the design review table names.
+
+Known issues
+~~~~~~~~~~~~
+
+``dv/known_issues.list`` carries every test that fails and every target that
+is missed, each with its reason. A test listed there still runs, and the
+runner reports it apart from the failures that nobody has explained.

@@ -1,0 +1,573 @@
+"""Bit-exact per-clock model of dsg_tim, dsg_agc and dsg_acq."""
+
+import numpy as np
+
+from model import eq_model
+from model.eq_model import LoopControl, sat
+
+# Tables of the acquisition chapter, computed from their definitions
+LT = [int(np.round(128 * np.log2(1 + (2 * f + 1) / 128))) for f in range(64)]
+ATAN = [int(np.round(np.arctan(2.0 ** (-k / 32)) * 256 / np.pi)) for k in range(256)]
+
+PHASE_ACC_W = 19
+PHASE_FRAC = 12
+GAIN_ACC_W = 20
+FREQ_W = 16
+STEP_LIMIT = 63 << PHASE_FRAC
+EN_DELAY = 10
+
+# Sequencer states
+IDLE, OPEN, ANSWER, TONE, SETTLE, SEARCH, WAIT, DATA = range(8)
+STATE_NAMES = ("IDLE", "OPEN", "ANSWER", "TONE", "SETTLE", "SEARCH", "WAIT", "DATA")
+
+END_OK, END_NO_TONE, END_SYNC_TIMEOUT, END_GATE_DROP, END_NO_ZONE = 0, 1, 2, 3, 4
+END_NO_SLOT, END_RECLAIMED, END_ABORTED = 5, 6, 7
+
+CODEWORD_BITS = 36864
+POST_BITS = 64
+
+
+def log_code(x):
+    """LOG(x) of an unsigned x >= 1, log2 in 1/128 octave, from the leading one and LT."""
+    e = x.bit_length() - 1
+    scaled = x >> (e - 6) if e >= 6 else x << (6 - e)
+    return 128 * e + LT[scaled - 64]
+
+
+def phi(x, y):
+    """Angle of (x, y) modulo 90 degrees, in codes 0..127."""
+    ax, ay = abs(x), abs(y)
+    same = (x > 0 and y >= 0) or (x < 0 and y <= 0)
+    u, v = (ax, ay) if same else (ay, ax)
+    if u == 0 or v == 0:
+        return 0
+    k = min((abs(log_code(u) - log_code(v)) + 2) >> 2, 255)
+    return ATAN[k] if log_code(v) < log_code(u) else (128 - ATAN[k]) % 128
+
+
+def wrap_signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def preamble_levels(zone):
+    g = (zone["g0"], zone["g1"], zone["g2"])
+    return [eq_model.target_level(*g, bits) for bits in
+            ((0, 0, 1), (0, 1, 1), (1, 1, 0), (1, 0, 0))]
+
+
+def tap_vector(zone, taps):
+    h = [wrap_signed(v, 10) for v in zone["tap_init"][:taps]]
+    xh = sum(h[n] for n in range(taps) if n % 4 == 0) - sum(h[n] for n in range(taps) if n % 4 == 2)
+    yh = sum(h[n] for n in range(taps) if n % 4 == 3) - sum(h[n] for n in range(taps) if n % 4 == 1)
+    return xh, yh
+
+
+def phase_reference(zone, taps):
+    target = phi(zone["g0"] - zone["g1"] - zone["g2"], zone["g2"] - zone["g0"] - zone["g1"])
+    return (target - phi(*tap_vector(zone, taps))) % 128
+
+
+def toward(value, target):
+    """A load of the phase: the change taken the short way and clamped to 63 codes."""
+    delta = (target - value) % (1 << PHASE_ACC_W)
+    if delta >= 1 << (PHASE_ACC_W - 1):
+        delta -= 1 << PHASE_ACC_W
+    delta = min(max(delta, -STEP_LIMIT), STEP_LIMIT)
+    return (value + delta) % (1 << PHASE_ACC_W)
+
+
+def loop_enable(ctl, control, eq_valid, ta_active):
+    return int(bool(eq_valid and ctl.gate and control.started
+                    and control.gear_count >= EN_DELAY and not ctl.hold and not ta_active))
+
+
+class Correlator:
+    """Preamble correlator and tone detector on the port samples."""
+
+    def __init__(self, lanes):
+        self.lanes = lanes
+        self.window = 32 // lanes
+        self.port = None
+        self.history = [(0, 0, 0, 0)] * self.window
+        self.sums = (0, 0, 0, 0)
+        self.corr = {"valid": 0, "tone": 0, "in_phase": 0, "quadrature": 0}
+
+    def step(self, adc_valid, adc_sample):
+        # corr from the window sums
+        i_sum, q_sum, s_sum, valid = self.sums
+        tone = int(bool(valid and s_sum >= 64 and 4 * (abs(i_sum) + abs(q_sum)) >= 3 * s_sum))
+        new_corr = {"valid": valid, "tone": tone, "in_phase": i_sum, "quadrature": q_sum}
+
+        # Window sums over the history
+        self.sums = (sum(h[0] for h in self.history), sum(h[1] for h in self.history),
+                     sum(h[2] for h in self.history), int(all(h[3] for h in self.history)))
+
+        # Partial sums of the port register
+        if self.port is not None:
+            v, x = self.port
+            pi = sum(x[l] for l in range(self.lanes) if l % 4 == 0) - \
+                sum(x[l] for l in range(self.lanes) if l % 4 == 2)
+            pq = sum(x[l] for l in range(self.lanes) if l % 4 == 3) - \
+                sum(x[l] for l in range(self.lanes) if l % 4 == 1)
+            pa = sum(abs(s) for s in x)
+            self.history = self.history[1:] + [(pi, pq, pa, v)]
+        self.port = (adc_valid, list(adc_sample))
+        self.corr = new_corr
+
+
+class Tim:
+    """dsg_tim: correlator, zero-phase start and the second-order timing loop."""
+
+    def __init__(self, cfg):
+        self.lanes = cfg["lanes"]
+        self.taps = cfg["taps"]
+        self.ctl = LoopControl()
+        self.correlator = Correlator(self.lanes)
+        self.ref_hist = [0, 0, 0]
+        self.phase_acc = 0
+        self.freq = 0
+        self.saved_phase = 0
+        self.saved_freq = 0
+        self.uv_q = None
+        self.phi_q = None
+        self.start_q = 0
+        self.last_y = 0
+        self.last_r = 0
+        self.ted_pipe = [None, None, None]
+        self.events = []
+        self.clock = 0
+
+    def outputs(self):
+        return {"corr": dict(self.correlator.corr),
+                "fe_phase": self.phase_acc >> PHASE_FRAC}
+
+    def step(self, zone, set_load, ctl, ta_active, adc_valid, adc_sample, eq):
+        t = self.clock
+        if set_load or ctl.restore:
+            self.events.append(t)
+        corr = self.correlator.corr
+
+        # Phase step: stp in the clock after the start
+        step = 0
+        if self.phi_q is not None:
+            phi_meas = self.phi_q
+            phi_target = self.ref_hist[2]
+            d = ((phi_target - phi_meas) % 128)
+            d = d - 128 if d >= 64 else d
+            step = max(d, -63)
+        stp = self.start_q
+
+        # Write: ted from eq clock t-3
+        ted_stage = self.ted_pipe[2]
+        upd, p, i = 0, 0, 0
+        if ted_stage is not None:
+            ted, en, gear, err_clock = ted_stage
+            live = not any(err_clock <= e <= t for e in self.events)
+            if en and live:
+                upd = 1
+                kp = zone["tim_kp_trk"] if gear else zone["tim_kp_acq"]
+                ki = zone["tim_ki_trk"] if gear else zone["tim_ki_acq"]
+                p = (ted << 8) >> kp
+                half = 0 if ki == 0 else (1 << (ki - 1)) - (1 if ted < 0 else 0)
+                i = (ted + half) >> ki
+        run = int(bool(ctl.gate and self.ctl.started))
+        delta = run * self.freq + upd * p + stp * step * (1 << PHASE_FRAC)
+        delta = min(max(delta, -STEP_LIMIT), STEP_LIMIT)
+        new_phase = (self.phase_acc + delta) % (1 << PHASE_ACC_W)
+        new_freq = sat(self.freq + i, FREQ_W) if upd else self.freq
+
+        # Carry-over
+        if set_load:
+            self.phase_acc = toward(self.phase_acc, 0)
+            self.freq = wrap_signed(zone["tim_freq"], FREQ_W)
+            self.saved_phase = 0
+            self.saved_freq = self.freq
+        elif ctl.restore:
+            self.phase_acc = toward(self.phase_acc, self.saved_phase)
+            self.freq = self.saved_freq
+        else:
+            if self.ctl.rise(ctl):
+                self.saved_phase = self.phase_acc
+                self.saved_freq = self.freq
+            self.phase_acc = new_phase
+            self.freq = new_freq
+
+        # Mueller-Muller pipeline: products of clock t-1, ted of clock t-2
+        stage2 = None
+        if self.ted_pipe[1] is not None:
+            products, en, gear, err_clock = self.ted_pipe[1]
+            stage2 = (sum(products), en, gear, err_clock)
+        stage1 = None
+        if self.ted_pipe[0] is not None:
+            ys, rs, en, gear, err_clock = self.ted_pipe[0]
+            products = []
+            for lane in range(1, len(ys)):
+                products.append(ys[lane] * rs[lane - 1] - ys[lane - 1] * rs[lane])
+            stage1 = (products, en, gear, err_clock)
+        en = loop_enable(ctl, self.ctl, eq["eq_valid"], ta_active)
+        gear = int(self.ctl.gear_count >= zone["tim_gear"])
+        stage0 = None
+        if eq["eq_valid"]:
+            ys = [self.last_y] + list(eq["eq_sample"])
+            rs = [self.last_r] + [y - e for y, e in zip(eq["eq_sample"], eq["eq_err"])]
+            self.last_y = ys[-1]
+            self.last_r = rs[-1]
+            stage0 = (ys, rs, en, gear, t)
+        else:
+            stage0 = ([0] * (self.lanes + 1), [0] * (self.lanes + 1), 0, gear, t)
+        self.ted_pipe = [stage0, stage1, stage2]
+
+        # Step pipeline: logs from corr, then phi_meas; the reference three clocks behind the set
+        if self.uv_q is not None:
+            self.phi_q = phi(*self.uv_q)
+        self.uv_q = (corr["in_phase"], corr["quadrature"])
+        self.ref_hist = [phase_reference(zone, self.taps)] + self.ref_hist[:2]
+        self.start_q = ctl.start
+
+        self.correlator.step(adc_valid, adc_sample)
+        self.ctl.advance(ctl)
+        self.events = [e for e in self.events if e > t - 8]
+        self.clock += 1
+
+
+class Agc:
+    """dsg_agc: gain step from the correlator and the gain loop on the slicer error."""
+
+    def __init__(self, cfg):
+        self.lanes = cfg["lanes"]
+        self.ctl = LoopControl()
+        self.gain_acc = 0
+        self.saved = 0
+        self.mxmn_q = None
+        self.m_q = None
+        self.gstep_q = 0
+        self.start_q = [0, 0]
+        self.err_q = None
+        self.esum_q = None
+        self.events = []
+        self.clock = 0
+
+    def outputs(self):
+        return {"fe_gain": self.gain_acc >> PHASE_FRAC}
+
+    def step(self, zone, set_load, ctl, ta_active, corr, eq):
+        t = self.clock
+        if set_load or ctl.restore:
+            self.events.append(t)
+
+        # Write: esum of eq clock t-2, step with stp two clocks after the start
+        upd, dg = 0, 0
+        if self.esum_q is not None:
+            esum, en, gear, err_clock = self.esum_q
+            live = not any(err_clock <= e <= t for e in self.events)
+            if en and live:
+                upd = 1
+                k = zone["agc_trk"] if gear else zone["agc_acq"]
+                dg = (esum << 8) >> k
+        stp = self.start_q[1]
+        new_acc = self.gain_acc - upd * dg + stp * self.gstep_q * (1 << PHASE_FRAC)
+        new_acc = min(max(new_acc, 0), (1 << GAIN_ACC_W) - 1)
+
+        if set_load:
+            self.gain_acc = zone["gain_init"] << PHASE_FRAC
+            self.saved = self.gain_acc
+        elif ctl.restore:
+            self.gain_acc = self.saved
+        else:
+            if self.ctl.rise(ctl):
+                self.saved = self.gain_acc
+            self.gain_acc = new_acc
+
+        # Error pipeline
+        new_esum = None
+        if self.err_q is not None:
+            errs, en, gear, err_clock = self.err_q
+            new_esum = (sum(errs), en, gear, err_clock)
+        errs = []
+        for level, err in zip(eq["eq_level"], eq["eq_err"]):
+            errs.append(err if level > 0 else (-err if level < 0 else 0))
+        en = loop_enable(ctl, self.ctl, eq["eq_valid"], ta_active)
+        gear = int(self.ctl.gear_count >= zone["agc_gear"])
+        self.err_q = (errs, en, gear, t)
+        self.esum_q = new_esum
+
+        # Step pipeline: mx and mn, M, gstep
+        if self.m_q is not None:
+            m = self.m_q
+            self.gstep_q = 0 if m == 0 else (1025 - log_code(min(m, 65535)) + 2) >> 2
+        if self.mxmn_q is not None:
+            mx, mn = self.mxmn_q
+            self.m_q = max(mx, mx - (mx >> 3) + (mn >> 1))
+        a, b = abs(corr["in_phase"]), abs(corr["quadrature"])
+        self.mxmn_q = (max(a, b), min(a, b))
+        self.start_q = [ctl.start, self.start_q[0]]
+
+        self.ctl.advance(ctl)
+        self.events = [e for e in self.events if e > t - 8]
+        self.clock += 1
+
+
+def prbs7(count):
+    out = []
+    state = 0x7F
+    for _ in range(count):
+        bit = ((state >> 6) ^ (state >> 5)) & 1
+        state = ((state << 1) | bit) & 0x7F
+        out.append(bit)
+    return out
+
+
+PRBS = prbs7(127)
+
+
+def mark_expectation(zone, glb, which):
+    n = glb["sm_len"]
+    pattern = glb["sm1"] if which == 1 else glb["sm2"]
+    b = [(pattern >> j) & 1 for j in range(n)]
+    if which == 1:
+        b += [0, 0]
+    else:
+        gap = zone["gap_len"]
+        b += [PRBS[(gap - 1) % 127], PRBS[(gap - 2) % 127]]
+    g = (zone["g0"], zone["g1"], zone["g2"])
+    return [eq_model.target_level(*g, (b[j + 2], b[j + 1], b[j])) for j in range(n)]
+
+
+class Acq:
+    """dsg_acq: read-gate sequencer, lock, sync search, gap levels and capture."""
+
+    def __init__(self, cfg, accept=lambda: True):
+        self.lanes = cfg["lanes"]
+        self.lane_log = self.lanes.bit_length() - 1
+        self.beats = (CODEWORD_BITS + POST_BITS) // self.lanes
+        self.accept = accept
+        self.state = IDLE
+        self.gate_q = 1
+        self.reason = None
+        self.counter = 0
+        self.start_clock = None
+        self.clock = 0
+        self.hold = 0
+        self.outputs_reg = self._blank()
+        self.lock_q = (0, 0)
+        self.q_lock = 0
+        self.ref_valid_next = [0] * self.lanes
+        self.tone_hist = [0] * (32 // self.lanes // 2)
+        self.preamble_ok = 0
+        self.history = [0] * (self.lanes + 32)
+        self.search_pipe = []
+        self.found = None
+        self.eq_keep = []
+        self.log = []
+
+    def _blank(self):
+        return {"open": 0, "first": 0, "beat": 0, "last": 0, "close": 0, "reason": 0,
+                "sm2_framed": 0, "restore": 0, "start": 0,
+                "cap_sample": [0] * self.lanes}
+
+    def loop_ctl(self):
+        s = self.state
+        out = self.outputs_reg
+        data_field = 0
+        if s in (WAIT, DATA) and self.found is not None:
+            data_field = int(self.clock >= self.found["m"] + self.found["q"])
+        return eq_model.Ctl(
+            gate=int(s in (TONE, SETTLE, SEARCH, WAIT, DATA)),
+            start=out["start"],
+            locked=int(s in (SEARCH, WAIT, DATA)),
+            data_field=data_field,
+            hold=self.hold,
+            restore=out["restore"])
+
+    def ref(self, zone, glb):
+        """ref_valid and ref_level of this clock."""
+        levels = preamble_levels(zone)
+        ref_valid = list(self.ref_valid_next)
+        ref_level = [levels[(l + self.q_lock) % 4] for l in range(self.lanes)]
+        f = self.found
+        if f is not None and f["mark"] == 1 and self.clock >= f["m"] + 6:
+            n = glb["sm_len"]
+            gap = zone["gap_len"]
+            g = (zone["g0"], zone["g1"], zone["g2"])
+
+            def bit(i):
+                if i < gap:
+                    return PRBS[i % 127]
+                if i < gap + n:
+                    return (glb["sm2"] >> (n - 1 - (i - gap))) & 1
+                return 0
+
+            for l in range(self.lanes):
+                i = (self.clock - f["m"]) * self.lanes + l - f["o"] - 1
+                ref_valid[l] = int(i < gap + n)
+                ref_level[l] = eq_model.target_level(*g, (bit(i - 2), bit(i - 1), bit(i)))
+        return ref_valid, ref_level
+
+    def step(self, zone, glb, read_gate, write_gate, zone_busy, set_valid, corr, eq):
+        t = self.clock
+        L = self.lanes
+        out = self._blank()
+        levels = preamble_levels(zone)
+        s = self.state
+        nxt = s
+
+        # Sync search results of eq clock t-4
+        mark_hit = None
+        if self.search_pipe and self.search_pipe[0][0] == t - 4:
+            _, searched, hits1, hits2 = self.search_pipe.pop(0)
+            if searched and s == SEARCH:
+                if any(hits1):
+                    mark_hit = (1, hits1.index(1))
+                elif any(hits2):
+                    mark_hit = (2, hits2.index(1))
+        self.search_pipe = [p for p in self.search_pipe if p[0] > t - 4]
+
+        # Tone held over this clock and the W/2 before it
+        tone_now = int(bool(corr["valid"] and corr["tone"]))
+        held = int(tone_now and all(self.tone_hist))
+        self.tone_hist = [tone_now] + self.tone_hist[:-1]
+
+        # Sequencer
+        if s == IDLE:
+            if read_gate and not self.gate_q:
+                if write_gate:
+                    self.reason = END_ABORTED
+                elif zone_busy or not set_valid:
+                    self.reason = END_NO_ZONE
+                else:
+                    self.reason = None
+                # open is seen in the OPEN clock and answered in the next one
+                out["open"] = 1
+                nxt = OPEN
+        elif s == OPEN:
+            nxt = ANSWER
+        elif s == ANSWER:
+            if not self.accept():
+                nxt = IDLE
+            elif self.reason is not None:
+                out["close"] = 1
+                out["reason"] = self.reason
+                nxt = IDLE
+            else:
+                nxt = TONE
+                self.counter = 0
+        elif s == TONE:
+            limit = (zone["preamble_len"] >> self.lane_log) + 16
+            if not read_gate or (not held and self.counter == limit):
+                out["close"], out["reason"], out["restore"] = 1, END_NO_TONE, 1
+                nxt = IDLE
+            elif held:
+                out["start"] = 1
+                self.start_clock = t + 1
+                nxt = SETTLE
+            self.counter += 1
+        elif s == SETTLE:
+            hit, q = self.lock_q
+            if not read_gate:
+                out["close"], out["reason"], out["restore"] = 1, END_GATE_DROP, 1
+                nxt = IDLE
+            elif hit:
+                self.q_lock = q
+                self.counter = 0
+                self.preamble_ok = 1
+                nxt = SEARCH
+            elif t - self.start_clock >= zone["sync_timeout"]:
+                out["close"], out["reason"], out["restore"] = 1, END_SYNC_TIMEOUT, 1
+                nxt = IDLE
+        elif s == SEARCH:
+            if not read_gate:
+                out["close"], out["reason"], out["restore"] = 1, END_GATE_DROP, 1
+                nxt = IDLE
+            elif mark_hit is not None:
+                which, o = mark_hit
+                n = glb["sm_len"]
+                r = o + 1 + (zone["gap_len"] + n if which == 1 else 0)
+                self.found = {"mark": which, "o": o, "m": t - 4, "r": r,
+                              "q": r >> self.lane_log, "a": r % L}
+                nxt = WAIT
+            elif self.counter == zone["sync_timeout"]:
+                out["close"], out["reason"], out["restore"] = 1, END_SYNC_TIMEOUT, 1
+                nxt = IDLE
+            self.counter += 1
+        elif s in (WAIT, DATA):
+            f = self.found
+            k = t + 1 - (f["m"] + f["q"] + 6)
+            if not read_gate:
+                out["close"], out["reason"] = 1, END_GATE_DROP
+                nxt = IDLE
+            elif 0 <= k < self.beats:
+                out["beat"] = 1
+                out["first"] = int(k == 0)
+                out["last"] = int(k == self.beats - 1)
+                out["sm2_framed"] = int(k == 0 and f["mark"] == 2)
+                out["cap_sample"] = self._beat(t - 5, f["a"])
+                if k == 0:
+                    nxt = DATA
+                if k == self.beats - 1:
+                    nxt = IDLE
+
+        # Lock check on eq clock t
+        hit, q_lock = 0, 0
+        if s == SETTLE and self.start_clock is not None and t - self.start_clock >= EN_DELAY:
+            err_ok = all(abs(e) <= zone["eq_err_thresh"] for e in eq["eq_err"])
+            matches = [all(eq["eq_level"][l] == levels[(l + q) % 4] for l in range(L))
+                       for q in range(4)]
+            if eq["eq_valid"] and err_ok and any(matches):
+                hit, q_lock = 1, matches.index(True)
+        self.lock_q = (hit, q_lock)
+
+        # Preamble levels after lock
+        # Preamble levels while every SEARCH clock so far matched in L-1 lanes
+        self.ref_valid_next = [0] * L
+        if s == SEARCH:
+            matched = sum(int(eq["eq_level"][l] == levels[(l + self.q_lock) % 4])
+                          for l in range(L))
+            if matched < L - 1:
+                self.preamble_ok = 0
+            if self.preamble_ok and nxt == SEARCH:
+                self.ref_valid_next = [1] * L
+
+        # Sync search on eq clock t
+        if eq["eq_valid"]:
+            self.history = list(reversed(eq["eq_level"])) + self.history[:32]
+        n = glb["sm_len"]
+        exp1 = mark_expectation(zone, glb, 1)
+        exp2 = mark_expectation(zone, glb, 2)
+        hits1, hits2 = [], []
+        for o in range(L):
+            base = L - 1 - o
+            miss1 = sum(int(self.history[base + j] != exp1[j]) for j in range(n))
+            miss2 = sum(int(self.history[base + j] != exp2[j]) for j in range(n))
+            hits1.append(int(miss1 <= zone["sync_tol"]))
+            hits2.append(int(miss2 <= zone["sync_tol"]))
+        self.search_pipe.append((t, s == SEARCH, hits1, hits2))
+
+        # Keep five clocks of eq outputs for the beats
+        self.eq_keep.append((t, list(eq["eq_sample"]), list(eq["eq_erasure"])))
+        self.eq_keep = self.eq_keep[-6:]
+
+        if nxt == IDLE and s != IDLE:
+            self.log.append({"clock": t, "from": STATE_NAMES[s], "reason": out["reason"],
+                             "close": out["close"], "found": self.found})
+        if s == IDLE and nxt == OPEN:
+            self.found = None
+            self.start_clock = None
+        self.state = nxt
+        self.gate_q = read_gate
+        self.hold = glb["loop_freeze"]
+        self.outputs_reg = out
+        self.clock += 1
+
+    def _beat(self, first_clock, a):
+        """Beat of eq clocks first_clock (lanes a..L-1) and first_clock+1 (lanes 0..a-1)."""
+        L = self.lanes
+        keep = {c: (smp, era) for c, smp, era in self.eq_keep}
+        if a == 0:
+            smp, era = keep[first_clock]
+            return [(e << 7) | (s & 0x7F) for s, e in zip(smp, era)]
+        smp0, era0 = keep[first_clock]
+        smp1, era1 = keep[first_clock + 1]
+        lanes = [(era0[l] << 7) | (smp0[l] & 0x7F) for l in range(a, L)]
+        lanes += [(era1[l] << 7) | (smp1[l] & 0x7F) for l in range(a)]
+        return lanes

@@ -1,0 +1,51 @@
+#!/usr/bin/env python3
+"""Vectors for the acquisition target on the large build: initial phases and gain errors."""
+
+import pathlib
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
+from model import eq_model, top_vectors  # noqa: E402
+
+SEED = 9300
+PW50 = 2.5
+SNR_DB = 21.0
+PREAMBLE_BITS = 200
+LIMIT_BITS = 200
+
+# A few points for CI: both gain errors, phases spread over the bit
+CI_POINTS = [(0, -6.0), (40, 6.0), (80, -6.0), (120, 6.0)]
+
+
+def write_points(out, points):
+    """One scenario a point; returns the model's lock time in bits for each."""
+    names = []
+    results = []
+    for index, (phase, gain_error_db) in enumerate(points):
+        name = f"acq_{index:02d}"
+        scenario = top_vectors.Scenario(eq_model.LARGE, SEED + index, pw50=PW50, snr_db=SNR_DB,
+                                        gain_error_db=gain_error_db, phase=phase,
+                                        preamble_len=PREAMBLE_BITS)
+        print(f"acq_vectors: {name}: phase {phase}/128 bit, gain error {gain_error_db:+.0f} dB")
+        events = top_vectors.write_scenario(out / name, scenario, check_data=False,
+                                            check_records=False, gate_drop_bits=512,
+                                            require_mark=False, registers=False)
+        lock_bits = (events["lock"] - scenario.preamble_clock) * 8 if "lock" in events else None
+        results.append((name, phase, gain_error_db, lock_bits, events.get("mark")))
+        names.append(name)
+    top_vectors.write_list(out, "large", names)
+    locks = [r[3] for r in results if r[3] is not None]
+    print(f"acq_vectors: model locks in {len(locks)} of {len(results)} points"
+          + (f", worst {max(locks)} bits" if locks else ""))
+    return results
+
+
+def main():
+    out = pathlib.Path(sys.argv[1]).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    write_points(out, CI_POINTS)
+    print(f"acq_vectors: wrote {out}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,121 @@
+#!/usr/bin/env python3
+"""Equalization target: converged output MSE against the Wiener optimum of the same tap count."""
+
+import pathlib
+import subprocess
+import sys
+
+import numpy as np
+import scipy.linalg
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
+from model import acq_model, code, eq_model, frontend, top_vectors  # noqa: E402
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+
+PW50 = 2.0
+SNR_DB = 25.0
+LIMIT_DB = 0.5
+SEED = 9500
+# PR4 taps at PW50/T 2.0, main cursor on tap 4
+TAPS_PW20 = [-1, -1, -1, -62, 197, -62, -1, -2, -1, -1]
+
+
+def scenario(cfg):
+    s = top_vectors.Scenario(cfg, SEED, pw50=PW50, snr_db=SNR_DB)
+    taps = list(TAPS_PW20)
+    if cfg["lanes"] == 4:
+        taps = TAPS_PW20[1:9] + [0, 0]
+    s.zone["tap_init"] = taps
+    return s
+
+
+def measure(cfg, s):
+    """Converged MSE of the model run and the Wiener optimum on the same samples and bits."""
+    lanes, taps = cfg["lanes"], cfg["taps"]
+    found = [r for r in s.records if r["state"] in (acq_model.WAIT, acq_model.DATA)]
+    if not found or s.model.events.get("mark") is None:
+        raise SystemExit("eq_target: no sync mark in the model run")
+
+    # Absolute sample numbers of eq outputs and dfe inputs (the FIR keeps the sample index)
+    dfe = {}
+    for r in s.records:
+        if r["dfe_valid"]:
+            for lane in range(lanes):
+                dfe[r["clock"] * lanes + lane] = r["dfe_sample"][lane]
+    info = [e for e in s.model.acq.log if e["found"] is not None]
+    framing = info[-1]["found"] if info else None
+    if framing is None:
+        raise SystemExit("eq_target: the model never framed the data field")
+    # The sequencer counts clocks from the zone load, LEAD_CLOCKS before clock 0
+    start = (framing["m"] - frontend.LEAD_CLOCKS) * lanes + framing["r"]
+    cw = code.encode(code.info_bits(s.host_words))
+
+    # Desired level and FIR window of every data-field output, eq pipeline of 4 clocks
+    g = (s.zone["g0"], s.zone["g1"], s.zone["g2"])
+    windows, desired, errors = [], [], []
+    for r in s.records:
+        eq = r["eq"]
+        if not (eq["eq_valid"] and r["ctl"].data_field):
+            continue
+        for lane in range(lanes):
+            k = r["clock"] * lanes + lane
+            j = k - start
+            if j < 2 or j >= cw.size:
+                continue
+            source = (r["clock"] - 4) * lanes + lane
+            window = [dfe.get(source - i) for i in range(taps)]
+            if None in window:
+                continue
+            windows.append(window)
+            desired.append(eq_model.target_level(*g, (int(cw[j - 2]), int(cw[j - 1]),
+                                                       int(cw[j]))))
+            errors.append(eq["eq_sample"][lane] - desired[-1])
+    x = np.array(windows, dtype=float)
+    d = np.array(desired, dtype=float)
+    half = len(d) // 2
+    r_matrix = x[half:].T @ x[half:] / (len(d) - half)
+    p_vector = x[half:].T @ d[half:] / (len(d) - half)
+    h = scipy.linalg.solve(r_matrix, p_vector, assume_a="pos")
+    wiener = float(np.mean((x[half:] @ h - d[half:]) ** 2))
+    converged = float(np.mean(np.array(errors[half:], dtype=float) ** 2))
+    return converged, wiener
+
+
+def run_rtl(vec, build):
+    """Run the closed-loop front-end testbench on the scenario; True if equal in every clock."""
+    listing = "tb_frontend.f" if build == "large" else "tb_frontend_small.f"
+    log = vec / f"sim_{build}.log"
+    cmd = ["bash", str(ROOT / "tools" / "sim.sh"), str(vec / f"sim_{build}"), "tb_frontend", "1",
+           str(ROOT / "dv" / "tb" / listing), f"+vec={vec}"]
+    with open(log, "w") as out:
+        code = subprocess.run(cmd, stdout=out, stderr=subprocess.STDOUT).returncode
+    text = log.read_text(errors="replace")
+    return code == 0 and "TEST PASSED" in text
+
+
+def main():
+    vec = pathlib.Path(sys.argv[1] if len(sys.argv) > 1 else "build/eq_target").resolve()
+    vec.mkdir(parents=True, exist_ok=True)
+    print(f"eq_target: PW50/T {PW50}, SNR {SNR_DB} dB, limit {LIMIT_DB} dB over the Wiener MSE")
+    failed = False
+    for build, cfg in (("large", eq_model.LARGE), ("small", eq_model.SMALL)):
+        s = scenario(cfg)
+        top_vectors.write_scenario(vec / "sector", s, check_data=False, check_records=True,
+                                   registers=False)
+        top_vectors.write_list(vec, build, ["sector"])
+        converged, wiener = measure(cfg, s)
+        gap_db = 10 * np.log10(converged / wiener)
+        print(f"eq_target: {build}: MSE {converged:.3f}, Wiener {wiener:.3f} "
+              f"({cfg['taps']} taps), {gap_db:+.2f} dB", flush=True)
+        equal = run_rtl(vec, build)
+        print(f"eq_target: {build}: the RTL front end "
+              f"{'equals' if equal else 'differs from'} the model in every clock")
+        verdict = "meets" if gap_db <= LIMIT_DB and equal else "misses"
+        print(f"eq_target: {build}: {verdict} the target")
+        failed |= gap_db > LIMIT_DB or not equal
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()

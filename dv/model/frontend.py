@@ -1,0 +1,103 @@
+"""Closed-loop model of the read front end: front-end model, DFE, equalizer and loops."""
+
+from model import acq_model, eq_model, fe_model
+
+# Clocks the model runs with the zone set loaded before play starts
+LEAD_CLOCKS = 16
+GATE_SYNC = 2
+
+
+class ReadFrontEnd:
+    """Runs the read front end per clock as the RTL does.
+
+    Clock 0 is the clock in which the testbench starts the front-end model, so
+    the codes of clock 0 give the samples of clock 1. The zone set is loaded
+    LEAD_CLOCKS before clock 0.
+    """
+
+    def __init__(self, cfg, zone, glb, wave, phase_offset):
+        self.cfg = cfg
+        self.zone = zone
+        self.glb = glb
+        self.front_end = fe_model.FrontEnd(wave, cfg["lanes"], phase_offset)
+        self.dfe = eq_model.Dfe(cfg)
+        self.eq = eq_model.Eq(cfg)
+        self.tim = acq_model.Tim(cfg)
+        self.agc = acq_model.Agc(cfg)
+        self.acq = acq_model.Acq(cfg)
+        self.gate_sync = [0] * GATE_SYNC
+        self.adc_valid = 0
+        self.adc_sample = [0] * cfg["lanes"]
+        self.clock = -LEAD_CLOCKS
+        self.playing = False
+        self.events = {}
+
+    def step(self, read_gate_pin, start_play=False, set_load=False):
+        """One clock; returns this clock's record."""
+        lanes = self.cfg["lanes"]
+        zone, glb = self.zone, self.glb
+
+        # Register outputs of this clock
+        ctl = self.acq.loop_ctl()
+        acq_out = dict(self.acq.outputs_reg)
+        ref_valid, ref_level = self.acq.ref(zone, glb)
+        dfe_out = self.dfe.outputs()
+        tim_out = self.tim.outputs()
+        agc_out = self.agc.outputs()
+        codes = (tim_out["fe_phase"], agc_out["fe_gain"], dfe_out["fe_pole"])
+
+        # Equalizer output of this clock, then every unit's registers
+        eq_out = self.eq.step(zone, glb, int(set_load), ctl, dfe_out["ta_active"],
+                              dfe_out["dfe_valid"], dfe_out["dfe_sample"],
+                              dfe_out["dfe_erasure"], ref_valid, ref_level)
+        self.dfe.step(zone, int(set_load), ctl, self.adc_valid, self.adc_sample,
+                      eq_out["eq_valid"], eq_out["eq_err"])
+        self.tim.step(zone, int(set_load), ctl, dfe_out["ta_active"], self.adc_valid,
+                      self.adc_sample, eq_out)
+        self.agc.step(zone, int(set_load), ctl, dfe_out["ta_active"], tim_out["corr"], eq_out)
+        self.acq.step(zone, glb, self.gate_sync[-1], 0, 0, 1, tim_out["corr"], eq_out)
+
+        # Events for reports
+        if ctl.start and "start" not in self.events:
+            self.events["start"] = self.clock
+        if ctl.locked and "lock" not in self.events:
+            self.events["lock"] = self.clock
+        if self.acq.found is not None and "found" not in self.events:
+            self.events["found"] = self.clock
+            self.events["mark"] = self.acq.found["mark"]
+
+        record = {"clock": self.clock, "fe_phase": codes[0], "fe_gain": codes[1],
+                  "fe_pole": codes[2], "adc_valid": self.adc_valid,
+                  "adc_sample": list(self.adc_sample), "ctl": ctl, "cap": acq_out,
+                  "eq": eq_out, "state": self.acq.state,
+                  "dfe_valid": dfe_out["dfe_valid"], "dfe_sample": list(dfe_out["dfe_sample"]),
+                  "corr": tim_out["corr"], "ref_valid": ref_valid, "ref_level": ref_level,
+                  "dfe_erasure": list(dfe_out["dfe_erasure"]), "ta_active": dfe_out["ta_active"]}
+
+        # Front-end model: the codes of this clock give the next clock's samples
+        if start_play:
+            self.playing = True
+        if self.playing:
+            word = self.front_end.step(*codes)
+            if word is None:
+                self.playing = False
+                self.adc_valid = 0
+                self.adc_sample = [0] * lanes
+            else:
+                self.adc_valid = 1
+                self.adc_sample = word
+        self.gate_sync = [read_gate_pin] + self.gate_sync[:-1]
+        self.clock += 1
+        return record
+
+
+def run(cfg, zone, glb, wave, phase_offset, gate_rise, gate_fall, clocks):
+    """Closed loop from the zone load; gate_rise and gate_fall in clocks from play start."""
+    model = ReadFrontEnd(cfg, zone, glb, wave, phase_offset)
+    records = []
+    for t in range(-LEAD_CLOCKS, clocks):
+        gate = int(gate_rise <= t < gate_fall)
+        record = model.step(gate, start_play=(t == 0), set_load=(t == -LEAD_CLOCKS))
+        if t >= 0:
+            records.append(record)
+    return records, model

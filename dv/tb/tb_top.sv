@@ -1,0 +1,544 @@
+// Top-level testbench
+
+// The scenario, the register writes and every expected value come from the
+// prep script's files in the +vec folder. The checker processes keep their
+// counters in place, which is intended in this testbench.
+/* verilator lint_off BLKSEQ */
+
+module tb_top;
+  import dsg_pkg::*;
+
+  localparam dsg_cfg_t CFG = DSG_BUILD;
+  localparam int unsigned LANES = CFG.lanes;
+  localparam string BUILD = (LANES == 8) ? "large" : "small";
+  localparam int APB_TIMEOUT = 20000;
+  localparam int LOOP_FIELDS = 16;
+
+  // Clocks and resets
+  logic clk;
+  logic rst_n;
+  logic host_clk;
+  logic host_rst_n;
+  int clk_half_ps;
+  int host_half_ps;
+
+  // Front end and gates
+  logic adc_valid;
+  logic [LANES-1:0][ADC_W-1:0] adc_sample;
+  logic [PHASE_W-1:0] fe_phase;
+  logic [GAIN_W-1:0] fe_gain;
+  logic [POLE_W-1:0] fe_pole;
+  logic read_gate;
+  logic write_gate;
+  logic fe_start;
+  int phase_offset;
+  logic fe_playing;
+  int fe_word;
+
+  // Write driver
+  logic wd_valid;
+  logic [LANES-1:0] wd_nrz;
+  logic [LANES-1:0][PRECOMP_W-1:0] wd_precomp;
+
+  // APB
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic pready;
+  logic [31:0] prdata;
+  logic pslverr;
+
+  // Streams
+  logic m_axis_tvalid;
+  logic m_axis_tready;
+  logic [AXIS_W-1:0] m_axis_tdata;
+  logic m_axis_tlast;
+  logic s_axis_tvalid;
+  logic s_axis_tready;
+  logic [AXIS_W-1:0] s_axis_tdata;
+  logic s_axis_tlast;
+  logic irq;
+
+  logic sink_stall;
+  int unsigned sink_records;
+  int unsigned sink_errors;
+  logic sink_all_seen;
+  logic source_enable;
+  logic source_hold;
+  int unsigned source_sent;
+  int unsigned source_dropped;
+  logic source_in_sector;
+  logic source_all_sent;
+  int unsigned source_errors;
+
+  // Scenario
+  string vec;
+  int wave_words;
+  int clocks;
+  int gate_rise;
+  int gate_fall;
+  int drain_clocks;
+  int check_records;
+  int preamble_clock;
+  int cycle;
+  int acq_limit_bits;
+  int errors;
+  int compared;
+  int beats_seen;
+  int loop_fd;
+  longint watchdog;
+
+  dsg_top #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .adc_valid    (adc_valid),
+      .adc_sample   (adc_sample),
+      .fe_phase     (fe_phase),
+      .fe_gain      (fe_gain),
+      .fe_pole      (fe_pole),
+      .read_gate    (read_gate),
+      .write_gate   (write_gate),
+      .wd_valid     (wd_valid),
+      .wd_nrz       (wd_nrz),
+      .wd_precomp   (wd_precomp),
+      .host_clk     (host_clk),
+      .host_rst_n   (host_rst_n),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .paddr        (paddr),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .pready       (pready),
+      .prdata       (prdata),
+      .pslverr      (pslverr),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tlast (m_axis_tlast),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tlast (s_axis_tlast),
+      .irq          (irq)
+  );
+
+  dsg_fe_model #(
+      .LANES(LANES)
+  ) u_fe (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (fe_start),
+      .phase_offset(phase_offset),
+      .fe_phase    (fe_phase),
+      .fe_gain     (fe_gain),
+      .fe_pole     (fe_pole),
+      .adc_valid   (adc_valid),
+      .adc_sample  (adc_sample),
+      .playing     (fe_playing),
+      .word        (fe_word)
+  );
+
+  dsg_axis_sink #(
+      .READY_PCT(80),
+      .SEED     (11)
+  ) u_sink (
+      .clk            (host_clk),
+      .rst_n          (host_rst_n),
+      .tvalid         (m_axis_tvalid),
+      .tready         (m_axis_tready),
+      .tdata          (m_axis_tdata),
+      .tlast          (m_axis_tlast),
+      .stall          (sink_stall),
+      .records_checked(sink_records),
+      .errors         (sink_errors),
+      .all_seen       (sink_all_seen)
+  );
+
+  dsg_axis_source #(
+      .VALID_PCT(80),
+      .SEED     (13)
+  ) u_source (
+      .clk            (host_clk),
+      .rst_n          (host_rst_n),
+      .tvalid         (s_axis_tvalid),
+      .tready         (s_axis_tready),
+      .tdata          (s_axis_tdata),
+      .tlast          (s_axis_tlast),
+      .enable         (source_enable),
+      .hold           (source_hold),
+      .sectors_sent   (source_sent),
+      .sectors_dropped(source_dropped),
+      .in_sector      (source_in_sector),
+      .all_sent       (source_all_sent),
+      .errors         (source_errors)
+  );
+
+  // Clocks, with half periods from plusargs so that a test can pick any ratio
+  initial begin
+    clk = 1'b0;
+    host_clk = 1'b0;
+    if (!$value$plusargs("clk_half_ps=%d", clk_half_ps)) clk_half_ps = 1111;
+    if (!$value$plusargs("host_half_ps=%d", host_half_ps)) host_half_ps = 2777;
+    if (clk_half_ps <= 0 || host_half_ps <= 0) fail("clock half periods must be positive");
+  end
+
+  // The half periods are run-time values, checked positive above
+  /* verilator lint_off ZERODLY */
+  always #(clk_half_ps) clk = ~clk;
+  always #(host_half_ps) host_clk = ~host_clk;
+  /* verilator lint_on ZERODLY */
+
+  // Fail with a message
+  task automatic fail(input string why);
+    $display("TEST FAILED: %s", why);
+    $fatal(1, "%s", why);
+  endtask
+
+  // APB write, waiting out PREADY
+  task automatic apb_write(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data);
+    int waited;
+    @(posedge host_clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b1;
+    paddr <= addr;
+    pwdata <= data;
+    pstrb <= 4'hF;
+    @(posedge host_clk);
+    penable <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge host_clk);
+      waited++;
+      if (waited > APB_TIMEOUT) fail($sformatf("APB write to %03h never completed", addr));
+    end while (!pready);
+    if (pslverr) fail($sformatf("APB write to %03h answered with PSLVERR", addr));
+    psel <= 1'b0;
+    penable <= 1'b0;
+    pwrite <= 1'b0;
+  endtask
+
+  // APB read, waiting out PREADY
+  task automatic apb_read(input logic [APB_ADDR_W-1:0] addr, output logic [31:0] data);
+    int waited;
+    @(posedge host_clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b0;
+    paddr <= addr;
+    @(posedge host_clk);
+    penable <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge host_clk);
+      waited++;
+      if (waited > APB_TIMEOUT) fail($sformatf("APB read of %03h never completed", addr));
+    end while (!pready);
+    if (pslverr) fail($sformatf("APB read of %03h answered with PSLVERR", addr));
+    data = prdata;
+    psel <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  // Run the register script: W addr data, R addr value mask, P addr value mask limit
+  task automatic run_apb_script(input string path);
+    int fd;
+    int count;
+    string op;
+    logic [31:0] addr;
+    logic [31:0] value;
+    logic [31:0] mask;
+    logic [31:0] data;
+    int limit;
+    int lines;
+    fd = $fopen(path, "r");
+    if (fd == 0) fail({"cannot open ", path});
+    lines = 0;
+    forever begin
+      count = $fscanf(fd, "%s", op);
+      if (count != 1) break;
+      lines++;
+      if (op == "W") begin
+        if ($fscanf(fd, "%h %h", addr, value) != 2) fail("bad W line in the register script");
+        apb_write(addr[APB_ADDR_W-1:0], value);
+      end else if (op == "R") begin
+        if ($fscanf(fd, "%h %h %h", addr, value, mask) != 3) fail("bad R line");
+        apb_read(addr[APB_ADDR_W-1:0], data);
+        if (((data ^ value) & mask) != 0) begin
+          $display("tb_top: register %03h reads %08h, expected %08h under %08h", addr, data, value,
+                   mask);
+          errors++;
+        end
+      end else if (op == "P") begin
+        if ($fscanf(fd, "%h %h %h %d", addr, value, mask, limit) != 4) fail("bad P line");
+        do begin
+          apb_read(addr[APB_ADDR_W-1:0], data);
+          limit--;
+          if (limit < 0) fail($sformatf("register %03h never reached %08h", addr, value));
+        end while (((data ^ value) & mask) != 0);
+      end else begin
+        fail({"unknown register script operation ", op});
+      end
+    end
+    $fclose(fd);
+    $display("tb_top: ran %0d register operations from %s", lines, path);
+  endtask
+
+  // Read the scenario
+  task automatic read_meta(input string dir);
+    int fd;
+    fd = $fopen({dir, "/meta_", BUILD, ".txt"}, "r");
+    if (fd == 0) fail({"cannot open ", dir, "/meta_", BUILD, ".txt"});
+    if ($fscanf(
+            fd,
+            "%d %d %d %d %d %d %d %d",
+            wave_words,
+            phase_offset,
+            clocks,
+            gate_rise,
+            gate_fall,
+            drain_clocks,
+            check_records,
+            preamble_clock
+        ) != 8)
+      fail("bad meta file");
+    $fclose(fd);
+    $display("tb_top: %s build, %0d clocks compared, gate %0d to %0d, phase offset %0d", BUILD,
+             clocks, gate_rise, gate_fall, phase_offset);
+  endtask
+
+  // Name a field of the loop file
+  function automatic string field_name(input int i);
+    string names[LOOP_FIELDS] = '{
+        "fe_phase",
+        "fe_gain",
+        "fe_pole",
+        "open",
+        "beat",
+        "first",
+        "last",
+        "close",
+        "reason",
+        "sm2_framed",
+        "locked",
+        "gate",
+        "start",
+        "data_field",
+        "restore",
+        "ref_valid"
+    };
+    return (i < LOOP_FIELDS) ? names[i] : $sformatf("lane %0d", i - LOOP_FIELDS);
+  endfunction
+
+  // Compare one clock against the loop model
+  task automatic compare_clock(input int t);
+    int count;
+    int expected[LOOP_FIELDS+LANES];
+    int got[LOOP_FIELDS+LANES];
+    int bad;
+    count = 0;
+    for (int i = 0; i < LOOP_FIELDS + LANES; i++) count += $fscanf(loop_fd, "%d", expected[i]);
+    if (count != LOOP_FIELDS + LANES) fail($sformatf("loop file ends at clock %0d", t));
+    got[0]  = int'(fe_phase);
+    got[1]  = int'(fe_gain);
+    got[2]  = int'(fe_pole);
+    got[3]  = int'(u_dut.cap_req.open);
+    got[4]  = int'(u_dut.cap_req.beat);
+    got[5]  = int'(u_dut.cap_req.first);
+    got[6]  = int'(u_dut.cap_req.last);
+    got[7]  = int'(u_dut.cap_req.close);
+    got[8]  = u_dut.cap_req.close ? int'(u_dut.cap_req.reason) : expected[8];
+    got[9]  = u_dut.cap_req.first ? int'(u_dut.cap_req.sm2_framed) : expected[9];
+    got[10] = int'(u_dut.loop_ctl.locked);
+    got[11] = int'(u_dut.loop_ctl.gate);
+    got[12] = int'(u_dut.loop_ctl.start);
+    got[13] = int'(u_dut.loop_ctl.data_field);
+    got[14] = int'(u_dut.loop_ctl.restore);
+    got[15] = int'(u_dut.ref_valid);
+    for (int l = 0; l < LANES; l++)
+      got[LOOP_FIELDS+l] = u_dut.cap_req.beat ? int'(u_dut.cap_sample[l]) : expected[LOOP_FIELDS+l];
+    bad = 0;
+    for (int i = 0; i < LOOP_FIELDS + LANES; i++) if (got[i] != expected[i]) bad = 1;
+    if (u_dut.cap_req.beat) beats_seen++;
+    compared++;
+    if (bad != 0) begin
+      errors++;
+      if (errors <= 10) begin
+        $display("tb_top: mismatch at clock %0d (got/expected)", t);
+        for (int i = 0; i < LOOP_FIELDS + LANES; i++) begin
+          if (got[i] != expected[i])
+            $display("tb_top:   %s: %0d/%0d", field_name(i), got[i], expected[i]);
+        end
+      end
+    end
+  endtask
+
+  // The write driver stays quiet, because no scenario raises the write gate
+  always @(posedge clk) begin
+    if (rst_n && !write_gate && wd_valid) begin
+      $display("tb_top: wd_valid high without a write gate, nrz %0h precomp %0h", wd_nrz,
+               wd_precomp);
+      errors++;
+    end
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    watchdog++;
+    if (watchdog > 64'd2000000) fail("watchdog");
+  end
+
+  // Run one scenario from reset
+  task automatic run_scenario(input string dir, input int index);
+    int lock_clock;
+    int first_clock;
+    int first_sm2;
+    string name;
+    name = dir;
+
+    // Reset both domains and the front-end model
+    rst_n <= 1'b0;
+    host_rst_n <= 1'b0;
+    read_gate <= 1'b0;
+    fe_start <= 1'b0;
+    repeat (10) @(posedge host_clk);
+    repeat (4) @(posedge clk);
+
+    read_meta(dir);
+    u_fe.load({dir, "/wave_", BUILD, ".hex"}, wave_words);
+    if (check_records != 0) u_sink.load({dir, "/records_", BUILD, ".txt"});
+    loop_fd = $fopen({dir, "/loop_", BUILD, ".txt"}, "r");
+    if (loop_fd == 0) fail({"cannot open the loop file in ", dir});
+
+    // Release the host first, then the channel
+    host_rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (20) @(posedge host_clk);
+
+    // Program the zone and let the set become active
+    run_apb_script({dir, "/apb_", BUILD, ".txt"});
+    repeat (64) @(posedge clk);
+
+    // Start the front end in clock 0 of the model, then drive the gate and compare each clock
+    lock_clock  = -1;
+    first_clock = -1;
+    first_sm2   = 0;
+    compared    = 0;
+    beats_seen  = 0;
+    for (cycle = 0; cycle < clocks; cycle++) begin
+      @(negedge clk);
+      fe_start  <= (cycle == 0);
+      read_gate <= (gate_rise <= cycle) && (cycle < gate_fall);
+      compare_clock(cycle);
+      if (lock_clock < 0 && u_dut.loop_ctl.locked) lock_clock = cycle;
+      if (first_clock < 0 && u_dut.cap_req.first) begin
+        first_clock = cycle;
+        first_sm2   = int'(u_dut.cap_req.sm2_framed);
+      end
+      if (cycle % 1000 == 0) begin
+        $display("tb_top: clock %0d, word %0d, fe_phase %0d fe_gain %0d, %0d beats, %0d mismatches",
+                 cycle, fe_word, fe_phase, fe_gain, beats_seen, errors);
+      end
+    end
+    @(negedge clk);
+    fe_start  <= 1'b0;
+    read_gate <= 1'b0;
+    $fclose(loop_fd);
+    $display("tb_top: scenario %0d (%s): compared %0d clocks, %0d beats, %0d mismatches so far",
+             index, name, compared, beats_seen, errors);
+
+    // Report acquisition from the preamble's first clock at the port
+    if (lock_clock < 0) begin
+      $display("tb_top: scenario %0d: ACQ no lock", index);
+    end else begin
+      $display("tb_top: scenario %0d: ACQ lock_bits %0d first_beat_clock %0d sm2_framed %0d",
+               index, (lock_clock - preamble_clock) * LANES, first_clock, first_sm2);
+    end
+    if (acq_limit_bits > 0) begin
+      if (lock_clock < 0 || (lock_clock - preamble_clock) * LANES > acq_limit_bits ||
+          first_clock < 0 || first_sm2 != 0) begin
+        $display("tb_top: scenario %0d misses the acquisition target", index);
+        errors++;
+      end
+    end
+
+    // Wait for the records
+    if (check_records != 0) begin
+      int waited;
+      waited = 0;
+      while (!sink_all_seen && waited < drain_clocks) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!sink_all_seen) begin
+        $display("tb_top: %0d records seen after %0d clocks, more expected", sink_records, waited);
+        errors++;
+      end
+      errors += sink_errors;
+    end
+  endtask
+
+  initial begin
+    int fd;
+    int count;
+    int index;
+    string dir;
+    errors = 0;
+    cycle = 0;
+    watchdog = 0;
+    rst_n = 1'b0;
+    host_rst_n = 1'b0;
+    read_gate = 1'b0;
+    write_gate = 1'b0;
+    fe_start = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    sink_stall = 1'b0;
+    source_enable = 1'b0;
+    source_hold = 1'b1;
+    if (!$value$plusargs("acq_limit_bits=%d", acq_limit_bits)) acq_limit_bits = 0;
+
+    // Run every scenario of the list
+    if (!$value$plusargs("vec=%s", vec)) fail("no +vec=<dir>");
+    fd = $fopen({vec, "/scenarios_", BUILD, ".txt"}, "r");
+    if (fd == 0) fail({"cannot open ", vec, "/scenarios_", BUILD, ".txt"});
+    index = 0;
+    forever begin
+      count = $fscanf(fd, "%s", dir);
+      if (count != 1) break;
+      run_scenario({vec, "/", dir}, index);
+      index++;
+    end
+    $fclose(fd);
+    if (index == 0) fail("no scenario listed");
+
+    $display("tb_top: write source sent %0d sectors, dropped %0d, in sector %0b, all sent %0b",
+             source_sent, source_dropped, source_in_sector, source_all_sent);
+    $display("tb_top: irq %0b, front end playing %0b", irq, fe_playing);
+    errors += source_errors;
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors over %0d scenarios", errors, index);
+      $error("tb_top failed");
+    end
+    $finish;
+  end
+
+endmodule
+
+/* verilator lint_on BLKSEQ */

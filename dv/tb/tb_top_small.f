@@ -1,0 +1,5 @@
+-F ../../rtl/dsg_small.f
+dsg_fe_model.sv
+dsg_axis_sink.sv
+dsg_axis_source.sv
+tb_top.sv
