@@ -313,12 +313,12 @@ modelled bits, behind 400 random bits (large build) or 208 (small build), into
 a Lorentzian waveform at PW50/T 2.5 and 30 dB with ``waveform.py``. The
 testbench programs zone 3 over APB with the register script of ``regmap.py``
 (target (8, 0, -8), the zone values of the top-level test and a precompensation
-table with eight different codes), sends both sectors on the write stream in
-one burst, and writes them with two write gates four clocks apart. Each
-captured sector must match the model bit for bit, so the waveform that is read
-back is the one that was written. Each waveform is then played through the
-front-end model at the codes that the block drives, and each read starts at
-the sampling instant of the first read.
+table with eight different codes), queues both sectors on the write stream
+with ``TVALID`` low in 20% of host clocks, and writes them with two write
+gates four clocks apart. Each captured sector must match the model bit for
+bit, so the waveform that is read back is the one that was written. Each
+waveform is then played through the front-end model at the codes that the
+block drives, and each read starts at the sampling instant of the first read.
 
 .. list-table::
    :header-rows: 1
@@ -333,15 +333,22 @@ the sampling instant of the first read.
      - bits and precompensation codes against ``write_model.py``, write
        status flags
    * - ``loopback``, ``loopback_small``
-     - ``dsg_top`` of each build, two sectors written back to back and read
-       back from their waveforms
+     - ``dsg_top`` of each build at 450 MHz with a 180 MHz host clock, two
+       sectors written back to back and read back from their waveforms
      - every bit and code on the write port, one ``wd_valid`` burst per
-       sector, ``WR_COUNT`` 2, ``WR_STATUS`` ``done`` only, ``INT_STATUS``
-       bit 3 set and bit 4 clear, both records' 1,023 words, and ``seq``,
-       ``zone_id``, ``reason`` ``END_OK``, ``has_data``, ``crc_ok``,
-       ``converged`` and ``error`` 0 with ``partial``, ``sm2_framed`` and
-       ``aborted`` clear, then ``RECORD_COUNT`` 2, ``ERROR_COUNT`` 0 and
-       ``LAST_STATUS``
+       sector, the first bits taken at the sixth clock edge after the gate
+       is set (two for the synchronizer, three for the write path and one
+       for the capture), ``WR_COUNT`` 2, ``WR_STATUS`` ``done`` only,
+       ``INT_STATUS`` bit 3 set and bit 4 clear, both records' 1,023 words,
+       ``seq``, ``zone_id`` and ``reason`` ``END_OK``, ``has_data``,
+       ``crc_ok`` and ``converged`` set, ``partial``, ``sm2_framed``,
+       ``aborted`` and ``error`` clear, then ``RECORD_COUNT`` 2,
+       ``ERROR_COUNT`` 0 and ``LAST_STATUS``
+   * - ``loopback_slow_host``
+     - as ``loopback``, with a 125 MHz host clock and ``TVALID`` high in
+       every host clock
+     - as ``loopback``, so the write stream keeps ahead of the top zone at
+       the slowest host clock that :doc:`write_path` allows
 
 The iteration counts of the status word are printed but not compared,
 because :doc:`interface` does not fix them for a sector that converges in

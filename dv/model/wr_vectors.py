@@ -8,7 +8,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2]))
 
-from dv.model import code  # noqa: E402
+from dv.model import code, write_model  # noqa: E402
 
 SECTORS = 14
 PREAMBLE_LEN = 128
@@ -20,25 +20,16 @@ PRECOMP = [0x0, 0x3, 0x5, 0x6, 0x9, 0xA, 0xC, 0xF]
 SEED = 2026
 
 
-def precomp_codes(bits):
-    # Look up each bit's code from the transitions around it, bits outside the sector are 0
-    padded = np.concatenate([[0, 0], bits, [0]]).astype(np.int64)
-    trans = padded[1:] ^ padded[:-1]
-    index = 4 * trans[2:] + 2 * trans[1:-1] + trans[:-2]
-    return np.array([PRECOMP[i] for i in index], dtype=np.int64)
-
-
 def main():
     out = pathlib.Path(sys.argv[1])
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(SEED)
-    zone = {"preamble_len": PREAMBLE_LEN, "gap_len": GAP_LEN}
+    zone = {"preamble_len": PREAMBLE_LEN, "gap_len": GAP_LEN, "precomp": PRECOMP}
     glb = {"sm1": SM1, "sm2": SM2, "sm_len": SM_LEN}
     print(f"wr_vectors: {SECTORS} sectors into {out}")
     for sector in range(SECTORS):
         words = code.random_host_words(rng)
-        bits = code.sector_bits(words, zone, glb)
-        codes = precomp_codes(bits)
+        bits, codes = write_model.sector(words, zone, glb)
         (out / f"wr_words_{sector}.hex").write_text("".join(f"{int(w):08x}\n" for w in words))
         (out / f"wr_bits_{sector}.bin").write_text("".join(f"{int(b)}\n" for b in bits))
         (out / f"wr_pc_{sector}.hex").write_text("".join(f"{int(c):x}\n" for c in codes))

@@ -1,0 +1,64 @@
+"""Write port model: the bits of one sector and the precompensation code of each bit."""
+
+import numpy as np
+
+from . import code
+
+SM_LEN_MIN = 16
+SM_LEN_MAX = 32
+CLOCK_BITS = 8
+PRECOMP_CODES = 8
+
+
+def _get(settings, name):
+    if isinstance(settings, dict):
+        return int(settings[name])
+    return int(getattr(settings, name))
+
+
+def stored_sm_len(value):
+    """SM_LEN as the register stores it, clamped to 16..32."""
+    return min(max(int(value) & 0x3F, SM_LEN_MIN), SM_LEN_MAX)
+
+
+def written_sm_len(value):
+    """Mark length on the write port, the stored SM_LEN rounded down to whole clocks."""
+    return stored_sm_len(value) // CLOCK_BITS * CLOCK_BITS
+
+
+def precomp_index(bits):
+    """Index 4 t(k+1) + 2 t(k) + t(k-1) of every bit, with zeros taken outside the sector."""
+    bits = [int(b) for b in bits]
+    count = len(bits)
+
+    def bit(k):
+        return bits[k] if 0 <= k < count else 0
+
+    def transition(k):
+        return bit(k) ^ bit(k - 1)
+
+    index = np.zeros(count, dtype=np.int64)
+    for k in range(count):
+        index[k] = 4 * transition(k + 1) + 2 * transition(k) + transition(k - 1)
+    return index
+
+
+def precomp_codes(bits, precomp):
+    """Code of every bit from the zone's eight-entry precompensation table."""
+    table = [int(c) & 0xF for c in precomp]
+    if len(table) != PRECOMP_CODES:
+        raise ValueError(f"precomp table has {len(table)} entries, {PRECOMP_CODES} expected")
+    return np.array([table[i] for i in precomp_index(bits)], dtype=np.int64)
+
+
+def sector(host_words, zone, glb):
+    """Bits and precompensation codes of one sector as the write port drives them.
+
+    zone gives preamble_len, gap_len and precomp, glb gives sm1, sm2 and sm_len
+    (the register value).
+    """
+    marks = {"sm1": _get(glb, "sm1"), "sm2": _get(glb, "sm2"),
+             "sm_len": written_sm_len(_get(glb, "sm_len"))}
+    bits = code.sector_bits(host_words, zone, marks)
+    precomp = zone["precomp"] if isinstance(zone, dict) else zone.precomp
+    return bits, precomp_codes(bits, precomp)

@@ -1,0 +1,4 @@
+-F ../../rtl/dsg_small.f
+dsg_fe_model.sv
+dsg_axis_sink.sv
+tb_loopback.sv
