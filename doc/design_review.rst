@@ -81,7 +81,8 @@ run that covers it. A row whose test does not exist yet says so.
      - Write sectors are framed by TLAST and a broken sector is discarded up
        to it. The read stream's host side completes an open packet with
        filler and an aborted status word.
-     - ``fmt`` (read stream), ``wr`` and ``wr_small`` (write stream)
+     - ``fmt`` (read stream), ``wr`` and ``wr_small`` (write stream),
+       ``loopback``
    * - 10
      - After a channel reset alone the active zone set is lost and never sent
        again.
@@ -94,21 +95,24 @@ run that covers it. A row whose test does not exist yet says so.
        against 200 bits allowed.
      - serious
      - Continuous correlation on the port samples, a one-stage phase and gain
-       step, lock from the slicer error and an immediate sync search.
+       step, lock from the slicer error and an immediate sync search. The RTL
+       locks 20 clocks after the gate at the earliest, not 15, because the
+       start waits until the tone has filled half the correlator window.
      - ``acquisition`` (CI points); the full sweep is ``make acquisition`` and
        misses at some points (known issues)
    * - 12
      - Engines starting together meet on one single-port slot memory.
      - serious
      - Engine e starts e clocks late, with assembly and prefetch registers.
-     - ``det`` (pass time), assertion in the buffer
+     - ``det`` (pass of 2,431 clocks), the buffer's assertion that no memory
+       sees two accesses in one clock
    * - 13
      - The decoder's APP, Q and sign memories need a read and a write per
        clock, and unplanned banks collide in half the clocks.
      - moderate
      - Banks chosen with the base matrix and the schedule, stalls counted in
        the 650-clock budget.
-     - ``ldpc`` (cycle count)
+     - ``ldpc`` (590 clocks per iteration, one bank stall)
    * - 14
      - An APB write to the entry being copied gives a mixed set.
      - moderate

@@ -24,6 +24,8 @@ the specification:
    decoder
    write_path
    verification
+   verification_backend
+   formal
    design_review
 
 Builds

@@ -362,6 +362,38 @@ the level-domain sync search frames the data field in every sector, and the
 zone set is loaded from the register script before the first gate. The other
 rows are covered by the unit tests that the design review table names.
 
+Planned tests
+~~~~~~~~~~~~~
+
+These cases are in the plan and have no test yet. Each is also listed in
+``dv/known_issues.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - What the test must show
+   * - Throughput schedule
+     - Back-to-back sectors at the top zone, one of which takes six global
+       iterations among neighbours that converge in one pass: every record
+       leaves in order and none is dropped, and the backlog drains in the time
+       the buffer chapter states at 125 MHz and 450 MHz host clocks (design
+       review rows 1 and 15).
+   * - Zone swap and missed sync mark
+     - A zone swap between back-to-back sectors while older sectors still
+       iterate, and a first sector of the new zone that is never captured
+       (sync timeout). The detector must reload its set when the first pass of
+       the next captured sector with a new epoch starts, against the model
+       (design review rows 8 and 19).
+   * - Asperities and tone sequence
+     - The three asperities of the reference documents, one on the sync mark,
+       and the 0.125, 0.375 and 0.25 tone sequence on decision-directed data,
+       through ``dsg_top`` against the model.
+   * - Resets at the top level
+     - Channel reset and host reset each in mid-traffic on both streams, with
+       a transfer in the first cycle after each.
+
 Known issues
 ~~~~~~~~~~~~
 

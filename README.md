@@ -1,0 +1,121 @@
+# Dashoguz-PRML
+
+Dashoguz-PRML is the digital half of a read/write channel for perpendicular
+recording hard disk drives, written in SystemVerilog. It takes eight 6-bit ADC
+samples per clock, equalizes them with an LMS-adapted FIR, frames each sector
+into a four-sector buffer, detects with a 16-state soft-output Viterbi
+detector and decodes with a quasi-cyclic LDPC decoder that iterates with the
+detector. Decoded sectors leave in order on an AXI4-Stream, and a write path
+encodes and frames sectors from a second stream for the write driver. APB4
+registers and a 32-entry zone table configure it. A large and a small build
+come from one configuration struct.
+
+```
+             channel domain (clk)                                   host domain (host_clk)
+ ADC x8 --> dsg_dfe --> dsg_eq ---------------> dsg_acq --> dsg_sbuf <--> dsg_det
+  ^            ^          |  level, error         | capture    |   ^
+  |            +----------+----> dsg_agc ---------+------------+---+--> fe_gain
+  |                       +----> dsg_tim ------------------------------> fe_phase
+  |                                                        |   +------> dsg_ldpc
+  |                                                        v
+  |                                                   dsg_fmt ==FIFO==> m_axis (records)
+ write driver <-- dsg_wr <=============FIFO=================================== s_axis (sectors)
+                     ^                                      dsg_regs <--> APB4, irq
+                     +----- active zone set <==bundle=====     |  zone table
+```
+
+## Builds
+
+| Parameter | Large | Small |
+| --- | --- | --- |
+| Lanes | 8 | 4 |
+| Equalizer taps | 10 | 8 |
+| LMS | full | sign-sign |
+| Detector engines | 16 | 8 |
+| Buffer slots | 4 | 3 |
+| Result entries | 12 | 6 |
+| Top-zone rate at 450 MHz | 3.6 Gb/s | 1.8 Gb/s |
+
+`rtl/dsg_large.f` and `rtl/dsg_small.f` are the file lists of the two builds.
+
+## Features
+
+The specification is `doc/interface.rst` with its chapters. Each line names
+the tests that run the feature (see `dv/tests.list`).
+
+- APB4 registers, a 32-entry zone table and a commit that activates a zone set
+  only between sectors, with a busy flag that refuses gates meanwhile (`regs`,
+  `regs_small`).
+- Reset bridge that never misses a short reset of either domain, gray-pointer
+  stream FIFOs and handshaked bundles (`cdc`).
+- DC offset loop, quadratic asymmetry correction and thermal-asperity detector
+  (`dfe`).
+- Ten-tap eight-lane FIR with delayed LMS, full product in the large build and
+  sign-sign in the small, tap saturation, constrained taps, leakage, gearshift,
+  runaway and tone guards, saved and restored state (`eq`, checked bit for bit
+  against the model).
+- Preamble correlator with zero-phase start and one-stage gain step, Mueller-
+  Muller timing loop and gain loop (`tim_agc`), read sequencer with both sync
+  marks searched at every lane offset in the level domain (`acq_sync`).
+- Closed read front end against the NumPy model in every clock (`frontend`,
+  `frontend_small`, `acquisition`).
+- Four-slot buffer with separate sample and LLR owners, twelve result entries,
+  oldest-first scheduler, global iteration and reclaim (`sbuf`, `sbuf_small`).
+- Sixteen windowed soft-output detector engines with staggered starts
+  (`det`, `det_small`, bit for bit against the model).
+- Layered offset min-sum LDPC decoder over the generated quasi-cyclic code with
+  early termination and a full syndrome at write-back (`ldpc`, bit for bit;
+  `code_gen` checks weights and girth).
+- Output formatter with descrambler, CRC check and a read-stream framer that
+  completes an open packet after a channel reset (`fmt`, `axis_loop`).
+- Write path: CRC, scrambler, single-pass encoder, framing and write
+  precompensation, with underrun, TLAST and gate errors (`wr`, `wr_small`).
+- Whole block: sectors decoded end to end through `dsg_top` (`top_loop`,
+  `top_loop_small`, `top_loop_slow`) and written then read back (`loopback`,
+  `loopback_small`, `loopback_slow_host`).
+- Proofs with SymbiYosys (`make formal`, chapter `doc/formal.rst`) and a
+  mutant table of deliberate test bugs (`make mutants`, `dv/mutants/`).
+
+Noise prediction, adaptive reference levels and the detector's statistics are
+not built yet; the detector runs with fixed levels from the zone target.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Detector pass, large build | at most 2,470 clocks | 2,431 clocks | `make test` (`det`) |
+| Detector pass, small build | not stated separately | 4,727 clocks | `make test` (`det_small`) |
+| Decoder iteration | at most 650 clocks | 590 clocks (one bank stall) | `make test` (`ldpc`) |
+| Decoder run of 4 iterations | at most 2,890 clocks | 2,656 clocks | `make test` (`ldpc`) |
+| Sector failure rate, fixed point over floating point, 200 sectors | no worse than twice | 3 of 200 against 23 of 200 | `make detection` |
+| Acquisition within 200 bits, PW50/T 2.5, 21 dB, +/-6 dB, 32 phases | every point | 27 of 32 points; worst lock 216 bits | `make acquisition` |
+| Equalizer MSE over the Wiener optimum, PW50/T 2.0, 25 dB | within 0.5 dB | 0.84 dB large, 0.67 dB small | `make equalization` |
+
+The detection figure compares the fixed-point and floating-point models of the
+same algorithm, and the CI shows on a few sectors that the RTL equals the
+fixed-point model bit for bit (`det`, `ldpc`). Synthesis results are in
+`doc/implementation.rst`.
+
+## Known issues
+
+`dv/known_issues.list` is the one list of failing tests, missed targets and
+features not yet built, each with its reason. `make test` reports a listed test
+that fails as KNOWN and does not fail on it.
+
+## Running the checks
+
+You need Verilator 5.052, slang, Python 3 with NumPy and SciPy, and the house
+tools described in `tools/README.rst`. The continuous-integration entry point
+`.ci/run` installs the packages and runs the test command:
+
+```
+make ci
+```
+
+`make ci` runs `lint` (Verilator `-Wall` and slang on both builds), `elab`
+(synthesis elaboration of both builds, refusing latches, loops and bad
+drivers), `test` (every registered testbench under the simulator and under
+Verilator, on fixed seeds), `formal` (the SymbiYosys proofs) and `mutants`
+(the mutant table). `make synth`, `make detection`, `make acquisition` and
+`make equalization` run outside CI. The house tools behind these steps are
+described in `tools/README.rst`.
