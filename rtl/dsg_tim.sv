@@ -355,25 +355,27 @@ module dsg_tim
   end
 
   // Detector products
-  logic signed [LANES-1:0][PROD_W-1:0] prod_late;
-  logic signed [LANES-1:0][PROD_W-1:0] prod_early;
-  logic                                ted_en2;
-  logic                                ted_trk2;
+  logic signed [LANES-1:0][PROD_W:0] prod_diff;
+  logic                              ted_en2;
+  logic                              ted_trk2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prod_late  <= '0;
-      prod_early <= '0;
-      ted_en2    <= 1'b0;
-      ted_trk2   <= 1'b0;
+      prod_diff <= '0;
+      ted_en2   <= 1'b0;
+      ted_trk2  <= 1'b0;
     end else begin
       for (int l = 0; l < LANES; l++) begin
         logic signed [ EQ_W-1:0] y_prev;
         logic signed [REF_W-1:0] r_prev;
         y_prev = (l == 0) ? $signed(prev_y) : $signed(ted_y[(l+LANES-1)%LANES]);
         r_prev = (l == 0) ? prev_r : $signed(ted_r[(l+LANES-1)%LANES]);
-        prod_late[l]  <= $signed(ted_y[l]) * r_prev;
-        prod_early[l] <= y_prev * $signed(ted_r[l]);
+        // Take the lane's difference here so the sum stage adds half as many terms
+        prod_diff[l] <= (PROD_W + 1)'($signed(
+            ted_y[l]
+        ) * r_prev) - (PROD_W + 1)'(y_prev * $signed(
+            ted_r[l]
+        ));
       end
       ted_en2  <= ted_en1 && !flush;
       ted_trk2 <= ted_trk1;
@@ -394,7 +396,7 @@ module dsg_tim
       logic signed [TED_W-1:0] sum;
       sum = '0;
       for (int l = 0; l < LANES; l++) begin
-        sum = sum + TED_W'($signed(prod_late[l])) - TED_W'($signed(prod_early[l]));
+        sum = sum + TED_W'($signed(prod_diff[l]));
       end
       ted      <= sum;
       ted_en3  <= ted_en2 && !flush;
