@@ -5,3 +5,5 @@ SIMULATE    := bash tools/sim.sh
 MACRO_MODELS := $(foreach model,$(wildcard rtl/asap7/*.sv),--ours $(model))
 ELABORATE    = gatesyn lint --top dsg_top --rules chip --no-latches $(MACRO_MODELS) -F $(1)
 TOOL_VERSIONS = gatesyn --version; poppy --version 2>&1 | head -1; eqcheck --version 2>&1 | head -1; laypnr -version 2>&1 | head -1
+SYNTHESIZE   = bash tools/synth.sh $(1)
+LAYOUT       = bash tools/layout.sh $(1) $(2)
