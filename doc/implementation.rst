@@ -1,0 +1,463 @@
+Implementation
+==============
+
+The design is synthesized for the slow corner of the ASAP7 PDK (RVT cells,
+SS libraries) with both clocks at 450 MHz. The RAM wrappers place every array
+of more than 4,096 bits in the platform's fakeram macros, and smaller arrays
+are built from flip-flops. The tools in use, their versions and the scripts
+that run them are described in ``tools/README.rst``.
+
+Constraints
+-----------
+
+``syn/dsg_top.sdc`` constrains the top level. Times are in picoseconds, the
+unit of the ASAP7 libraries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Port
+     - Period
+     - Ports timed against it
+   * - ``clk``
+     - ``clk``
+     - 2,222 ps (450 MHz)
+     - ``adc_*``, ``fe_*``, ``wd_*``, ``read_gate``, ``write_gate``, ``rst_n``
+   * - ``host_clk``
+     - ``host_clk``
+     - 2,222 ps (450 MHz)
+     - APB4, both streams, ``irq``, ``host_rst_n``
+
+Every input and output has a maximum delay of 40% of its clock's period
+(889 ps) and a minimum delay of 20 ps. The block is expected to sit between
+registered neighbours, and 40% leaves them room for a flop, some logic and the
+wire to the pin. The minimum of 20 ps stands for the clock-to-output of a
+neighbouring flop, so hold is checked at every port once the clock tree
+exists.
+
+The constraints hold two exceptions:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Exception
+     - Reason
+   * - ``set_clock_groups -asynchronous`` between ``clk`` and ``host_clk``
+     - Every crossing goes through a two-flop synchronizer, a gray-pointer
+       FIFO or a bundle whose data is held stable until it is acknowledged.
+   * - ``set_false_path -from`` ``rst_n``, ``host_rst_n``, ``read_gate`` and
+       ``write_gate``
+     - The resets assert asynchronously and are released through reset
+       synchronizers, and the gates enter through two-flop synchronizers.
+       Their port delays only document the budget.
+
+Synthesis leaves the reset and clock nets unbuffered, and the layout buffers
+them. A timer that reads the synthesized netlist before placement therefore
+shows the recovery checks at the reset pins far late. Until placement, you
+should read only the timing of the data pins. From placement on, recovery and
+removal are timed like any other check.
+
+Units are synthesized alone with ``syn/dsg_unit.sdc``. It creates the same
+clocks on the unit's own ``clk`` and ``host_clk`` ports, places the APB4,
+stream, ``irq``, ``stat`` and ``host_*`` ports in the host domain and every
+other port in the channel domain, and gives each port the top level's 40%
+budget. It cuts the same resets and gates, and the crossing resets
+``chan_xing_rst_n`` and ``host_xing_rst_n`` with them. Between two units that
+budget is pessimistic, because most unit outputs (the active zone set ``set``
+among them) come straight from a register. A path that starts at such a port can fail alone and pass at the
+top level, so the top-level run is the one that decides.
+
+Running synthesis
+-----------------
+
+You need the OpenROAD-flow-scripts tree with its ASAP7 platform, named by
+``FLOW_HOME``. Then run::
+
+   make synth
+
+This synthesizes both builds, first ``dsg_top`` and then each unit, and
+writes into ``build/syn/<build>/<name>/``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``<name>.v``
+     - gate netlist
+   * - ``results.txt``, ``area.txt``, ``cells.txt``
+     - cells, registers, area and the cell list
+   * - ``memories.txt``
+     - arrays built from flip-flops, with their sizes
+   * - ``estimate.txt``
+     - the latest paths by the estimate of the layout
+   * - ``endpoints.txt``, ``paths.txt``, ``paths_clk.txt``, ``paths_host_clk.txt``
+     - the worst endpoints and paths, timed with ideal clocks
+   * - ``synth.log``
+     - the log
+
+``build/syn/<build>/summary.txt`` collects one line per run. The target fails
+if a run stops, if a clock is missed by the estimate of the layout, or if an
+array of more than 4,096 bits is not a macro.
+
+Two slack figures are given for each run. The estimate covers the wires, the
+clock tree and the buffers that layout adds, and it is the figure that the
+target checks. The ideal-clock figure times the netlist as written, with wire
+loads by fan-out and no buffering of wide nets, so it is lower. Synthesis
+trades any spare time for area, so a met clock shows a small positive
+estimate even where the logic could run faster.
+
+To lay out one synthesized unit under the stock OpenROAD-flow-scripts flow,
+with ``syn/layout/config.mk`` and the unit constraints, run
+``bash tools/layout.sh <unit> <build>``. It starts at the floorplan and
+works in ``build/syn/layout/<unit>_<build>/``. ``CORNERS`` is ``WC BC``, so
+setup is timed at the slow corner and hold at both.
+
+Results
+-------
+
+Both builds were synthesized with ``make synth``. Slacks are in
+picoseconds at the slow corner. The estimate is the figure that the target
+checks. The ideal-clock columns give the worst path of each clock as timed
+with ideal clocks and no buffering. Every array of more than 4,096 bits was
+placed in macros in every run. Only four arrays, in the two stream FIFOs and
+the encoder (the largest 4,096 bits), were built from flip-flops.
+
+Large build:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Registers
+     - Area (µm²)
+     - Macros
+     - Estimate
+     - ``clk``, ideal
+     - ``host_clk``, ideal
+   * - ``dsg_top``
+     - 1,051,125
+     - 222,462
+     - 527,376
+     - 187
+     - -31 (missed)
+     - -279
+     - +132
+   * - ``dsg_reset_bridge``
+     - 32
+     - 15
+     - 7
+     - 0
+     - +1120
+     - +1220
+     - +1232
+   * - ``dsg_regs``
+     - 7,897
+     - 2,431
+     - 2,002
+     - 2
+     - +92
+     - +804
+     - +56
+   * - ``dsg_dfe``
+     - 2,995
+     - 419
+     - 462
+     - 0
+     - +3
+     - -105
+     - -
+   * - ``dsg_eq``
+     - 31,990
+     - 5,032
+     - 5,176
+     - 0
+     - +1
+     - -134
+     - -
+   * - ``dsg_tim``
+     - 6,815
+     - 824
+     - 977
+     - 0
+     - +11
+     - -160
+     - -
+   * - ``dsg_agc``
+     - 1,216
+     - 206
+     - 185
+     - 0
+     - +3
+     - -119
+     - -
+   * - ``dsg_acq``
+     - 13,979
+     - 1,926
+     - 2,084
+     - 0
+     - +30
+     - -151
+     - -
+   * - ``dsg_sbuf``
+     - 19,851
+     - 2,056
+     - 226,431
+     - 92
+     - +17
+     - -394
+     - -
+   * - ``dsg_det``
+     - 710,891
+     - 159,822
+     - 104,955
+     - 0
+     - +100
+     - +268
+     - -
+   * - ``dsg_ldpc``
+     - 235,945
+     - 41,932
+     - 178,889
+     - 93
+     - +179
+     - -24
+     - -
+   * - ``dsg_fmt``
+     - 5,094
+     - 1,336
+     - 773
+     - 0
+     - +4
+     - +141
+     - +455
+   * - ``dsg_wr``
+     - 43,200
+     - 7,306
+     - 6,217
+     - 0
+     - +3
+     - -51
+     - +355
+
+Small build:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Registers
+     - Area (µm²)
+     - Macros
+     - Estimate
+     - ``clk``, ideal
+     - ``host_clk``, ideal
+   * - ``dsg_top``
+     - 668,420
+     - 139,437
+     - 404,346
+     - 158
+     - +15
+     - -309
+     - +59
+   * - ``dsg_reset_bridge``
+     - 32
+     - 15
+     - 7
+     - 0
+     - +1120
+     - +1220
+     - +1232
+   * - ``dsg_regs``
+     - 7,869
+     - 2,431
+     - 2,001
+     - 2
+     - +0
+     - +767
+     - -26
+   * - ``dsg_dfe``
+     - 1,828
+     - 296
+     - 285
+     - 0
+     - +17
+     - -92
+     - -
+   * - ``dsg_eq``
+     - 10,963
+     - 2,089
+     - 1,823
+     - 0
+     - +0
+     - -102
+     - -
+   * - ``dsg_tim``
+     - 5,358
+     - 687
+     - 756
+     - 0
+     - +35
+     - -148
+     - -
+   * - ``dsg_agc``
+     - 1,012
+     - 169
+     - 151
+     - 0
+     - +2
+     - -103
+     - -
+   * - ``dsg_acq``
+     - 9,673
+     - 1,368
+     - 1,442
+     - 0
+     - +38
+     - -130
+     - -
+   * - ``dsg_sbuf``
+     - 13,573
+     - 1,913
+     - 160,689
+     - 63
+     - +3
+     - -317
+     - -
+   * - ``dsg_det``
+     - 356,114
+     - 80,766
+     - 52,730
+     - 0
+     - +235
+     - +232
+     - -
+   * - ``dsg_ldpc``
+     - 235,945
+     - 41,932
+     - 178,889
+     - 93
+     - +179
+     - -24
+     - -
+   * - ``dsg_fmt``
+     - 5,094
+     - 1,336
+     - 773
+     - 0
+     - +4
+     - +141
+     - +455
+   * - ``dsg_wr``
+     - 42,905
+     - 7,283
+     - 6,120
+     - 0
+     - +32
+     - -24
+     - +356
+
+With the estimate missed by 31 ps at ``clk``, the large build fails
+``make synth``. The small build passes it. ``dsg_fmt`` and ``dsg_ldpc`` take
+the build configuration but use none of its fields, so their figures are the
+same in both builds.
+
+Critical paths
+--------------
+
+These paths set the clock in the runs above. Each is to be fixed in the RTL,
+not by an exception.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Logic in the stage
+     - Slack
+     - Change
+   * - ``dsg_tim``: ``prod_late``, ``prod_early`` to ``ted``
+     - sum of the eight late and eight early products, as a 16-term
+       tree and a 20-bit carry chain
+     - -31 ps by the estimate, -279 ps ideal (``dsg_top``, large build)
+     - Form each lane's difference ``ted_y * r_prev - y_prev * ted_r`` in
+       the product stage, where both products share one partial-product
+       tree, so that the sum stage adds eight terms. The loop latency does
+       not change.
+   * - ``dsg_tim``: ``ted_trk3``, ``ted`` to ``phase_acc``
+     - gain select, variable shift ``>>> kp``, three-term sum, clamp to
+       ``MAX_MOVE`` and the accumulator add
+     - -248 ps ideal (``dsg_top``), -309 ps in the small build
+     - Select ``kp`` and ``ki`` from ``ted_trk2`` into registers, so that the
+       shift starts from a flop. ``dsg_agc`` has the same form from
+       ``err_trk2`` to ``gain_acc`` and takes the same change.
+   * - ``dsg_dfe``: zone ``asym_a`` and the port sample to ``dfe_sample``
+     - square of the sample, 8 by 11 multiply, three-term sum and clamp
+     - -214 ps ideal (``dsg_top``), -283 ps in the small build
+     - Register the 6-bit square in the port register stage, which leaves
+       the one multiply and the sum that the stage was planned for.
+   * - ``dsg_acq``: zone set to ``mark_level``
+     - mark length mask, gap PRBS lookup modulo 127, and the expansion of
+       each mark bit through the target levels
+     - -269 ps ideal (``dsg_top``, small build)
+     - Register the masked marks ``ext1``, ``ext2`` and ``len`` a clock
+       earlier. The zone set only changes between sectors, so the extra
+       clock costs nothing.
+   * - ``dsg_sbuf``: ``slot_desc`` to the record queue ``store``
+     - oldest-slot compare, record select and the write decode of three
+       finish ports
+     - -394 ps ideal (``dsg_sbuf`` alone, large build)
+     - Keep the reclaim victim in a register that is updated every clock,
+       so that a reclaim writes its record from flops.
+   * - ``dsg_det_acs``: ``metric`` to ``delta``
+     - add, compare, select of the gap and saturation to ``REL_MAX``
+     - missed by 28 ps by the estimate (``dsg_det`` alone, large build),
+       +100 ps after the change
+     - Both gaps are saturated before the select. The run after that change
+       meets the clock.
+
+The paths that fail in the unit runs of ``dsg_agc`` and ``dsg_wr`` (from the
+zone set ``set``) and of ``dsg_eq`` (from ``dfe_sample``) start at a port
+with the full input budget. At the top level they start at a register and do not appear among
+the worst paths.
+
+Layout of one unit
+------------------
+
+``dsg_wr`` of the large build was laid out from its synthesized netlist with
+``bash tools/layout.sh dsg_wr large``, under the unit constraints, to a
+merged GDS.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - Standard-cell area, utilization
+     - 6,620 µm², 48%
+   * - Worst setup slack at the slow corner
+     - +402 ps (``clk`` minimum period 1,820 ps, ``host_clk`` 1,312 ps)
+   * - Worst hold slack at the fast corner
+     - +23 ps
+   * - Setup and hold violations
+     - 0 and 0
+   * - Router DRC violations, antenna violations
+     - 0 and 0
+   * - Slew, capacitance and fan-out violations
+     - 0
+   * - Run time
+     - 580 s on 8 cores
+
+What was not run
+----------------
+
+- No netlist was proved equal to its RTL, and no netlist was simulated.
+- Synthesis timed setup at the slow corner only. Hold was timed only in the
+  layout of ``dsg_wr``.
+- No other unit and no build of the whole design was laid out. The large
+  build has over a million cells and 187 macros, so its layout must go unit
+  by unit or at reduced sizes.
+- The RTL changed while these runs were made, so the two builds, and the
+  top level against its units, were read at slightly different times.

@@ -1,0 +1,42 @@
+# Timing constraints of dsg_top
+
+# Times are in picoseconds, the unit of the ASAP7 libraries
+set clk_period 2222
+set host_period 2222
+
+# Take 40% of the period for the logic outside each port and leave 60% inside.
+# The minimum is one clock-to-output of a neighbouring flop, so hold is still
+# checked at every port after the clock tree is built.
+set io_max_share 0.4
+set io_min 20
+
+# Create the two clocks
+create_clock -name clk -period $clk_period [get_ports clk]
+create_clock -name host_clk -period $host_period [get_ports host_clk]
+
+# The clocks are asynchronous. Every crossing goes through a two-flop
+# synchronizer, a gray-pointer FIFO or a handshaked bundle that holds its data
+# stable until acknowledged, so no path between them needs timing.
+set_clock_groups -asynchronous -group {clk} -group {host_clk}
+
+# List ports by domain
+set clk_inputs [get_ports {adc_valid adc_sample* read_gate write_gate rst_n}]
+set clk_outputs [get_ports {fe_phase* fe_gain* fe_pole* wd_valid wd_nrz* wd_precomp*}]
+set host_inputs [get_ports {host_rst_n psel penable pwrite paddr* pwdata* pstrb* pprot* m_axis_tready s_axis_tvalid s_axis_tdata* s_axis_tlast}]
+set host_outputs [get_ports {pready prdata* pslverr m_axis_tvalid m_axis_tdata* m_axis_tlast s_axis_tready irq}]
+
+# Apply input and output delays
+set_input_delay -max [expr {$io_max_share * $clk_period}] -clock clk $clk_inputs
+set_input_delay -min $io_min -clock clk $clk_inputs
+set_output_delay -max [expr {$io_max_share * $clk_period}] -clock clk $clk_outputs
+set_output_delay -min $io_min -clock clk $clk_outputs
+set_input_delay -max [expr {$io_max_share * $host_period}] -clock host_clk $host_inputs
+set_input_delay -min $io_min -clock host_clk $host_inputs
+set_output_delay -max [expr {$io_max_share * $host_period}] -clock host_clk $host_outputs
+set_output_delay -min $io_min -clock host_clk $host_outputs
+
+# Both resets assert asynchronously and are released through reset
+# synchronizers, and both gates enter through two-flop synchronizers. Their
+# port delays above only document the budget, so the paths from these ports
+# are cut.
+set_false_path -from [get_ports {rst_n host_rst_n read_gate write_gate}]
