@@ -7,7 +7,7 @@ PYTHON      ?= python3
 JOBS        ?= $(shell nproc)
 SEED        ?= 1
 
-.PHONY: all lint test elab formal mutants ci clean codegen detection acquisition equalization
+.PHONY: all lint test elab formal mutants ci clean codegen detection acquisition equalization synth pnr
 
 all: lint elab test
 
@@ -37,8 +37,10 @@ elab:
 formal:
 	TMPDIR=/tmp $(PYTHON) dv/formal/run_formal.py
 
-# Run every mutant of the table against the test that should catch it
+# Prove the equivalent mutants, then run every mutant of the table against the
+# test that should catch it
 mutants:
+	TMPDIR=/tmp $(PYTHON) dv/mutants/prove_equivalent.py
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
 
 # Measure the detection target over 200 sectors (outside CI)
@@ -52,6 +54,18 @@ acquisition:
 # Measure converged equalizer MSE against the Wiener optimum
 equalization:
 	$(PYTHON) dv/model/eq_target.py build/eq_target
+
+# Synthesize both builds, whole and unit by unit (outside CI)
+synth:
+	$(call SYNTHESIZE,large)
+	$(call SYNTHESIZE,small)
+
+# Lay out the units named in PNR_UNITS under the stock flow (outside CI)
+PNR_UNITS ?= dsg_wr
+pnr:
+	@for unit in $(PNR_UNITS); do \
+	  $(call LAYOUT,$$unit,large) || exit 1; \
+	done
 
 # Check that the generated code table matches its generator
 codegen:
