@@ -74,7 +74,9 @@ the tests that run the feature (see `dv/tests.list`).
   `top_loop_small`, `top_loop_slow`) and written then read back (`loopback`,
   `loopback_small`, `loopback_slow_host`).
 - Proofs with SymbiYosys (`make formal`, chapter `doc/formal.rst`) and a
-  mutant table of deliberate test bugs (`make mutants`, `dv/mutants/`).
+  mutant table of deliberate test bugs (`make mutants`, `dv/mutants/`). A
+  mutant that changes no output of its unit is proved equal to the original
+  with eqy and listed in `dv/mutants/equivalent.list`.
 
 Noise prediction, adaptive reference levels and the detector's statistics are
 not built yet; the detector runs with fixed levels from the zone target.
@@ -90,6 +92,10 @@ not built yet; the detector runs with fixed levels from the zone target.
 | Sector failure rate, fixed point over floating point, 200 sectors | no worse than twice | 3 of 200 against 23 of 200 | `make detection` |
 | Acquisition within 200 bits, PW50/T 2.5, 21 dB, +/-6 dB, 32 phases | every point | 27 of 32 points; worst lock 216 bits | `make acquisition` |
 | Equalizer MSE over the Wiener optimum, PW50/T 2.0, 25 dB | within 0.5 dB | 0.84 dB large, 0.67 dB small | `make equalization` |
+
+| Large build at 450 MHz, slow corner, synthesis estimate | met | +9 ps slack, 1,049,103 cells, 187 RAM macros | `make synth` |
+| Small build at 450 MHz, slow corner, synthesis estimate | met | +15 ps slack, 668,420 cells, 158 RAM macros | `make synth` |
+| Layout of `dsg_wr` (large build), WC and BC corners | routed, no DRC, no negative slack | +402 ps setup (WC), +23 ps hold (BC), no router DRC | `make pnr` |
 
 The detection figure compares the fixed-point and floating-point models of the
 same algorithm, and the CI shows on a few sectors that the RTL equals the
