@@ -100,6 +100,59 @@ module tb_det;
     end
   end
 
+  // Check the best state of every engine against the lowest-index minimum
+  // The choice lands in best_q two clocks after the metrics it was made from.
+  int unsigned best_checked = 0;
+  int unsigned best_ties = 0;
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_best
+    logic [3:0] expected[2];
+    logic       known   [2];
+
+    initial begin
+      known[0] = 1'b0;
+      known[1] = 1'b0;
+    end
+
+    always @(posedge clk) begin
+      logic [3:0] lowest;
+      int         count;
+
+      // Compare the choice made from the metrics of two clocks ago
+      if (known[1]) begin
+        best_checked <= best_checked + 1;
+        if (dut.g_engine[e].u_engine.u_sova.best_q !== expected[1]) begin
+          if (errors < 8) begin
+            $display("tb_det: engine %0d best state %0d, lowest minimum %0d", e,
+                     dut.g_engine[e].u_engine.u_sova.best_q, expected[1]);
+          end
+          errors++;
+        end
+      end
+
+      // Find the lowest state with the minimum metric
+      lowest = '0;
+      count  = 1;
+      for (int s = 1; s < int'(dsg_det_pkg::STATES); s++) begin
+        if (dut.g_engine[e].u_engine.u_sova.metric[s] <
+            dut.g_engine[e].u_engine.u_sova.metric[lowest]) begin
+          lowest = 4'(s);
+          count  = 1;
+        end else if (dut.g_engine[e].u_engine.u_sova.metric[s] ==
+                     dut.g_engine[e].u_engine.u_sova.metric[lowest]) begin
+          count++;
+        end
+      end
+      if (count > 1 && !$isunknown(dut.g_engine[e].u_engine.u_sova.metric)) begin
+        best_ties <= best_ties + 1;
+      end
+      expected[1] <= expected[0];
+      known[1]    <= known[0];
+      expected[0] <= lowest;
+      known[0]    <= rst_n && !$isunknown(dut.g_engine[e].u_engine.u_sova.metric);
+    end
+  end
+
   function automatic logic signed [LLR_W-1:0] llr_at(input logic [LLR_WORD_W-1:0] word,
                                                      input int i);
     return word[LLR_W*i+:LLR_W];
@@ -362,6 +415,12 @@ module tb_det;
     $display("tb_det: model vectors from %s, %0d engines", vec, ENGINES);
     run_vectors();
     repeat (4) @(posedge clk);
+    $display("tb_det: best state checked %0d times, %0d of them with tied minima", best_checked,
+             best_ties);
+    if (best_checked == 0) begin
+      $display("tb_det: best-state check never ran");
+      errors++;
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

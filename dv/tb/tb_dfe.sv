@@ -45,11 +45,14 @@ module tb_dfe;
   logic                                     ta_active  [BUILDS];
   logic          [ OFFSET_W-1:0]            offset_acc [BUILDS];
   int unsigned                              lanes_of   [BUILDS];
+  logic                                     gate_rise  [BUILDS];
 
   assign lanes_of[LARGE]   = DSG_LARGE.lanes;
   assign lanes_of[SMALL]   = DSG_SMALL.lanes;
   assign offset_acc[LARGE] = u_large.offset_acc;
   assign offset_acc[SMALL] = u_small.offset_acc;
+  assign gate_rise[LARGE]  = u_large.gate_rise;
+  assign gate_rise[SMALL]  = u_small.gate_rise;
 
   dsg_dfe #(
       .CFG(DSG_LARGE)
@@ -456,6 +459,27 @@ module tb_dfe;
     idle(b);
   endtask
 
+  // Raise the gate in the first clock after a reset
+  // The rise detector must see it, as it would any later rise.
+  task automatic check_gate_after_reset(input int b);
+    $display("tb_dfe: gate raised in the first clock after reset");
+    idle(b);
+    rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    loop_ctl[b].gate = 1'b1;
+    #1;
+    if (gate_rise[b] !== 1'b1) fail("gate rise missed in the first clock after reset");
+    next_clock();
+    if (gate_rise[b] !== 1'b0) fail("gate rise seen twice");
+    loop_ctl[b].gate = 1'b0;
+    #1;
+    if (gate_rise[b] !== 1'b0) fail("gate rise seen on a fall");
+    next_clock();
+    idle(b);
+  endtask
+
   initial begin
     errors = 0;
     clocks = 0;
@@ -476,6 +500,7 @@ module tb_dfe;
       check_dc_step(b);
       check_asperity(b, 1'b1);
       check_asperity(b, 1'b0);
+      check_gate_after_reset(b);
     end
 
     if (errors == 0) begin

@@ -188,6 +188,93 @@ module tb_ldpc;
     end
   end
 
+  // Expect no convergence result from the write-back datapath in the first clocks
+  // after a reset, because no run can reach write-back that early
+  localparam int unsigned QUIET_AFTER_RESET = 8;
+
+  int unsigned since_reset;
+  int unsigned quiet_checks;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      since_reset <= 0;
+    end else if (since_reset < QUIET_AFTER_RESET) begin
+      since_reset  <= since_reset + 1;
+      quiet_checks <= quiet_checks + 1;
+      if (u_dut.wb_conv_valid !== 1'b0) begin
+        fail($sformatf("convergence strobe %0d clocks after reset", since_reset + 1));
+      end
+    end
+  end
+
+  // Track the two minima of every check beside the check-node units
+  // The lowest position holding the smallest magnitude is the index, so a tie keeps the
+  // earlier position.
+  localparam int unsigned CNU_MIN_W = MSG_W - 1;
+  localparam int unsigned CNU_IDX_W = 6;
+  localparam int unsigned CNU_CMP_W = 1 + CNU_IDX_W + 2 * CNU_MIN_W;
+
+  logic [CIRC-1:0][CNU_CMP_W-1:0] cnu_expected;
+  int                             cnu_min1     [CIRC];
+  int                             cnu_min2     [CIRC];
+  int                             cnu_idx      [CIRC];
+  logic                           cnu_sign     [CIRC];
+  logic                           cnu_compare;
+  int unsigned                    cnu_layers;
+  int unsigned                    cnu_ties;
+
+  initial begin
+    quiet_checks = 0;
+    cnu_compare  = 1'b0;
+    cnu_layers   = 0;
+    cnu_ties     = 0;
+  end
+
+  always @(posedge clk) begin
+    if (cnu_compare && (u_dut.u_cnu.fin !== cnu_expected)) begin
+      for (int i = 0; i < int'(CIRC); i++) begin
+        if (u_dut.u_cnu.fin[i] !== cnu_expected[i]) begin
+          fail($sformatf("check-node minima of check %0d are %h, expected %h", i,
+                         u_dut.u_cnu.fin[i], cnu_expected[i]));
+          break;
+        end
+      end
+    end
+    cnu_compare <= 1'b0;
+    if (rst_n && u_dut.u_cnu.in_valid) begin
+      for (int i = 0; i < int'(CIRC); i++) begin
+        int mag;
+        int pos;
+        mag = int'(u_dut.u_cnu.in_mag[i]);
+        pos = int'(u_dut.u_cnu.in_pos);
+        if (u_dut.u_cnu.in_first) begin
+          cnu_min1[i] = mag;
+          cnu_min2[i] = (1 << CNU_MIN_W) - 1;
+          cnu_idx[i]  = pos;
+          cnu_sign[i] = u_dut.u_cnu.in_sign[i];
+        end else begin
+          cnu_sign[i] = cnu_sign[i] ^ u_dut.u_cnu.in_sign[i];
+          if (mag < cnu_min1[i] || (mag == cnu_min1[i] && pos < cnu_idx[i])) begin
+            cnu_min2[i] = cnu_min1[i];
+            cnu_min1[i] = mag;
+            cnu_idx[i]  = pos;
+          end else if (mag < cnu_min2[i]) begin
+            cnu_min2[i] = mag;
+          end
+          if (mag == cnu_min1[i] && pos != cnu_idx[i]) begin
+            cnu_ties++;
+          end
+        end
+        cnu_expected[i] <= {cnu_sign[i], CNU_IDX_W'(cnu_idx[i]), CNU_MIN_W'(cnu_min2[i]),
+                            CNU_MIN_W'(cnu_min1[i])};
+      end
+      if (u_dut.u_cnu.in_last) begin
+        cnu_compare <= 1'b1;
+        cnu_layers++;
+      end
+    end
+  end
+
   task automatic reset_dut();
     rst_n     = 1'b0;
     req.start = 1'b0;
@@ -450,6 +537,13 @@ module tb_ldpc;
 
     if (cases == 0) begin
       fail("no case ran");
+    end
+    $display("tb_ldpc: check-node minima checked on %0d layers, %0d ties", cnu_layers, cnu_ties);
+    if (cnu_layers == 0) begin
+      fail("check-node minima never checked");
+    end
+    if (quiet_checks == 0) begin
+      fail("no clock after reset was checked");
     end
     $display("tb_ldpc: %0d cases, longest iteration %0d clocks against %0d", cases, worst_iter,
              ITER_BUDGET);

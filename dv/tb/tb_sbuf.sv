@@ -155,11 +155,12 @@ module tb_sbuf;
       det_chk_ext = 1'b0;
     end else begin
       // Check the words read in the clock before
-      if (det_chk_smp && det_smp_data != sample_word(det_chk_seq, det_chk_smp_addr)) begin
+      // Compare with !== so that a word the memory never wrote (X) fails too
+      if (det_chk_smp && det_smp_data !== sample_word(det_chk_seq, det_chk_smp_addr)) begin
         fail($sformatf(
              "detector read sample word %0d of seq %0d wrong", det_chk_smp_addr, det_chk_seq));
       end
-      if (det_chk_ext && det_ext_data[35:0] != tag(det_chk_seq, det_chk_gi, det_chk_ext_col)) begin
+      if (det_chk_ext && det_ext_data[35:0] !== tag(det_chk_seq, det_chk_gi, det_chk_ext_col)) begin
         fail($sformatf(
              "detector read extrinsic column %0d of seq %0d iteration %0d wrong",
              det_chk_ext_col,
@@ -264,7 +265,7 @@ module tb_sbuf;
       dec_phase = DEC_IDLE;
       dec_chk   = 1'b0;
     end else begin
-      if (dec_chk && dec_chn_data[35:0] != tag(dec_chk_seq, dec_chk_gi, dec_chk_col)) begin
+      if (dec_chk && dec_chn_data[35:0] !== tag(dec_chk_seq, dec_chk_gi, dec_chk_col)) begin
         fail($sformatf(
              "decoder read channel column %0d of seq %0d iteration %0d wrong",
              dec_chk_col,
@@ -376,7 +377,7 @@ module tb_sbuf;
       release_due.delete();
     end else begin
       if (out_chk) begin
-        if (res_data[35:0] != tag(out_chk_rec.seq, out_chk_rec.global_iters, out_chk_addr)) begin
+        if (res_data[35:0] !== tag(out_chk_rec.seq, out_chk_rec.global_iters, out_chk_addr)) begin
           fail($sformatf(
                "seq %0d result word %0d is %09h, expected iteration %0d",
                out_chk_rec.seq,
