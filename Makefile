@@ -40,7 +40,7 @@ formal:
 # Prove the equivalent mutants, then run every mutant of the table against the
 # test that should catch it
 mutants:
-	TMPDIR=/tmp $(PYTHON) dv/mutants/prove_equivalent.py
+	TMPDIR=/tmp $(PYTHON) dv/mutants/prove_equivalent.py --jobs 5 --timeout 2400
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
 
 # Measure the detection target over 200 sectors (outside CI)

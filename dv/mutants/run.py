@@ -4,7 +4,9 @@
 These are deliberate test bugs. Each one is applied to a copy under the build
 folder, never to the product. A mutant is killed when its test runs and fails
 (a failed check, an assertion or the testbench's cycle watchdog). A build error
-or a wall-clock time-out is not a kill.
+or a wall-clock time-out is not a kill. A survivor listed in equivalent.list,
+which dv/mutants/prove_equivalent.py proved equal to the original, is reported
+as EQUIVALENT and does not fail the run.
 """
 
 import argparse
@@ -17,6 +19,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVED = ROOT / "dv" / "mutants" / "waived.list"
+EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.list"
 
 
 def load_rows():
@@ -25,14 +28,18 @@ def load_rows():
     return [dict(zip(keys, line.split("\t"))) for line in lines[1:] if line.strip()]
 
 
-def load_waived():
-    waived = {}
-    if WAIVED.exists():
-        for line in WAIVED.read_text().splitlines():
+def load_list(path):
+    entries = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
             if line.strip() and not line.startswith("#"):
                 key, _, reason = line.partition(" ")
-                waived[key] = reason.strip()
-    return waived
+                entries[key] = reason.strip()
+    return entries
+
+
+def load_waived():
+    return load_list(WAIVED)
 
 
 def apply(row, copy):
@@ -78,6 +85,11 @@ def run_one(row, build, timeout):
     return row, "killed", "its test failed"
 
 
+def report(row, verdict, why):
+    print(f"{verdict.upper():10s} {row['id']} {row['file']}:{row['line']} "
+          f"{row['operator']} ({row['test']}): {why}", flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--tests", nargs="*", help="only the mutants of these tests")
@@ -93,7 +105,7 @@ def main():
         print("mutants: no rows selected")
         return 1
     waived = load_waived()
-    build = pathlib.Path(args.build)
+    build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     print(f"mutants: {len(rows)} deliberate test bugs, each on a copy of the RTL", flush=True)
     results = []
@@ -101,16 +113,27 @@ def main():
         futures = [pool.submit(run_one, r, build, args.timeout) for r in rows]
         for future in concurrent.futures.as_completed(futures):
             row, verdict, why = future.result()
-            results.append((row, verdict))
-            print(f"{verdict.upper():9s} {row['id']} {row['file']}:{row['line']} "
-                  f"{row['operator']} ({row['test']}): {why}", flush=True)
-    bad = [(r, v) for r, v in results if v != "killed" and r["id"] not in waived]
+            results.append((row, verdict, why))
+            if verdict != "survived":
+                report(row, verdict, why)
+
+    # Read the proved list only now, so that it may change while the tests run
+    equivalent = load_list(EQUIVALENT)
+    for index, (row, verdict, why) in enumerate(results):
+        if verdict == "survived":
+            if row["id"] in equivalent:
+                verdict = "equivalent"
+                why = f"its test passed, proved by eqy: {equivalent[row['id']]}"
+            report(row, verdict, why)
+        results[index] = (row, verdict)
+    bad = [(r, v) for r, v in results if v not in ("killed", "equivalent") and r["id"] not in waived]
     for row, verdict in results:
         if verdict != "killed" and row["id"] in waived:
             print(f"mutants: {row['id']} {verdict}, waived: {waived[row['id']]}")
     killed = sum(1 for _, v in results if v == "killed")
-    print(f"mutants: {killed} killed of {len(results)}")
-    print(f"{killed} passed, {len(bad)} failed")
+    proved = sum(1 for _, v in results if v == "equivalent")
+    print(f"mutants: {killed} killed and {proved} proved equivalent of {len(results)}")
+    print(f"{len(results) - len(bad)} passed, {len(bad)} failed")
     return 1 if bad else 0
 
 

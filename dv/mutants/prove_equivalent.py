@@ -1,0 +1,109 @@
+#!/usr/bin/env python3
+"""Prove with eqy that the mutants under dv/mutants/eqy/ leave their unit unchanged.
+
+Each <id>.eqy compares the original unit (gold, read from rtl/) with a copy
+that carries the mutant (gate, read from gate/rtl/). Both read other files
+from rtl/ and dv/ of the project. The copy is made here,
+from the mutant table, in a run folder under the build folder. Anything but a
+proof of every partition fails: a failed or undecided partition, a read error,
+a missing status or a time-out.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import shutil
+import signal
+import subprocess
+import sys
+import time
+
+HERE = pathlib.Path(__file__).resolve().parent
+ROOT = HERE.parents[1]
+sys.path.insert(0, str(HERE))
+
+from run import apply, load_rows  # noqa: E402
+
+
+def prove(row, build, timeout, threads):
+    config = HERE / "eqy" / f"{row['id']}.eqy"
+    run_dir = build / row["id"]
+    if run_dir.exists():
+        shutil.rmtree(run_dir)
+    gate = run_dir / "gate"
+    (gate / row["file"]).parent.mkdir(parents=True)
+    shutil.copy(ROOT / row["file"], gate / row["file"])
+
+    # Mutate the copy exactly as the mutant run does
+    if not apply(row, gate):
+        return row, "ERROR", "the drawn line is no longer in the file"
+    (run_dir / "rtl").symlink_to(ROOT / "rtl")
+    (run_dir / "dv").symlink_to(ROOT / "dv")
+
+    env = dict(os.environ, TMPDIR="/tmp")
+    log = run_dir / "eqy.log"
+    start = time.monotonic()
+    cmd = ["eqy", "-f", "-j", str(threads), "-d", "work", str(config)]
+    try:
+        with open(log, "w") as out:
+            proc = subprocess.Popen(cmd, cwd=run_dir, env=env, stdout=out,
+                                    stderr=subprocess.STDOUT, start_new_session=True)
+            try:
+                proc.wait(timeout=timeout)
+            except subprocess.TimeoutExpired:
+                # Stop the solvers that eqy started as well
+                os.killpg(proc.pid, signal.SIGTERM)
+                proc.wait()
+                return row, "TIMEOUT", f"no answer in {timeout} s"
+    except FileNotFoundError:
+        return row, "ERROR", "eqy is not installed"
+    seconds = time.monotonic() - start
+
+    # Read the verdict from the marker eqy leaves, never from the return code alone
+    marks = [m for m in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT")
+             if (run_dir / "work" / m).exists()]
+    verdict = marks[0] if len(marks) == 1 else "ERROR"
+    return row, verdict, f"{seconds:.0f} s, log {log.relative_to(ROOT) if log.is_relative_to(ROOT) else log}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--ids", nargs="*", help="only these mutants")
+    parser.add_argument("--build", default=str(ROOT / "build" / "mutants" / "eqy"))
+    parser.add_argument("--jobs", type=int, default=2, help="proofs at a time")
+    parser.add_argument("--threads", type=int, default=4, help="eqy threads of each proof")
+    parser.add_argument("--timeout", type=int, default=600)
+    args = parser.parse_args()
+
+    rows = {r["id"]: r for r in load_rows()}
+    configs = sorted(p.stem for p in (HERE / "eqy").glob("*.eqy"))
+    if args.ids is not None:
+        configs = [c for c in configs if c in args.ids]
+    unknown = [c for c in configs if c not in rows]
+    if unknown:
+        print(f"equivalence: no mutant row for {' '.join(unknown)}")
+        return 1
+    if not configs:
+        print("equivalence: no proofs selected")
+        return 1
+
+    build = pathlib.Path(args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    print(f"equivalence: {len(configs)} mutants, gold against a mutated copy", flush=True)
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(prove, rows[c], build, args.timeout, args.threads) for c in configs]
+        for future in concurrent.futures.as_completed(futures):
+            row, verdict, why = future.result()
+            results.append((row, verdict))
+            word = "PROVED" if verdict == "PASS" else "FAILED"
+            print(f"{word:7s} {row['id']} {row['file']}:{row['line']} {row['operator']}: "
+                  f"eqy {verdict}, {why}", flush=True)
+    proved = sum(1 for _, v in results if v == "PASS")
+    print(f"{proved} passed, {len(results) - proved} failed")
+    return 0 if proved == len(results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
