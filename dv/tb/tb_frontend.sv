@@ -207,20 +207,15 @@ module tb_frontend;
       .word        (fe_word)
   );
 
-  initial clk = 1'b0;
-  always #1111 clk = ~clk;
+`define DSG_TB_CHANNEL_ONLY
+  `include "dsg_tb_host.svh"
+`undef DSG_TB_CHANNEL_ONLY
 
   // Watchdog
   always @(posedge clk) begin
     watchdog++;
     if (watchdog > 64'd400000) fail("watchdog");
   end
-
-  // Fail with a message
-  task automatic fail(input string why);
-    $display("TEST FAILED: %s", why);
-    $fatal(1, "%s", why);
-  endtask
 
   // Read the zone set the model used
   task automatic read_zone(input string path);

@@ -1,3 +1,4 @@
++incdir+.
 -F ../../rtl/dsg_small.f
 dsg_fe_model.sv
 dsg_axis_sink.sv
