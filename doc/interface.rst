@@ -527,10 +527,12 @@ Bits outside the fields are not stored and read as 0.
    * - 1
      - [9:0] ``preamble_len``, [26:16] ``gap_len``
    * - 2
-     - [3:0] ``sync_tol``, [31:16] ``sync_timeout``
+     - [3:0] ``sync_tol``, [7:4] ``det_mu_coef``, [11:8] ``det_mu_level``,
+       [15:12] ``det_mu_var``, [31:16] ``sync_timeout``
    * - 3
-     - [3:0] ``iter_local``, [11:8] ``iter_global``, [18:16]
-       ``ldpc_offset``
+     - [3:0] ``iter_local``, [7:4] ``det_llr_scale``, [11:8]
+       ``iter_global``, [12] ``det_np_enable``, [13] ``det_level_adapt``,
+       [18:16] ``ldpc_offset``, [31:20] ``det_var_init``
    * - 4
      - [9:0] ``tap_init[0]``, [19:10] ``tap_init[1]``, [29:20]
        ``tap_init[2]``

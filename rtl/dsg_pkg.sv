@@ -62,6 +62,7 @@ package dsg_pkg;
   localparam int unsigned FREQ_W      = 16;
   localparam int unsigned SHIFT_W     = 4;
   localparam int unsigned GEAR_W      = 16;
+  localparam int unsigned DET_VAR_W   = 12;
 
   // Code and sector geometry
   localparam int unsigned CIRC        = 256;
@@ -140,6 +141,13 @@ package dsg_pkg;
     logic [POLE_W-1:0]                         pole_ta;
     logic [7:0]                                tone_window;
     logic [7:0][EQ_W-1:0]                      det_level;
+    logic [DET_VAR_W-1:0]                      det_var_init;
+    logic [SHIFT_W-1:0]                        det_mu_coef;
+    logic [SHIFT_W-1:0]                        det_mu_level;
+    logic [SHIFT_W-1:0]                        det_mu_var;
+    logic [SHIFT_W-1:0]                        det_llr_scale;
+    logic                                      det_np_enable;
+    logic                                      det_level_adapt;
     logic [7:0][PRECOMP_W-1:0]                 precomp;
   } dsg_zone_t;
 
@@ -219,6 +227,13 @@ package dsg_pkg;
     logic signed [TGT_W-1:0]     target_g1;
     logic signed [TGT_W-1:0]     target_g2;
     logic [7:0][EQ_W-1:0]        det_level;
+    logic [DET_VAR_W-1:0]        det_var_init;
+    logic [SHIFT_W-1:0]          det_mu_coef;
+    logic [SHIFT_W-1:0]          det_mu_level;
+    logic [SHIFT_W-1:0]          det_mu_var;
+    logic [SHIFT_W-1:0]          det_llr_scale;
+    logic                        det_np_enable;
+    logic                        det_level_adapt;
     logic [ITER_W-1:0]           iter_local;
     logic [ITER_W-1:0]           iter_global;
     logic [2:0]                  ldpc_offset;

@@ -90,8 +90,8 @@ module dsg_regs_host
     case (word)
       4'd0: return 32'h003F_3F3F;
       4'd1: return 32'h07FF_03FF;
-      4'd2: return 32'hFFFF_000F;
-      4'd3: return 32'h0007_0F0F;
+      4'd2: return 32'hFFFF_FFFF;
+      4'd3: return 32'hFFF7_3FFF;
       4'd4, 4'd5, 4'd6: return 32'h3FFF_FFFF;
       4'd7: return 32'h0FFF_03FF;
       4'd13, 4'd14: return 32'h7F7F_7F7F;
@@ -116,12 +116,19 @@ module dsg_regs_host
       end
       4'd2: begin
         next.sync_tol = data[3:0];
+        next.det_mu_coef = data[7:4];
+        next.det_mu_level = data[11:8];
+        next.det_mu_var = data[15:12];
         next.sync_timeout = data[31:16];
       end
       4'd3: begin
         next.iter_local  = data[3:0];
+        next.det_llr_scale = data[7:4];
         next.iter_global = data[11:8];
+        next.det_np_enable = data[12];
+        next.det_level_adapt = data[13];
         next.ldpc_offset = data[18:16];
+        next.det_var_init = data[31:20];
       end
       4'd4: begin
         next.tap_init[0] = data[9:0];

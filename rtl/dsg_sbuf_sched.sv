@@ -373,6 +373,13 @@ module dsg_sbuf_sched
     desc.target_g1 = zone_set.zone.target_g1;
     desc.target_g2 = zone_set.zone.target_g2;
     desc.det_level = zone_set.zone.det_level;
+    desc.det_var_init = zone_set.zone.det_var_init;
+    desc.det_mu_coef = zone_set.zone.det_mu_coef;
+    desc.det_mu_level = zone_set.zone.det_mu_level;
+    desc.det_mu_var = zone_set.zone.det_mu_var;
+    desc.det_llr_scale = zone_set.zone.det_llr_scale;
+    desc.det_np_enable = zone_set.zone.det_np_enable;
+    desc.det_level_adapt = zone_set.zone.det_level_adapt;
     desc.iter_local = zone_set.zone.iter_local;
     desc.iter_global = zone_set.zone.iter_global;
     desc.ldpc_offset = zone_set.zone.ldpc_offset;

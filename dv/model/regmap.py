@@ -29,9 +29,13 @@ def zone_words(zone):
     words = [
         field(zone["g0"], 6, 0) | field(zone["g1"], 6, 8) | field(zone["g2"], 6, 16),
         field(zone["preamble_len"], 10, 0) | field(zone["gap_len"], 11, 16),
-        field(zone["sync_tol"], 4, 0) | field(zone["sync_timeout"], 16, 16),
-        field(zone["iter_local"], 4, 0) | field(zone["iter_global"], 4, 8)
-        | field(zone["ldpc_offset"], 3, 16),
+        field(zone["sync_tol"], 4, 0) | field(zone.get("det_mu_coef", 0), 4, 4)
+        | field(zone.get("det_mu_level", 0), 4, 8) | field(zone.get("det_mu_var", 0), 4, 12)
+        | field(zone["sync_timeout"], 16, 16),
+        field(zone["iter_local"], 4, 0) | field(zone.get("det_llr_scale", 0), 4, 4)
+        | field(zone["iter_global"], 4, 8) | field(zone.get("det_np_enable", 0), 1, 12)
+        | field(zone.get("det_level_adapt", 0), 1, 13) | field(zone["ldpc_offset"], 3, 16)
+        | field(zone.get("det_var_init", 0), 12, 20),
     ]
     for first in (0, 3, 6):
         words.append(field(taps[first], 10, 0) | field(taps[first + 1], 10, 10)

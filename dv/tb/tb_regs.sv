@@ -27,7 +27,7 @@ module tb_regs;
   localparam logic [11:0] A_TABLE = 12'h800;
 
   // Zone entry fields as {word, lowest bit, width}
-  localparam int unsigned FIELDS = 55;
+  localparam int unsigned FIELDS = 62;
   localparam int FIELD_LIST[FIELDS][3] = '{
       '{0, 0, 6},
       '{0, 8, 6},
@@ -35,10 +35,17 @@ module tb_regs;
       '{1, 0, 10},
       '{1, 16, 11},
       '{2, 0, 4},
+      '{2, 4, 4},
+      '{2, 8, 4},
+      '{2, 12, 4},
       '{2, 16, 16},
       '{3, 0, 4},
+      '{3, 4, 4},
       '{3, 8, 4},
+      '{3, 12, 1},
+      '{3, 13, 1},
       '{3, 16, 3},
+      '{3, 20, 12},
       '{4, 0, 10},
       '{4, 10, 10},
       '{4, 20, 10},
@@ -216,6 +223,13 @@ module tb_regs;
     z.iter_local = 4'(field_bits(w[3], 0, 4));
     z.iter_global = 4'(field_bits(w[3], 8, 4));
     z.ldpc_offset = 3'(field_bits(w[3], 16, 3));
+    z.det_mu_coef = 4'(field_bits(w[2], 4, 4));
+    z.det_mu_level = 4'(field_bits(w[2], 8, 4));
+    z.det_mu_var = 4'(field_bits(w[2], 12, 4));
+    z.det_llr_scale = 4'(field_bits(w[3], 4, 4));
+    z.det_np_enable = 1'(field_bits(w[3], 12, 1));
+    z.det_level_adapt = 1'(field_bits(w[3], 13, 1));
+    z.det_var_init = DET_VAR_W'(field_bits(w[3], 20, 12));
     for (int t = 0; t < 9; t++) begin
       z.tap_init[t] = TAP_W'(field_bits(w[4+t/3], 10 * (t % 3), 10));
     end
@@ -302,6 +316,11 @@ module tb_regs;
         set.zone.tone_window !== z.tone_window)
       fail($sformatf("%s: asperity fields differ", label));
     if (set.zone.det_level !== z.det_level) fail($sformatf("%s: det_level differs", label));
+    if (set.zone.det_var_init !== z.det_var_init || set.zone.det_mu_coef !== z.det_mu_coef ||
+        set.zone.det_mu_level !== z.det_mu_level || set.zone.det_mu_var !== z.det_mu_var ||
+        set.zone.det_llr_scale !== z.det_llr_scale || set.zone.det_np_enable !== z.det_np_enable ||
+        set.zone.det_level_adapt !== z.det_level_adapt)
+      fail($sformatf("%s: detector fields differ", label));
     if (set.zone.precomp !== z.precomp) fail($sformatf("%s: precomp differs", label));
   endtask
 
