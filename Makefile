@@ -6,6 +6,7 @@ BUILDS      := large small
 PYTHON      ?= python3
 JOBS        ?= $(shell nproc)
 SEED        ?= 1
+SV_FILES    := $(sort $(wildcard rtl/*.sv rtl/asap7/*.sv dv/tb/*.sv dv/tb/*.svh dv/formal/*.sv))
 
 .PHONY: all lint test elab formal mutants ci clean codegen detection acquisition equalization synth pnr
 
@@ -19,6 +20,10 @@ lint:
 	  echo "lint: slang, $$build build"; \
 	  slang -q -F rtl/dsg_$$build.f --top dsg_top || exit 1; \
 	done
+	@echo "lint: verible-verilog-format check of every RTL and testbench file"
+	@bad=0; for file in $(SV_FILES); do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "lint: $$file is not formatted"; bad=1; }; \
+	done; test $$bad = 0
 	@echo "lint: clean"
 
 # Run every registered test under both simulators

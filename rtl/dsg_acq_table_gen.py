@@ -7,6 +7,7 @@ with --check to confirm that the committed package matches the generator.
 
 import argparse
 import pathlib
+import subprocess
 import sys
 
 import numpy as np
@@ -86,6 +87,13 @@ def wrap(items, per_line=16):
     return out
 
 
+def formatted(text):
+    """Lay the package out as the formatter does, so that the format check passes."""
+    result = subprocess.run(["verible-verilog-format", "-"], input=text, capture_output=True,
+                            text=True, check=True)
+    return result.stdout
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--check", action="store_true",
@@ -93,6 +101,7 @@ def main():
     args = parser.parse_args()
     target = pathlib.Path(__file__).with_name("dsg_acq_table_pkg.sv")
     text = render()
+    text = formatted(text)
     if args.check:
         if target.read_text() != text:
             print("dsg_acq_table_pkg.sv differs from the generator")

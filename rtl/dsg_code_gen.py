@@ -7,6 +7,7 @@ Run without arguments to rewrite dsg_code_pkg.sv beside this file, or with
 
 import argparse
 import pathlib
+import subprocess
 import random
 import sys
 
@@ -334,6 +335,13 @@ def emit(base, sched):
     return "\n".join(lines)
 
 
+def formatted(text):
+    """Lay the package out as the formatter does, so that the format check passes."""
+    result = subprocess.run(["verible-verilog-format", "-"], input=text, capture_output=True,
+                            text=True, check=True)
+    return result.stdout
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--check", action="store_true")
@@ -351,6 +359,7 @@ def main():
           f"(limit {ITER_LIMIT})")
     out = pathlib.Path(__file__).with_name("dsg_code_pkg.sv")
     text = emit(base, sched)
+    text = formatted(text)
     if args.check:
         if not out.exists() or out.read_text() != text:
             print("error: dsg_code_pkg.sv differs from the generator")

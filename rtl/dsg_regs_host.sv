@@ -122,7 +122,7 @@ module dsg_regs_host
         next.sync_timeout = data[31:16];
       end
       4'd3: begin
-        next.iter_local  = data[3:0];
+        next.iter_local = data[3:0];
         next.det_llr_scale = data[7:4];
         next.iter_global = data[11:8];
         next.det_np_enable = data[12];

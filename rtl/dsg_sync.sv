@@ -1,13 +1,13 @@
 // Two-flop level synchronizer
 
 module dsg_sync #(
-  parameter int unsigned WIDTH = 1,
-  parameter logic [WIDTH-1:0] RESET_VALUE = '0
+    parameter int unsigned WIDTH = 1,
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0
 ) (
-  input  logic             clk,
-  input  logic             rst_n,
-  input  logic [WIDTH-1:0] d,
-  output logic [WIDTH-1:0] q
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic [WIDTH-1:0] d,
+    output logic [WIDTH-1:0] q
 );
 
   logic [WIDTH-1:0] meta;

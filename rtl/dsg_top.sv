@@ -3,58 +3,58 @@
 module dsg_top
   import dsg_pkg::*;
 #(
-  parameter dsg_cfg_t CFG = DSG_BUILD
+    parameter dsg_cfg_t CFG = DSG_BUILD
 ) (
-  // Channel clock and reset
-  input  logic                                 clk,
-  input  logic                                 rst_n,
+    // Channel clock and reset
+    input logic clk,
+    input logic rst_n,
 
-  // Analog front end
-  input  logic                                 adc_valid,
-  input  logic [CFG.lanes-1:0][ADC_W-1:0]      adc_sample,
-  output logic [PHASE_W-1:0]                   fe_phase,
-  output logic [GAIN_W-1:0]                    fe_gain,
-  output logic [POLE_W-1:0]                    fe_pole,
+    // Analog front end
+    input  logic                            adc_valid,
+    input  logic [CFG.lanes-1:0][ADC_W-1:0] adc_sample,
+    output logic [  PHASE_W-1:0]            fe_phase,
+    output logic [   GAIN_W-1:0]            fe_gain,
+    output logic [   POLE_W-1:0]            fe_pole,
 
-  // Gates
-  input  logic                                 read_gate,
-  input  logic                                 write_gate,
+    // Gates
+    input logic read_gate,
+    input logic write_gate,
 
-  // Write driver
-  output logic                                 wd_valid,
-  output logic [CFG.lanes-1:0]                 wd_nrz,
-  output logic [CFG.lanes-1:0][PRECOMP_W-1:0]  wd_precomp,
+    // Write driver
+    output logic                                wd_valid,
+    output logic [CFG.lanes-1:0]                wd_nrz,
+    output logic [CFG.lanes-1:0][PRECOMP_W-1:0] wd_precomp,
 
-  // Host clock and reset
-  input  logic                                 host_clk,
-  input  logic                                 host_rst_n,
+    // Host clock and reset
+    input logic host_clk,
+    input logic host_rst_n,
 
-  // APB4 slave
-  input  logic                                 psel,
-  input  logic                                 penable,
-  input  logic                                 pwrite,
-  input  logic [APB_ADDR_W-1:0]                paddr,
-  input  logic [31:0]                          pwdata,
-  input  logic [3:0]                           pstrb,
-  input  logic [2:0]                           pprot,
-  output logic                                 pready,
-  output logic [31:0]                          prdata,
-  output logic                                 pslverr,
+    // APB4 slave
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic [          31:0] pwdata,
+    input  logic [           3:0] pstrb,
+    input  logic [           2:0] pprot,
+    output logic                  pready,
+    output logic [          31:0] prdata,
+    output logic                  pslverr,
 
-  // Read data stream
-  output logic                                 m_axis_tvalid,
-  input  logic                                 m_axis_tready,
-  output logic [AXIS_W-1:0]                    m_axis_tdata,
-  output logic                                 m_axis_tlast,
+    // Read data stream
+    output logic              m_axis_tvalid,
+    input  logic              m_axis_tready,
+    output logic [AXIS_W-1:0] m_axis_tdata,
+    output logic              m_axis_tlast,
 
-  // Write data stream
-  input  logic                                 s_axis_tvalid,
-  output logic                                 s_axis_tready,
-  input  logic [AXIS_W-1:0]                    s_axis_tdata,
-  input  logic                                 s_axis_tlast,
+    // Write data stream
+    input  logic              s_axis_tvalid,
+    output logic              s_axis_tready,
+    input  logic [AXIS_W-1:0] s_axis_tdata,
+    input  logic              s_axis_tlast,
 
-  // Interrupt
-  output logic                                 irq
+    // Interrupt
+    output logic irq
 );
 
   localparam int unsigned LANES = CFG.lanes;
@@ -67,15 +67,15 @@ module dsg_top
   logic host_chan_reset;
 
   dsg_reset_bridge u_reset_bridge (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .host_clk        (host_clk),
-    .host_rst_n      (host_rst_n),
-    .chan_rst_n      (chan_rst_n),
-    .host_core_rst_n (host_core_rst_n),
-    .chan_xing_rst_n (chan_xing_rst_n),
-    .host_xing_rst_n (host_xing_rst_n),
-    .host_chan_reset (host_chan_reset)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .host_clk       (host_clk),
+      .host_rst_n     (host_rst_n),
+      .chan_rst_n     (chan_rst_n),
+      .host_core_rst_n(host_core_rst_n),
+      .chan_xing_rst_n(chan_xing_rst_n),
+      .host_xing_rst_n(host_xing_rst_n),
+      .host_chan_reset(host_chan_reset)
   );
 
   // Gate synchronizers
@@ -83,12 +83,12 @@ module dsg_top
   logic write_gate_sync;
 
   dsg_sync #(
-    .WIDTH (2)
+      .WIDTH(2)
   ) u_gate_sync (
-    .clk   (clk),
-    .rst_n (chan_rst_n),
-    .d     ({read_gate, write_gate}),
-    .q     ({read_gate_sync, write_gate_sync})
+      .clk  (clk),
+      .rst_n(chan_rst_n),
+      .d    ({read_gate, write_gate}),
+      .q    ({read_gate_sync, write_gate_sync})
   );
 
   // Register file and zone table
@@ -104,286 +104,286 @@ module dsg_top
   dsg_status_t    stat;
 
   dsg_regs #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_regs (
-    .host_clk        (host_clk),
-    .host_rst_n      (host_core_rst_n),
-    .host_xing_rst_n (host_xing_rst_n),
-    .host_chan_reset (host_chan_reset),
-    .psel            (psel),
-    .penable         (penable),
-    .pwrite          (pwrite),
-    .paddr           (paddr),
-    .pwdata          (pwdata),
-    .pstrb           (pstrb),
-    .pprot           (pprot),
-    .pready          (pready),
-    .prdata          (prdata),
-    .pslverr         (pslverr),
-    .irq             (irq),
-    .stat_valid      (stat_valid),
-    .stat            (stat),
-    .clk             (clk),
-    .rst_n           (chan_rst_n),
-    .chan_xing_rst_n (chan_xing_rst_n),
-    .chan_idle       (read_idle & write_idle),
-    .set             (active_set),
-    .set_load        (set_load),
-    .zone_busy       (zone_busy),
-    .overrun_pulse   (overrun_pulse),
-    .wr_status_valid (wr_status_valid),
-    .wr_status       (wr_status)
+      .host_clk       (host_clk),
+      .host_rst_n     (host_core_rst_n),
+      .host_xing_rst_n(host_xing_rst_n),
+      .host_chan_reset(host_chan_reset),
+      .psel           (psel),
+      .penable        (penable),
+      .pwrite         (pwrite),
+      .paddr          (paddr),
+      .pwdata         (pwdata),
+      .pstrb          (pstrb),
+      .pprot          (pprot),
+      .pready         (pready),
+      .prdata         (prdata),
+      .pslverr        (pslverr),
+      .irq            (irq),
+      .stat_valid     (stat_valid),
+      .stat           (stat),
+      .clk            (clk),
+      .rst_n          (chan_rst_n),
+      .chan_xing_rst_n(chan_xing_rst_n),
+      .chan_idle      (read_idle & write_idle),
+      .set            (active_set),
+      .set_load       (set_load),
+      .zone_busy      (zone_busy),
+      .overrun_pulse  (overrun_pulse),
+      .wr_status_valid(wr_status_valid),
+      .wr_status      (wr_status)
   );
 
   // Front end
-  dsg_loop_ctl_t                          loop_ctl;
-  logic                                   ta_active;
-  logic                                   dfe_valid;
-  logic [LANES-1:0][SMP_W-1:0]            dfe_sample;
-  logic [LANES-1:0]                       dfe_erasure;
-  logic                                   eq_valid;
-  logic [LANES-1:0][EQ_W-1:0]             eq_sample;
-  logic [LANES-1:0][EQ_W-1:0]             eq_level;
-  logic [LANES-1:0][ERR_W-1:0]            eq_err;
-  logic [LANES-1:0]                       eq_erasure;
-  logic [LANES-1:0]                       ref_valid;
-  logic [LANES-1:0][EQ_W-1:0]             ref_level;
-  dsg_corr_t                              corr;
+  dsg_loop_ctl_t                        loop_ctl;
+  logic                                 ta_active;
+  logic                                 dfe_valid;
+  logic          [LANES-1:0][SMP_W-1:0] dfe_sample;
+  logic          [LANES-1:0]            dfe_erasure;
+  logic                                 eq_valid;
+  logic          [LANES-1:0][ EQ_W-1:0] eq_sample;
+  logic          [LANES-1:0][ EQ_W-1:0] eq_level;
+  logic          [LANES-1:0][ERR_W-1:0] eq_err;
+  logic          [LANES-1:0]            eq_erasure;
+  logic          [LANES-1:0]            ref_valid;
+  logic          [LANES-1:0][ EQ_W-1:0] ref_level;
+  dsg_corr_t                            corr;
 
   dsg_dfe #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_dfe (
-    .clk         (clk),
-    .rst_n       (chan_rst_n),
-    .set         (active_set),
-    .set_load    (set_load),
-    .loop_ctl    (loop_ctl),
-    .adc_valid   (adc_valid),
-    .adc_sample  (adc_sample),
-    .eq_valid    (eq_valid),
-    .eq_err      (eq_err),
-    .dfe_valid   (dfe_valid),
-    .dfe_sample  (dfe_sample),
-    .dfe_erasure (dfe_erasure),
-    .fe_pole     (fe_pole),
-    .ta_active   (ta_active)
+      .clk        (clk),
+      .rst_n      (chan_rst_n),
+      .set        (active_set),
+      .set_load   (set_load),
+      .loop_ctl   (loop_ctl),
+      .adc_valid  (adc_valid),
+      .adc_sample (adc_sample),
+      .eq_valid   (eq_valid),
+      .eq_err     (eq_err),
+      .dfe_valid  (dfe_valid),
+      .dfe_sample (dfe_sample),
+      .dfe_erasure(dfe_erasure),
+      .fe_pole    (fe_pole),
+      .ta_active  (ta_active)
   );
 
   dsg_eq #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_eq (
-    .clk         (clk),
-    .rst_n       (chan_rst_n),
-    .set         (active_set),
-    .set_load    (set_load),
-    .loop_ctl    (loop_ctl),
-    .ta_active   (ta_active),
-    .dfe_valid   (dfe_valid),
-    .dfe_sample  (dfe_sample),
-    .dfe_erasure (dfe_erasure),
-    .ref_valid   (ref_valid),
-    .ref_level   (ref_level),
-    .eq_valid    (eq_valid),
-    .eq_sample   (eq_sample),
-    .eq_level    (eq_level),
-    .eq_err      (eq_err),
-    .eq_erasure  (eq_erasure)
+      .clk        (clk),
+      .rst_n      (chan_rst_n),
+      .set        (active_set),
+      .set_load   (set_load),
+      .loop_ctl   (loop_ctl),
+      .ta_active  (ta_active),
+      .dfe_valid  (dfe_valid),
+      .dfe_sample (dfe_sample),
+      .dfe_erasure(dfe_erasure),
+      .ref_valid  (ref_valid),
+      .ref_level  (ref_level),
+      .eq_valid   (eq_valid),
+      .eq_sample  (eq_sample),
+      .eq_level   (eq_level),
+      .eq_err     (eq_err),
+      .eq_erasure (eq_erasure)
   );
 
   dsg_tim #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_tim (
-    .clk        (clk),
-    .rst_n      (chan_rst_n),
-    .set        (active_set),
-    .set_load   (set_load),
-    .loop_ctl   (loop_ctl),
-    .ta_active  (ta_active),
-    .adc_valid  (adc_valid),
-    .adc_sample (adc_sample),
-    .eq_valid   (eq_valid),
-    .eq_sample  (eq_sample),
-    .eq_level   (eq_level),
-    .eq_err     (eq_err),
-    .corr       (corr),
-    .fe_phase   (fe_phase)
+      .clk       (clk),
+      .rst_n     (chan_rst_n),
+      .set       (active_set),
+      .set_load  (set_load),
+      .loop_ctl  (loop_ctl),
+      .ta_active (ta_active),
+      .adc_valid (adc_valid),
+      .adc_sample(adc_sample),
+      .eq_valid  (eq_valid),
+      .eq_sample (eq_sample),
+      .eq_level  (eq_level),
+      .eq_err    (eq_err),
+      .corr      (corr),
+      .fe_phase  (fe_phase)
   );
 
   dsg_agc #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_agc (
-    .clk       (clk),
-    .rst_n     (chan_rst_n),
-    .set       (active_set),
-    .set_load  (set_load),
-    .loop_ctl  (loop_ctl),
-    .ta_active (ta_active),
-    .corr      (corr),
-    .eq_valid  (eq_valid),
-    .eq_level  (eq_level),
-    .eq_err    (eq_err),
-    .fe_gain   (fe_gain)
+      .clk      (clk),
+      .rst_n    (chan_rst_n),
+      .set      (active_set),
+      .set_load (set_load),
+      .loop_ctl (loop_ctl),
+      .ta_active(ta_active),
+      .corr     (corr),
+      .eq_valid (eq_valid),
+      .eq_level (eq_level),
+      .eq_err   (eq_err),
+      .fe_gain  (fe_gain)
   );
 
   // Read sequencer and framing
-  dsg_cap_req_t                   cap_req;
-  dsg_cap_rsp_t                   cap_rsp;
-  logic [LANES-1:0][EQ_W:0]       cap_sample;
+  dsg_cap_req_t                     cap_req;
+  dsg_cap_rsp_t                     cap_rsp;
+  logic         [LANES-1:0][EQ_W:0] cap_sample;
 
   dsg_acq #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_acq (
-    .clk        (clk),
-    .rst_n      (chan_rst_n),
-    .set        (active_set),
-    .read_gate  (read_gate_sync),
-    .write_gate (write_gate_sync),
-    .zone_busy  (zone_busy),
-    .corr       (corr),
-    .eq_valid   (eq_valid),
-    .eq_sample  (eq_sample),
-    .eq_level   (eq_level),
-    .eq_err     (eq_err),
-    .eq_erasure (eq_erasure),
-    .loop_ctl   (loop_ctl),
-    .ref_valid  (ref_valid),
-    .ref_level  (ref_level),
-    .cap_req    (cap_req),
-    .cap_sample (cap_sample),
-    .cap_rsp    (cap_rsp),
-    .idle       (read_idle)
+      .clk       (clk),
+      .rst_n     (chan_rst_n),
+      .set       (active_set),
+      .read_gate (read_gate_sync),
+      .write_gate(write_gate_sync),
+      .zone_busy (zone_busy),
+      .corr      (corr),
+      .eq_valid  (eq_valid),
+      .eq_sample (eq_sample),
+      .eq_level  (eq_level),
+      .eq_err    (eq_err),
+      .eq_erasure(eq_erasure),
+      .loop_ctl  (loop_ctl),
+      .ref_valid (ref_valid),
+      .ref_level (ref_level),
+      .cap_req   (cap_req),
+      .cap_sample(cap_sample),
+      .cap_rsp   (cap_rsp),
+      .idle      (read_idle)
   );
 
   // Sector buffer and scheduler
-  dsg_det_req_t                det_req;
-  dsg_det_rsp_t                det_rsp;
-  dsg_smp_rd_t                 det_smp_rd;
-  logic [SMP_WORD_W-1:0]       det_smp_data;
-  dsg_llr_rd_t                 det_ext_rd;
-  logic [LLR_WORD_W-1:0]       det_ext_data;
-  dsg_llr_wr_t                 det_chn_wr;
-  dsg_dec_req_t                dec_req;
-  dsg_dec_rsp_t                dec_rsp;
-  dsg_llr_rd_t                 dec_chn_rd;
-  logic [LLR_WORD_W-1:0]       dec_chn_data;
-  dsg_llr_wr_t                 dec_ext_wr;
-  dsg_res_wr_t                 dec_res_wr;
-  logic                        rec_valid;
-  dsg_rec_t                    rec;
-  logic                        rec_take;
-  logic                        rec_release;
-  dsg_res_rd_t                 fmt_res_rd;
-  logic [RES_WORD_W-1:0]       fmt_res_data;
+  dsg_det_req_t                  det_req;
+  dsg_det_rsp_t                  det_rsp;
+  dsg_smp_rd_t                   det_smp_rd;
+  logic         [SMP_WORD_W-1:0] det_smp_data;
+  dsg_llr_rd_t                   det_ext_rd;
+  logic         [LLR_WORD_W-1:0] det_ext_data;
+  dsg_llr_wr_t                   det_chn_wr;
+  dsg_dec_req_t                  dec_req;
+  dsg_dec_rsp_t                  dec_rsp;
+  dsg_llr_rd_t                   dec_chn_rd;
+  logic         [LLR_WORD_W-1:0] dec_chn_data;
+  dsg_llr_wr_t                   dec_ext_wr;
+  dsg_res_wr_t                   dec_res_wr;
+  logic                          rec_valid;
+  dsg_rec_t                      rec;
+  logic                          rec_take;
+  logic                          rec_release;
+  dsg_res_rd_t                   fmt_res_rd;
+  logic         [RES_WORD_W-1:0] fmt_res_data;
 
   dsg_sbuf #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_sbuf (
-    .clk           (clk),
-    .rst_n         (chan_rst_n),
-    .set           (active_set),
-    .cap_req       (cap_req),
-    .cap_sample    (cap_sample),
-    .cap_rsp       (cap_rsp),
-    .det_req       (det_req),
-    .det_rsp       (det_rsp),
-    .det_smp_rd    (det_smp_rd),
-    .det_smp_data  (det_smp_data),
-    .det_ext_rd    (det_ext_rd),
-    .det_ext_data  (det_ext_data),
-    .det_chn_wr    (det_chn_wr),
-    .dec_req       (dec_req),
-    .dec_rsp       (dec_rsp),
-    .dec_chn_rd    (dec_chn_rd),
-    .dec_chn_data  (dec_chn_data),
-    .dec_ext_wr    (dec_ext_wr),
-    .dec_res_wr    (dec_res_wr),
-    .rec_valid     (rec_valid),
-    .rec           (rec),
-    .rec_take      (rec_take),
-    .rec_release   (rec_release),
-    .res_rd        (fmt_res_rd),
-    .res_data      (fmt_res_data),
-    .overrun_pulse (overrun_pulse)
+      .clk          (clk),
+      .rst_n        (chan_rst_n),
+      .set          (active_set),
+      .cap_req      (cap_req),
+      .cap_sample   (cap_sample),
+      .cap_rsp      (cap_rsp),
+      .det_req      (det_req),
+      .det_rsp      (det_rsp),
+      .det_smp_rd   (det_smp_rd),
+      .det_smp_data (det_smp_data),
+      .det_ext_rd   (det_ext_rd),
+      .det_ext_data (det_ext_data),
+      .det_chn_wr   (det_chn_wr),
+      .dec_req      (dec_req),
+      .dec_rsp      (dec_rsp),
+      .dec_chn_rd   (dec_chn_rd),
+      .dec_chn_data (dec_chn_data),
+      .dec_ext_wr   (dec_ext_wr),
+      .dec_res_wr   (dec_res_wr),
+      .rec_valid    (rec_valid),
+      .rec          (rec),
+      .rec_take     (rec_take),
+      .rec_release  (rec_release),
+      .res_rd       (fmt_res_rd),
+      .res_data     (fmt_res_data),
+      .overrun_pulse(overrun_pulse)
   );
 
   // Detector
   dsg_det #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_det (
-    .clk      (clk),
-    .rst_n    (chan_rst_n),
-    .req      (det_req),
-    .rsp      (det_rsp),
-    .smp_rd   (det_smp_rd),
-    .smp_data (det_smp_data),
-    .ext_rd   (det_ext_rd),
-    .ext_data (det_ext_data),
-    .chn_wr   (det_chn_wr)
+      .clk     (clk),
+      .rst_n   (chan_rst_n),
+      .req     (det_req),
+      .rsp     (det_rsp),
+      .smp_rd  (det_smp_rd),
+      .smp_data(det_smp_data),
+      .ext_rd  (det_ext_rd),
+      .ext_data(det_ext_data),
+      .chn_wr  (det_chn_wr)
   );
 
   // Decoder
   dsg_ldpc #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_ldpc (
-    .clk      (clk),
-    .rst_n    (chan_rst_n),
-    .req      (dec_req),
-    .rsp      (dec_rsp),
-    .chn_rd   (dec_chn_rd),
-    .chn_data (dec_chn_data),
-    .ext_wr   (dec_ext_wr),
-    .res_wr   (dec_res_wr)
+      .clk     (clk),
+      .rst_n   (chan_rst_n),
+      .req     (dec_req),
+      .rsp     (dec_rsp),
+      .chn_rd  (dec_chn_rd),
+      .chn_data(dec_chn_data),
+      .ext_wr  (dec_ext_wr),
+      .res_wr  (dec_res_wr)
   );
 
   // Output formatter and read stream
   dsg_fmt #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_fmt (
-    .clk             (clk),
-    .rst_n           (chan_rst_n),
-    .chan_xing_rst_n (chan_xing_rst_n),
-    .rec_valid       (rec_valid),
-    .rec             (rec),
-    .rec_take        (rec_take),
-    .rec_release     (rec_release),
-    .res_rd          (fmt_res_rd),
-    .res_data        (fmt_res_data),
-    .host_clk        (host_clk),
-    .host_rst_n      (host_core_rst_n),
-    .host_xing_rst_n (host_xing_rst_n),
-    .host_chan_reset (host_chan_reset),
-    .m_axis_tvalid   (m_axis_tvalid),
-    .m_axis_tready   (m_axis_tready),
-    .m_axis_tdata    (m_axis_tdata),
-    .m_axis_tlast    (m_axis_tlast),
-    .stat_valid      (stat_valid),
-    .stat            (stat)
+      .clk            (clk),
+      .rst_n          (chan_rst_n),
+      .chan_xing_rst_n(chan_xing_rst_n),
+      .rec_valid      (rec_valid),
+      .rec            (rec),
+      .rec_take       (rec_take),
+      .rec_release    (rec_release),
+      .res_rd         (fmt_res_rd),
+      .res_data       (fmt_res_data),
+      .host_clk       (host_clk),
+      .host_rst_n     (host_core_rst_n),
+      .host_xing_rst_n(host_xing_rst_n),
+      .host_chan_reset(host_chan_reset),
+      .m_axis_tvalid  (m_axis_tvalid),
+      .m_axis_tready  (m_axis_tready),
+      .m_axis_tdata   (m_axis_tdata),
+      .m_axis_tlast   (m_axis_tlast),
+      .stat_valid     (stat_valid),
+      .stat           (stat)
   );
 
   // Write path
   dsg_wr #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_wr (
-    .clk             (clk),
-    .rst_n           (chan_rst_n),
-    .chan_xing_rst_n (chan_xing_rst_n),
-    .set             (active_set),
-    .write_gate      (write_gate_sync),
-    .read_gate       (read_gate_sync),
-    .zone_busy       (zone_busy),
-    .wd_valid        (wd_valid),
-    .wd_nrz          (wd_nrz),
-    .wd_precomp      (wd_precomp),
-    .idle            (write_idle),
-    .status_valid    (wr_status_valid),
-    .status          (wr_status),
-    .host_clk        (host_clk),
-    .host_rst_n      (host_core_rst_n),
-    .host_xing_rst_n (host_xing_rst_n),
-    .s_axis_tvalid   (s_axis_tvalid),
-    .s_axis_tready   (s_axis_tready),
-    .s_axis_tdata    (s_axis_tdata),
-    .s_axis_tlast    (s_axis_tlast)
+      .clk            (clk),
+      .rst_n          (chan_rst_n),
+      .chan_xing_rst_n(chan_xing_rst_n),
+      .set            (active_set),
+      .write_gate     (write_gate_sync),
+      .read_gate      (read_gate_sync),
+      .zone_busy      (zone_busy),
+      .wd_valid       (wd_valid),
+      .wd_nrz         (wd_nrz),
+      .wd_precomp     (wd_precomp),
+      .idle           (write_idle),
+      .status_valid   (wr_status_valid),
+      .status         (wr_status),
+      .host_clk       (host_clk),
+      .host_rst_n     (host_core_rst_n),
+      .host_xing_rst_n(host_xing_rst_n),
+      .s_axis_tvalid  (s_axis_tvalid),
+      .s_axis_tready  (s_axis_tready),
+      .s_axis_tdata   (s_axis_tdata),
+      .s_axis_tlast   (s_axis_tlast)
   );
 
 endmodule

@@ -345,7 +345,11 @@ module dsg_tim_agc_bench
           m_saved_freq  = m_freq;
         end
         if (m_en3) begin
-          m_freq = clamp(m_freq + ((m_ted + ((ki == 0) ? 0 : (1 <<< (ki - 1)) - (m_ted < 0 ? 1 : 0))) >>> ki), -32768, 32767);
+          m_freq = clamp(
+            m_freq + ((m_ted + ((ki == 0) ? 0 : (1 <<< (ki - 1)) - (m_ted < 0 ? 1 : 0))) >>> ki),
+            -32768,
+            32767
+          );
           if (m_trk3) saw_trk_update++;
           else saw_acq_update++;
         end

@@ -207,9 +207,9 @@ module tb_frontend;
       .word        (fe_word)
   );
 
-`define DSG_TB_CHANNEL_ONLY
+  `define DSG_TB_CHANNEL_ONLY
   `include "dsg_tb_host.svh"
-`undef DSG_TB_CHANNEL_ONLY
+  `undef DSG_TB_CHANNEL_ONLY
 
   // Watchdog
   always @(posedge clk) begin

@@ -214,14 +214,14 @@ module tb_ldpc;
   localparam int unsigned CNU_IDX_W = 6;
   localparam int unsigned CNU_CMP_W = 1 + CNU_IDX_W + 2 * CNU_MIN_W;
 
-  logic [CIRC-1:0][CNU_CMP_W-1:0] cnu_expected;
-  int                             cnu_min1     [CIRC];
-  int                             cnu_min2     [CIRC];
-  int                             cnu_idx      [CIRC];
-  logic                           cnu_sign     [CIRC];
-  logic                           cnu_compare;
-  int unsigned                    cnu_layers;
-  int unsigned                    cnu_ties;
+  logic        [CIRC-1:0][CNU_CMP_W-1:0] cnu_expected;
+  int                                    cnu_min1     [CIRC];
+  int                                    cnu_min2     [CIRC];
+  int                                    cnu_idx      [CIRC];
+  logic                                  cnu_sign     [CIRC];
+  logic                                  cnu_compare;
+  int unsigned                           cnu_layers;
+  int unsigned                           cnu_ties;
 
   initial begin
     quiet_checks = 0;
@@ -234,8 +234,12 @@ module tb_ldpc;
     if (cnu_compare && (u_dut.u_cnu.fin !== cnu_expected)) begin
       for (int i = 0; i < int'(CIRC); i++) begin
         if (u_dut.u_cnu.fin[i] !== cnu_expected[i]) begin
-          fail($sformatf("check-node minima of check %0d are %h, expected %h", i,
-                         u_dut.u_cnu.fin[i], cnu_expected[i]));
+          fail($sformatf(
+               "check-node minima of check %0d are %h, expected %h",
+               i,
+               u_dut.u_cnu.fin[i],
+               cnu_expected[i]
+               ));
           break;
         end
       end
@@ -265,8 +269,9 @@ module tb_ldpc;
             cnu_ties++;
           end
         end
-        cnu_expected[i] <= {cnu_sign[i], CNU_IDX_W'(cnu_idx[i]), CNU_MIN_W'(cnu_min2[i]),
-                            CNU_MIN_W'(cnu_min1[i])};
+        cnu_expected[i] <= {
+          cnu_sign[i], CNU_IDX_W'(cnu_idx[i]), CNU_MIN_W'(cnu_min2[i]), CNU_MIN_W'(cnu_min1[i])
+        };
       end
       if (u_dut.u_cnu.in_last) begin
         cnu_compare <= 1'b1;
