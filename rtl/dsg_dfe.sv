@@ -70,26 +70,19 @@ module dsg_dfe
   logic               adapt;
   logic [SHIFT_W-1:0] shift_now;
 
-  assign gate_rise = loop_ctl.gate && !gate_q;
   assign flush = set_load || loop_ctl.restore;
   assign adapt = eq_valid && loop_ctl.gate && started && !loop_ctl.hold && !ta_active;
   assign shift_now = (gear_count >= set.zone.eq_gear) ? set.zone.dfe_trk : set.zone.dfe_acq;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gate_q     <= 1'b0;
-      started    <= 1'b0;
-      gear_count <= '0;
-    end else begin
-      gate_q  <= loop_ctl.gate;
-      started <= loop_ctl.gate && (started || loop_ctl.start);
-      if (loop_ctl.start) begin
-        gear_count <= GEAR_W'(1);
-      end else if (gear_count != '1) begin
-        gear_count <= gear_count + GEAR_W'(1);
-      end
-    end
-  end
+  dsg_loop_track u_track (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .loop_ctl  (loop_ctl),
+      .gate_q    (gate_q),
+      .gate_rise (gate_rise),
+      .started   (started),
+      .gear_count(gear_count)
+  );
 
   // Port register
   logic                        port_valid;

@@ -95,27 +95,20 @@ module dsg_eq
   logic              revert;
   logic              flush;
 
-  assign gate_rise = loop_ctl.gate && !gate_q;
   assign gate_fall = !loop_ctl.gate && gate_q;
   assign revert = gate_fall && runaway;
   // Drop updates in flight whenever the taps are reloaded
   assign flush = set_load || loop_ctl.restore || revert;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gate_q     <= 1'b0;
-      started    <= 1'b0;
-      gear_count <= '0;
-    end else begin
-      gate_q  <= loop_ctl.gate;
-      started <= loop_ctl.gate && (started || loop_ctl.start);
-      if (loop_ctl.start) begin
-        gear_count <= GEAR_W'(1);
-      end else if (gear_count != '1) begin
-        gear_count <= gear_count + GEAR_W'(1);
-      end
-    end
-  end
+  dsg_loop_track u_track (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .loop_ctl  (loop_ctl),
+      .gate_q    (gate_q),
+      .gate_rise (gate_rise),
+      .started   (started),
+      .gear_count(gear_count)
+  );
 
   // Tap accumulators
   acc_t        [TAPS-1:0]            acc;

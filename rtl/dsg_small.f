@@ -13,6 +13,7 @@ dsg_reset_bridge.sv
 dsg_regs_host.sv
 dsg_regs_chan.sv
 dsg_regs.sv
+dsg_loop_track.sv
 dsg_dfe.sv
 dsg_eq_guard.sv
 dsg_eq.sv

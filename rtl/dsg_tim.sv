@@ -102,24 +102,17 @@ module dsg_tim
   logic              gate_rise;
   logic              flush;
 
-  assign gate_rise = loop_ctl.gate && !gate_q;
-  assign flush     = set_load || loop_ctl.restore;
+  assign flush = set_load || loop_ctl.restore;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gate_q     <= 1'b0;
-      started    <= 1'b0;
-      gear_count <= '0;
-    end else begin
-      gate_q  <= loop_ctl.gate;
-      started <= loop_ctl.gate && (started || loop_ctl.start);
-      if (loop_ctl.start) begin
-        gear_count <= GEAR_W'(1);
-      end else if (gear_count != '1) begin
-        gear_count <= gear_count + 1'b1;
-      end
-    end
-  end
+  dsg_loop_track u_track (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .loop_ctl  (loop_ctl),
+      .gate_q    (gate_q),
+      .gate_rise (gate_rise),
+      .started   (started),
+      .gear_count(gear_count)
+  );
 
   // Correlator port register
   logic [LANES-1:0][ADC_W-1:0] port_sample;
@@ -496,7 +489,7 @@ module dsg_tim
   // Inputs and bits that this unit does not read
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
-  assign unused_inputs = ^{set, loop_ctl, eq_level, delta};
+  assign unused_inputs = ^{set, loop_ctl, eq_level, delta, gate_q};
   // verilator lint_on UNUSEDSIGNAL
 
 `ifndef SYNTHESIS

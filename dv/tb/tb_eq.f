@@ -1,4 +1,5 @@
 ../../rtl/dsg_pkg.sv
+../../rtl/dsg_loop_track.sv
 ../../rtl/dsg_eq_guard.sv
 ../../rtl/dsg_eq.sv
 tb_eq.sv

@@ -1,4 +1,5 @@
 ../../rtl/dsg_pkg.sv
+../../rtl/dsg_loop_track.sv
 ../../rtl/dsg_acq_table_pkg.sv
 ../../rtl/dsg_tim.sv
 ../../rtl/dsg_agc.sv
