@@ -278,7 +278,7 @@ A sector on the medium contains these fields, in this order. Bits are NRZ, bit
      - zone ``preamble_len``, 64 to 512, a multiple of 8
      - 1, 1, 0, 0 repeated from its first bit
    * - SM1
-     - ``SM_LEN``, 16 to 32
+     - ``SM_LEN``, 16, 24 or 32
      - ``SM1`` register, bit ``SM_LEN`` - 1 first
    * - Gap
      - zone ``gap_len``, 32 to 1,024, a multiple of 8
@@ -463,8 +463,9 @@ ignored without an error. Bits that are not listed read as 0.
    * - 0x01C
      - ``SM_LEN``
      - RW, reset 16
-     - [5:0] mark length. A value below 16 is stored as 16 and a value above
-       32 as 32
+     - [5:0] mark length, 16, 24 or 32. A write with ``PSTRB[0]`` set and any
+       other value in [5:0] answers ``PSLVERR`` and leaves the register
+       unchanged. Bits [31:6] are ignored
    * - 0x020
      - ``INT_STATUS``
      - W1C, reset 0

@@ -59,6 +59,7 @@ module dsg_regs_host
   localparam logic [31:0] ID_VALUE = 32'h4453_4701;
   localparam int unsigned SM_LEN_W = 6;
   localparam logic [SM_LEN_W-1:0] SM_LEN_MIN = 6'd16;
+  localparam logic [SM_LEN_W-1:0] SM_LEN_MID = 6'd24;
   localparam logic [SM_LEN_W-1:0] SM_LEN_MAX = 6'd32;
   localparam int unsigned INT_W = 7;
   localparam int unsigned WORD_IDX_W = $clog2(ZONE_WORDS);
@@ -213,13 +214,9 @@ module dsg_regs_host
     return merged;
   endfunction
 
-  function automatic logic [SM_LEN_W-1:0] clamp_sm_len(input logic [SM_LEN_W-1:0] value);
-    if (value < SM_LEN_MIN) begin
-      return SM_LEN_MIN;
-    end else if (value > SM_LEN_MAX) begin
-      return SM_LEN_MAX;
-    end
-    return value;
+  // Mark lengths that the write path frames in whole clocks
+  function automatic logic sm_len_allowed(input logic [SM_LEN_W-1:0] value);
+    return (value == SM_LEN_MIN) || (value == SM_LEN_MID) || (value == SM_LEN_MAX);
   endfunction
 
   // APB access states
@@ -290,6 +287,7 @@ module dsg_regs_host
   logic                             is_table;
   logic                             is_zone_sel;
   logic                             mapped;
+  logic                             refused;
   logic                             table_blocked;
   logic          [  ZONE_IDX_W-1:0] copy_zone_next;
   logic                             apb_table_fetch;
@@ -339,6 +337,11 @@ module dsg_regs_host
     endcase
   end
 
+  // Refuse a mark length that the write path cannot frame
+  assign refused = pwrite & (paddr == ADDR_SM_LEN) & pstrb[0] & ~sm_len_allowed(
+      pwdata[SM_LEN_W-1:0]
+  );
+
   // Table requests from the APB side
   assign apb_table_fetch = psel & is_table & ~table_blocked &
       ((apb_state == APB_IDLE) | ((apb_state == APB_WAIT) & access));
@@ -365,7 +368,7 @@ module dsg_regs_host
       case (apb_state)
         APB_IDLE: begin
           if (psel) begin
-            pslverr <= ~mapped;
+            pslverr <= ~mapped | refused;
             prdata  <= pwrite ? '0 : reg_rdata;
             if (is_table) begin
               apb_state <= table_blocked ? APB_WAIT : APB_RAM;
@@ -558,7 +561,7 @@ module dsg_regs_host
           ADDR_CTRL: ctrl <= pstrb[0] ? pwdata[2:0] : ctrl;
           ADDR_SM1: sm1 <= merge_bytes(sm1, pwdata, pstrb);
           ADDR_SM2: sm2 <= merge_bytes(sm2, pwdata, pstrb);
-          ADDR_SM_LEN: sm_len <= pstrb[0] ? clamp_sm_len(pwdata[SM_LEN_W-1:0]) : sm_len;
+          ADDR_SM_LEN: sm_len <= (pstrb[0] && !refused) ? pwdata[SM_LEN_W-1:0] : sm_len;
           default: ;
         endcase
       end

@@ -567,6 +567,8 @@ module tb_regs;
     logic [31:0] data;
     logic [31:0] value;
     logic [11:0] unmapped[8];
+    logic [31:0] refused_len[7];
+    logic [31:0] accepted_len[3];
 
     // Read-only registers ignore writes
     apb_write(A_ID, 32'hFFFF_FFFF);
@@ -614,16 +616,26 @@ module tb_regs;
     apb_write(A_SM2, sm2_shadow);
     expect_read(A_SM2, sm2_shadow, label);
 
-    // Mark length is clamped to 16..32
-    apb_write(A_SM_LEN, 5);
-    expect_read(A_SM_LEN, 16, {label, " SM_LEN below"});
-    apb_write(A_SM_LEN, 33);
-    expect_read(A_SM_LEN, 32, {label, " SM_LEN above"});
-    apb_write(A_SM_LEN, 32'hFFFF_FF15);
-    expect_read(A_SM_LEN, 32'h15, {label, " SM_LEN field"});
-    apb_write(A_SM_LEN, 24, 4'b1110);
-    expect_read(A_SM_LEN, 32'h15, {label, " SM_LEN byte 0 off"});
-    sm_len_shadow = 6'h15;
+    // Accept only mark lengths of 16, 24 and 32
+    refused_len  = '{0, 5, 15, 17, 23, 33, 32'hFFFF_FF15};
+    accepted_len = '{24, 32, 16};
+    apb_write(A_SM_LEN, 16);
+    foreach (refused_len[i]) begin
+      apb(1'b1, A_SM_LEN, refused_len[i], 4'hF);
+      if (!last_err) fail($sformatf("%s: SM_LEN %0d accepted", label, refused_len[i]));
+      expect_read(A_SM_LEN, 16, $sformatf("%s SM_LEN %0d refused", label, refused_len[i]));
+    end
+    foreach (accepted_len[i]) begin
+      apb_write(A_SM_LEN, 32'hFFFF_FF00 | accepted_len[i]);
+      expect_read(A_SM_LEN, accepted_len[i], $sformatf("%s SM_LEN %0d", label, accepted_len[i]));
+    end
+    apb_write(A_SM_LEN, 5, 4'b1110);
+    expect_read(A_SM_LEN, 16, {label, " SM_LEN byte 0 off"});
+    apb_write(A_SM_LEN, 24);
+    apb(1'b1, A_SM_LEN, 33, 4'hF);
+    if (!last_err) fail($sformatf("%s: SM_LEN 33 accepted", label));
+    expect_read(A_SM_LEN, 24, {label, " SM_LEN kept after a refusal"});
+    sm_len_shadow = 6'd24;
 
     // Unmapped addresses answer PSLVERR and change nothing
     unmapped = '{12'h040, 12'h044, 12'h7FC, 12'h400, 12'h015, 12'h002, 12'h801, 12'hFFE};
