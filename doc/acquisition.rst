@@ -323,6 +323,12 @@ is en(m) of the eq output whose ted is written, and ``stp`` is high in clock
 s+1 after a start in clock s. The clamp keeps every change of ``fe_phase``
 within 63 codes, so the front end always follows the short way round.
 
+To keep the accumulator stage short, ``dsg_tim`` and ``dsg_agc`` select their
+shifts from the zone set one or two clocks ahead of the write. This gives the
+same result as a selection in the clock of the write only because the zone
+set changes in the clock of ``set_load`` and nowhere else, and the updates in
+flight are dropped on ``set_load``. Both units assert that rule.
+
 Carry-over
 ~~~~~~~~~~
 
@@ -634,11 +640,12 @@ Assertions
 Each unit carries concurrent assertions that are checked in simulation:
 
 * ``dsg_tim``: ``fe_phase`` never moves by 64 codes or more in one clock,
-  ``corr.tone`` implies ``corr.valid``, and the frequency register never
-  wraps.
+  ``corr.tone`` implies ``corr.valid``, the frequency register never
+  wraps, and the zone set never changes without ``set_load``.
 * ``dsg_agc``: the gain accumulator never moves against the sign of an
-  update (it saturates and never wraps), and it holds in every clock without
-  an update, a step, a restore or a set load.
+  update (it saturates and never wraps), it holds in every clock without
+  an update, a step, a restore or a set load, and the zone set never
+  changes without ``set_load``.
 * ``dsg_acq``: an ``open`` is answered by exactly one of ``accept`` and
   ``refuse`` in the next clock; ``open``, ``close`` and ``beat`` are never
   high together; ``first`` and ``last`` come only with ``beat``; every

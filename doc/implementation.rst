@@ -390,21 +390,28 @@ not by an exception.
      - gain select, variable shift ``>>> kp``, three-term sum, clamp to
        ``MAX_MOVE`` and the accumulator add
      - -248 ps ideal (``dsg_top``), -309 ps in the small build
-     - Select ``kp`` and ``ki`` from ``ted_trk2`` into registers, so that the
-       shift starts from a flop. ``dsg_agc`` has the same form from
-       ``err_trk2`` to ``gain_acc`` and takes the same change.
+     - Changed. The sum stage now selects ``kp`` and applies it, so the
+       proportional term is registered. The product stage selects ``ki``
+       and registers its rounding half and mask, the sum stage adds the half
+       into the detector sum, and the accumulator stage only shifts and
+       takes the one extra step of a negative sum. The clamp tests of a load
+       and of a running loop run beside their adds, and ``set_load`` and
+       ``restore`` pick the result at the end. ``dsg_agc`` selects its
+       shift from ``err_trk1`` into a register in the sum stage. No code at
+       a port and no loop latency changed.
    * - ``dsg_dfe``: zone ``asym_a`` and the port sample to ``dfe_sample``
      - square of the sample, 8 by 11 multiply, three-term sum and clamp
      - -214 ps ideal (``dsg_top``), -283 ps in the small build
-     - Register the 6-bit square in the port register stage, which leaves
-       the one multiply and the sum that the stage was planned for.
+     - Changed. The port register stage holds the square of each sample,
+       so the correction stage holds the one multiply and the sum. The
+       sample latency did not change.
    * - ``dsg_acq``: zone set to ``mark_level``
      - mark length mask, gap PRBS lookup modulo 127, and the expansion of
        each mark bit through the target levels
      - -269 ps ideal (``dsg_top``, small build)
-     - Register the masked marks ``ext1``, ``ext2`` and ``len`` a clock
-       earlier. The zone set only changes between sectors, so the extra
-       clock costs nothing.
+     - Changed. The masked marks and the mark length are registered a
+       clock before the mark levels. The zone set only changes between
+       sectors, so the extra clock is never seen.
    * - ``dsg_sbuf``: ``slot_desc`` to the record queue ``store``
      - oldest-slot compare, record select and the write decode of three
        finish ports
@@ -422,6 +429,64 @@ The paths that fail in the unit runs of ``dsg_agc`` and ``dsg_wr`` (from the
 zone set ``set``) and of ``dsg_eq`` (from ``dfe_sample``) start at a port
 with the full input budget. At the top level they start at a register and do not appear among
 the worst paths.
+
+After the changes to ``dsg_tim``, ``dsg_agc``, ``dsg_dfe`` and ``dsg_acq``,
+the five front-end units were synthesized alone again, each as ``make synth``
+runs it (``tools/synth.sh <build> <unit>``). The whole design has not been
+synthesized since. Slacks are in picoseconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Large, estimate
+     - Large, ideal
+     - Small, estimate
+     - Small, ideal
+     - Worst path with ideal clocks
+   * - ``dsg_tim``
+     - +7
+     - -192
+     - +4
+     - -175
+     - ``set`` to ``fir_fold``
+   * - ``dsg_agc``
+     - +299
+     - +255
+     - +272
+     - +201
+     - ``gain_shift`` to ``gain_acc``
+   * - ``dsg_dfe``
+     - +6
+     - -133
+     - +4
+     - -118
+     - ``set`` (``asym_a``) to ``dfe_sample``
+   * - ``dsg_acq``
+     - +4
+     - -80
+     - +16
+     - -122
+     - ``set`` to the masked mark ``mark_ext2``
+   * - ``dsg_regs``
+     - +99
+     - +87 (``host_clk``)
+     - +22
+     - -12 (``host_clk``)
+     - ``stat_valid`` to the record and error counters
+
+Every failing path of these runs now starts at the ``set`` port with the full
+input budget, which at the top level is a register. The changed paths no
+longer appear among the worst endpoints. ``dsg_agc`` now starts its
+accumulator path at a register and has over 200 ps to spare. Because
+synthesis spends any time it does not need on area, the unit estimates stay
+small and say little about the margin of a single path. The top-level run
+decides.
+
+The zone-table read of ``dsg_regs`` was not changed. In these runs its worst
+path, from ``paddr`` through the address decode and the table arbitration to
+the copy counter and the RAM address, has over 130 ps to spare with ideal
+clocks in both builds.
 
 Layout of one unit
 ------------------

@@ -96,6 +96,31 @@ module dsg_acq
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // Masked marks, registered a clock ahead of their levels. The set changes only
+  // between sectors, so the two clocks of delay are never seen.
+  logic [MARK_IDX_W-1:0] mark_len;
+  logic [  MARK_MAX+1:0] mark_ext1;
+  logic [  MARK_MAX+1:0] mark_ext2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_len  <= '0;
+      mark_ext1 <= '0;
+      mark_ext2 <= '0;
+    end else begin
+      logic [MARK_IDX_W-1:0] len;
+      logic                  gap_newer;
+      logic                  gap_older;
+      len = (set.glb.sm_len > MARK_IDX_W'(MARK_MAX)) ? MARK_IDX_W'(MARK_MAX) : set.glb.sm_len;
+      gap_newer = prbs_period[7'(mod127(INDEX_W'(gap_len)-INDEX_W'(1)))];
+      gap_older = prbs_period[7'(mod127(INDEX_W'(gap_len)-INDEX_W'(2)))];
+      mark_len <= len;
+      mark_ext1 <= (MARK_MAX + 2)'(set.glb.sm1) & (((MARK_MAX + 2)'(1) << len) - 1'b1);
+      mark_ext2 <= ((MARK_MAX + 2)'(set.glb.sm2) & (((MARK_MAX + 2)'(1) << len) - 1'b1))
+                 | ((MARK_MAX + 2)'({gap_older, gap_newer}) << len);
+    end
+  end
+
   // Zone constants, registered
   logic [         3:0][EQ_W-1:0] pre_level;
   logic [    EQ_W-1:0]           mark_level [2][MARK_MAX];
@@ -122,28 +147,17 @@ module dsg_acq
       sm2_last   <= '0;
       tone_limit <= '0;
     end else begin
-      logic [MARK_IDX_W-1:0] len;
-      logic [  MARK_MAX+1:0] ext1;
-      logic [  MARK_MAX+1:0] ext2;
-      logic                  gap_newer;
-      logic                  gap_older;
-      len = (set.glb.sm_len > MARK_IDX_W'(MARK_MAX)) ? MARK_IDX_W'(MARK_MAX) : set.glb.sm_len;
-      gap_newer = prbs_period[7'(mod127(INDEX_W'(gap_len)-INDEX_W'(1)))];
-      gap_older = prbs_period[7'(mod127(INDEX_W'(gap_len)-INDEX_W'(2)))];
-      ext1 = (MARK_MAX + 2)'(set.glb.sm1) & (((MARK_MAX + 2)'(1) << len) - 1'b1);
-      ext2 = ((MARK_MAX + 2)'(set.glb.sm2) & (((MARK_MAX + 2)'(1) << len) - 1'b1))
-           | ((MARK_MAX + 2)'({gap_older, gap_newer}) << len);
       for (int j = 0; j < MARK_MAX; j++) begin
-        mark_level[MARK_SM1][j] <= level_of({ext1[j], ext1[j+1], ext1[j+2]});
-        mark_level[MARK_SM2][j] <= level_of({ext2[j], ext2[j+1], ext2[j+2]});
-        mark_mask[j]            <= j < int'(len);
+        mark_level[MARK_SM1][j] <= level_of({mark_ext1[j], mark_ext1[j+1], mark_ext1[j+2]});
+        mark_level[MARK_SM2][j] <= level_of({mark_ext2[j], mark_ext2[j+1], mark_ext2[j+2]});
+        mark_mask[j]            <= j < int'(mark_len);
       end
       pre_level[0] <= level_of(3'b100);
       pre_level[1] <= level_of(3'b110);
       pre_level[2] <= level_of(3'b011);
       pre_level[3] <= level_of(3'b001);
-      known_end    <= INDEX_W'(gap_len) + INDEX_W'(len);
-      sm2_last     <= INDEX_W'(gap_len) + INDEX_W'(len) - 1'b1;
+      known_end    <= INDEX_W'(gap_len) + INDEX_W'(mark_len);
+      sm2_last     <= INDEX_W'(gap_len) + INDEX_W'(mark_len) - 1'b1;
       tone_limit   <= TONE_W'(preamble_len >> LANE_W) + TONE_W'(TONE_SLACK);
     end
   end

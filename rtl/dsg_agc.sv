@@ -155,37 +155,37 @@ module dsg_agc
     end
   end
 
-  // Gain error sum
-  logic signed [ESUM_W-1:0] err_sum;
-  logic                     err_en2;
-  logic                     err_trk2;
+  // Gain error sum, with the shift of the next clock
+  logic signed [ ESUM_W-1:0] err_sum;
+  logic                      err_en2;
+  logic        [SHIFT_W-1:0] gain_shift;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_sum  <= '0;
-      err_en2  <= 1'b0;
-      err_trk2 <= 1'b0;
+      err_sum    <= '0;
+      err_en2    <= 1'b0;
+      gain_shift <= '0;
     end else begin
       logic signed [ESUM_W-1:0] sum;
       sum = '0;
       for (int l = 0; l < LANES; l++) begin
         sum = sum + ESUM_W'($signed(lane_err[l]));
       end
-      err_sum  <= sum;
-      err_en2  <= err_en1 && !flush;
-      err_trk2 <= err_trk1;
+      err_sum <= sum;
+      err_en2 <= err_en1 && !flush;
+      // Select the shift here so that the accumulator stage starts at a register. The
+      // set changes only with set_load, which flushes the loop for the next clocks.
+      gain_shift <= err_trk1 ? set.zone.agc_trk : set.zone.agc_acq;
     end
   end
 
   // Gain accumulator
-  logic        [SHIFT_W-1:0] gain_shift;
   logic signed [DELTA_W-1:0] gain_delta;
   logic signed [DELTA_W-1:0] acc_sum;
   logic        [  ACC_W-1:0] gain_acc;
   logic        [  ACC_W-1:0] saved_acc;
   logic        [  ACC_W-1:0] acc_next;
 
-  assign gain_shift = err_trk2 ? set.zone.agc_trk : set.zone.agc_acq;
   assign gain_delta = (DELTA_W'(err_sum) <<< 8) >>> gain_shift;
 
   always_comb begin
@@ -228,6 +228,11 @@ module dsg_agc
   // verilator lint_on UNUSEDSIGNAL
 
 `ifndef SYNTHESIS
+  // Gains are selected a clock early, which holds only while the set changes with set_load
+  a_set_with_load :
+  assert property (@(posedge clk) disable iff (!rst_n) !set_load |-> $stable(set))
+  else $error("zone set changed without set_load");
+
   // Accumulator saturates and never wraps
   a_gain_down :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -84,35 +84,37 @@ module dsg_dfe
       .gear_count(gear_count)
   );
 
-  // Port register
-  logic                        port_valid;
-  logic [LANES-1:0][ADC_W-1:0] port_sample;
+  // Port register, with the square of each sample
+  logic                           port_valid;
+  logic [LANES-1:0][   ADC_W-1:0] port_sample;
+  logic [LANES-1:0][SQUARE_W-1:0] port_square;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_valid  <= 1'b0;
       port_sample <= '0;
+      port_square <= '0;
     end else begin
       port_valid  <= adc_valid;
       port_sample <= adc_sample;
+      for (int lane = 0; lane < LANES; lane++) begin
+        port_square[lane] <= SQUARE_W'($signed(adc_sample[lane]) * $signed(adc_sample[lane]));
+      end
     end
   end
 
-  // Correct asymmetry and offset. The square of a 6-bit code is small, so the
-  // stage holds one 8 by 11 multiply and a three-input sum.
+  // Correct asymmetry and offset with one 8 by 11 multiply and a three-input sum
   logic signed [OFFSET_Q_W-1:0]            offset_q;
   logic        [     LANES-1:0][SMP_W-1:0] corrected_sample;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      logic signed [   ADC_W-1:0] x;
-      logic        [SQUARE_W-1:0] square;
-      logic signed [  ASYM_W-1:0] asym;
-      logic signed [  CORR_W-1:0] corr;
-      logic signed [  CORR_W-1:0] scaled;
+      logic signed [ ADC_W-1:0] x;
+      logic signed [ASYM_W-1:0] asym;
+      logic signed [CORR_W-1:0] corr;
+      logic signed [CORR_W-1:0] scaled;
       x      = $signed(port_sample[lane]);
-      square = SQUARE_W'(x * x);
-      asym   = ASYM_W'($signed(set.zone.asym_a) * $signed({1'b0, square}));
+      asym   = ASYM_W'($signed(set.zone.asym_a) * $signed({1'b0, port_square[lane]}));
       corr   = (CORR_W'(x) <<< 5) - CORR_W'(asym >>> ASYM_DROP) - CORR_W'(offset_q);
       scaled = corr >>> CORR_DROP;
       if (scaled > CORR_W'(127)) begin

@@ -348,16 +348,28 @@ module dsg_tim
   end
 
   // Detector products
-  logic signed [LANES-1:0][PROD_W:0] prod_diff;
-  logic                              ted_en2;
-  logic                              ted_trk2;
+  logic signed [  LANES-1:0][PROD_W:0] prod_diff;
+  logic                                ted_en2;
+  logic                                ted_trk2;
+  logic        [SHIFT_W-1:0]           ki2;
+  logic signed [  TED_W-1:0]           bias2;
+  logic        [  TED_W-1:0]           mask2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prod_diff <= '0;
       ted_en2   <= 1'b0;
       ted_trk2  <= 1'b0;
+      ki2       <= '0;
+      bias2     <= '0;
+      mask2     <= '0;
     end else begin
+      logic [SHIFT_W-1:0] ki;
+      ki = ted_trk1 ? set.zone.tim_ki_trk : set.zone.tim_ki_acq;
+      ki2   <= ki;
+      bias2 <= (ki == '0) ? '0 : TED_W'(1) <<< (ki - 1'b1);
+      mask2 <= (TED_W'(1) << ki) - 1'b1;
+
       for (int l = 0; l < LANES; l++) begin
         logic signed [ EQ_W-1:0] y_prev;
         logic signed [REF_W-1:0] r_prev;
@@ -375,46 +387,68 @@ module dsg_tim
     end
   end
 
-  // Detector sum
-  logic signed [TED_W-1:0] ted;
-  logic                    ted_en3;
-  logic                    ted_trk3;
+  // Detector sum and loop filter terms. The gains are applied here and in the
+  // product stage, so that the accumulator stage starts at registers. The set
+  // changes only with set_load, which flushes the loop for the clocks that would
+  // see the old gains.
+  logic signed [DELTA_W-1:0] prop_term;
+  logic signed [  TED_W-1:0] int_biased;
+  logic                      int_neg;
+  logic        [SHIFT_W-1:0] int_shift;
+  logic        [  TED_W-1:0] int_mask;
+  logic                      ted_en3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ted      <= '0;
-      ted_en3  <= 1'b0;
-      ted_trk3 <= 1'b0;
+      prop_term  <= '0;
+      int_biased <= '0;
+      int_neg    <= 1'b0;
+      int_shift  <= '0;
+      int_mask   <= '0;
+      ted_en3    <= 1'b0;
     end else begin
-      logic signed [TED_W-1:0] sum;
-      sum = '0;
+      logic signed [  TED_W-1:0] sum;
+      logic signed [  TED_W-1:0] biased;
+      logic        [SHIFT_W-1:0] kp;
+      sum    = '0;
+      biased = bias2;
       for (int l = 0; l < LANES; l++) begin
-        sum = sum + TED_W'($signed(prod_diff[l]));
+        sum    = sum + TED_W'($signed(prod_diff[l]));
+        biased = biased + TED_W'($signed(prod_diff[l]));
       end
-      ted      <= sum;
-      ted_en3  <= ted_en2 && !flush;
-      ted_trk3 <= ted_trk2;
+      kp = ted_trk2 ? set.zone.tim_kp_trk : set.zone.tim_kp_acq;
+
+      // Zero the proportional term when the loop does not update
+      if (ted_en2 && !flush) begin
+        prop_term <= (DELTA_W'(sum) <<< 8) >>> kp;
+      end else begin
+        prop_term <= '0;
+      end
+
+      // Round the integral step half away from zero; a floored shift ratchets freq negative on
+      // noise. The half is added here and the extra one of a negative sum after the shift.
+      int_biased <= biased;
+      int_neg    <= (sum < 0) && (ki2 != '0);
+      int_shift  <= ki2;
+      int_mask   <= mask2;
+      ted_en3    <= ted_en2 && !flush;
     end
   end
 
-  // Loop filter terms
-  logic        [  ACC_W-1:0] phase_acc;
-  logic signed [ FREQ_W-1:0] freq;
-  logic        [SHIFT_W-1:0] kp;
-  logic        [SHIFT_W-1:0] ki;
-  logic signed [DELTA_W-1:0] prop_term;
-  logic signed [  TED_W-1:0] int_term;
-  logic signed [  TED_W-1:0] int_half;
-  logic signed [ FREQ_W+4:0] freq_sum;
-  logic signed [ FREQ_W-1:0] freq_next;
+  // Frequency step
+  logic        [ ACC_W-1:0] phase_acc;
+  logic signed [FREQ_W-1:0] freq;
+  logic signed [ TED_W-1:0] int_floor;
+  logic signed [ TED_W-1:0] int_term;
+  logic                     int_borrow;
+  logic signed [FREQ_W+4:0] freq_sum;
+  logic signed [FREQ_W-1:0] freq_next;
 
-  assign kp        = ted_trk3 ? set.zone.tim_kp_trk : set.zone.tim_kp_acq;
-  assign ki        = ted_trk3 ? set.zone.tim_ki_trk : set.zone.tim_ki_acq;
-  assign prop_term = (DELTA_W'(ted) <<< 8) >>> kp;
-  // Round the integral step half away from zero; a floored shift ratchets freq negative on noise
-  assign int_half  = (ki == '0) ? '0 : (TED_W'(1) <<< (ki - 1'b1)) - TED_W'(ted < 0);
-  assign int_term  = (ted + int_half) >>> ki;
-  assign freq_sum  = (FREQ_W + 5)'(freq) + (FREQ_W + 5)'(int_term);
+  // Subtracting one before a floored shift lowers the result only where the shifted-out bits are 0
+  assign int_borrow = int_neg && ((int_biased & int_mask) == '0);
+  assign int_floor  = int_biased >>> int_shift;
+  assign int_term   = int_floor - TED_W'(int_borrow);
+  assign freq_sum   = (FREQ_W + 5)'(freq) + (FREQ_W + 5)'(int_term);
 
   always_comb begin
     if (freq_sum > (FREQ_W + 5)'(2 ** (FREQ_W - 1) - 1)) begin
@@ -429,33 +463,45 @@ module dsg_tim
   // Phase accumulator and frequency register
   logic        [  ACC_W-1:0] saved_phase;
   logic signed [ FREQ_W-1:0] saved_freq;
-  logic signed [DELTA_W-1:0] delta_raw;
-  logic signed [DELTA_W-1:0] delta;
+  logic        [  ACC_W-1:0] load_target;
   logic signed [  ACC_W-1:0] load_diff;
+  logic        [  ACC_W-1:0] load_next;
+  logic signed [DELTA_W-1:0] move;
+  logic        [  ACC_W-1:0] run_free;
+  logic        [  ACC_W-1:0] run_next;
+  logic        [  ACC_W-1:0] phase_next;
+  logic signed [DELTA_W-1:0] freq_term;
+  logic signed [DELTA_W-1:0] step_term;
   logic                      run;
 
   assign run = loop_ctl.gate && started;
+  assign freq_term = run ? DELTA_W'(freq) : '0;
+  assign step_term = start_q ? DELTA_W'($signed({phase_step, {FRAC_W{1'b0}}})) : '0;
 
+  // Move the phase by at most MAX_MOVE, from the sum and the wrapped phase it gives
+  function automatic logic [ACC_W-1:0] clamp_move(input logic [ACC_W-1:0] from,
+                                                  input logic signed [DELTA_W-1:0] sum,
+                                                  input logic [ACC_W-1:0] wrapped);
+    if (sum > DELTA_W'(MAX_MOVE)) begin
+      return from + ACC_W'(MAX_MOVE);
+    end else if (sum < -DELTA_W'(MAX_MOVE)) begin
+      return from - ACC_W'(MAX_MOVE);
+    end
+    return wrapped;
+  endfunction
+
+  // Add the terms to the phase beside their clamp tests, for a load and for a running
+  // loop alike, and pick the result at the end
   always_comb begin
-    load_diff = '0;
-    if (set_load) begin
-      load_diff = $signed(ACC_W'(0) - phase_acc);
-    end else if (loop_ctl.restore) begin
-      load_diff = $signed(saved_phase - phase_acc);
-    end
-    if (flush) begin
-      delta_raw = DELTA_W'(load_diff);
-    end else begin
-      delta_raw = (run ? DELTA_W'(freq) : '0) + (ted_en3 ? prop_term : '0)
-                + (start_q ? DELTA_W'($signed({phase_step, {FRAC_W{1'b0}}})) : '0);
-    end
-    if (delta_raw > DELTA_W'(MAX_MOVE)) begin
-      delta = DELTA_W'(MAX_MOVE);
-    end else if (delta_raw < -DELTA_W'(MAX_MOVE)) begin
-      delta = -DELTA_W'(MAX_MOVE);
-    end else begin
-      delta = delta_raw;
-    end
+    load_target = set_load ? '0 : saved_phase;
+    load_diff = $signed(load_target - phase_acc);
+    load_next = clamp_move(phase_acc, DELTA_W'(load_diff), load_target);
+
+    move = freq_term + DELTA_W'(prop_term) + step_term;
+    run_free = phase_acc + ACC_W'(freq_term) + ACC_W'(prop_term) + ACC_W'(step_term);
+    run_next = clamp_move(phase_acc, move, run_free);
+
+    phase_next = flush ? load_next : run_next;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -465,7 +511,7 @@ module dsg_tim
       saved_phase <= '0;
       saved_freq  <= '0;
     end else begin
-      phase_acc <= phase_acc + ACC_W'(delta);
+      phase_acc <= phase_next;
       if (set_load) begin
         freq        <= set.zone.tim_freq;
         saved_phase <= '0;
@@ -489,10 +535,15 @@ module dsg_tim
   // Inputs and bits that this unit does not read
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
-  assign unused_inputs = ^{set, loop_ctl, eq_level, delta, gate_q};
+  assign unused_inputs = ^{set, loop_ctl, eq_level, gate_q};
   // verilator lint_on UNUSEDSIGNAL
 
 `ifndef SYNTHESIS
+  // Gains are selected a clock early, which holds only while the set changes with set_load
+  a_set_with_load :
+  assert property (@(posedge clk) disable iff (!rst_n) !set_load |-> $stable(set))
+  else $error("zone set changed without set_load");
+
   // Front end follows the short way round
   a_phase_move :
   assert property (@(posedge clk) disable iff (!rst_n) (fe_phase - $past(fe_phase)) != 7'h40)

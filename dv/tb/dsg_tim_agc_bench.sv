@@ -524,6 +524,9 @@ module dsg_tim_agc_bench
     return lo + next_random() % (hi - lo + 1);
   endfunction
 
+  // Apply a new zone set only with set_load, as the register block does
+  dsg_set_t next_set;
+
   task automatic drive_clock(bit gate, bit start, bit restore, bit load);
     @(posedge clk);
     loop_ctl.gate <= gate;
@@ -534,6 +537,7 @@ module dsg_tim_agc_bench
     loop_ctl.hold <= gate && (pick(0, 99) < 4);
     ta_active <= gate && (pick(0, 99) < 3);
     set_load <= load;
+    if (load) set <= next_set;
     adc_valid <= pick(0, 99) < 98;
     for (int l = 0; l < L; l++) begin
       real x;
@@ -554,8 +558,6 @@ module dsg_tim_agc_bench
     end
   endtask
 
-  // Zone sets change only with a nonblocking write, so that both sides see one clock
-  dsg_set_t next_set;
 
   task automatic random_zone(bit wide_gains);
     next_set = '0;
@@ -577,7 +579,6 @@ module dsg_tim_agc_bench
     for (int n = 0; n < MAX_TAPS; n++) begin
       next_set.zone.tap_init[n] = TAP_W'(pick(-200, 200));
     end
-    set <= next_set;
   endtask
 
   // Step accuracy against the ideal tone, checked from the codes alone
@@ -601,7 +602,6 @@ module dsg_tim_agc_bench
     next_set.zone.gain_init = 8'd128;
     next_set.zone.tap_init = '0;
     next_set.zone.tap_init[CFG.taps/2-1] = TAP_W'(256);
-    set <= next_set;
     tone_amp = amp;
     tone_theta = theta;
     noise = 0.0;
@@ -668,6 +668,7 @@ module dsg_tim_agc_bench
       atan_table[k] = round_real($atan($pow(2.0, -k / 32.0)) * 256.0 / PI);
     end
     random_zone(1'b0);
+    set = next_set;
     loop_ctl = '0;
     set_load = 1'b0;
     ta_active = 1'b0;
@@ -695,8 +696,11 @@ module dsg_tim_agc_bench
       int lead;
       bit load;
       bit restore;
-      if (s % 10 == 0 || pick(0, 9) == 0) random_zone(s % 3 == 0);
       load = (s % 7 == 0) || pick(0, 5) == 0;
+      if (s % 10 == 0 || pick(0, 9) == 0) begin
+        random_zone(s % 3 == 0);
+        load = 1'b1;
+      end
       restore = pick(0, 2) == 0;
       tone_amp = 4.0 + pick(0, 28);
       tone_theta = pick(0, 628) / 100.0;
