@@ -444,6 +444,98 @@ Pipelines and loop latencies
    * - set to slicer levels (as seen by the eq output)
      - 4
 
+Converged error
+---------------
+
+``make equalization`` measures the converged output MSE on one sector of each
+build at PW50/T 2.0 and 25 dB SNR, over the second half of the data field,
+and compares it with the Wiener optimum for the same tap count. That optimum
+is the least-squares FIR of T free taps (no tap is held and no output is
+rounded) that SciPy solves on the same FIR input windows and target levels.
+The run also checks that the RTL front end equals the model in every clock.
+
+Because taps C-1, C and C+1 never adapt, the converged error can come close
+to the optimum only if the zone's ``tap_init`` brings their shape. The
+script therefore takes ``tap_init`` from the Wiener taps of a training sector
+with its own seed and data at the same PW50/T and SNR, rounded to whole
+codes, as a zone table for a real channel would be prepared. The measured
+sector is never used to choose the taps.
+
+.. list-table:: Converged MSE over the Wiener optimum (``make equalization``)
+   :header-rows: 1
+
+   * - Build
+     - ``tap_init``
+     - Converged MSE
+     - Wiener MSE
+     - Excess
+     - Limit
+   * - large
+     - -6, 8, -17, -42, 173, -41, -18, 10, -8, 3
+     - 4.613
+     - 4.371
+     - +0.23 dB
+     - 0.5 dB
+   * - small
+     - 4, -12, -44, 175, -42, -16, 8, -5
+     - 4.792
+     - 4.525
+     - +0.25 dB
+     - 0.5 dB
+
+``dv/model/eq_excess.py`` splits the excess on the model by removing one
+effect at a time, in this order: output rounding and saturation (the MSE of
+the unrounded FIR sum with the taps in use), tap motion (the taps in use
+against their mean over the window), the mean taps against the best taps
+with the three center taps held, tap quantization to 1/256, and the held
+center taps against the free optimum. Leakage is off in this zone
+(``eq_leak`` = 0), so it adds nothing. Figures are in dB over the Wiener MSE.
+
+.. list-table:: Parts of the excess
+   :header-rows: 1
+
+   * - Part
+     - Large, PR4 taps
+     - Small, PR4 taps
+     - Large, training taps
+     - Small, training taps
+   * - Output rounding and saturation
+     - 0.08
+     - 0.08
+     - 0.08
+     - 0.08
+   * - Tap motion (LMS misadjustment)
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - Mean taps off the held-center optimum
+     - 0.00
+     - 0.00
+     - 0.06
+     - 0.08
+   * - Tap quantization
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - Held center taps
+     - 0.76
+     - 0.60
+     - 0.09
+     - 0.09
+   * - Total
+     - 0.85
+     - 0.67
+     - 0.23
+     - 0.25
+
+With the textbook PR4 taps (-62, 197, -62 at the center) almost all of the
+excess comes from the held center taps, whose side pair is deeper than the
+channel wants. Note that the outer taps move by less than two codes over a
+sector at ``eq_mu_trk`` = 12, so the adaptation contributes almost nothing to
+either figure, and the figure rests on ``tap_init``.
+
 Unit test vectors
 -----------------
 

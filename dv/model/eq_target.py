@@ -17,21 +17,57 @@ PW50 = 2.0
 SNR_DB = 25.0
 LIMIT_DB = 0.5
 SEED = 9500
+TRAINING_SEED = 9501
 # PR4 taps at PW50/T 2.0, main cursor on tap 4
 TAPS_PW20 = [-1, -1, -1, -62, 197, -62, -1, -2, -1, -1]
 
 
-def scenario(cfg):
-    s = top_vectors.Scenario(cfg, SEED, pw50=PW50, snr_db=SNR_DB)
+def pr4_taps(cfg):
     taps = list(TAPS_PW20)
     if cfg["lanes"] == 4:
         taps = TAPS_PW20[1:9] + [0, 0]
-    s.zone["tap_init"] = taps
+    return taps
+
+
+def scenario(cfg, taps=None, seed=SEED):
+    s = top_vectors.Scenario(cfg, seed, pw50=PW50, snr_db=SNR_DB)
+    s.zone["tap_init"] = list(taps) if taps is not None else pr4_taps(cfg)
     return s
+
+
+def training_taps(cfg, s=None):
+    """Initial taps from the Wiener taps of a training sector with its own seed and data.
+
+    The three center taps never adapt, so the zone must bring their shape, and a
+    training run at the same PW50/T and SNR gives it. s is the training scenario,
+    by default this script's own.
+    """
+    if s is None:
+        s = scenario(cfg, seed=TRAINING_SEED)
+    s.run()
+    x, d, _ = samples(cfg, s)
+    half = len(d) // 2
+    r_matrix = x[half:].T @ x[half:] / (len(d) - half)
+    p_vector = x[half:].T @ d[half:] / (len(d) - half)
+    h = scipy.linalg.solve(r_matrix, p_vector, assume_a="pos")
+    taps = [int(round(256 * value)) for value in h]
+    return taps + [0] * (10 - len(taps))
 
 
 def measure(cfg, s):
     """Converged MSE of the model run and the Wiener optimum on the same samples and bits."""
+    x, d, errors = samples(cfg, s)
+    half = len(d) // 2
+    r_matrix = x[half:].T @ x[half:] / (len(d) - half)
+    p_vector = x[half:].T @ d[half:] / (len(d) - half)
+    h = scipy.linalg.solve(r_matrix, p_vector, assume_a="pos")
+    wiener = float(np.mean((x[half:] @ h - d[half:]) ** 2))
+    converged = float(np.mean(errors[half:] ** 2))
+    return converged, wiener
+
+
+def samples(cfg, s):
+    """FIR windows, desired levels and output errors of every data-field sample."""
     lanes, taps = cfg["lanes"], cfg["taps"]
     found = [r for r in s.records if r["state"] in (acq_model.WAIT, acq_model.DATA)]
     if not found or s.model.events.get("mark") is None:
@@ -71,15 +107,8 @@ def measure(cfg, s):
             desired.append(eq_model.target_level(*g, (int(cw[j - 2]), int(cw[j - 1]),
                                                        int(cw[j]))))
             errors.append(eq["eq_sample"][lane] - desired[-1])
-    x = np.array(windows, dtype=float)
-    d = np.array(desired, dtype=float)
-    half = len(d) // 2
-    r_matrix = x[half:].T @ x[half:] / (len(d) - half)
-    p_vector = x[half:].T @ d[half:] / (len(d) - half)
-    h = scipy.linalg.solve(r_matrix, p_vector, assume_a="pos")
-    wiener = float(np.mean((x[half:] @ h - d[half:]) ** 2))
-    converged = float(np.mean(np.array(errors[half:], dtype=float) ** 2))
-    return converged, wiener
+    return (np.array(windows, dtype=float), np.array(desired, dtype=float),
+            np.array(errors, dtype=float))
 
 
 def run_rtl(vec, build):
@@ -100,7 +129,10 @@ def main():
     print(f"eq_target: PW50/T {PW50}, SNR {SNR_DB} dB, limit {LIMIT_DB} dB over the Wiener MSE")
     failed = False
     for build, cfg in (("large", eq_model.LARGE), ("small", eq_model.SMALL)):
-        s = scenario(cfg)
+        taps = training_taps(cfg)
+        print(f"eq_target: {build}: initial taps from the training sector {taps[:cfg['taps']]}",
+              flush=True)
+        s = scenario(cfg, taps)
         top_vectors.write_scenario(vec / "sector", s, check_data=False, check_records=True,
                                    registers=False)
         top_vectors.write_list(vec, build, ["sector"])
