@@ -625,6 +625,60 @@ a > 0), so you must keep the read gate high at the pin through clock P+9.
 
 ``idle`` is high when the state is IDLE and ``read_gate`` is low.
 
+Acquisition sweep
+-----------------
+
+``make acquisition`` runs the large build on 32 points, every 1/16 bit of
+initial phase at gain errors of -6 and +6 dB, at PW50/T 2.5 and 21 dB SNR
+with a preamble of 200 bits. Every point must lock and find SM1 within 200
+bits of preamble, and the RTL front end must equal the model in every clock.
+
+.. list-table:: Acquisition sweep (``make acquisition``)
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - Points that lock and are framed by SM1
+     - 32 of 32
+   * - Lock time, best and worst
+     - 168 and 192 bits
+   * - Points equal to the model in every clock
+     - 32 of 32
+
+The zone of the sweep takes ``tap_init`` from the Wiener taps of a training
+sector with its own seed and data at the same PW50/T and SNR (-9, 16, -29,
+-30, 138, -27, -32, 20, -13, 4), and keeps ``sync_tol`` at 2. With the PR4
+taps of the default zone (-80, 199, -80 at the center), five points missed
+SM1 and one locked at 216 bits. A trace of those points on the model
+(``dv/model/acq_trace.py``) showed that the phase and gain codes no longer
+moved over the marks. The level errors on SM1 came from the three center
+taps, which never adapt and which the PR4 taps hold far from the shape that
+this channel wants. The sample error on SM1 then had an RMS of 6 to 8 codes
+against 4.4 in the data field, and a 16-bit mark saw 3 to 5 wrong levels.
+With the trained taps the RMS on SM1 is 2.4 to 5.3 codes and no point sees
+more than 2 wrong levels, so the margin is thin at one point.
+
+A larger tolerance was not used. Over random data, the chance that one
+search position matches a 16-bit mark with target (8, 0, -8) is as follows
+(``dv/model/mark_false_match.py``). A sector's data field holds 36,864
+positions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``sync_tol``
+     - SM1, a position
+     - SM2, a position
+   * - 2
+     - 1.9e-4
+     - 2.1e-4
+   * - 3
+     - 9.3e-4
+     - 1.0e-3
+   * - 4
+     - 3.8e-3
+     - 4.1e-3
+
 Resets
 ------
 

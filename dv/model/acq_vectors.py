@@ -5,9 +5,10 @@ import pathlib
 import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
-from model import eq_model, top_vectors  # noqa: E402
+from model import eq_model, eq_target, top_vectors  # noqa: E402
 
 SEED = 9300
+TRAINING_SEED = 9299
 PW50 = 2.5
 SNR_DB = 21.0
 PREAMBLE_BITS = 200
@@ -17,15 +18,30 @@ LIMIT_BITS = 200
 CI_POINTS = [(0, -6.0), (40, 6.0), (80, -6.0), (120, 6.0)]
 
 
+def training_taps():
+    """Initial taps for the zone from the Wiener taps of a training sector at PW50 and SNR_DB.
+
+    The three center taps never adapt, and the PR4 taps of the default zone hold
+    them far from the shape this channel wants, which leaves the level decisions
+    on SM1 with too many errors for sync_tol.
+    """
+    training = top_vectors.Scenario(eq_model.LARGE, TRAINING_SEED, pw50=PW50, snr_db=SNR_DB,
+                                    preamble_len=PREAMBLE_BITS)
+    return eq_target.training_taps(eq_model.LARGE, training)
+
+
 def write_points(out, points):
     """One scenario a point; returns the model's lock time in bits for each."""
     names = []
     results = []
+    taps = training_taps()
+    print(f"acq_vectors: initial taps from the training sector {taps}", flush=True)
     for index, (phase, gain_error_db) in enumerate(points):
         name = f"acq_{index:02d}"
         scenario = top_vectors.Scenario(eq_model.LARGE, SEED + index, pw50=PW50, snr_db=SNR_DB,
                                         gain_error_db=gain_error_db, phase=phase,
                                         preamble_len=PREAMBLE_BITS)
+        scenario.zone["tap_init"] = list(taps)
         print(f"acq_vectors: {name}: phase {phase}/128 bit, gain error {gain_error_db:+.0f} dB")
         events = top_vectors.write_scenario(out / name, scenario, check_data=False,
                                             check_records=False, gate_drop_bits=512,
