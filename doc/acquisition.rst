@@ -653,8 +653,9 @@ SM1 and one locked at 216 bits. A trace of those points on the model
 (``dv/model/acq_trace.py``) showed that the phase and gain codes no longer
 moved over the marks. The level errors on SM1 came from the three center
 taps, which never adapt and which the PR4 taps hold far from the shape that
-this channel wants. The sample error on SM1 then had an RMS of 6 to 8 codes
-against 4.4 in the data field, and a 16-bit mark saw 3 to 5 wrong levels.
+this channel wants. At the five points the sample error on SM1 had an RMS
+of 5.8 to 8.1 codes against 4.4 to 5.0 later in the data field, and the
+16-bit mark saw 3 to 5 wrong levels.
 With the trained taps the RMS on SM1 is 2.4 to 5.3 codes and no point sees
 more than 2 wrong levels, so the margin is thin at one point.
 
