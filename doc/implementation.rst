@@ -423,6 +423,19 @@ zone set ``set``) and of ``dsg_eq`` (from ``dfe_sample``) start at a port
 with the full input budget. At the top level they start at a register and do not appear among
 the worst paths.
 
+Reads by index
+--------------
+
+Every array that is read with a computed index either has a power-of-two
+number of entries or has its index bounded first, so that simulation and the
+netlist agree for every value the index can take. The buffer's slot arrays
+(three slots in the small build), the banks of the decoder's Q memory and the
+row select of both RAM wrappers are padded to a power of two with entries that
+read as zero. The decoder's tables of 144 block columns are read through an
+index that is forced to 0 past the last column, and its pending flags are
+padded to 256 entries. Elaboration (``make elab``) reports no read past the
+end of an array in either build.
+
 Layout of one unit
 ------------------
 

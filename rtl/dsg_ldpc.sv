@@ -28,6 +28,7 @@ module dsg_ldpc
   localparam int unsigned Q_WORD_W = CIRC * (APP_W + 1);
   localparam int unsigned Q_BANKS = 3;
   localparam int unsigned Q_BANK_W = 2;
+  localparam int unsigned COL_SPAN = 1 << COL_IDX_W;
   localparam int unsigned Q_ADDR_W = $clog2(CODE_LAYER_MAX);
   localparam int unsigned CMP_BANKS = 2;
   localparam int unsigned CMP_DEPTH = CODE_ROWS / CMP_BANKS;
@@ -118,6 +119,7 @@ module dsg_ldpc
   logic                                   stall;
   logic                                   issue;
   logic      [  CODE_COLS-1:0]            pending;
+  logic      [   COL_SPAN-1:0]            pending_span;
   logic      [           15:0]            stall_clocks;
 
   // Read side
@@ -287,13 +289,18 @@ module dsg_ldpc
 
   always_ff @(posedge clk) begin
     if (load1_valid) begin
-      load2_bank <= APP_BANK_W'(APP_BANK[load1_col]);
-      load2_addr <= APP_ADDR_W'(APP_ADDR[load1_col]);
+      load2_bank <= APP_BANK_W'(APP_BANK[table_col(load1_col)]);
+      load2_addr <= APP_ADDR_W'(APP_ADDR[table_col(load1_col)]);
       for (int i = 0; i < CIRC; i++) begin
         load2_data[i] <= APP_W'($signed(chn_data[i*LLR_W+:LLR_W]));
       end
     end
   end
+
+  // Column index bounded to the tables, which have CODE_COLS entries
+  function automatic logic [COL_IDX_W-1:0] table_col(input logic [COL_IDX_W-1:0] col);
+    return (32'(col) < CODE_COLS) ? col : '0;
+  endfunction
 
   function automatic sched_t sched_entry(input logic [EDGE_W-1:0] index);
     logic [EDGE_W-1:0] n;
@@ -327,7 +334,8 @@ module dsg_ldpc
 
   // Issue unless the column awaits its write or its bank is being written
   assign issue_more = (state == ST_ITER) && (32'(issue_edge) < CODE_EDGES);
-  assign stall = pending[cand.col] || (wr4.valid && (wr4.bank == cand.bank));
+  assign pending_span = COL_SPAN'(pending);
+  assign stall = pending_span[cand.col] || (wr4.valid && (wr4.bank == cand.bank));
   assign issue = issue_more && !stall;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -593,8 +601,8 @@ module dsg_ldpc
       app_rd_valid = 1'b1;
     end else if (wb_rd) begin
       app_rd_valid = 1'b1;
-      app_rd_bank  = APP_BANK_W'(APP_BANK[wb_col]);
-      app_rd_addr  = APP_ADDR_W'(APP_ADDR[wb_col]);
+      app_rd_bank  = APP_BANK_W'(APP_BANK[table_col(wb_col)]);
+      app_rd_addr  = APP_ADDR_W'(APP_ADDR[table_col(wb_col)]);
     end
     if (load2_valid) begin
       app_wr_valid = 1'b1;

@@ -1,11 +1,12 @@
 // Banked single-port memory with one read and one write per clock
 
 module dsg_ldpc_bank_ram #(
-    parameter  int unsigned WIDTH  = 256,
-    parameter  int unsigned DEPTH  = 36,
-    parameter  int unsigned BANKS  = 4,
+    parameter int unsigned WIDTH = 256,
+    parameter int unsigned DEPTH = 36,
+    parameter int unsigned BANKS = 4,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-    localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1
+    localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1,
+    localparam int unsigned BANK_SPAN = 1 << BANK_W
 ) (
     input  logic              clk,
     input  logic              rst_n,
@@ -19,8 +20,13 @@ module dsg_ldpc_bank_ram #(
     input  logic [ WIDTH-1:0] wr_data
 );
 
-  logic [BANKS-1:0][WIDTH-1:0] bank_data;
+  logic [BANK_SPAN-1:0][WIDTH-1:0] bank_data;
   logic [BANK_W-1:0] rd_bank_q;
+
+  // Read zeros from the banks past the last, so that no select passes the end
+  for (genvar b = BANKS; b < BANK_SPAN; b++) begin : g_bank_pad
+    assign bank_data[b] = '0;
+  end
 
   // One single-port RAM per bank, the write taking the port when both meet
   for (genvar b = 0; b < BANKS; b++) begin : g_bank

@@ -46,13 +46,18 @@ module dsg_ldpc_wb
     end
   end
 
+  // Column index bounded to the tables, which have CODE_COLS entries
+  function automatic logic [COL_IDX_W-1:0] table_col(input logic [COL_IDX_W-1:0] col);
+    return (32'(col) < CODE_COLS) ? col : '0;
+  endfunction
+
   always_ff @(posedge clk) begin
     if (in_valid) begin
       out_col <= in_col;
       for (int k = 0; k < CODE_COL_WEIGHT; k++) begin
-        out_shift[k] <= ROT_W'(COL_SHIFT[in_col][k]);
-        out_used[k]  <= (COL_ROW[in_col][k] >= 0);
-        out_row[k]   <= ROW_W'(COL_ROW[in_col][k]);
+        out_shift[k] <= ROT_W'(COL_SHIFT[table_col(in_col)][k]);
+        out_used[k]  <= (COL_ROW[table_col(in_col)][k] >= 0);
+        out_row[k]   <= ROW_W'(COL_ROW[table_col(in_col)][k]);
       end
       for (int i = 0; i < CIRC; i++) begin
         if ($signed(diff[i]) > EXT_HI) begin

@@ -57,9 +57,10 @@ module dsg_ram_1r1w #(
     localparam int unsigned COLUMNS = (WIDTH + MW - 1) / MW;
     localparam int unsigned ROWS = (DEPTH + MD - 1) / MD;
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned ROW_SPAN = 1 << ROW_W;
 
     logic [COLUMNS*MW-1:0]                 wide_wdata;
-    logic [      ROWS-1:0][COLUMNS*MW-1:0] row_rdata;
+    logic [  ROW_SPAN-1:0][COLUMNS*MW-1:0] row_rdata;
     logic [        MA-1:0]                 macro_raddr;
     logic [        MA-1:0]                 macro_waddr;
     logic [     ROW_W-1:0]                 read_row;
@@ -86,6 +87,11 @@ module dsg_ram_1r1w #(
     end
 
     assign rdata = row_rdata[read_row_q][WIDTH-1:0];
+
+    // Read zeros from the rows past the last, so that the row select never passes the end
+    for (genvar r = ROWS; r < ROW_SPAN; r++) begin : g_row_pad
+      assign row_rdata[r] = '0;
+    end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       logic read_select;

@@ -52,6 +52,7 @@ module dsg_sbuf
   localparam int unsigned QIDX_W_CHECK = $clog2(RECORD_DEPTH);
   localparam int unsigned ENTRY_SEL_W = (RESULTS > 1) ? $clog2(RESULTS) : 1;
   localparam int unsigned ENTRY_SPAN = 1 << ENTRY_SEL_W;
+  localparam int unsigned SLOT_SPAN = 1 << SLOT_IDX_W;
 
   // Scheduler to record queue
   logic                                         open;
@@ -75,9 +76,9 @@ module dsg_sbuf
   logic                                         wr_on;
   logic     [  SLOT_IDX_W-1:0]                  wr_slot;
   logic     [       SLOTS-1:0]                  smp_writer;
-  logic     [       SLOTS-1:0]                  smp_det;
-  logic     [       SLOTS-1:0]                  llr_det;
-  logic     [       SLOTS-1:0]                  llr_dec;
+  logic     [   SLOT_SPAN-1:0]                  smp_det;
+  logic     [   SLOT_SPAN-1:0]                  llr_det;
+  logic     [   SLOT_SPAN-1:0]                  llr_dec;
   logic     [     RESULTS-1:0]                  entry_dec;
   logic     [     RESULTS-1:0]                  entry_out;
 
@@ -131,9 +132,9 @@ module dsg_sbuf
       .wr_on              (wr_on),
       .wr_slot            (wr_slot),
       .smp_writer         (smp_writer),
-      .smp_det            (smp_det),
-      .llr_det            (llr_det),
-      .llr_dec            (llr_dec),
+      .smp_det            (smp_det[SLOTS-1:0]),
+      .llr_det            (llr_det[SLOTS-1:0]),
+      .llr_dec            (llr_dec[SLOTS-1:0]),
       .entry_dec          (entry_dec),
       .entry_out          (entry_out),
       .det_live           (det_live),
@@ -198,9 +199,9 @@ module dsg_sbuf
       .wr_on       (wr_on),
       .wr_slot     (wr_slot),
       .smp_writer  (smp_writer),
-      .smp_det     (smp_det),
-      .llr_det     (llr_det),
-      .llr_dec     (llr_dec),
+      .smp_det     (smp_det[SLOTS-1:0]),
+      .llr_det     (llr_det[SLOTS-1:0]),
+      .llr_dec     (llr_dec[SLOTS-1:0]),
       .entry_dec   (entry_dec),
       .entry_out   (entry_out),
       .det_smp_rd  (det_smp_rd),
@@ -220,19 +221,28 @@ module dsg_sbuf
   assign overrun_pulse = refuse;
 
   // Invariants shared by the simulator checks and the proofs
-  logic [  SLOTS-1:0] det_owns_slot;
-  logic [  SLOTS-1:0] dec_owns_slot;
-  logic [  SLOTS-1:0] wr_owns_slot;
-  logic [  SLOTS-1:0] slot_owner_ok;
-  logic [RESULTS-1:0] entry_owner_ok;
-  logic [RESULTS-1:0] entry_free_ok;
-  logic               holders_ok;
-  logic               holders_distinct;
-  logic               requests_owned;
-  logic               order_ok;
-  logic [  SLOTS-1:0] iter_ok;
+  logic [SLOT_SPAN-1:0] det_owns_slot;
+  logic [SLOT_SPAN-1:0] dec_owns_slot;
+  logic [    SLOTS-1:0] wr_owns_slot;
+  logic [    SLOTS-1:0] slot_owner_ok;
+  logic [  RESULTS-1:0] entry_owner_ok;
+  logic [  RESULTS-1:0] entry_free_ok;
+  logic                 holders_ok;
+  logic                 holders_distinct;
+  logic                 requests_owned;
+  logic                 order_ok;
+  logic [    SLOTS-1:0] iter_ok;
+
+  // Pad the slot masks to a power of two, so that a request's slot never selects past the end
+  for (genvar k = SLOTS; k < SLOT_SPAN; k++) begin : g_slot_pad
+    assign smp_det[k] = 1'b0;
+    assign llr_det[k] = 1'b0;
+    assign llr_dec[k] = 1'b0;
+  end
 
   always_comb begin
+    det_owns_slot = '0;
+    dec_owns_slot = '0;
     for (int k = 0; k < SLOTS; k++) begin
       det_owns_slot[k] = det_live && (det_slot == SLOT_IDX_W'(k));
       dec_owns_slot[k] = dec_live && (dec_slot == SLOT_IDX_W'(k));

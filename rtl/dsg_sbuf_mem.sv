@@ -54,6 +54,7 @@ module dsg_sbuf_mem
   localparam int unsigned ENTRY_SEL_W = (RESULTS > 1) ? $clog2(RESULTS) : 1;
   localparam int unsigned ENTRY_SPAN = 1 << ENTRY_SEL_W;
   localparam int unsigned RES_RAM_ADDR_W = (RES_DEPTH > 1) ? $clog2(RES_DEPTH) : 1;
+  localparam int unsigned SLOT_SPAN = 1 << SLOT_IDX_W;
 
   // Assemble beats into sample words
   logic [SMP_WORD_W-BEAT_W-1:0] assembly;
@@ -131,9 +132,9 @@ module dsg_sbuf_mem
     end
   end
 
-  logic [SLOTS-1:0][SMP_WORD_W-1:0] smp_rdata;
-  logic [SLOTS-1:0][LLR_WORD_W-1:0] chn_rdata;
-  logic [SLOTS-1:0][LLR_WORD_W-1:0] ext_rdata;
+  logic [SLOT_SPAN-1:0][SMP_WORD_W-1:0] smp_rdata;
+  logic [SLOT_SPAN-1:0][LLR_WORD_W-1:0] chn_rdata;
+  logic [SLOT_SPAN-1:0][LLR_WORD_W-1:0] ext_rdata;
   logic [RESULTS-1:0][RES_WORD_W-1:0] res_rdata;
   logic [ENTRY_SPAN-1:0][RES_WORD_W-1:0] res_rdata_span;
 
@@ -142,6 +143,13 @@ module dsg_sbuf_mem
   assign dec_chn_data = chn_rdata[dec_chn_slot_q];
   assign res_rdata_span = (ENTRY_SPAN * RES_WORD_W)'(res_rdata);
   assign res_data = res_rdata_span[res_entry_q];
+
+  // Read zeros from the slots past the last, so that no select passes the end
+  for (genvar k = SLOTS; k < SLOT_SPAN; k++) begin : g_slot_pad
+    assign smp_rdata[k] = '0;
+    assign chn_rdata[k] = '0;
+    assign ext_rdata[k] = '0;
+  end
 
   // Slot memories, each port given to its owner only
   for (genvar k = 0; k < SLOTS; k++) begin : g_slot

@@ -89,6 +89,7 @@ module dsg_sbuf_sched
 
   localparam int unsigned ENTRY_SEL_W = (RESULTS > 1) ? $clog2(RESULTS) : 1;
   localparam int unsigned ENTRY_SPAN = 1 << ENTRY_SEL_W;
+  localparam int unsigned SLOT_SPAN = 1 << SLOT_IDX_W;
   localparam int unsigned FIN_CAP = 0;
   localparam int unsigned FIN_DEC = 1;
   localparam int unsigned FIN_RECLAIM = 2;
@@ -169,6 +170,17 @@ module dsg_sbuf_sched
         (slot_state[k] inside {SLOT_CAPTURE, SLOT_WAIT_DET, SLOT_ON_DET});
   end
 
+  // Pad the slot arrays to a power of two for reads by index
+  slot_state_e  [SLOT_SPAN-1:0]                  state_span;
+  dsg_desc_t    [SLOT_SPAN-1:0]                  desc_span;
+  sector_info_t [SLOT_SPAN-1:0]                  info_span;
+  logic         [SLOT_SPAN-1:0][ENTRY_IDX_W-1:0] entry_span;
+
+  assign state_span = (SLOT_SPAN * $bits(slot_state_e))'(slot_state);
+  assign desc_span  = (SLOT_SPAN * $bits(dsg_desc_t))'(slot_desc);
+  assign info_span  = (SLOT_SPAN * $bits(sector_info_t))'(slot_info);
+  assign entry_span = (SLOT_SPAN * ENTRY_IDX_W)'(slot_entry);
+
   for (genvar e = 0; e < RESULTS; e++) begin : g_entry_view
     assign entry_dec[e] = entry_owner[e] == ENTRY_DEC;
     assign entry_out[e] = entry_owner[e] == ENTRY_OUT;
@@ -197,9 +209,9 @@ module dsg_sbuf_sched
   assign det_done = det_active && det_rsp.done;
   assign dec_done = dec_active && dec_rsp.done;
   assign dec_done_slot = dec_done && !dec_orphan;
-  assign dec_gi_next = slot_desc[dec_slot].global_iter + ITER_W'(1);
+  assign dec_gi_next = desc_span[dec_slot].global_iter + ITER_W'(1);
   assign dec_finish = dec_done_slot &&
-      (dec_rsp.converged || (dec_gi_next >= slot_desc[dec_slot].iter_global));
+      (dec_rsp.converged || (dec_gi_next >= desc_span[dec_slot].iter_global));
 
   // Pad to a power of two, so that no index reads past the end
   logic [ENTRY_SPAN-1:0] valid_now;
@@ -263,19 +275,19 @@ module dsg_sbuf_sched
 
   // Victim seen after this clock's completions
   assign victim_finishing = dec_finish && (dec_slot == victim);
-  assign victim_on_dec = (slot_state[victim] == SLOT_ON_DEC) && !dec_done_slot;
-  assign victim_on_det = (slot_state[victim] == SLOT_ON_DET) && !det_done;
-  assign victim_has_data = valid_now[ENTRY_SEL_W'(slot_entry[victim])];
+  assign victim_on_dec = (state_span[victim] == SLOT_ON_DEC) && !dec_done_slot;
+  assign victim_on_det = (state_span[victim] == SLOT_ON_DET) && !det_done;
+  assign victim_has_data = valid_now[ENTRY_SEL_W'(entry_span[victim])];
   assign victim_iters = (dec_done_slot && dec_slot == victim) ? dec_gi_next :
-      slot_desc[victim].global_iter;
+      desc_span[victim].global_iter;
 
   always_comb begin
-    victim_info = slot_info[victim];
+    victim_info = info_span[victim];
     if (dec_done_slot && dec_slot == victim) begin
       victim_info.converged   = dec_rsp.converged;
       victim_info.local_iters = dec_rsp.local_iters;
     end
-    if (det_done && det_slot == victim && slot_desc[victim].global_iter == '0) begin
+    if (det_done && det_slot == victim && desc_span[victim].global_iter == '0) begin
       victim_info.sums_applied = det_rsp.sums_applied;
     end
   end
@@ -306,25 +318,25 @@ module dsg_sbuf_sched
         fin_rec[FIN_DEC].global_iters = orphan_rec.global_iters + ITER_W'(1);
       end
     end else begin
-      fin_seq[FIN_DEC] = slot_desc[dec_slot].seq;
-      fin_rec[FIN_DEC].seq = slot_desc[dec_slot].seq;
-      fin_rec[FIN_DEC].zone_id = slot_desc[dec_slot].zone_id;
+      fin_seq[FIN_DEC] = desc_span[dec_slot].seq;
+      fin_rec[FIN_DEC].seq = desc_span[dec_slot].seq;
+      fin_rec[FIN_DEC].zone_id = desc_span[dec_slot].zone_id;
       fin_rec[FIN_DEC].has_data = 1'b1;
       fin_rec[FIN_DEC].entry = dec_entry;
       fin_rec[FIN_DEC].reason = END_OK;
-      fin_rec[FIN_DEC].sm2_framed = slot_info[dec_slot].sm2_framed;
+      fin_rec[FIN_DEC].sm2_framed = info_span[dec_slot].sm2_framed;
       fin_rec[FIN_DEC].converged = dec_rsp.converged;
-      fin_rec[FIN_DEC].sums_applied = slot_info[dec_slot].sums_applied;
+      fin_rec[FIN_DEC].sums_applied = info_span[dec_slot].sums_applied;
       fin_rec[FIN_DEC].global_iters = dec_gi_next;
       fin_rec[FIN_DEC].local_iters = dec_rsp.local_iters;
     end
 
     fin_valid[FIN_RECLAIM] = reclaim && !victim_finishing && !victim_on_dec;
-    fin_seq[FIN_RECLAIM] = slot_desc[victim].seq;
-    fin_rec[FIN_RECLAIM].seq = slot_desc[victim].seq;
-    fin_rec[FIN_RECLAIM].zone_id = slot_desc[victim].zone_id;
+    fin_seq[FIN_RECLAIM] = desc_span[victim].seq;
+    fin_rec[FIN_RECLAIM].seq = desc_span[victim].seq;
+    fin_rec[FIN_RECLAIM].zone_id = desc_span[victim].zone_id;
     fin_rec[FIN_RECLAIM].has_data = victim_has_data;
-    fin_rec[FIN_RECLAIM].entry = slot_entry[victim];
+    fin_rec[FIN_RECLAIM].entry = entry_span[victim];
     fin_rec[FIN_RECLAIM].reason = victim_has_data ? END_OK : END_RECLAIMED;
     fin_rec[FIN_RECLAIM].sm2_framed = victim_info.sm2_framed;
     fin_rec[FIN_RECLAIM].converged = victim_info.converged;
@@ -468,12 +480,12 @@ module dsg_sbuf_sched
         slot_state[det_grant_slot] <= SLOT_ON_DET;
         det_out.start <= 1'b1;
         det_out.slot <= det_grant_slot;
-        det_out.desc <= slot_desc[det_grant_slot];
+        det_out.desc <= desc_span[det_grant_slot];
       end
       if (det_done) begin
         det_active <= 1'b0;
         slot_state[det_slot] <= SLOT_WAIT_DEC;
-        if (slot_desc[det_slot].global_iter == '0) begin
+        if (desc_span[det_slot].global_iter == '0) begin
           slot_info[det_slot].sums_applied <= det_rsp.sums_applied;
         end
       end
@@ -482,12 +494,12 @@ module dsg_sbuf_sched
       if (dec_grant) begin
         dec_active <= 1'b1;
         dec_slot <= dec_grant_slot;
-        dec_entry <= slot_entry[dec_grant_slot];
+        dec_entry <= entry_span[dec_grant_slot];
         slot_state[dec_grant_slot] <= SLOT_ON_DEC;
         dec_out.start <= 1'b1;
         dec_out.slot <= dec_grant_slot;
-        dec_out.entry <= slot_entry[dec_grant_slot];
-        dec_out.desc <= slot_desc[dec_grant_slot];
+        dec_out.entry <= entry_span[dec_grant_slot];
+        dec_out.desc <= desc_span[dec_grant_slot];
       end
       if (dec_done) begin
         dec_active <= 1'b0;
@@ -521,16 +533,16 @@ module dsg_sbuf_sched
           dec_out.cancel <= 1'b1;
           slot_drain[victim] <= 1'b1;
           orphan_rec <= '0;
-          orphan_rec.seq <= slot_desc[victim].seq;
-          orphan_rec.zone_id <= slot_desc[victim].zone_id;
-          orphan_rec.entry <= slot_entry[victim];
+          orphan_rec.seq <= desc_span[victim].seq;
+          orphan_rec.zone_id <= desc_span[victim].zone_id;
+          orphan_rec.entry <= entry_span[victim];
           orphan_rec.sm2_framed <= victim_info.sm2_framed;
           orphan_rec.sums_applied <= victim_info.sums_applied;
           orphan_rec.converged <= victim_info.converged;
           orphan_rec.local_iters <= victim_info.local_iters;
           orphan_rec.global_iters <= victim_iters;
         end else begin
-          entry_owner[slot_entry[victim]] <= victim_has_data ? ENTRY_OUT : ENTRY_FREE;
+          entry_owner[entry_span[victim]] <= victim_has_data ? ENTRY_OUT : ENTRY_FREE;
         end
         if (victim_on_det) begin
           det_active <= 1'b0;
