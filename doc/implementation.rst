@@ -409,8 +409,11 @@ not by an exception.
      - oldest-slot compare, record select and the write decode of three
        finish ports
      - -394 ps ideal (``dsg_sbuf`` alone, large build)
-     - Keep the reclaim victim in a register that is updated every clock,
-       so that a reclaim writes its record from flops.
+     - The reclaim victim is kept in a register that is updated every
+       clock, so that a reclaim writes its record from flops. A victim can
+       only go stale in a clock in which a sector starts or stops iterating,
+       and neither can happen in a clock that reclaims. The assertion
+       ``victim_current`` checks this in simulation and in ``sbuf_bmc``.
    * - ``dsg_det_acs``: ``metric`` to ``delta``
      - add, compare, select of the gap and saturation to ``REL_MAX``
      - missed by 28 ps by the estimate (``dsg_det`` alone, large build),

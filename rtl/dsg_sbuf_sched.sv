@@ -236,6 +236,7 @@ module dsg_sbuf_sched
   logic                           reclaim;
   logic         [ SLOT_IDX_W-1:0] alloc_slot;
   logic         [ SLOT_IDX_W-1:0] victim;
+  logic         [ SLOT_IDX_W-1:0] victim_next;
   logic                           victim_finishing;
   logic                           victim_on_dec;
   logic                           victim_on_det;
@@ -266,12 +267,25 @@ module dsg_sbuf_sched
   end
 
   assign victim_pick = pick_oldest(victim_mask, slot_seq);
+  assign victim_next = slot_index(victim_pick);
   assign slot_any = |free_mask;
-  assign victim_any = |victim_mask;
   assign alloc_ok = first_now && entry_any && (slot_any || victim_any);
   assign reclaim = alloc_ok && !slot_any;
-  assign alloc_slot = slot_any ? slot_index(free_pick) : slot_index(victim_pick);
-  assign victim = slot_index(victim_pick);
+  assign alloc_slot = slot_any ? slot_index(free_pick) : victim;
+
+  // Choose the victim a clock ahead, so that a reclaim reads its slot from flops.
+  // The choice goes stale only when a sector starts or stops iterating. One that stops leaves a
+  // free slot, and one that starts is younger than every other, so a reclaim, which needs every
+  // slot busy, never takes a stale victim. The assertion victim_current checks this.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      victim     <= '0;
+      victim_any <= 1'b0;
+    end else begin
+      victim     <= victim_next;
+      victim_any <= |victim_mask;
+    end
+  end
 
   // Victim seen after this clock's completions
   assign victim_finishing = dec_finish && (dec_slot == victim);
@@ -646,12 +660,25 @@ module dsg_sbuf_sched
   dec_abort_only_cancelled :
   assert property (@(posedge clk) disable iff (!rst_n) dec_done && dec_rsp.aborted |-> dec_orphan);
 
+  // Reclaim takes the oldest iterating sector of this clock
+  victim_current :
+  assert property (@(posedge clk) disable iff (!rst_n) reclaim |-> victim_any && victim == victim_next);
+
   // Iteration bound
   for (genvar k = 0; k < SLOTS; k++) begin : g_slot_check
     global_iter_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
       slot_busy[k] |-> slot_desc[k].global_iter < ITER_W'(slot_desc[k].iter_global) ||
         slot_desc[k].global_iter == '0);
+  end
+`endif
+
+`ifdef FORMAL
+  // The victim check in the form the proof engine reads
+  always_comb begin
+    if (rst_n) begin
+      assert (!reclaim || (victim_any && victim == victim_next));
+    end
   end
 `endif
 
