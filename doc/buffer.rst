@@ -99,12 +99,27 @@ Scheduling
 A sector is ready for the detector from the second clock after its last beat,
 and from the clock after a decoder run that returns it ends. It is ready for
 the decoder from the clock after its detector pass ends. In every clock in
-which the detector is idle, the buffer grants it the oldest ready sector (the
-lowest sequence number, taken modulo 256 over the 16 outstanding records), and
-the same for the decoder. The grant is visible one clock after it is decided,
-as ``start`` with the slot and the descriptor (and the entry, for the
-decoder). No grant is made in the clock of a ``first``, so that a slot that is
-reclaimed in that clock is never granted.
+which a unit is idle, the buffer grants it one ready sector, chosen in this
+order:
+
+1. A sector in its first global iteration (``desc.global_iter`` = 0) goes
+   ahead of every sector in a later one.
+2. Among sectors of the same kind, the oldest goes first (the lowest sequence
+   number, taken modulo 256 over the 16 outstanding records).
+
+In the small build, and in any build with fewer than four slots, the detector
+also holds back later passes. While a first pass is pending, a sector in a
+later global iteration is granted the detector only in the clock after a
+detector pass has ended with ``done``. A first pass is pending from the clock
+after the first beat of a capture that was given a slot until that sector's
+first pass is granted. The decoder has no such hold. The large build has none
+either, so there a later pass takes the detector whenever no first pass is
+ready.
+
+The grant is visible one clock after it is decided, as ``start`` with the slot
+and the descriptor (and the entry, for the decoder). No grant is made in the
+clock of a ``first``, so that a slot that is reclaimed in that clock is never
+granted.
 
 A pass or run that has started is not interrupted, except by reclaim. The
 detector is idle when the buffer has no pass outstanding and ``busy`` is low.
@@ -260,23 +275,276 @@ in progress ends without its status word. The channel domain is reset with it
 from sequence number 0. No record is taken from the buffer while the crossing
 is in reset.
 
-Six global iterations at the top zone
--------------------------------------
+Lending iteration time
+----------------------
 
-At the top zone of the large build T = 4,608 clocks, a detector pass takes at
-most 2,470 clocks and a decoder run of four local iterations at most
-290 + 4 x 650 = 2,890 clocks. Sectors arrive one every T, so in every T the
-detector is free for at least 2,138 clocks and the decoder for at least 1,718.
-A hard sector among neighbours that each need one pass and one run gets only
-that spare time. Its five extra decoder runs need 5 x 2,890 = 14,450 clocks,
-which at 1,718 spare clocks a T takes about 8.4 T, so the sector is done about
-10 T after its capture. Ten newer sectors are captured meanwhile, and each
-holds an entry until its record has streamed, which is why the large build has
-12 entries. In this schedule each neighbour has freed its slot before the
-sector three behind it arrives, so four slots give every capture a free slot
-and the hard sector is never reclaimed.
+A sector that converges early leaves the detector and the decoder to the
+others, so a hard sector takes its later iterations in the time that its
+neighbours do not use. The grant order decides who waits. First passes and
+first runs go ahead, so that a neighbour is never held behind the hard
+sector's later iterations and frees its slot in time for the capture that
+needs it. With three slots that is not enough, because a neighbour must free
+its slot within one sector time of becoming ready (7,664 clocks of work in
+9,216). A later pass that starts just before a first pass becomes ready would
+delay it by up to a whole pass. The hold of the small build lets a later pass
+start only right after another pass. Each such pass then delays the next first
+pass by about 336 clocks more, against a slack of 1,552 clocks.
 
-The records of the ten neighbours wait behind the hard sector and then drain at
+The schedules below are replayed clock by clock by the schedule model
+``dv/model/schedule.py`` at the top zone. It takes T = 4,608 clocks per
+sector in the large build and 9,216 in the small, with back-to-back sectors
+whose first beats come every T and whose captures last T clocks. A detector
+pass takes 2,470 clocks in the large build and 4,774 in the small (the large
+build's budget with its segment doubled, against 4,727 measured), and a
+decoder run of four local iterations takes 290 + 4 x 650 = 2,890 clocks. A
+record is taken for the stream once it is finished and the one before it has
+streamed, at 1,024 clocks a record (a 450 MHz host clock). A pass or run is
+given by the clock of its ``start`` and the clock of its ``done``, counted
+from the first beat of sector 0. You can replay each case with
+``python3 dv/model/schedule.py --verbose``. Its exit code is 1 if
+back-to-back sectors wait in either build, if the large build's hard sector
+takes fewer than six global iterations or any neighbour is ended early, or if
+a sector leaves without data when every sector exhausts its iterations.
+
+Back-to-back sectors that converge in one iteration never wait for a unit in
+either build. Every sector n runs as follows:
+
+.. list-table:: Back-to-back sectors
+   :header-rows: 1
+
+   * - Build
+     - First beat
+     - Detector pass
+     - Decoder run
+     - Record taken
+     - Latency
+   * - Large
+     - 4,608 n
+     - 4,608 n + 4,610 to + 7,080
+     - + 7,082 to + 9,972
+     - + 9,973
+     - 9,973 clocks (2.16 T)
+   * - Small
+     - 9,216 n
+     - 9,216 n + 9,218 to + 13,992
+     - + 13,994 to + 16,884
+     - + 16,885
+     - 16,885 clocks (1.83 T)
+
+In the large build, sector 2 below takes six global iterations of four local
+iterations each, and every neighbour converges in its first. No neighbour is
+reclaimed or refused a slot, and at most 11 of the 12 entries are in use
+(also with a 125 MHz host clock). Each neighbour frees its slot before the
+sector three behind it arrives. The schedule is the same under oldest-first
+grants.
+
+.. list-table:: One hard sector among neighbours, large build
+   :header-rows: 1
+
+   * - Sector
+     - First beat
+     - Detector passes
+     - Decoder runs
+     - Record taken
+     - Latency
+   * - 0
+     - 0
+     - 4,610-7,080
+     - 7,082-9,972
+     - 9,973
+     - 9,973
+   * - 1
+     - 4,608
+     - 9,218-11,688
+     - 11,690-14,580
+     - 14,581
+     - 9,973
+   * - 2
+     - 9,216
+     - 13,826-16,296, 20,906-23,376, 26,689-29,159, 34,730-37,200,
+       41,144-43,614, 48,560-51,030
+     - 16,298-19,188, 23,797-26,687, 29,579-32,469, 38,252-41,142,
+       44,034-46,924, 52,707-55,597
+     - 55,598
+     - 46,382 (10.07 T)
+   * - 3
+     - 13,824
+     - 18,434-20,904
+     - 20,906-23,796
+     - 56,622
+     - 42,798
+   * - 4
+     - 18,432
+     - 23,378-25,848
+     - 26,688-29,578
+     - 57,646
+     - 39,214
+   * - 5
+     - 23,040
+     - 29,161-31,631
+     - 32,470-35,360
+     - 58,670
+     - 35,630
+   * - 6
+     - 27,648
+     - 32,258-34,728
+     - 35,361-38,251
+     - 59,694
+     - 32,046
+   * - 7
+     - 32,256
+     - 37,202-39,672
+     - 41,143-44,033
+     - 60,718
+     - 28,462
+   * - 8
+     - 36,864
+     - 43,616-46,086
+     - 46,925-49,815
+     - 61,742
+     - 24,878
+   * - 9
+     - 41,472
+     - 46,088-48,558
+     - 49,816-52,706
+     - 62,766
+     - 21,294
+   * - 10
+     - 46,080
+     - 51,032-53,502
+     - 55,598-58,488
+     - 63,790
+     - 17,710
+   * - 11
+     - 50,688
+     - 55,298-57,768
+     - 58,489-61,379
+     - 64,814
+     - 14,126
+   * - 12
+     - 55,296
+     - 59,906-62,376
+     - 62,378-65,268
+     - 65,838
+     - 10,542
+
+With its three slots and six entries, the small build lets the hard sector take
+four global iterations without a neighbour being reclaimed or refused. A fifth
+iteration keeps six records outstanding behind the hard sector, so the capture
+that follows finds no free entry and fails with ``END_NO_SLOT``. Under
+oldest-first grants the small build allows only two. There the hard sector's
+third pass starts at clock 35,318, before sector 3 is ready at 36,866, sector 3
+holds its slot until 47,760, and the capture of sector 5 at 46,080 reclaims the
+hard sector.
+
+.. list-table:: One hard sector with four global iterations, small build
+   :header-rows: 1
+
+   * - Sector
+     - First beat
+     - Detector passes
+     - Decoder runs
+     - Record taken
+     - Latency
+   * - 0
+     - 0
+     - 9,218-13,992
+     - 13,994-16,884
+     - 16,885
+     - 16,885
+   * - 1
+     - 9,216
+     - 18,434-23,208
+     - 23,210-26,100
+     - 26,101
+     - 16,885
+   * - 2
+     - 18,432
+     - 27,650-32,424, 41,642-46,416, 51,194-55,968, 60,746-65,520
+     - 32,426-35,316, 46,418-49,308, 55,970-58,860, 65,522-68,412
+     - 68,413
+     - 49,981 (5.42 T)
+   * - 3
+     - 27,648
+     - 36,866-41,640
+     - 41,642-44,532
+     - 69,437
+     - 41,789
+   * - 4
+     - 36,864
+     - 46,418-51,192
+     - 51,194-54,084
+     - 70,461
+     - 33,597
+   * - 5
+     - 46,080
+     - 55,970-60,744
+     - 60,746-63,636
+     - 71,485
+     - 25,405
+   * - 6
+     - 55,296
+     - 65,522-70,296
+     - 70,298-73,188
+     - 73,189
+     - 17,893
+   * - 7
+     - 64,512
+     - 73,730-78,504
+     - 78,506-81,396
+     - 81,397
+     - 16,885
+
+When every sector exhausts its six iterations, the buffer stays full and each
+capture reclaims the oldest sector. In the large build, each sector is
+reclaimed at the first beat of the sector four behind it, 4 T after its own,
+and leaves with one complete iteration (two for the first sector of the
+burst), because its second run or pass is cancelled. In the small
+build each sector is reclaimed 3 T after its first beat with one complete
+iteration, during its second pass. Because first passes and first runs go
+ahead, no sector leaves without data. Once the captures stop, the last sectors
+of the burst take all six iterations, and they set the worst latency.
+
+.. list-table:: Replayed cases, 16 sectors, hard sector at sector 2
+   :header-rows: 1
+
+   * - Build
+     - Case
+     - Oldest-first
+     - This order
+   * - Large
+     - Back-to-back
+     - 9,973 clocks, no reclaim
+     - 9,973 clocks, no reclaim
+   * - Large
+     - Hard sector, six iterations
+     - 46,382 clocks (10.07 T), no reclaim
+     - 46,382 clocks (10.07 T), no reclaim
+   * - Large
+     - Every sector exhausts
+     - 80,756 clocks (17.53 T), 12 reclaims, none without data
+     - 75,971 clocks (16.49 T), 12 reclaims, none without data
+   * - Small
+     - Back-to-back
+     - 16,885 clocks, no reclaim
+     - 16,885 clocks, no reclaim
+   * - Small
+     - Hard sector, most iterations with every neighbour kept
+     - 2
+     - 4
+   * - Small
+     - Every sector exhausts
+     - 98,884 clocks (10.73 T), 13 reclaims, none without data
+     - 92,764 clocks (10.07 T), 13 reclaims, none without data
+
+The figures are the worst latency from first beat to record taken. Passes and
+runs shorter than the budgets can change the schedule, so
+``python3 dv/model/schedule.py --sweep --build large`` replays the hard sector
+with passes of 1,870 to 2,470 clocks in steps of 150, runs of one to four local
+iterations and the hard sector at sectors 0 to 3. In all 80 replays of each
+order the hard sector takes six global iterations with every neighbour kept.
+
+The records of the neighbours wait behind the hard sector and then drain at
 the host rate. A record is 1,024 stream words, and the backlog drains at the
 host rate less one sector a T:
 
@@ -308,12 +576,24 @@ decoder that finish after random numbers of clocks, and an output side with
 random take and release delays. Sector contents are tagged with their sequence
 number and iteration, so the detector, the decoder and the output side each
 check every word they read. A reference model of the rules above predicts every
-``accept``, ``refuse``, ``alloc_ok``, ``alloc_fail`` and cancel, checks that
-each grant goes to the oldest ready sector, and predicts every record field.
-The test runs random traffic, a buffer full of sectors that all exhaust six
+``accept``, ``refuse``, ``alloc_ok``, ``alloc_fail`` and cancel, checks every
+grant against the grant order and the hold of later passes, and predicts every
+record field. The test runs random traffic, one hard sector among 13
+back-to-back neighbours, a buffer full of sectors that all exhaust six
 global iterations with captures placed in the decoder's write-back, before the
 first decoder run ends and during detector passes, a full record queue, and a
 reset in mid-traffic followed by a gate in the first clock after it.
+
+The hard-sector phase scales the top-zone budgets to the testbench's gate
+period of BEATS + 3 clocks (a pass of 37 clocks and a run of 43 in the large
+build, 69 and 42 in the small), so that the grants meet the same choices as at
+the top zone. Its expected outcome is the schedule model's replay of the same
+timing (``python3 dv/model/schedule.py --testbench``). In the large build the
+hard sector takes six global iterations with no reclaim and no failed
+allocation. In the small build it takes three, the most at that timing, and
+with a bound of four it is reclaimed with the decisions of three. The fixed
+overheads of the short testbench sectors leave a neighbour less slack than at
+the top zone, which is why the small build's figure there is three, not four.
 
 The formatter testbench (``tb_fmt``) feeds records whose entries hold scrambled
 words with a correct CRC, and one with a corrupted bit, computed by the Python
@@ -330,8 +610,9 @@ side that takes, reads, sends and releases at any time. The buffer's own
 ``FORMAL`` checks state that every slot part and entry has exactly one owner or
 none, that every memory request comes from the owner of its part, that every
 outstanding unfinished record has exactly one holder (the capture, one slot or
-a draining decoder run), that the oldest record is offered first, and that no
-sector exceeds its global iteration bound. The harness checks that records are
+a draining decoder run), that the oldest record is offered first, that a
+reclaim takes the oldest iterating sector of its own clock (the victim is
+chosen a clock ahead), and that no sector exceeds its global iteration bound. The harness checks that records are
 taken in sequence order, once each, and never more than four ahead of the
 accepted gates. The same properties run as concurrent assertions in both
 simulators.

@@ -94,6 +94,7 @@ module dsg_sbuf_sched
   localparam int unsigned FIN_DEC = 1;
   localparam int unsigned FIN_RECLAIM = 2;
   localparam int unsigned QUIET_W = 2;
+  localparam bit HOLD_LATER = SLOTS < 4;
 
   // Record of the sector held by the writer or a slot
   typedef struct packed {
@@ -364,29 +365,57 @@ module dsg_sbuf_sched
   // Grants to the detector and the decoder
   logic [     SLOTS-1:0] det_ready;
   logic [     SLOTS-1:0] dec_ready;
+  logic [     SLOTS-1:0] det_first;
+  logic [     SLOTS-1:0] dec_first;
+  logic [     SLOTS-1:0] det_choice;
+  logic [     SLOTS-1:0] dec_choice;
   logic [     SLOTS-1:0] det_pick;
   logic [     SLOTS-1:0] dec_pick;
+  logic                  first_pending;
+  logic                  det_ended;
+  logic                  hold_later;
   logic                  det_grant;
   logic                  dec_grant;
   logic [SLOT_IDX_W-1:0] det_grant_slot;
   logic [SLOT_IDX_W-1:0] dec_grant_slot;
 
   always_comb begin
+    first_pending = 1'b0;
     for (int k = 0; k < SLOTS; k++) begin
       det_ready[k] = (slot_state[k] == SLOT_WAIT_DET) && !slot_drain[k];
       dec_ready[k] = slot_state[k] == SLOT_WAIT_DEC;
+      det_first[k] = det_ready[k] && (slot_desc[k].global_iter == '0);
+      dec_first[k] = dec_ready[k] && (slot_desc[k].global_iter == '0);
+      first_pending = first_pending || (slot_state[k] == SLOT_CAPTURE) ||
+          ((slot_state[k] == SLOT_WAIT_DET) && (slot_desc[k].global_iter == '0));
     end
   end
 
-  assign det_pick = pick_oldest(det_ready, slot_seq);
-  assign dec_pick = pick_oldest(dec_ready, slot_seq);
+  // With fewer than four slots, a neighbour must free its slot within one sector time of its
+  // first pass becoming ready, and a later pass started just before that would prevent it. Hold
+  // later passes while a first pass is pending, except in the clock after a pass ends.
+  assign hold_later = HOLD_LATER && first_pending && !det_ended;
+
+  // First passes and runs go ahead of later ones, each kind oldest first
+  assign det_choice = (|det_first) ? det_first : (hold_later ? '0 : det_ready);
+  assign dec_choice = (|dec_first) ? dec_first : dec_ready;
+  assign det_pick = pick_oldest(det_choice, slot_seq);
+  assign dec_pick = pick_oldest(dec_choice, slot_seq);
   assign det_grant_slot = slot_index(det_pick);
   assign dec_grant_slot = slot_index(dec_pick);
 
   // Hold grants in the clock of an allocation, so that a reclaimed slot is never granted
-  assign det_grant = (|det_ready) && !det_active && !det_rsp.busy && (det_quiet == '0) &&
+  assign det_grant = (|det_choice) && !det_active && !det_rsp.busy && (det_quiet == '0) &&
       !cap_req.first;
-  assign dec_grant = (|dec_ready) && !dec_active && !dec_rsp.busy && !cap_req.first;
+  assign dec_grant = (|dec_choice) && !dec_active && !dec_rsp.busy && !cap_req.first;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_ended <= 1'b0;
+    end else begin
+      det_ended <= det_done;
+    end
+  end
 
   // Descriptor sampled at open, which reads only the back-end fields of the set
   // verilator lint_off UNUSEDSIGNAL

@@ -20,6 +20,16 @@ module tb_sbuf;
   localparam int unsigned WATCHDOG = 1_500_000;
   localparam logic [15:0] MAGIC = 16'h5B0F;
   localparam int NEVER = 32'h7FFF_FFFF;
+  localparam bit HOLD_LATER = SLOTS < 4;
+
+  // Top-zone budgets scaled to a gate period of BEATS + 3 clocks
+  localparam int ITER_GLOBAL_TOP = 6;
+  localparam int GATE_PERIOD = BEATS + 3;
+  localparam int ZONE_PERIOD = (SLOTS < 4) ? 9216 : 4608;
+  localparam int PASS_BUDGET = (SLOTS < 4) ? 4774 : 2470;
+  localparam int DET_SCALED = GATE_PERIOD * PASS_BUDGET / ZONE_PERIOD;
+  localparam int DEC_SCALED = GATE_PERIOD * 2890 / ZONE_PERIOD - LLR_DEPTH - RES_DEPTH - 1;
+  localparam int HARD_BOUND = (SLOTS < 4) ? 3 : 6;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -142,6 +152,8 @@ module tb_sbuf;
   int          det_chk_ext_col;
   int          det_chk_seq;
   int          det_chk_gi;
+  int          hard_seq = -1;
+  dsg_rec_t    hard_rec;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -335,7 +347,11 @@ module tb_sbuf;
         end
         DEC_DONE: begin
           dec_rsp.done <= 1'b1;
-          dec_rsp.converged <= ($urandom_range(0, 99) < converge_pct);
+          if (hard_seq >= 0) begin
+            dec_rsp.converged <= dec_seq != hard_seq;
+          end else begin
+            dec_rsp.converged <= $urandom_range(0, 99) < converge_pct;
+          end
           dec_rsp.local_iters <= ITER_W'(dec_local);
           dec_phase = DEC_IDLE;
         end
@@ -396,6 +412,9 @@ module tb_sbuf;
       res_rd.valid <= 1'b0;
       if (rec_take) begin
         out_rec = rec;
+        if (int'(rec.seq) == hard_seq) begin
+          hard_rec = rec;
+        end
         records_out++;
         out_reading = rec.has_data;
         out_k = 0;
@@ -465,6 +484,7 @@ module tb_sbuf;
   int        m_entries;
   int        m_det;
   int        m_dec;
+  int        m_det_end;
   bit        exp_accept;
   bit        exp_refuse;
   bit        exp_ok;
@@ -476,6 +496,7 @@ module tb_sbuf;
   int        m_orphans = 0;
   int        m_partial = 0;
   int        m_no_data_reclaims = 0;
+  int        m_alloc_fails = 0;
 
   task automatic model_reset();
     m_head = 0;
@@ -485,6 +506,7 @@ module tb_sbuf;
     m_entries = 0;
     m_det = -1;
     m_dec = -1;
+    m_det_end = -10;
     for (int k = 0; k < SLOTS; k++) begin
       m_slot_used[k]   = 1'b0;
       m_drain_until[k] = 0;
@@ -533,6 +555,40 @@ module tb_sbuf;
 
   function automatic bit iterating(input m_state_e state);
     return state inside {M_WAIT_DET, M_ON_DET, M_WAIT_DEC, M_ON_DEC};
+  endfunction
+
+  // Grant order: first passes and runs ahead of later ones, each kind oldest first
+  function automatic bit outranks(input int a, input int b);
+    bit a_first;
+    bit b_first;
+    a_first = m_sec[idx(a)].gi == 0;
+    b_first = m_sec[idx(b)].gi == 0;
+    return (a_first && !b_first) || (a_first == b_first && a < b);
+  endfunction
+
+  function automatic bit det_waiting(input int seq);
+    int i;
+    i = idx(seq);
+    return m_sec[i].state == M_WAIT_DET && m_sec[i].ready_det <= cycle - 1 &&
+        m_drain_until[m_sec[i].slot] <= cycle - 1;
+  endfunction
+
+  function automatic bit dec_waiting(input int seq);
+    int i;
+    i = idx(seq);
+    return m_sec[i].state == M_WAIT_DEC && m_sec[i].ready_dec <= cycle - 1;
+  endfunction
+
+  // A sector being captured, or waiting for its first pass
+  function automatic bit first_pending();
+    for (int o = m_head; o < m_tail; o++) begin
+      m_sector_t sector;
+      sector = m_sec[idx(o)];
+      if (sector.state == M_CAPTURE || (sector.state == M_WAIT_DET && sector.gi == 0)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // Free slots, entries and the reclaim victim as the buffer sees them before this clock
@@ -597,15 +653,13 @@ module tb_sbuf;
              ));
       end
       for (int o = m_head; o < m_tail; o++) begin
-        if (o < s && m_sec[idx(
-                o
-            )].state == M_WAIT_DET && m_sec[idx(
-                o
-            )].ready_det <= cycle - 1 && m_drain_until[m_sec[idx(
-                o
-            )].slot] <= cycle - 1) begin
-          fail($sformatf("detector granted seq %0d before older seq %0d", s, o));
+        if (o != s && det_waiting(o) && outranks(o, s)) begin
+          fail($sformatf("detector granted seq %0d ahead of seq %0d", s, o));
         end
+      end
+      if (HOLD_LATER && m_sec[i].gi != 0 && first_pending() && m_det_end != cycle - 2) begin
+        fail($sformatf("detector granted a later pass of seq %0d while a first pass was pending", s
+             ));
       end
       m_sec[i].state = M_ON_DET;
       m_det = s;
@@ -626,12 +680,8 @@ module tb_sbuf;
              ));
       end
       for (int o = m_head; o < m_tail; o++) begin
-        if (o < s && m_sec[idx(
-                o
-            )].state == M_WAIT_DEC && m_sec[idx(
-                o
-            )].ready_dec <= cycle - 1) begin
-          fail($sformatf("decoder granted seq %0d before older seq %0d", s, o));
+        if (o != s && dec_waiting(o) && outranks(o, s)) begin
+          fail($sformatf("decoder granted seq %0d ahead of seq %0d", s, o));
         end
       end
       m_sec[i].state = M_ON_DEC;
@@ -679,6 +729,9 @@ module tb_sbuf;
       alloc = (m_entries < RESULTS) && (free_slot >= 0 || victim >= 0);
       exp_ok = alloc;
       exp_fail = !alloc;
+      if (!alloc) begin
+        m_alloc_fails++;
+      end
       if (victim >= 0) begin
         victim_state = m_sec[idx(victim)].state;
       end
@@ -686,6 +739,7 @@ module tb_sbuf;
 
     // Completions of this clock
     if (det_rsp.done && m_det >= 0) begin
+      m_det_end = cycle;
       i = idx(m_det);
       if (m_sec[i].gi == 0) begin
         m_sec[i].sums = det_rsp.sums_applied;
@@ -981,6 +1035,52 @@ module tb_sbuf;
     end
   endtask
 
+  // One hard sector among back-to-back neighbours that converge in one iteration, at the
+  // top-zone budgets scaled to the gate period. The expected outcome is the schedule model's
+  // replay of the same timing (schedule.py --testbench).
+  task automatic hard_sector(input int bound, input int iterations, input bit ended);
+    int reclaims;
+    int fails;
+    int taken;
+    $display("tb_sbuf: clock %0d: hard sector with a bound of %0d global iterations", cycle, bound);
+    det_min = DET_SCALED;
+    det_max = DET_SCALED;
+    dec_min = DEC_SCALED;
+    dec_max = DEC_SCALED;
+    take_max = 2;
+    release_max = 4;
+    reclaims = m_reclaims;
+    fails = m_alloc_fails;
+    taken = records_out;
+    hard_rec = '0;
+    for (int n = 0; n < 14; n++) begin
+      if (n == 2) begin
+        hard_seq = drv_seq & 255;
+      end
+      gate(0, (n == 2) ? bound : ITER_GLOBAL_TOP, 0);
+    end
+    wait_drain();
+    if (m_alloc_fails != fails || m_reclaims - reclaims != int'(ended)) begin
+      fail($sformatf(
+           "hard sector case: %0d reclaims and %0d failed allocations",
+           m_reclaims - reclaims,
+           m_alloc_fails - fails
+           ));
+    end
+    if (!hard_rec.has_data || hard_rec.partial != ended ||
+        int'(hard_rec.global_iters) != iterations) begin
+      fail($sformatf(
+           "hard sector record: has_data %0b partial %0b global iterations %0d",
+           hard_rec.has_data,
+           hard_rec.partial,
+           hard_rec.global_iters
+           ));
+    end
+    $display("tb_sbuf: clock %0d: hard sector took %0d global iterations, %0d records out", cycle,
+             hard_rec.global_iters, records_out - taken);
+    hard_seq = -1;
+  endtask
+
   task automatic wait_drain();
     int guard;
     guard = 0;
@@ -1006,6 +1106,11 @@ module tb_sbuf;
         wait_drain();
         $display("tb_sbuf: clock %0d: %0d gates, %0d records out, %0d reclaims", cycle, gates,
                  records_out, m_reclaims);
+
+        hard_sector(HARD_BOUND, HARD_BOUND, 1'b0);
+        if (SLOTS < 4) begin
+          hard_sector(HARD_BOUND + 1, HARD_BOUND, 1'b1);
+        end
 
         $display("tb_sbuf: clock %0d: buffer full of sectors that exhaust six iterations", cycle);
         converge_pct = 0;
