@@ -54,7 +54,8 @@ sources.
      - Kind
      - Result
    * - Every slot part and result entry has one owner or none, records leave
-       in order, no record is lost or duplicated
+       in order, no record is lost or duplicated, a reclaim takes the oldest
+       iterating sector of its clock
      - ``dsg_sbuf``
      - ``sbuf_bmc``
      - smtbmc bitwuzla
@@ -202,7 +203,8 @@ Concurrent assertions
 
 The properties of the units also stand as concurrent assertions at the end of
 each module, which the simulator checks wherever the unit is simulated:
-``slot_iteration_bound`` and ``global_iter_bound`` in the buffer,
+``slot_iteration_bound``, ``global_iter_bound`` and ``victim_current`` in the
+buffer,
 ``metric_no_overflow`` in the add-compare-select, ``assert_tap_no_wrap_up``,
 ``assert_tap_no_wrap_down`` and ``assert_constrained_held`` in the equalizer,
 and ``set_changes_only_on_load`` and ``load_only_when_idle`` in the register
