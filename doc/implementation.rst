@@ -414,6 +414,10 @@ not by an exception.
        only go stale in a clock in which a sector starts or stops iterating,
        and neither can happen in a clock that reclaims. The assertion
        ``victim_current`` checks this in simulation and in ``sbuf_bmc``.
+       After the change, ``bash tools/synth.sh large dsg_sbuf`` gives +1 ps
+       by the estimate and -208 ps ideal (small build: +61 and -133), and
+       the worst paths start at the ``cap_req`` port with its full input
+       budget and end in the record queue.
    * - ``dsg_det_acs``: ``metric`` to ``delta``
      - add, compare, select of the gap and saturation to ``REL_MAX``
      - missed by 28 ps by the estimate (``dsg_det`` alone, large build),
@@ -437,7 +441,9 @@ row select of both RAM wrappers are padded to a power of two with entries that
 read as zero. The decoder's tables of 144 block columns are read through an
 index that is forced to 0 past the last column, and its pending flags are
 padded to 256 entries. Elaboration (``make elab``) reports no read past the
-end of an array in either build.
+end of an array in either build. The bound adds a compare on the decoder's
+write-back read address, and ``bash tools/synth.sh large dsg_ldpc`` still
+gives +438 ps by the estimate and +238 ps ideal.
 
 Layout of one unit
 ------------------
