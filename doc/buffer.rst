@@ -281,8 +281,8 @@ Lending iteration time
 A sector that converges early leaves the detector and the decoder to the
 others, so a hard sector takes its later iterations in the time that its
 neighbours do not use. The grant order decides who waits. First passes and
-first runs go ahead, so that a neighbour is never held behind the hard
-sector's later iterations and frees its slot in time for the capture that
+first runs go ahead, so that a neighbour waits at most for one later pass or
+run that has already started, and frees its slot in time for the capture that
 needs it. With three slots that is not enough, because a neighbour must free
 its slot within one sector time of becoming ready (7,664 clocks of work in
 9,216). A later pass that starts just before a first pass becomes ready would
@@ -295,7 +295,7 @@ The schedules below are replayed clock by clock by the schedule model
 sector in the large build and 9,216 in the small, with back-to-back sectors
 whose first beats come every T and whose captures last T clocks. A detector
 pass takes 2,470 clocks in the large build and 4,774 in the small (the large
-build's budget with its segment doubled, against 4,727 measured), and a
+build's budget with the segment doubled, above the 4,727 clocks measured), and a
 decoder run of four local iterations takes 290 + 4 x 650 = 2,890 clocks. A
 record is taken for the stream once it is finished and the one before it has
 streamed, at 1,024 clocks a record (a 450 MHz host clock). A pass or run is
