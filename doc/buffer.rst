@@ -301,7 +301,8 @@ record is taken for the stream once it is finished and the one before it has
 streamed, at 1,024 clocks a record (a 450 MHz host clock). A pass or run is
 given by the clock of its ``start`` and the clock of its ``done``, counted
 from the first beat of sector 0. You can replay each case with
-``python3 dv/model/schedule.py --verbose``. Its exit code is 1 if
+``python3 dv/model/schedule.py --verbose``, and the test ``schedule_model``
+runs it in the suite. Its exit code is 1 if
 back-to-back sectors wait in either build, if the large build's hard sector
 takes fewer than six global iterations or any neighbour is ended early, or if
 a sector leaves without data when every sector exhausts its iterations.
