@@ -615,15 +615,18 @@ a draining decoder run), that the oldest record is offered first, that a
 reclaim takes the oldest iterating sector of its own clock (the victim is
 chosen a clock ahead), and that no sector exceeds its global iteration bound. The harness checks that records are
 taken in sequence order, once each, and never more than four ahead of the
-accepted gates. The same properties run as concurrent assertions in both
+accepted gates. It also checks every grant at the ``start`` ports: no later
+pass or run starts when a first one was ready in the clock of the decision,
+and, with the harness's two slots, no later pass starts when a first pass was
+pending and no pass had ended in the clock before. The same properties run as concurrent assertions in both
 simulators.
 
 The ``bmc`` task is bounded at depth 20 from reset with smtbmc and bitwuzla,
 which covers three captures, a reclaim of a sector on the decoder and the
 record that follows. The ``cover`` task shows, within the same depth, a
 detector cancel, a decoder cancel, a partial record, a record with reason
-``END_RECLAIMED``, a record with full data, an ``alloc_fail``, a refused gate
-and a release. Reset is applied only in the first clock of the proof, and a
+``END_RECLAIMED``, a record with full data, an ``alloc_fail``, a refused gate,
+a release, a later pass, and a later pass held back from an idle detector. Reset is applied only in the first clock of the proof, and a
 reset in mid-traffic is covered by the buffer testbench alone. A run of the
 same task at depth 24 also passed, but it takes about 11 minutes on a loaded
 machine, which is past the runner's limit. An unbounded proof with abc pdr

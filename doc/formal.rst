@@ -55,14 +55,15 @@ sources.
      - Result
    * - Every slot part and result entry has one owner or none, records leave
        in order, no record is lost or duplicated, a reclaim takes the oldest
-       iterating sector of its clock
+       iterating sector of its clock, grants put first passes and runs ahead
+       and hold later passes while a first pass is pending
      - ``dsg_sbuf``
      - ``sbuf_bmc``
      - smtbmc bitwuzla
      - bounded, depth 20
      - PASS
-   * - Reclaim, cancels, refusals, a failed allocation and a release are
-       reachable in the buffer harness
+   * - Reclaim, cancels, refusals, a failed allocation, a release, a later
+       pass and a later pass held back are reachable in the buffer harness
      - ``dsg_sbuf``
      - ``sbuf_cover``
      - smtbmc bitwuzla

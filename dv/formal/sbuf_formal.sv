@@ -326,6 +326,31 @@ module sbuf_formal
     end
   end
 
+  // Grants follow the order: first passes and runs ahead of later ones, and with fewer than four
+  // slots no later pass while a first pass is pending, except right after a pass ended
+  logic [FCFG.slots-1:0] det_first_q;
+  logic [FCFG.slots-1:0] dec_first_q;
+  logic                  hold_q;
+  logic                  det_started_later;
+  logic                  dec_started_later;
+
+  always_ff @(posedge clk) begin
+    det_first_q <= dut.u_sched.det_first;
+    dec_first_q <= dut.u_sched.dec_first;
+    hold_q      <= dut.u_sched.first_pending && !dut.u_sched.det_ended;
+  end
+
+  assign det_started_later = det_req.start && (det_req.desc.global_iter != '0);
+  assign dec_started_later = dec_req.start && (dec_req.desc.global_iter != '0);
+
+  always_comb begin
+    if (rst_n && started) begin
+      assert (!det_started_later || (det_first_q == '0));
+      assert (!dec_started_later || (dec_first_q == '0));
+      assert (!det_started_later || !hold_q);
+    end
+  end
+
   // Scenarios the bounded proof must reach
   always_comb begin
     if (rst_n) begin
@@ -337,6 +362,9 @@ module sbuf_formal
       cover (cap_rsp.alloc_fail);
       cover (cap_rsp.refuse);
       cover (rec_release);
+      cover (det_started_later);
+      cover (dut.u_sched.hold_later && !det_req.start && !det_busy &&
+             (dut.u_sched.det_ready != '0) && (dut.u_sched.det_first == '0));
     end
   end
 
