@@ -506,6 +506,200 @@ iteration, during its second pass. Because first passes and first runs go
 ahead, no sector leaves without data. Once the captures stop, the last sectors
 of the burst take all six iterations, and they set the worst latency.
 
+In these two tables, 12 sectors come back to back. A cancelled decoder run
+ends two clocks after the reclaim, unless it is within 151 clocks of its end,
+where its write-back has started and it finishes.
+
+.. list-table:: Every sector exhausts its iterations, large build
+   :header-rows: 1
+
+   * - Sector
+     - First beat
+     - Detector passes
+     - Decoder runs
+     - End
+     - Record taken
+     - Latency
+   * - 0
+     - 0
+     - 4,610-7,080, 11,690-14,160
+     - 7,082-9,972, 14,581-17,471
+     - reclaimed at 18,432, 2 global
+     - 18,433
+     - 18,433
+   * - 1
+     - 4,608
+     - 9,218-11,688, 16,634-19,104
+     - 11,690-14,580, 20,363-23,042
+     - reclaimed at 23,042, 1 global
+     - 23,043
+     - 18,435
+   * - 2
+     - 9,216
+     - 14,162-16,632, 21,578-24,048
+     - 17,472-20,362, 25,933-27,650
+     - reclaimed at 27,650, 1 global
+     - 27,651
+     - 18,435
+   * - 3
+     - 13,824
+     - 19,106-21,576, 26,522-28,992
+     - 23,042-25,932, 30,541-32,258
+     - reclaimed at 32,258, 1 global
+     - 32,259
+     - 18,435
+   * - 4
+     - 18,432
+     - 24,050-26,520, 31,466-33,936
+     - 27,650-30,540, 35,149-36,866
+     - reclaimed at 36,866, 1 global
+     - 36,867
+     - 18,435
+   * - 5
+     - 23,040
+     - 28,994-31,464, 36,410-38,880
+     - 32,258-35,148, 39,757-41,474
+     - reclaimed at 41,474, 1 global
+     - 41,475
+     - 18,435
+   * - 6
+     - 27,648
+     - 33,938-36,408, 41,354-43,824
+     - 36,866-39,756, 44,365-46,082
+     - reclaimed at 46,082, 1 global
+     - 46,083
+     - 18,435
+   * - 7
+     - 32,256
+     - 38,882-41,352, 48,770-50,689
+     - 41,474-44,364
+     - reclaimed at 50,688, 1 global
+     - 50,689
+     - 18,433
+   * - 8
+     - 36,864
+     - 43,826-46,296, 53,165-55,635, 60,581-63,051, 67,997-70,467, 75,413-77,883, 82,829-85,299
+     - 46,298-49,188, 56,056-58,946, 64,729-67,619, 70,511-73,401, 79,184-82,074, 87,857-90,747
+     - done at 90,747, 6 global
+     - 90,748
+     - 53,884
+   * - 9
+     - 41,472
+     - 46,298-48,768, 58,109-60,579, 65,525-67,995, 77,885-80,355, 85,301-87,771, 93,640-96,110
+     - 49,189-52,079, 61,838-64,728, 73,402-76,292, 82,075-84,965, 90,748-93,638, 96,530-99,420
+     - done at 99,420, 6 global
+     - 99,421
+     - 57,949
+   * - 10
+     - 46,080
+     - 50,693-53,163, 63,053-65,523, 72,941-75,411, 80,357-82,827, 87,858-90,328, 96,531-99,001
+     - 53,165-56,055, 67,620-70,510, 76,293-79,183, 84,966-87,856, 93,639-96,529, 99,421-102,311
+     - done at 102,311, 6 global
+     - 102,312
+     - 56,232
+   * - 11
+     - 50,688
+     - 55,637-58,107, 70,469-72,939, 105,204-107,674, 110,568-113,038, 115,932-118,402, 121,296-123,766
+     - 58,947-61,837, 102,312-105,202, 107,676-110,566, 113,040-115,930, 118,404-121,294, 123,768-126,658
+     - done at 126,658, 6 global
+     - 126,659
+     - 75,971
+
+.. list-table:: Every sector exhausts its iterations, small build
+   :header-rows: 1
+
+   * - Sector
+     - First beat
+     - Detector passes
+     - Decoder runs
+     - End
+     - Record taken
+     - Latency
+   * - 0
+     - 0
+     - 9,218-13,992, 23,210-27,649
+     - 13,994-16,884
+     - reclaimed at 27,648, 1 global
+     - 27,649
+     - 27,649
+   * - 1
+     - 9,216
+     - 18,434-23,208, 32,429-36,865
+     - 23,210-26,100
+     - reclaimed at 36,864, 1 global
+     - 36,865
+     - 27,649
+   * - 2
+     - 18,432
+     - 27,653-32,427, 41,645-46,081
+     - 32,429-35,319
+     - reclaimed at 46,080, 1 global
+     - 46,081
+     - 27,649
+   * - 3
+     - 27,648
+     - 36,869-41,643, 50,861-55,297
+     - 41,645-44,535
+     - reclaimed at 55,296, 1 global
+     - 55,297
+     - 27,649
+   * - 4
+     - 36,864
+     - 46,085-50,859, 60,077-64,513
+     - 50,861-53,751
+     - reclaimed at 64,512, 1 global
+     - 64,513
+     - 27,649
+   * - 5
+     - 46,080
+     - 55,301-60,075, 69,293-73,729
+     - 60,077-62,967
+     - reclaimed at 73,728, 1 global
+     - 73,729
+     - 27,649
+   * - 6
+     - 55,296
+     - 64,517-69,291, 78,509-82,945
+     - 69,293-72,183
+     - reclaimed at 82,944, 1 global
+     - 82,945
+     - 27,649
+   * - 7
+     - 64,512
+     - 73,733-78,507, 87,725-92,161
+     - 78,509-81,399
+     - reclaimed at 92,160, 1 global
+     - 92,161
+     - 27,649
+   * - 8
+     - 73,728
+     - 82,949-87,723, 96,941-101,377
+     - 87,725-90,615
+     - reclaimed at 101,376, 1 global
+     - 101,377
+     - 27,649
+   * - 9
+     - 82,944
+     - 92,165-96,939, 106,157-110,931, 115,709-120,483, 125,261-130,035, 134,813-139,587, 144,365-149,139
+     - 96,941-99,831, 110,933-113,823, 120,485-123,375, 130,037-132,927, 139,589-142,479, 149,141-152,031
+     - done at 152,031, 6 global
+     - 152,032
+     - 69,088
+   * - 10
+     - 92,160
+     - 101,381-106,155, 120,485-125,259, 130,037-134,811, 139,589-144,363, 149,141-153,915, 158,693-163,467
+     - 106,157-109,047, 125,261-128,151, 134,813-137,703, 144,365-147,255, 153,917-156,807, 163,469-166,359
+     - done at 166,359, 6 global
+     - 166,360
+     - 74,200
+   * - 11
+     - 101,376
+     - 110,933-115,707, 153,917-158,691, 163,469-168,243, 171,137-175,911, 178,805-183,579, 186,473-191,247
+     - 115,709-118,599, 158,693-161,583, 168,245-171,135, 175,913-178,803, 183,581-186,471, 191,249-194,139
+     - done at 194,139, 6 global
+     - 194,140
+     - 92,764
+
 .. list-table:: Replayed cases, 16 sectors, hard sector at sector 2
    :header-rows: 1
 
