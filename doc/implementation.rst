@@ -410,9 +410,11 @@ not by an exception.
        finish ports
      - -394 ps ideal (``dsg_sbuf`` alone, large build)
      - The reclaim victim is kept in a register that is updated every
-       clock, so that a reclaim writes its record from flops. A victim can
-       only go stale in a clock in which a sector starts or stops iterating,
-       and neither can happen in a clock that reclaims. The assertion
+       clock, so that a reclaim writes its record from flops. The register
+       differs from the oldest iterating sector of the current clock only
+       after a sector has stopped iterating, which leaves a slot free so
+       that no reclaim takes place, or after one has started, which is
+       younger than every other. The assertion
        ``victim_current`` checks this in simulation and in ``sbuf_bmc``.
        After the change, ``bash tools/synth.sh large dsg_sbuf`` gives +1 ps
        by the estimate and -208 ps ideal (small build: +61 and -133), and
