@@ -99,12 +99,27 @@ Scheduling
 A sector is ready for the detector from the second clock after its last beat,
 and from the clock after a decoder run that returns it ends. It is ready for
 the decoder from the clock after its detector pass ends. In every clock in
-which the detector is idle, the buffer grants it the oldest ready sector (the
-lowest sequence number, taken modulo 256 over the 16 outstanding records), and
-the same for the decoder. The grant is visible one clock after it is decided,
-as ``start`` with the slot and the descriptor (and the entry, for the
-decoder). No grant is made in the clock of a ``first``, so that a slot that is
-reclaimed in that clock is never granted.
+which a unit is idle, the buffer grants it one ready sector, chosen in this
+order:
+
+1. A sector in its first global iteration (``desc.global_iter`` = 0) goes
+   ahead of every sector in a later one.
+2. Among sectors of the same kind, the oldest goes first (the lowest sequence
+   number, taken modulo 256 over the 16 outstanding records).
+
+In the small build, and in any build with fewer than four slots, the detector
+also holds back later passes. While a first pass is pending, a sector in a
+later global iteration is granted the detector only in the clock after a
+detector pass has ended with ``done``. A first pass is pending from the clock
+after the first beat of a capture that was given a slot until that sector's
+first pass is granted. The decoder has no such hold. The large build has none
+either, so there a later pass takes the detector whenever no first pass is
+ready.
+
+The grant is visible one clock after it is decided, as ``start`` with the slot
+and the descriptor (and the entry, for the decoder). No grant is made in the
+clock of a ``first``, so that a slot that is reclaimed in that clock is never
+granted.
 
 A pass or run that has started is not interrupted, except by reclaim. The
 detector is idle when the buffer has no pass outstanding and ``busy`` is low.
@@ -260,23 +275,471 @@ in progress ends without its status word. The channel domain is reset with it
 from sequence number 0. No record is taken from the buffer while the crossing
 is in reset.
 
-Six global iterations at the top zone
--------------------------------------
+Lending iteration time
+----------------------
 
-At the top zone of the large build T = 4,608 clocks, a detector pass takes at
-most 2,470 clocks and a decoder run of four local iterations at most
-290 + 4 x 650 = 2,890 clocks. Sectors arrive one every T, so in every T the
-detector is free for at least 2,138 clocks and the decoder for at least 1,718.
-A hard sector among neighbours that each need one pass and one run gets only
-that spare time. Its five extra decoder runs need 5 x 2,890 = 14,450 clocks,
-which at 1,718 spare clocks a T takes about 8.4 T, so the sector is done about
-10 T after its capture. Ten newer sectors are captured meanwhile, and each
-holds an entry until its record has streamed, which is why the large build has
-12 entries. In this schedule each neighbour has freed its slot before the
-sector three behind it arrives, so four slots give every capture a free slot
-and the hard sector is never reclaimed.
+A sector that converges early leaves the detector and the decoder to the
+others, so a hard sector takes its later iterations in the time that its
+neighbours do not use. The grant order decides who waits. First passes and
+first runs go ahead, so that a neighbour waits at most for one later pass or
+run that has already started, and frees its slot in time for the capture that
+needs it. With three slots that is not enough, because a neighbour must free
+its slot within one sector time of becoming ready (7,664 clocks of work in
+9,216). A later pass that starts just before a first pass becomes ready would
+delay it by up to a whole pass. The hold of the small build lets a later pass
+start only right after another pass. Each such pass then delays the next first
+pass by about 336 clocks more, against a slack of 1,552 clocks.
 
-The records of the ten neighbours wait behind the hard sector and then drain at
+The schedules below are replayed clock by clock by the schedule model
+``dv/model/schedule.py`` at the top zone. It takes T = 4,608 clocks per
+sector in the large build and 9,216 in the small, with back-to-back sectors
+whose first beats come every T and whose captures last T clocks. A detector
+pass takes 2,470 clocks in the large build and 4,774 in the small (the large
+build's budget with the segment doubled, above the 4,727 clocks measured), and a
+decoder run of four local iterations takes 290 + 4 x 650 = 2,890 clocks. A
+record is taken for the stream once it is finished and the one before it has
+streamed, at 1,024 clocks a record (a 450 MHz host clock). A pass or run is
+given by the clock of its ``start`` and the clock of its ``done``, counted
+from the first beat of sector 0. You can replay each case with
+``python3 dv/model/schedule.py --verbose``, and the test ``schedule_model``
+runs it in the suite. Its exit code is 1 if
+back-to-back sectors wait in either build, if the large build's hard sector
+takes fewer than six global iterations or any neighbour is ended early, or if
+a sector leaves without data when every sector exhausts its iterations.
+
+Back-to-back sectors that converge in one iteration never wait for a unit in
+either build. Every sector n runs as follows:
+
+.. list-table:: Back-to-back sectors
+   :header-rows: 1
+
+   * - Build
+     - First beat
+     - Detector pass
+     - Decoder run
+     - Record taken
+     - Latency
+   * - Large
+     - 4,608 n
+     - 4,608 n + 4,610 to + 7,080
+     - + 7,082 to + 9,972
+     - + 9,973
+     - 9,973 clocks (2.16 T)
+   * - Small
+     - 9,216 n
+     - 9,216 n + 9,218 to + 13,992
+     - + 13,994 to + 16,884
+     - + 16,885
+     - 16,885 clocks (1.83 T)
+
+In the large build, sector 2 below takes six global iterations of four local
+iterations each, and every neighbour converges in its first. No neighbour is
+reclaimed or refused a slot, and at most 11 of the 12 entries are in use
+(also with a 125 MHz host clock). Each neighbour frees its slot before the
+sector three behind it arrives. The schedule is the same under oldest-first
+grants.
+
+.. list-table:: One hard sector among neighbours, large build
+   :header-rows: 1
+
+   * - Sector
+     - First beat
+     - Detector passes
+     - Decoder runs
+     - Record taken
+     - Latency
+   * - 0
+     - 0
+     - 4,610-7,080
+     - 7,082-9,972
+     - 9,973
+     - 9,973
+   * - 1
+     - 4,608
+     - 9,218-11,688
+     - 11,690-14,580
+     - 14,581
+     - 9,973
+   * - 2
+     - 9,216
+     - 13,826-16,296, 20,906-23,376, 26,689-29,159, 34,730-37,200,
+       41,144-43,614, 48,560-51,030
+     - 16,298-19,188, 23,797-26,687, 29,579-32,469, 38,252-41,142,
+       44,034-46,924, 52,707-55,597
+     - 55,598
+     - 46,382 (10.07 T)
+   * - 3
+     - 13,824
+     - 18,434-20,904
+     - 20,906-23,796
+     - 56,622
+     - 42,798
+   * - 4
+     - 18,432
+     - 23,378-25,848
+     - 26,688-29,578
+     - 57,646
+     - 39,214
+   * - 5
+     - 23,040
+     - 29,161-31,631
+     - 32,470-35,360
+     - 58,670
+     - 35,630
+   * - 6
+     - 27,648
+     - 32,258-34,728
+     - 35,361-38,251
+     - 59,694
+     - 32,046
+   * - 7
+     - 32,256
+     - 37,202-39,672
+     - 41,143-44,033
+     - 60,718
+     - 28,462
+   * - 8
+     - 36,864
+     - 43,616-46,086
+     - 46,925-49,815
+     - 61,742
+     - 24,878
+   * - 9
+     - 41,472
+     - 46,088-48,558
+     - 49,816-52,706
+     - 62,766
+     - 21,294
+   * - 10
+     - 46,080
+     - 51,032-53,502
+     - 55,598-58,488
+     - 63,790
+     - 17,710
+   * - 11
+     - 50,688
+     - 55,298-57,768
+     - 58,489-61,379
+     - 64,814
+     - 14,126
+   * - 12
+     - 55,296
+     - 59,906-62,376
+     - 62,378-65,268
+     - 65,838
+     - 10,542
+
+With its three slots and six entries, the small build lets the hard sector take
+four global iterations without a neighbour being reclaimed or refused. A fifth
+iteration keeps six records outstanding behind the hard sector, so the capture
+that follows finds no free entry and fails with ``END_NO_SLOT``. Under
+oldest-first grants the small build allows only two. There the hard sector's
+third pass starts at clock 35,318, before sector 3 is ready at 36,866, sector 3
+holds its slot until 47,760, and the capture of sector 5 at 46,080 reclaims the
+hard sector.
+
+.. list-table:: One hard sector with four global iterations, small build
+   :header-rows: 1
+
+   * - Sector
+     - First beat
+     - Detector passes
+     - Decoder runs
+     - Record taken
+     - Latency
+   * - 0
+     - 0
+     - 9,218-13,992
+     - 13,994-16,884
+     - 16,885
+     - 16,885
+   * - 1
+     - 9,216
+     - 18,434-23,208
+     - 23,210-26,100
+     - 26,101
+     - 16,885
+   * - 2
+     - 18,432
+     - 27,650-32,424, 41,642-46,416, 51,194-55,968, 60,746-65,520
+     - 32,426-35,316, 46,418-49,308, 55,970-58,860, 65,522-68,412
+     - 68,413
+     - 49,981 (5.42 T)
+   * - 3
+     - 27,648
+     - 36,866-41,640
+     - 41,642-44,532
+     - 69,437
+     - 41,789
+   * - 4
+     - 36,864
+     - 46,418-51,192
+     - 51,194-54,084
+     - 70,461
+     - 33,597
+   * - 5
+     - 46,080
+     - 55,970-60,744
+     - 60,746-63,636
+     - 71,485
+     - 25,405
+   * - 6
+     - 55,296
+     - 65,522-70,296
+     - 70,298-73,188
+     - 73,189
+     - 17,893
+   * - 7
+     - 64,512
+     - 73,730-78,504
+     - 78,506-81,396
+     - 81,397
+     - 16,885
+
+When every sector exhausts its six iterations, the buffer stays full and each
+capture reclaims the oldest sector. In the large build, each sector is
+reclaimed at the first beat of the sector four behind it, 4 T after its own,
+and leaves with one complete iteration (two for the first sector of the
+burst), because its second run or pass is cancelled. In the small
+build each sector is reclaimed 3 T after its first beat with one complete
+iteration, during its second pass. Because first passes and first runs go
+ahead, no sector leaves without data. Once the captures stop, the last sectors
+of the burst take all six iterations, and they set the worst latency.
+
+In these two tables, 12 sectors come back to back. A cancelled decoder run
+ends two clocks after the reclaim, unless it is within 151 clocks of its end,
+where its write-back has started and it finishes.
+
+.. list-table:: Every sector exhausts its iterations, large build
+   :header-rows: 1
+
+   * - Sector
+     - First beat
+     - Detector passes
+     - Decoder runs
+     - End
+     - Record taken
+     - Latency
+   * - 0
+     - 0
+     - 4,610-7,080, 11,690-14,160
+     - 7,082-9,972, 14,581-17,471
+     - reclaimed at 18,432, 2 global
+     - 18,433
+     - 18,433
+   * - 1
+     - 4,608
+     - 9,218-11,688, 16,634-19,104
+     - 11,690-14,580, 20,363-23,042
+     - reclaimed at 23,042, 1 global
+     - 23,043
+     - 18,435
+   * - 2
+     - 9,216
+     - 14,162-16,632, 21,578-24,048
+     - 17,472-20,362, 25,933-27,650
+     - reclaimed at 27,650, 1 global
+     - 27,651
+     - 18,435
+   * - 3
+     - 13,824
+     - 19,106-21,576, 26,522-28,992
+     - 23,042-25,932, 30,541-32,258
+     - reclaimed at 32,258, 1 global
+     - 32,259
+     - 18,435
+   * - 4
+     - 18,432
+     - 24,050-26,520, 31,466-33,936
+     - 27,650-30,540, 35,149-36,866
+     - reclaimed at 36,866, 1 global
+     - 36,867
+     - 18,435
+   * - 5
+     - 23,040
+     - 28,994-31,464, 36,410-38,880
+     - 32,258-35,148, 39,757-41,474
+     - reclaimed at 41,474, 1 global
+     - 41,475
+     - 18,435
+   * - 6
+     - 27,648
+     - 33,938-36,408, 41,354-43,824
+     - 36,866-39,756, 44,365-46,082
+     - reclaimed at 46,082, 1 global
+     - 46,083
+     - 18,435
+   * - 7
+     - 32,256
+     - 38,882-41,352, 48,770-50,689
+     - 41,474-44,364
+     - reclaimed at 50,688, 1 global
+     - 50,689
+     - 18,433
+   * - 8
+     - 36,864
+     - 43,826-46,296, 53,165-55,635, 60,581-63,051, 67,997-70,467, 75,413-77,883, 82,829-85,299
+     - 46,298-49,188, 56,056-58,946, 64,729-67,619, 70,511-73,401, 79,184-82,074, 87,857-90,747
+     - done at 90,747, 6 global
+     - 90,748
+     - 53,884
+   * - 9
+     - 41,472
+     - 46,298-48,768, 58,109-60,579, 65,525-67,995, 77,885-80,355, 85,301-87,771, 93,640-96,110
+     - 49,189-52,079, 61,838-64,728, 73,402-76,292, 82,075-84,965, 90,748-93,638, 96,530-99,420
+     - done at 99,420, 6 global
+     - 99,421
+     - 57,949
+   * - 10
+     - 46,080
+     - 50,693-53,163, 63,053-65,523, 72,941-75,411, 80,357-82,827, 87,858-90,328, 96,531-99,001
+     - 53,165-56,055, 67,620-70,510, 76,293-79,183, 84,966-87,856, 93,639-96,529, 99,421-102,311
+     - done at 102,311, 6 global
+     - 102,312
+     - 56,232
+   * - 11
+     - 50,688
+     - 55,637-58,107, 70,469-72,939, 105,204-107,674, 110,568-113,038, 115,932-118,402, 121,296-123,766
+     - 58,947-61,837, 102,312-105,202, 107,676-110,566, 113,040-115,930, 118,404-121,294, 123,768-126,658
+     - done at 126,658, 6 global
+     - 126,659
+     - 75,971
+
+.. list-table:: Every sector exhausts its iterations, small build
+   :header-rows: 1
+
+   * - Sector
+     - First beat
+     - Detector passes
+     - Decoder runs
+     - End
+     - Record taken
+     - Latency
+   * - 0
+     - 0
+     - 9,218-13,992, 23,210-27,649
+     - 13,994-16,884
+     - reclaimed at 27,648, 1 global
+     - 27,649
+     - 27,649
+   * - 1
+     - 9,216
+     - 18,434-23,208, 32,429-36,865
+     - 23,210-26,100
+     - reclaimed at 36,864, 1 global
+     - 36,865
+     - 27,649
+   * - 2
+     - 18,432
+     - 27,653-32,427, 41,645-46,081
+     - 32,429-35,319
+     - reclaimed at 46,080, 1 global
+     - 46,081
+     - 27,649
+   * - 3
+     - 27,648
+     - 36,869-41,643, 50,861-55,297
+     - 41,645-44,535
+     - reclaimed at 55,296, 1 global
+     - 55,297
+     - 27,649
+   * - 4
+     - 36,864
+     - 46,085-50,859, 60,077-64,513
+     - 50,861-53,751
+     - reclaimed at 64,512, 1 global
+     - 64,513
+     - 27,649
+   * - 5
+     - 46,080
+     - 55,301-60,075, 69,293-73,729
+     - 60,077-62,967
+     - reclaimed at 73,728, 1 global
+     - 73,729
+     - 27,649
+   * - 6
+     - 55,296
+     - 64,517-69,291, 78,509-82,945
+     - 69,293-72,183
+     - reclaimed at 82,944, 1 global
+     - 82,945
+     - 27,649
+   * - 7
+     - 64,512
+     - 73,733-78,507, 87,725-92,161
+     - 78,509-81,399
+     - reclaimed at 92,160, 1 global
+     - 92,161
+     - 27,649
+   * - 8
+     - 73,728
+     - 82,949-87,723, 96,941-101,377
+     - 87,725-90,615
+     - reclaimed at 101,376, 1 global
+     - 101,377
+     - 27,649
+   * - 9
+     - 82,944
+     - 92,165-96,939, 106,157-110,931, 115,709-120,483, 125,261-130,035, 134,813-139,587, 144,365-149,139
+     - 96,941-99,831, 110,933-113,823, 120,485-123,375, 130,037-132,927, 139,589-142,479, 149,141-152,031
+     - done at 152,031, 6 global
+     - 152,032
+     - 69,088
+   * - 10
+     - 92,160
+     - 101,381-106,155, 120,485-125,259, 130,037-134,811, 139,589-144,363, 149,141-153,915, 158,693-163,467
+     - 106,157-109,047, 125,261-128,151, 134,813-137,703, 144,365-147,255, 153,917-156,807, 163,469-166,359
+     - done at 166,359, 6 global
+     - 166,360
+     - 74,200
+   * - 11
+     - 101,376
+     - 110,933-115,707, 153,917-158,691, 163,469-168,243, 171,137-175,911, 178,805-183,579, 186,473-191,247
+     - 115,709-118,599, 158,693-161,583, 168,245-171,135, 175,913-178,803, 183,581-186,471, 191,249-194,139
+     - done at 194,139, 6 global
+     - 194,140
+     - 92,764
+
+.. list-table:: Replayed cases, 16 sectors, hard sector at sector 2
+   :header-rows: 1
+
+   * - Build
+     - Case
+     - Oldest-first
+     - This order
+   * - Large
+     - Back-to-back
+     - 9,973 clocks, no reclaim
+     - 9,973 clocks, no reclaim
+   * - Large
+     - Hard sector, six iterations
+     - 46,382 clocks (10.07 T), no reclaim
+     - 46,382 clocks (10.07 T), no reclaim
+   * - Large
+     - Every sector exhausts
+     - 80,756 clocks (17.53 T), 12 reclaims, none without data
+     - 75,971 clocks (16.49 T), 12 reclaims, none without data
+   * - Small
+     - Back-to-back
+     - 16,885 clocks, no reclaim
+     - 16,885 clocks, no reclaim
+   * - Small
+     - Hard sector, most iterations with every neighbour kept
+     - 2
+     - 4
+   * - Small
+     - Every sector exhausts
+     - 98,884 clocks (10.73 T), 13 reclaims, none without data
+     - 92,764 clocks (10.07 T), 13 reclaims, none without data
+
+The figures are the worst latency from first beat to record taken. Passes and
+runs shorter than the budgets can change the schedule, so
+``python3 dv/model/schedule.py --sweep --build large`` replays the hard sector
+with passes of 1,870 to 2,470 clocks in steps of 150, runs of one to four local
+iterations and the hard sector at sectors 0 to 3. In all 80 replays of each
+order the hard sector takes six global iterations with every neighbour kept.
+
+The records of the neighbours wait behind the hard sector and then drain at
 the host rate. A record is 1,024 stream words, and the backlog drains at the
 host rate less one sector a T:
 
@@ -308,12 +771,24 @@ decoder that finish after random numbers of clocks, and an output side with
 random take and release delays. Sector contents are tagged with their sequence
 number and iteration, so the detector, the decoder and the output side each
 check every word they read. A reference model of the rules above predicts every
-``accept``, ``refuse``, ``alloc_ok``, ``alloc_fail`` and cancel, checks that
-each grant goes to the oldest ready sector, and predicts every record field.
-The test runs random traffic, a buffer full of sectors that all exhaust six
+``accept``, ``refuse``, ``alloc_ok``, ``alloc_fail`` and cancel, checks every
+grant against the grant order and the hold of later passes, and predicts every
+record field. The test runs random traffic, one hard sector among 13
+back-to-back neighbours, a buffer full of sectors that all exhaust six
 global iterations with captures placed in the decoder's write-back, before the
 first decoder run ends and during detector passes, a full record queue, and a
 reset in mid-traffic followed by a gate in the first clock after it.
+
+The hard-sector phase scales the top-zone budgets to the testbench's gate
+period of BEATS + 3 clocks (a pass of 37 clocks and a run of 43 in the large
+build, 69 and 42 in the small), so that the grants meet the same choices as at
+the top zone. Its expected outcome is the schedule model's replay of the same
+timing (``python3 dv/model/schedule.py --testbench``). In the large build the
+hard sector takes six global iterations with no reclaim and no failed
+allocation. In the small build it takes three, the most at that timing, and
+with a bound of four it is reclaimed with the decisions of three. The fixed
+overheads of the short testbench sectors leave a neighbour less slack than at
+the top zone, which is why the small build's figure there is three, not four.
 
 The formatter testbench (``tb_fmt``) feeds records whose entries hold scrambled
 words with a correct CRC, and one with a corrupted bit, computed by the Python
@@ -330,18 +805,22 @@ side that takes, reads, sends and releases at any time. The buffer's own
 ``FORMAL`` checks state that every slot part and entry has exactly one owner or
 none, that every memory request comes from the owner of its part, that every
 outstanding unfinished record has exactly one holder (the capture, one slot or
-a draining decoder run), that the oldest record is offered first, and that no
-sector exceeds its global iteration bound. The harness checks that records are
+a draining decoder run), that the oldest record is offered first, that a
+reclaim takes the oldest iterating sector of its own clock (the victim is
+chosen a clock ahead), and that no sector exceeds its global iteration bound. The harness checks that records are
 taken in sequence order, once each, and never more than four ahead of the
-accepted gates. The same properties run as concurrent assertions in both
+accepted gates. It also checks every grant at the ``start`` ports: no later
+pass or run starts when a first one was ready in the clock of the decision,
+and, with the harness's two slots, no later pass starts when a first pass was
+pending and no pass had ended in the clock before. The same properties run as concurrent assertions in both
 simulators.
 
 The ``bmc`` task is bounded at depth 20 from reset with smtbmc and bitwuzla,
 which covers three captures, a reclaim of a sector on the decoder and the
 record that follows. The ``cover`` task shows, within the same depth, a
 detector cancel, a decoder cancel, a partial record, a record with reason
-``END_RECLAIMED``, a record with full data, an ``alloc_fail``, a refused gate
-and a release. Reset is applied only in the first clock of the proof, and a
+``END_RECLAIMED``, a record with full data, an ``alloc_fail``, a refused gate,
+a release, a later pass, and a later pass held back from an idle detector. Reset is applied only in the first clock of the proof, and a
 reset in mid-traffic is covered by the buffer testbench alone. A run of the
 same task at depth 24 also passed, but it takes about 11 minutes on a loaded
 machine, which is past the runner's limit. An unbounded proof with abc pdr

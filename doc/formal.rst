@@ -54,14 +54,16 @@ sources.
      - Kind
      - Result
    * - Every slot part and result entry has one owner or none, records leave
-       in order, no record is lost or duplicated
+       in order, no record is lost or duplicated, a reclaim takes the oldest
+       iterating sector of its clock, grants put first passes and runs ahead
+       and hold later passes while a first pass is pending
      - ``dsg_sbuf``
      - ``sbuf_bmc``
      - smtbmc bitwuzla
      - bounded, depth 20
      - PASS
-   * - Reclaim, cancels, refusals, a failed allocation and a release are
-       reachable in the buffer harness
+   * - Reclaim, cancels, refusals, a failed allocation, a release, a later
+       pass and a later pass held back are reachable in the buffer harness
      - ``dsg_sbuf``
      - ``sbuf_cover``
      - smtbmc bitwuzla
@@ -202,7 +204,8 @@ Concurrent assertions
 
 The properties of the units also stand as concurrent assertions at the end of
 each module, which the simulator checks wherever the unit is simulated:
-``slot_iteration_bound`` and ``global_iter_bound`` in the buffer,
+``slot_iteration_bound``, ``global_iter_bound`` and ``victim_current`` in the
+buffer,
 ``metric_no_overflow`` in the add-compare-select, ``assert_tap_no_wrap_up``,
 ``assert_tap_no_wrap_down`` and ``assert_constrained_held`` in the equalizer,
 and ``set_changes_only_on_load`` and ``load_only_when_idle`` in the register

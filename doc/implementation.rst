@@ -416,8 +416,17 @@ not by an exception.
      - oldest-slot compare, record select and the write decode of three
        finish ports
      - -394 ps ideal (``dsg_sbuf`` alone, large build)
-     - Keep the reclaim victim in a register that is updated every clock,
-       so that a reclaim writes its record from flops.
+     - The reclaim victim is kept in a register that is updated every
+       clock, so that a reclaim writes its record from flops. The register
+       differs from the oldest iterating sector of the current clock only
+       after a sector has stopped iterating, which leaves a slot free so
+       that no reclaim takes place, or after one has started, which is
+       younger than every other. The assertion
+       ``victim_current`` checks this in simulation and in ``sbuf_bmc``.
+       After the change, ``bash tools/synth.sh large dsg_sbuf`` gives +1 ps
+       by the estimate and -208 ps ideal (small build: +61 and -133), and
+       the worst paths start at the ``cap_req`` port with its full input
+       budget and end in the record queue.
    * - ``dsg_det_acs``: ``metric`` to ``delta``
      - add, compare, select of the gap and saturation to ``REL_MAX``
      - missed by 28 ps by the estimate (``dsg_det`` alone, large build),
@@ -487,6 +496,21 @@ The zone-table read of ``dsg_regs`` was not changed. In these runs its worst
 path, from ``paddr`` through the address decode and the table arbitration to
 the copy counter and the RAM address, has over 130 ps to spare with ideal
 clocks in both builds.
+
+Reads by index
+--------------
+
+Every array that is read with a computed index either has a power-of-two
+number of entries or has its index bounded first, so that simulation and the
+netlist agree for every value the index can take. The buffer's slot arrays
+(three slots in the small build), the banks of the decoder's Q memory and the
+row select of both RAM wrappers are padded to a power of two with entries that
+read as zero. The decoder's tables of 144 block columns are read through an
+index that is forced to 0 past the last column, and its pending flags are
+padded to 256 entries. Elaboration (``make elab``) reports no read past the
+end of an array in either build. The bound adds a compare on the decoder's
+write-back read address, and ``bash tools/synth.sh large dsg_ldpc`` still
+gives +438 ps by the estimate and +238 ps ideal.
 
 Layout of one unit
 ------------------

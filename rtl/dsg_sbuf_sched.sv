@@ -89,10 +89,12 @@ module dsg_sbuf_sched
 
   localparam int unsigned ENTRY_SEL_W = (RESULTS > 1) ? $clog2(RESULTS) : 1;
   localparam int unsigned ENTRY_SPAN = 1 << ENTRY_SEL_W;
+  localparam int unsigned SLOT_SPAN = 1 << SLOT_IDX_W;
   localparam int unsigned FIN_CAP = 0;
   localparam int unsigned FIN_DEC = 1;
   localparam int unsigned FIN_RECLAIM = 2;
   localparam int unsigned QUIET_W = 2;
+  localparam bit HOLD_LATER = SLOTS < 4;
 
   // Record of the sector held by the writer or a slot
   typedef struct packed {
@@ -169,6 +171,17 @@ module dsg_sbuf_sched
         (slot_state[k] inside {SLOT_CAPTURE, SLOT_WAIT_DET, SLOT_ON_DET});
   end
 
+  // Pad the slot arrays to a power of two for reads by index
+  slot_state_e  [SLOT_SPAN-1:0]                  state_span;
+  dsg_desc_t    [SLOT_SPAN-1:0]                  desc_span;
+  sector_info_t [SLOT_SPAN-1:0]                  info_span;
+  logic         [SLOT_SPAN-1:0][ENTRY_IDX_W-1:0] entry_span;
+
+  assign state_span = (SLOT_SPAN * $bits(slot_state_e))'(slot_state);
+  assign desc_span  = (SLOT_SPAN * $bits(dsg_desc_t))'(slot_desc);
+  assign info_span  = (SLOT_SPAN * $bits(sector_info_t))'(slot_info);
+  assign entry_span = (SLOT_SPAN * ENTRY_IDX_W)'(slot_entry);
+
   for (genvar e = 0; e < RESULTS; e++) begin : g_entry_view
     assign entry_dec[e] = entry_owner[e] == ENTRY_DEC;
     assign entry_out[e] = entry_owner[e] == ENTRY_OUT;
@@ -197,9 +210,9 @@ module dsg_sbuf_sched
   assign det_done = det_active && det_rsp.done;
   assign dec_done = dec_active && dec_rsp.done;
   assign dec_done_slot = dec_done && !dec_orphan;
-  assign dec_gi_next = slot_desc[dec_slot].global_iter + ITER_W'(1);
+  assign dec_gi_next = desc_span[dec_slot].global_iter + ITER_W'(1);
   assign dec_finish = dec_done_slot &&
-      (dec_rsp.converged || (dec_gi_next >= slot_desc[dec_slot].iter_global));
+      (dec_rsp.converged || (dec_gi_next >= desc_span[dec_slot].iter_global));
 
   // Pad to a power of two, so that no index reads past the end
   logic [ENTRY_SPAN-1:0] valid_now;
@@ -224,6 +237,7 @@ module dsg_sbuf_sched
   logic                           reclaim;
   logic         [ SLOT_IDX_W-1:0] alloc_slot;
   logic         [ SLOT_IDX_W-1:0] victim;
+  logic         [ SLOT_IDX_W-1:0] victim_next;
   logic                           victim_finishing;
   logic                           victim_on_dec;
   logic                           victim_on_det;
@@ -254,28 +268,41 @@ module dsg_sbuf_sched
   end
 
   assign victim_pick = pick_oldest(victim_mask, slot_seq);
+  assign victim_next = slot_index(victim_pick);
   assign slot_any = |free_mask;
-  assign victim_any = |victim_mask;
   assign alloc_ok = first_now && entry_any && (slot_any || victim_any);
   assign reclaim = alloc_ok && !slot_any;
-  assign alloc_slot = slot_any ? slot_index(free_pick) : slot_index(victim_pick);
-  assign victim = slot_index(victim_pick);
+  assign alloc_slot = slot_any ? slot_index(free_pick) : victim;
+
+  // Choose the victim a clock ahead, so that a reclaim reads its slot from flops.
+  // The choice goes stale only when a sector starts or stops iterating. One that stops leaves a
+  // free slot, and one that starts is younger than every other, so a reclaim, which needs every
+  // slot busy, never takes a stale victim. The assertion victim_current checks this.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      victim     <= '0;
+      victim_any <= 1'b0;
+    end else begin
+      victim     <= victim_next;
+      victim_any <= |victim_mask;
+    end
+  end
 
   // Victim seen after this clock's completions
   assign victim_finishing = dec_finish && (dec_slot == victim);
-  assign victim_on_dec = (slot_state[victim] == SLOT_ON_DEC) && !dec_done_slot;
-  assign victim_on_det = (slot_state[victim] == SLOT_ON_DET) && !det_done;
-  assign victim_has_data = valid_now[ENTRY_SEL_W'(slot_entry[victim])];
+  assign victim_on_dec = (state_span[victim] == SLOT_ON_DEC) && !dec_done_slot;
+  assign victim_on_det = (state_span[victim] == SLOT_ON_DET) && !det_done;
+  assign victim_has_data = valid_now[ENTRY_SEL_W'(entry_span[victim])];
   assign victim_iters = (dec_done_slot && dec_slot == victim) ? dec_gi_next :
-      slot_desc[victim].global_iter;
+      desc_span[victim].global_iter;
 
   always_comb begin
-    victim_info = slot_info[victim];
+    victim_info = info_span[victim];
     if (dec_done_slot && dec_slot == victim) begin
       victim_info.converged   = dec_rsp.converged;
       victim_info.local_iters = dec_rsp.local_iters;
     end
-    if (det_done && det_slot == victim && slot_desc[victim].global_iter == '0) begin
+    if (det_done && det_slot == victim && desc_span[victim].global_iter == '0) begin
       victim_info.sums_applied = det_rsp.sums_applied;
     end
   end
@@ -306,25 +333,25 @@ module dsg_sbuf_sched
         fin_rec[FIN_DEC].global_iters = orphan_rec.global_iters + ITER_W'(1);
       end
     end else begin
-      fin_seq[FIN_DEC] = slot_desc[dec_slot].seq;
-      fin_rec[FIN_DEC].seq = slot_desc[dec_slot].seq;
-      fin_rec[FIN_DEC].zone_id = slot_desc[dec_slot].zone_id;
+      fin_seq[FIN_DEC] = desc_span[dec_slot].seq;
+      fin_rec[FIN_DEC].seq = desc_span[dec_slot].seq;
+      fin_rec[FIN_DEC].zone_id = desc_span[dec_slot].zone_id;
       fin_rec[FIN_DEC].has_data = 1'b1;
       fin_rec[FIN_DEC].entry = dec_entry;
       fin_rec[FIN_DEC].reason = END_OK;
-      fin_rec[FIN_DEC].sm2_framed = slot_info[dec_slot].sm2_framed;
+      fin_rec[FIN_DEC].sm2_framed = info_span[dec_slot].sm2_framed;
       fin_rec[FIN_DEC].converged = dec_rsp.converged;
-      fin_rec[FIN_DEC].sums_applied = slot_info[dec_slot].sums_applied;
+      fin_rec[FIN_DEC].sums_applied = info_span[dec_slot].sums_applied;
       fin_rec[FIN_DEC].global_iters = dec_gi_next;
       fin_rec[FIN_DEC].local_iters = dec_rsp.local_iters;
     end
 
     fin_valid[FIN_RECLAIM] = reclaim && !victim_finishing && !victim_on_dec;
-    fin_seq[FIN_RECLAIM] = slot_desc[victim].seq;
-    fin_rec[FIN_RECLAIM].seq = slot_desc[victim].seq;
-    fin_rec[FIN_RECLAIM].zone_id = slot_desc[victim].zone_id;
+    fin_seq[FIN_RECLAIM] = desc_span[victim].seq;
+    fin_rec[FIN_RECLAIM].seq = desc_span[victim].seq;
+    fin_rec[FIN_RECLAIM].zone_id = desc_span[victim].zone_id;
     fin_rec[FIN_RECLAIM].has_data = victim_has_data;
-    fin_rec[FIN_RECLAIM].entry = slot_entry[victim];
+    fin_rec[FIN_RECLAIM].entry = entry_span[victim];
     fin_rec[FIN_RECLAIM].reason = victim_has_data ? END_OK : END_RECLAIMED;
     fin_rec[FIN_RECLAIM].sm2_framed = victim_info.sm2_framed;
     fin_rec[FIN_RECLAIM].converged = victim_info.converged;
@@ -338,29 +365,57 @@ module dsg_sbuf_sched
   // Grants to the detector and the decoder
   logic [     SLOTS-1:0] det_ready;
   logic [     SLOTS-1:0] dec_ready;
+  logic [     SLOTS-1:0] det_first;
+  logic [     SLOTS-1:0] dec_first;
+  logic [     SLOTS-1:0] det_choice;
+  logic [     SLOTS-1:0] dec_choice;
   logic [     SLOTS-1:0] det_pick;
   logic [     SLOTS-1:0] dec_pick;
+  logic                  first_pending;
+  logic                  det_ended;
+  logic                  hold_later;
   logic                  det_grant;
   logic                  dec_grant;
   logic [SLOT_IDX_W-1:0] det_grant_slot;
   logic [SLOT_IDX_W-1:0] dec_grant_slot;
 
   always_comb begin
+    first_pending = 1'b0;
     for (int k = 0; k < SLOTS; k++) begin
       det_ready[k] = (slot_state[k] == SLOT_WAIT_DET) && !slot_drain[k];
       dec_ready[k] = slot_state[k] == SLOT_WAIT_DEC;
+      det_first[k] = det_ready[k] && (slot_desc[k].global_iter == '0);
+      dec_first[k] = dec_ready[k] && (slot_desc[k].global_iter == '0);
+      first_pending = first_pending || (slot_state[k] == SLOT_CAPTURE) ||
+          ((slot_state[k] == SLOT_WAIT_DET) && (slot_desc[k].global_iter == '0));
     end
   end
 
-  assign det_pick = pick_oldest(det_ready, slot_seq);
-  assign dec_pick = pick_oldest(dec_ready, slot_seq);
+  // With fewer than four slots, a neighbour must free its slot within one sector time of its
+  // first pass becoming ready, and a later pass started just before that would prevent it. Hold
+  // later passes while a first pass is pending, except in the clock after a pass ends.
+  assign hold_later = HOLD_LATER && first_pending && !det_ended;
+
+  // First passes and runs go ahead of later ones, each kind oldest first
+  assign det_choice = (|det_first) ? det_first : (hold_later ? '0 : det_ready);
+  assign dec_choice = (|dec_first) ? dec_first : dec_ready;
+  assign det_pick = pick_oldest(det_choice, slot_seq);
+  assign dec_pick = pick_oldest(dec_choice, slot_seq);
   assign det_grant_slot = slot_index(det_pick);
   assign dec_grant_slot = slot_index(dec_pick);
 
   // Hold grants in the clock of an allocation, so that a reclaimed slot is never granted
-  assign det_grant = (|det_ready) && !det_active && !det_rsp.busy && (det_quiet == '0) &&
+  assign det_grant = (|det_choice) && !det_active && !det_rsp.busy && (det_quiet == '0) &&
       !cap_req.first;
-  assign dec_grant = (|dec_ready) && !dec_active && !dec_rsp.busy && !cap_req.first;
+  assign dec_grant = (|dec_choice) && !dec_active && !dec_rsp.busy && !cap_req.first;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_ended <= 1'b0;
+    end else begin
+      det_ended <= det_done;
+    end
+  end
 
   // Descriptor sampled at open, which reads only the back-end fields of the set
   // verilator lint_off UNUSEDSIGNAL
@@ -468,12 +523,12 @@ module dsg_sbuf_sched
         slot_state[det_grant_slot] <= SLOT_ON_DET;
         det_out.start <= 1'b1;
         det_out.slot <= det_grant_slot;
-        det_out.desc <= slot_desc[det_grant_slot];
+        det_out.desc <= desc_span[det_grant_slot];
       end
       if (det_done) begin
         det_active <= 1'b0;
         slot_state[det_slot] <= SLOT_WAIT_DEC;
-        if (slot_desc[det_slot].global_iter == '0) begin
+        if (desc_span[det_slot].global_iter == '0) begin
           slot_info[det_slot].sums_applied <= det_rsp.sums_applied;
         end
       end
@@ -482,12 +537,12 @@ module dsg_sbuf_sched
       if (dec_grant) begin
         dec_active <= 1'b1;
         dec_slot <= dec_grant_slot;
-        dec_entry <= slot_entry[dec_grant_slot];
+        dec_entry <= entry_span[dec_grant_slot];
         slot_state[dec_grant_slot] <= SLOT_ON_DEC;
         dec_out.start <= 1'b1;
         dec_out.slot <= dec_grant_slot;
-        dec_out.entry <= slot_entry[dec_grant_slot];
-        dec_out.desc <= slot_desc[dec_grant_slot];
+        dec_out.entry <= entry_span[dec_grant_slot];
+        dec_out.desc <= desc_span[dec_grant_slot];
       end
       if (dec_done) begin
         dec_active <= 1'b0;
@@ -521,16 +576,16 @@ module dsg_sbuf_sched
           dec_out.cancel <= 1'b1;
           slot_drain[victim] <= 1'b1;
           orphan_rec <= '0;
-          orphan_rec.seq <= slot_desc[victim].seq;
-          orphan_rec.zone_id <= slot_desc[victim].zone_id;
-          orphan_rec.entry <= slot_entry[victim];
+          orphan_rec.seq <= desc_span[victim].seq;
+          orphan_rec.zone_id <= desc_span[victim].zone_id;
+          orphan_rec.entry <= entry_span[victim];
           orphan_rec.sm2_framed <= victim_info.sm2_framed;
           orphan_rec.sums_applied <= victim_info.sums_applied;
           orphan_rec.converged <= victim_info.converged;
           orphan_rec.local_iters <= victim_info.local_iters;
           orphan_rec.global_iters <= victim_iters;
         end else begin
-          entry_owner[slot_entry[victim]] <= victim_has_data ? ENTRY_OUT : ENTRY_FREE;
+          entry_owner[entry_span[victim]] <= victim_has_data ? ENTRY_OUT : ENTRY_FREE;
         end
         if (victim_on_det) begin
           det_active <= 1'b0;
@@ -634,12 +689,25 @@ module dsg_sbuf_sched
   dec_abort_only_cancelled :
   assert property (@(posedge clk) disable iff (!rst_n) dec_done && dec_rsp.aborted |-> dec_orphan);
 
+  // Reclaim takes the oldest iterating sector of this clock
+  victim_current :
+  assert property (@(posedge clk) disable iff (!rst_n) reclaim |-> victim_any && victim == victim_next);
+
   // Iteration bound
   for (genvar k = 0; k < SLOTS; k++) begin : g_slot_check
     global_iter_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
       slot_busy[k] |-> slot_desc[k].global_iter < ITER_W'(slot_desc[k].iter_global) ||
         slot_desc[k].global_iter == '0);
+  end
+`endif
+
+`ifdef FORMAL
+  // The victim check in the form the proof engine reads
+  always_comb begin
+    if (rst_n) begin
+      assert (!reclaim || (victim_any && victim == victim_next));
+    end
   end
 `endif
 
