@@ -25,10 +25,12 @@ def clip(x, lo, hi):
 
 # Scalar detector, one engine
 
-def scalar_engine(e, engines, y, er, lam, target, sm_tail):
+def scalar_engine(e, engines, y, er, lam, lvl, tables, sm_tail):
     seg = code.CODE_BITS // engines
     b0 = e * seg
-    lvl = [det_model.target_level(*target, j) for j in range(8)]
+    first = max(b0 - 48, 0)
+    c1, c2, bias, ivar, logvar = (tables[name].tolist()
+                                  for name in ("c1", "c2", "bias", "ivar", "logvar"))
     pm = [0] * 16
     if e == 0:
         start = 0
@@ -39,6 +41,7 @@ def scalar_engine(e, engines, y, er, lam, target, sm_tail):
     h = [[0] * 45 for _ in range(16)]
     r = [[0] * 45 for _ in range(16)]
     out = {}
+    hard = {}
     for i in range(seg + 96):
         k = b0 - 48 + i
         if k < 0:
@@ -46,16 +49,18 @@ def scalar_engine(e, engines, y, er, lam, target, sm_tail):
         lam_k = lam[k] if k < code.CODE_BITS else 0
 
         def bm(p):
-            # Branch metric of pattern p at step k, release tables
+            # Branch metric of pattern p at step k
             if k >= code.CODE_BITS:
                 post = 1 if (k - code.CODE_BITS) % 4 < 2 else 0
                 if (p >> 4) != post:
-                    return 8191
+                    return 16383
             n0 = y[k] - lvl[p >> 2]
-            e_val = clip(n0, -127, 127)
-            s_term = 0 if er[k] else (e_val * e_val * 64) >> 10
+            n1 = y[k - 1] - lvl[(p >> 1) & 7] if k - 1 >= first and not er[k - 1] else 0
+            n2 = y[k - 2] - lvl[p & 7] if k - 2 >= first and not er[k - 2] else 0
+            e_val = clip(n0 - ((c1[p] * n1 + c2[p] * n2 + 16) >> 5) - bias[p], -127, 127)
+            s_term = 0 if er[k] else ((e_val * e_val * ivar[p]) >> 10) + logvar[p]
             prior = max(lam_k, 0) if (p >> 4) else max(-lam_k, 0)
-            return min(s_term + prior, 8191)
+            return min(s_term + prior, 16383)
 
         new_pm = [0] * 16
         new_h = [None] * 16
@@ -84,7 +89,65 @@ def scalar_engine(e, engines, y, er, lam, target, sm_tail):
             total = r[best][44] if h[best][44] == 0 else -r[best][44]
             b = k - 48
             out[b] = clip(total - lam[b], -31, 31)
-    return out
+            hard[b] = h[best][44]
+    return out, hard
+
+
+# Scalar statistics and update
+
+def scalar_update(y, er, hard, pass_set, running, desc, engines):
+    seg = code.CODE_BITS // engines
+    lvl = pass_set["level"].tolist()
+    sl = [0] * 8
+    s1 = [0] * 32
+    s2 = [0] * 32
+    sb = [0] * 32
+    sv = [0] * 32
+    for b in range(code.CODE_BITS):
+        if b % seg < 4 or er[b] or er[b - 1] or er[b - 2]:
+            continue
+        p = 0
+        for n in range(5):
+            p = (p << 1) | int(hard[b - n])
+        n0 = y[b] - lvl[p >> 2]
+        n1 = y[b - 1] - lvl[(p >> 1) & 7]
+        n2 = y[b - 2] - lvl[p & 7]
+        pred = (int(pass_set["c1"][p]) * n1 + int(pass_set["c2"][p]) * n2 + 16) >> 5
+        e_val = clip(n0 - pred - int(pass_set["bias"][p]), -127, 127)
+        sl[p >> 2] += n0
+        s1[p] += e_val * n1
+        s2[p] += e_val * n2
+        sb[p] += e_val
+        sv[p] += 16 * e_val * e_val - int(running["var"][p])
+    new = {name: [int(v) for v in running[name]] for name in ("level", "coef1", "coef2",
+                                                                "offset", "var")}
+    if desc["det_level_adapt"]:
+        new["level"] = [clip(new["level"][j] + (sl[j] >> desc["det_mu_level"]), -16384, 16383)
+                        for j in range(8)]
+    if desc["det_np_enable"]:
+        mu = desc["det_mu_coef"]
+        for p in range(32):
+            new["coef1"][p] = clip(new["coef1"][p] + (s1[p] >> mu), -32768, 32767)
+            new["coef2"][p] = clip(new["coef2"][p] + (s2[p] >> mu), -32768, 32767)
+            new["offset"][p] = clip(new["offset"][p] + (sb[p] >> mu), -32768, 32767)
+            new["var"][p] = clip(new["var"][p] + (sv[p] >> desc["det_mu_var"]), 16, 65535)
+    return new
+
+
+# Inverse variance from the chapter's tables and example
+
+CHAPTER_R = [3972, 3745, 3542, 3361, 3197, 3048, 2913, 2789, 2675, 2570, 2473, 2383, 2300, 2222,
+             2149, 2081]
+CHAPTER_G = [11, 33, 54, 73, 92, 109, 126, 142, 157, 172, 186, 200, 213, 226, 238, 250]
+
+
+def scalar_inverse_variance(var, scale):
+    var = int(var)
+    exponent = var.bit_length() - 1
+    f = (var >> (exponent - 4)) & 15
+    ivar = min((scale * CHAPTER_R[f]) >> (exponent + 1), 1023)
+    logvar = min((scale * ((exponent - 4) * 256 + CHAPTER_G[f]) * 355 + (1 << 19)) >> 20, 63)
+    return ivar, logvar
 
 
 # Scalar decoder
@@ -122,12 +185,57 @@ def scalar_decode(chn, iterations, offset):
     return np.array(app)
 
 
+def zero_desc(target, sm_tail):
+    return {"zone_id": 1, "epoch": 1, "target_g0": target[0], "target_g1": target[1],
+            "target_g2": target[2], "det_level": [0] * 8, "det_var_init": 0, "det_mu_coef": 0,
+            "det_mu_level": 0, "det_mu_var": 0, "det_llr_scale": 0, "det_np_enable": 0,
+            "det_level_adapt": 0, "sm_tail": sm_tail, "global_iter": 0}
+
+
+def running_pass_set(running):
+    return {"level": running["level"] >> 8, "c1": running["coef1"] >> 10,
+            "c2": running["coef2"] >> 10, "bias": running["offset"] >> 8,
+            "ivar": running["ivar"], "logvar": running["logvar"]}
+
+
+def states_equal(a, b, copies=True):
+    for name in a:
+        if name == "copies":
+            if copies and a[name].keys() != b[name].keys():
+                return False
+            continue
+        if not np.array_equal(a[name], b[name]):
+            return False
+    return True
+
+
+def compare_engines(model, y, er, lam, lvl, tables, sm_tail, label):
+    # Engines 0 and 15 of the large build, one step at a time
+    hard = np.full(code.CODE_BITS, -1, dtype=np.int64)
+    model_hard = det_model._trellis(y, er, lam, lvl, tables, sm_tail, 16)[1]
+    for e in (0, 15):
+        ref, ref_hard = scalar_engine(e, 16, y.tolist(), er.tolist(), lam.tolist(),
+                                      [int(v) for v in lvl], tables, sm_tail)
+        bits = sorted(ref)
+        wrong = int((model[bits] != np.array([ref[b] for b in bits])).sum())
+        wrong_hard = int((model_hard[bits] != np.array([ref_hard[b] for b in bits])).sum())
+        expect(len(bits) == 2304, f"{label}: engine {e} emits 2,304 LLRs")
+        expect(wrong == 0, f"{label}: engine {e}: {wrong} LLRs differ from the scalar detector")
+        expect(wrong_hard == 0, f"{label}: engine {e}: {wrong_hard} hard decisions differ")
+        print(f"detector: {label}, engine {e}, {len(bits)} LLRs compared, {wrong} differ")
+        hard[bits] = [ref_hard[b] for b in bits]
+    # Take the other engines' decisions from the array model
+    missing = hard < 0
+    hard[missing] = model_hard[missing]
+    return hard
+
+
 def main():
     rng = np.random.default_rng(SEED)
     target = (6, 18, 10)
 
     # Detector: engines 0 and last of the large build, noisy, erased, with priors
-    print("detector: scalar engines 0 and 15 against the model")
+    print("detector: scalar engines 0 and 15 against the fixed detector")
     cw = code.encode(code.info_bits(code.random_host_words(rng)))
     sm_tail = int(rng.integers(16))
     clean = det_model.det_bits_to_samples(cw, target, sm_tail)
@@ -138,15 +246,81 @@ def main():
     er[36850:36900] = True
     lam = rng.integers(-31, 32, size=code.CODE_BITS)
     model = det_model.det_pass(y, er, lam, target, sm_tail, 1, 16)
-    for e in (0, 15):
-        ref = scalar_engine(e, 16, y.tolist(), er.tolist(), lam.tolist(), target, sm_tail)
-        bits = sorted(ref)
-        got = model[bits]
-        want = np.array([ref[b] for b in bits])
-        wrong = int((got != want).sum())
-        expect(len(bits) == 2304, f"engine {e} emits 2,304 LLRs")
-        expect(wrong == 0, f"engine {e}: {wrong} LLRs differ from the scalar detector")
-        print(f"detector: engine {e}, {len(bits)} LLRs compared, {wrong} differ")
+    compare_engines(model, y, er, lam, det_model.levels(target),
+                    det_model.release_tables(), sm_tail, "fixed")
+
+    # Detector set: all zone fields zero gives the fixed detector and applies nothing
+    print("detector set: zone fields all zero against the fixed detector")
+    desc = zero_desc(target, sm_tail)
+    dset = det_model.DetectorSet(16)
+    llr, applied = dset.run_pass(y, er, None, desc, 0)
+    expect(np.array_equal(llr, det_model.det_pass(y, er, None, target, sm_tail, 0, 16)),
+           "zero fields: first pass equals det_pass")
+    expect(not applied, "zero fields: no sums applied")
+    llr, applied = dset.run_pass(y, er, lam, dict(desc, global_iter=1), 0)
+    expect(np.array_equal(llr, model), "zero fields: later pass equals det_pass")
+
+    # Inverse variance against the chapter's tables and example
+    print("detector set: inverse variance and log-variance of every variance and scale")
+    expect(det_model.R_TABLE.tolist() == CHAPTER_R, "R table")
+    expect(det_model.G_TABLE.tolist() == CHAPTER_G, "G table")
+    expect(scalar_inverse_variance(256, 8) == (62, 3), "example var 256 at scale 8")
+    wrong = 0
+    variances = np.arange(16, 65536)
+    for scale in range(16):
+        ivar, logvar = det_model.inverse_variance(variances, scale)
+        for v in list(range(16, 4096)) + list(range(4096, 65536, 97)) + [65535]:
+            if (int(ivar[v - 16]), int(logvar[v - 16])) != scalar_inverse_variance(v, scale):
+                wrong += 1
+    expect(wrong == 0, f"inverse variance: {wrong} values differ from the scalar form")
+    print(f"detector set: inverse variance, {wrong} values differ")
+
+    # Adapt over two sectors, then check a third pass and its update one step at a time
+    print("detector set: adapted pass set, engines 0 and 15 and the update against scalar code")
+    desc = zero_desc(target, sm_tail)
+    desc.update(zone_id=5, epoch=2, det_np_enable=1, det_level_adapt=1, det_var_init=500,
+                det_mu_coef=1, det_mu_level=4, det_mu_var=10, det_llr_scale=11,
+                det_level=[-30, -8, 2, 28, -28, -2, 6, 30])
+    dset = det_model.DetectorSet(16)
+    for _ in range(2):
+        _, applied = dset.run_pass(y, er, None, desc, 1)
+        expect(applied, "adapting first pass applies its sums")
+    running = dset.state()
+    llr, applied = dset.run_pass(y, er, None, desc, 2)
+    pass_set = running_pass_set(running)
+    copy = dset.state()["copies"][2]
+    expect(all(np.array_equal(copy[name], pass_set[name]) for name in pass_set),
+           "slot copy holds the pass set formed from the running set")
+    expect(int(np.count_nonzero(pass_set["c1"])) > 0, "predictor coefficients are not all zero")
+    hard = compare_engines(llr, y, er, np.zeros(code.CODE_BITS, int), pass_set["level"],
+                           pass_set, sm_tail, "adapted")
+    want = scalar_update(y.tolist(), er.tolist(), hard.tolist(), pass_set, running, desc, 16)
+    after = dset.state()
+    for name in want:
+        expect(after[name].tolist() == want[name], f"update of {name}")
+    ivar = [scalar_inverse_variance(v, desc["det_llr_scale"]) for v in want["var"]]
+    expect(after["ivar"].tolist() == [v for v, _ in ivar], "ivar after the update")
+    expect(after["logvar"].tolist() == [v for _, v in ivar], "logvar after the update")
+
+    # A later pass reuses its slot's copy and changes nothing
+    llr_later, applied = dset.run_pass(y, er, lam, dict(desc, global_iter=1), 2)
+    expect(not applied, "later pass applies no sums")
+    expect(states_equal(after, dset.state()), "later pass leaves the running set")
+    want_llr = det_model._trellis(y, er, lam, copy["level"], copy, sm_tail, 16)[0]
+    expect(np.array_equal(llr_later, want_llr), "later pass runs on the slot copy")
+
+    # A cancelled first pass drops its sums but still reloads on a new tag
+    _, applied = dset.run_pass(y, er, None, desc, 0, cancel=True)
+    expect(not applied and states_equal(after, dset.state(), copies=False),
+           "cancelled first pass with the same tag changes nothing")
+    new_tag = dict(desc, epoch=3)
+    dset.run_pass(y, er, None, new_tag, 0, cancel=True)
+    reloaded = dset.state()
+    expect(reloaded["epoch"] == 3 and reloaded["level"].tolist()
+           == [v << 8 for v in desc["det_level"]] and not reloaded["coef1"].any()
+           and reloaded["var"].tolist() == [500] * 32, "cancelled first pass reloads a new tag")
+    dset.reset()
+    expect(not dset.state()["valid"], "reset clears the tag")
 
     # Decoder: two iterations with no early stop, noisy channel LLRs
     print("decoder: scalar layered decoder against the model, two iterations")

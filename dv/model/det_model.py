@@ -1,4 +1,6 @@
-"""Windowed soft-output Viterbi detector model, bit-exact to the detector specification."""
+"""Noise-predictive soft-output Viterbi detector model, bit-exact to the detector chapter."""
+
+import math
 
 import numpy as np
 
@@ -6,15 +8,41 @@ from . import code
 
 STATES = 16
 PATTERNS = 32
+LEVELS = 8
 HISTORY = 45
 WARMUP = 48
 LATENCY = 48
 EQ_W = 7
-BM_MAX = 8191
+BM_MAX = 16383
 REL_MAX = 63
 LLR_MAX = 31
+ERR_MAX = 127
 START_METRIC = 16384
 SAMPLE_BITS = code.SLOT_BITS
+
+# Pass-set values of a detector without prediction
+IVAR_UNIT = 64
+IVAR_MAX = 1023
+LOGVAR_MAX = 63
+
+# Running-set limits
+LEVEL_LIMITS = (-16384, 16383)
+COEF_LIMITS = (-32768, 32767)
+VAR_LIMITS = (16, 65535)
+LEVEL_FRAC = 8
+COEF_SHIFT = 10
+OFFSET_FRAC = 8
+LN2_512 = 355
+STAT_FIRST = 4
+
+
+def _round_half_up(value):
+    return int(math.floor(value + 0.5))
+
+
+R_TABLE = np.array([_round_half_up(2**17 / (33 + 2 * f)) for f in range(16)], dtype=np.int64)
+G_TABLE = np.array([_round_half_up(256 * math.log2((33 + 2 * f) / 32)) for f in range(16)],
+                   dtype=np.int64)
 
 
 def wrap(value, bits):
@@ -30,18 +58,30 @@ def target_level(g0, g1, g2, bits):
 
 def levels(target):
     g0, g1, g2 = target
-    return np.array([target_level(g0, g1, g2, j) for j in range(8)], dtype=np.int64)
+    return np.array([target_level(g0, g1, g2, j) for j in range(LEVELS)], dtype=np.int64)
 
 
 def release_tables():
-    """Per-pattern tables of this release: no prediction or bias, inverse variance 64/1024."""
+    """Per-pattern tables with no prediction: inverse variance 64/1024, no bias."""
     return {
         "c1": np.zeros(PATTERNS, dtype=np.int64),
         "c2": np.zeros(PATTERNS, dtype=np.int64),
         "bias": np.zeros(PATTERNS, dtype=np.int64),
-        "ivar": np.full(PATTERNS, 64, dtype=np.int64),
+        "ivar": np.full(PATTERNS, IVAR_UNIT, dtype=np.int64),
         "logvar": np.zeros(PATTERNS, dtype=np.int64),
     }
+
+
+def inverse_variance(var, llr_scale):
+    """ivar and logvar of running variances (units of 1/16), with no divider."""
+    var = np.asarray(var, dtype=np.int64)
+    exponent = np.array([int(v).bit_length() - 1 for v in var.reshape(-1)],
+                        dtype=np.int64).reshape(var.shape)
+    frac = (var >> (exponent - 4)) & 0xF
+    ivar = np.minimum((llr_scale * R_TABLE[frac]) >> (exponent + 1), IVAR_MAX)
+    logvar = np.minimum((llr_scale * ((exponent - 4) * 256 + G_TABLE[frac]) * LN2_512
+                         + (1 << 19)) >> 20, LOGVAR_MAX)
+    return ivar, logvar
 
 
 def postamble_bits(count=code.POST_BITS):
@@ -81,7 +121,7 @@ def _branch_metrics(y, er, lam, lvl, tables, engines, fixed):
 
     if fixed:
         pred = (tables["c1"] * n1 + tables["c2"] * n2 + 16) >> 5
-        e = np.clip(n0 - pred - tables["bias"], -127, 127)
+        e = np.clip(n0 - pred - tables["bias"], -ERR_MAX, ERR_MAX)
         t = (e * e * tables["ivar"]) >> 10
     else:
         pred = (tables["c1"] * n1 + tables["c2"] * n2) / 32.0
@@ -106,25 +146,9 @@ def _branch_metrics(y, er, lam, lvl, tables, engines, fixed):
     return k, bm
 
 
-def det_pass(samples, erasures, prior, target, sm_tail, global_iter, engines,
-             tables=None, fixed=True):
-    """One detector pass over a slot; returns the 36,864 channel LLRs.
-
-    samples are the 36,928 signed 7-bit equalized samples (data field and
-    postamble), erasures their flags, prior the decoder's extrinsic LLRs
-    (ignored when global_iter is 0). With fixed=False the same algorithm runs
-    in floating point: no rounding, clipping or reliability limit.
-    """
-    if tables is None:
-        tables = release_tables()
+def _trellis(y, er, lam, lvl, tables, sm_tail, engines, fixed=True):
+    """Run every engine over its window; returns the channel LLRs and the hard decisions."""
     dtype = np.int64 if fixed else np.float64
-    y = np.asarray(samples, dtype=np.int64)
-    er = np.asarray(erasures, dtype=bool)
-    if global_iter and prior is not None:
-        lam = np.asarray(prior, dtype=dtype).reshape(-1)
-    else:
-        lam = np.zeros(code.CODE_BITS, dtype=dtype)
-    lvl = levels(target)
     k, bm = _branch_metrics(y, er, lam, lvl, tables, engines, fixed)
     bm = bm.astype(dtype)
     steps = k.shape[1]
@@ -146,6 +170,7 @@ def det_pass(samples, erasures, prior, target, sm_tail, global_iter, engines,
     rows = np.arange(engines)[:, None]
     engine_index = np.arange(engines)
     llr = np.zeros(code.CODE_BITS, dtype=dtype)
+    hard = np.zeros(code.CODE_BITS, dtype=np.int64)
 
     # Keep each history as a ring: entry j sits at (head - j) mod 45
     head = 0
@@ -192,7 +217,169 @@ def det_pass(samples, erasures, prior, target, sm_tail, global_iter, engines,
             if fixed:
                 out = np.clip(out, -LLR_MAX, LLR_MAX)
             llr[b] = out
+            hard[b] = hb
+    return llr, hard
+
+
+def _inputs(samples, erasures, prior, global_iter, dtype=np.int64):
+    y = np.asarray(samples, dtype=np.int64)
+    er = np.asarray(erasures, dtype=bool)
+    if global_iter and prior is not None:
+        lam = np.asarray(prior, dtype=dtype).reshape(-1)
+    else:
+        lam = np.zeros(code.CODE_BITS, dtype=dtype)
+    return y, er, lam
+
+
+def det_pass(samples, erasures, prior, target, sm_tail, global_iter, engines,
+             tables=None, fixed=True):
+    """One pass of the detector with every detector zone field zero.
+
+    samples are the 36,928 signed 7-bit equalized samples (data field and
+    postamble), erasures their flags, prior the decoder's extrinsic LLRs
+    (ignored when global_iter is 0). With fixed=False the same algorithm runs
+    in floating point: no rounding, clipping or reliability limit.
+    """
+    if tables is None:
+        tables = release_tables()
+    y, er, lam = _inputs(samples, erasures, prior, global_iter,
+                         np.int64 if fixed else np.float64)
+    llr, _ = _trellis(y, er, lam, levels(target), tables, sm_tail, engines, fixed)
     return llr
+
+
+def statistics(y, er, hard, pass_set, var, engines):
+    """Sums of one first pass over every engine's own decisions."""
+    seg = code.CODE_BITS // engines
+    b = np.arange(code.CODE_BITS, dtype=np.int64)
+    b = b[(b % seg) >= STAT_FIRST]
+    b = b[~er[b] & ~er[b - 1] & ~er[b - 2]]
+    p = (hard[b] << 4) | (hard[b - 1] << 3) | (hard[b - 2] << 2) | (hard[b - 3] << 1) | hard[b - 4]
+    lvl = pass_set["level"]
+    n0 = y[b] - lvl[p >> 2]
+    n1 = y[b - 1] - lvl[(p >> 1) & 7]
+    n2 = y[b - 2] - lvl[p & 7]
+    pred = (pass_set["c1"][p] * n1 + pass_set["c2"][p] * n2 + 16) >> 5
+    e = np.clip(n0 - pred - pass_set["bias"][p], -ERR_MAX, ERR_MAX)
+    return {
+        "SL": _sum_by(p >> 2, n0, LEVELS),
+        "S1": _sum_by(p, e * n1, PATTERNS),
+        "S2": _sum_by(p, e * n2, PATTERNS),
+        "SB": _sum_by(p, e, PATTERNS),
+        "SV": _sum_by(p, 16 * e * e - var[p], PATTERNS),
+        "count": np.bincount(p, minlength=PATTERNS),
+    }
+
+
+def _sum_by(index, values, size):
+    # Exact integer sums per bin
+    out = np.zeros(size, dtype=np.int64)
+    np.add.at(out, index, values.astype(np.int64))
+    return out
+
+
+class DetectorSet:
+    """Running set of the detector with its tag, and the pass set kept for each slot."""
+
+    def __init__(self, engines):
+        self.engines = int(engines)
+        self.reset()
+
+    def reset(self):
+        """Channel reset: the tag becomes invalid."""
+        self.valid = False
+        self.zone_id = 0
+        self.epoch = 0
+        self.level = np.zeros(LEVELS, dtype=np.int64)
+        self.coef1 = np.zeros(PATTERNS, dtype=np.int64)
+        self.coef2 = np.zeros(PATTERNS, dtype=np.int64)
+        self.offset = np.zeros(PATTERNS, dtype=np.int64)
+        self.var = np.full(PATTERNS, VAR_LIMITS[0], dtype=np.int64)
+        self.ivar = np.zeros(PATTERNS, dtype=np.int64)
+        self.logvar = np.zeros(PATTERNS, dtype=np.int64)
+        self.copies = {}
+
+    def _reload(self, desc):
+        if desc["det_level_adapt"]:
+            seeds = [wrap(v, EQ_W) for v in desc["det_level"]]
+        else:
+            seeds = [target_level(desc["target_g0"], desc["target_g1"], desc["target_g2"], j)
+                     for j in range(LEVELS)]
+        self.level = np.array(seeds, dtype=np.int64) << LEVEL_FRAC
+        self.coef1 = np.zeros(PATTERNS, dtype=np.int64)
+        self.coef2 = np.zeros(PATTERNS, dtype=np.int64)
+        self.offset = np.zeros(PATTERNS, dtype=np.int64)
+        self.var = np.full(PATTERNS, max(int(desc["det_var_init"]), VAR_LIMITS[0]),
+                           dtype=np.int64)
+        self.ivar, self.logvar = inverse_variance(self.var, int(desc["det_llr_scale"]))
+        self.valid = True
+        self.zone_id = int(desc["zone_id"])
+        self.epoch = int(desc["epoch"])
+
+    def _pass_set(self, desc):
+        # Form the pass set from the running set
+        lvl = self.level >> LEVEL_FRAC
+        if desc["det_np_enable"]:
+            tables = {"c1": self.coef1 >> COEF_SHIFT, "c2": self.coef2 >> COEF_SHIFT,
+                      "bias": self.offset >> OFFSET_FRAC, "ivar": self.ivar.copy(),
+                      "logvar": self.logvar.copy()}
+        else:
+            tables = release_tables()
+        tables["level"] = lvl
+        return tables
+
+    def _update(self, sums, desc):
+        if desc["det_level_adapt"]:
+            self.level = np.clip(self.level + (sums["SL"] >> int(desc["det_mu_level"])),
+                                 *LEVEL_LIMITS)
+        if desc["det_np_enable"]:
+            mu = int(desc["det_mu_coef"])
+            self.coef1 = np.clip(self.coef1 + (sums["S1"] >> mu), *COEF_LIMITS)
+            self.coef2 = np.clip(self.coef2 + (sums["S2"] >> mu), *COEF_LIMITS)
+            self.offset = np.clip(self.offset + (sums["SB"] >> mu), *COEF_LIMITS)
+            self.var = np.clip(self.var + (sums["SV"] >> int(desc["det_mu_var"])), *VAR_LIMITS)
+            self.ivar, self.logvar = inverse_variance(self.var, int(desc["det_llr_scale"]))
+
+    def run_pass(self, samples, erasures, prior, desc, slot, cancel=False):
+        """One pass on a slot; returns (channel LLRs, sums_applied).
+
+        A first pass (global_iter 0) reloads the running set when the tag
+        differs, keeps its pass set for the slot, and applies its sums on
+        completion. A later pass uses the slot's kept set. A cancelled pass
+        still reloads, as the chapter has the reload in the clock after the
+        start, but returns no LLRs and applies nothing.
+        """
+        first = int(desc["global_iter"]) == 0
+        if first:
+            tag = (True, int(desc["zone_id"]), int(desc["epoch"]))
+            if (self.valid, self.zone_id, self.epoch) != tag:
+                self._reload(desc)
+            self.copies[slot] = self._pass_set(desc)
+        elif slot not in self.copies:
+            raise ValueError(f"later pass on slot {slot} before any first pass")
+        if cancel:
+            return None, False
+
+        pass_set = self.copies[slot]
+        y, er, lam = _inputs(samples, erasures, prior, desc["global_iter"])
+        llr, hard = _trellis(y, er, lam, pass_set["level"], pass_set, int(desc["sm_tail"]),
+                             self.engines)
+        gather = first and (desc["det_np_enable"] or desc["det_level_adapt"])
+        if gather:
+            self.last_sums = statistics(y, er, hard, pass_set, self.var, self.engines)
+            self._update(self.last_sums, desc)
+        return llr.astype(np.int64), bool(gather)
+
+    def state(self):
+        """The running set, its tag and the slot copies, for debugging."""
+        return {
+            "valid": self.valid, "zone_id": self.zone_id, "epoch": self.epoch,
+            "level": self.level.copy(), "coef1": self.coef1.copy(), "coef2": self.coef2.copy(),
+            "offset": self.offset.copy(), "var": self.var.copy(), "ivar": self.ivar.copy(),
+            "logvar": self.logvar.copy(),
+            "copies": {slot: {name: v.copy() for name, v in tables.items()}
+                       for slot, tables in self.copies.items()},
+        }
 
 
 def sample_words(samples, erasures):
