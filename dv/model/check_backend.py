@@ -309,6 +309,14 @@ def main():
     want_llr = det_model._trellis(y, er, lam, copy["level"], copy, sm_tail, 16)[0]
     expect(np.array_equal(llr_later, want_llr), "later pass runs on the slot copy")
 
+    # Without level adaptation the pass levels come from the target, whatever the set holds
+    fixed_levels = dict(desc, det_level_adapt=0)
+    dset.run_pass(y, er, None, fixed_levels, 3, cancel=True)
+    copy = dset.state()["copies"][3]
+    expect(copy["level"].tolist() == det_model.levels(target).tolist()
+           and after["level"].tolist() != (det_model.levels(target) << 8).tolist(),
+           "levels from the target when level adaptation is off")
+
     # A cancelled first pass drops its sums but still reloads on a new tag
     _, applied = dset.run_pass(y, er, None, desc, 0, cancel=True)
     expect(not applied and states_equal(after, dset.state(), copies=False),

@@ -317,8 +317,13 @@ class DetectorSet:
         self.epoch = int(desc["epoch"])
 
     def _pass_set(self, desc):
-        # Form the pass set from the running set
-        lvl = self.level >> LEVEL_FRAC
+        # Form the pass set from the running set, or the levels from the target
+        if desc["det_level_adapt"]:
+            lvl = self.level >> LEVEL_FRAC
+        else:
+            lvl = np.array([target_level(desc["target_g0"], desc["target_g1"],
+                                         desc["target_g2"], j) for j in range(LEVELS)],
+                           dtype=np.int64)
         if desc["det_np_enable"]:
             tables = {"c1": self.coef1 >> COEF_SHIFT, "c2": self.coef2 >> COEF_SHIFT,
                       "bias": self.offset >> OFFSET_FRAC, "ivar": self.ivar.copy(),
