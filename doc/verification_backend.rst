@@ -30,16 +30,30 @@ Models
        the write-back convergence test. With ``fixed=False`` the same
        schedule runs in floating point with no saturation.
    * - ``det_model.py``
-     - ``det_pass(samples, erasures, prior, target, sm_tail, global_iter,
-       engines)``, the windowed soft-output Viterbi detector of
+     - the windowed noise-predictive soft-output Viterbi detector of
        :doc:`detector`, bit-exact, with every engine's warm-up window, the
        start state from ``sm_tail``, erasures, priors and the postamble.
-       ``det_bits_to_samples`` gives the clean samples of a codeword. With
-       ``fixed=False`` the same trellis runs in floating point with no
-       rounding and no limit on metrics, reliabilities or LLRs.
+       ``DetectorSet(engines)`` holds the running set and its tag.
+       ``run_pass(samples, erasures, prior, desc, slot, cancel)`` runs one
+       pass from a descriptor dictionary and returns the channel LLRs and
+       ``sums_applied``. A first pass reloads the set when the tag differs,
+       keeps its pass set for the slot, gathers the statistics from its hard
+       decisions and applies the update. A later pass runs on the slot's
+       copy. A cancelled pass returns no LLRs and applies nothing, but still
+       reloads on a new tag. ``reset()`` clears the tag and ``state()``
+       returns the running set. ``det_pass`` is the pass of a zone whose
+       detector fields are all zero, and with ``fixed=False`` it runs in
+       floating point with no rounding and no limit on metrics,
+       reliabilities or LLRs. ``det_bits_to_samples`` gives the clean
+       samples of a codeword.
    * - ``backend.py``
-     - ``run_sector``, detector passes and decoder runs in turn until the
-       sector converges or completes its bound on global iterations
+     - ``Backend(engines)`` carries one detector set across sectors, which
+       you feed in the order their first passes start. ``sector`` runs
+       detector passes and decoder runs in turn until the sector converges
+       or completes its bound on global iterations. ``descriptor`` builds
+       the descriptor of a sector from a zone, the global settings, the
+       zone id and the epoch. ``run_sector`` is the older entry point with
+       every detector field zero.
    * - ``records.py``
      - the status word, expected records for the read-stream sink following
        the record table of :doc:`buffer` (``Scenario`` numbers the accepted
@@ -50,9 +64,16 @@ Models
 
 The detector and decoder models work on whole arrays. Each has a second,
 scalar implementation in ``check_backend.py`` that follows the chapter one
-state or one check at a time. Both were written from the same reading of
-the chapters, so the comparison checks the vector arithmetic, not the
-reading itself. The RTL comparison checks the reading.
+state or one check at a time. For the detector it runs engines 0 and 15 of
+the large build with the fixed tables and with a pass set adapted over two
+sectors, recomputes the statistics and the update bit by bit, and checks the
+inverse variance and log-variance of every variance at every LLR scale
+against the chapter's tables. It also checks that zero detector fields give
+``det_pass``, that a later pass uses the slot copy and changes nothing, and
+that a cancelled first pass keeps the set unless its tag is new. Both
+implementations were written from the same reading of the chapters, so the
+comparison checks the vector arithmetic, not the reading itself. The RTL
+comparison checks the reading.
 
 Vector writers
 --------------
@@ -90,7 +111,7 @@ fixed seed.
      - a cancel in the clock of the sixth write-back write, which must be
        ignored
 
-.. list-table:: Detector cases (large and small build)
+.. list-table:: Detector single-pass cases (large and small build)
    :header-rows: 1
    :widths: 22 78
 
@@ -110,6 +131,54 @@ fixed seed.
    * - ``decoder_prior``
      - the decoder's extrinsic LLRs after a first pass and two iterations,
        as the second pass sees them
+
+These cases have every detector zone field zero. The runs below exercise the
+running set. Their sectors have levels stretched by 1.2 on the positive side
+and 0.9 on the negative side and moved by +2 steps on a transition and -1
+otherwise, with correlated noise (taps 1, 0.6 and -0.2) of 4.5 steps on
+transitions and 3 elsewhere. Each later pass takes the decoder's extrinsic
+LLRs after two iterations on the sector's previous pass. Slots rotate over
+the build's slot count.
+
+.. list-table:: Detector runs (large and small build)
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Run
+     - Passes
+   * - ``adapt``
+     - five first passes of zone 3 with prediction and level adaptation,
+       the third sector with the erasure bursts above
+   * - ``zones``
+     - two sectors of zone 3, two of zone 7 with prediction only, two of
+       zone 7 committed again (new epoch, level adaptation only, new
+       seeds), and two of zone 12, whose first sector never reached the
+       detector
+   * - ``cancel``
+     - first passes of zone 3 cancelled 1,200 and 2,000 clocks after the
+       start between complete ones, then a first pass of a new tag
+       cancelled one clock after the start and the next sector of that tag
+   * - ``global``
+     - two sectors whose later passes (global iterations 1 and 2) run after
+       other sectors' first passes have moved the set on, one later pass
+       cancelled mid-pass
+   * - ``epoch_wrap``
+     - two sectors of zone 3, then two more after the zone has been
+       committed sixteen times with new values (level adaptation off, a new
+       variance seed and LLR scale), so the tag is unchanged and the set is
+       not reloaded
+
+Closed loop at 21 dB
+~~~~~~~~~~~~~~~~~~~~
+
+``top_21db_vectors.py`` runs the top-level scenario of ``top_vectors.py``
+at 21 dB with the detector fields of zone 3 set for that operating point:
+prediction and level adaptation on, every pattern's variance seeded at 336
+(21 square sample steps, the noise of the model's equalizer output),
+``det_llr_scale`` 8 and shifts of 3 (coefficients and bias), 5 (levels) and
+11 (variances). The expected record comes from ``Backend.sector`` on the
+samples that the front-end model captures, and every field of the status
+word is compared, the iteration counts and ``sums_applied`` included.
 
 Stream components
 -----------------
@@ -232,9 +301,10 @@ Tests
        single-bit flips), sector layout
      - ``zlib.crc32``, bit-by-bit scrambler and PRBS-7, dense GF(2) solve
    * - ``backend_model``
-     - detector engines 0 and 15 with erasures and priors, two decoder
-       iterations
-     - scalar detector and decoder
+     - detector engines 0 and 15 with erasures and priors, fixed and
+       adapted, the statistics and update, the inverse variance, two
+       decoder iterations
+     - scalar detector, update and decoder
    * - ``detection_small``
      - detection target on 8 sectors
      - floating-point model
@@ -242,8 +312,13 @@ Tests
      - ``dsg_ldpc`` against ``ldpc_vectors.py`` (cases above)
      - ``ldpc_model.py``
    * - ``det``, ``det_small``
-     - ``dsg_det`` of both builds against ``det_vectors.py``
+     - ``dsg_det`` of both builds against ``det_vectors.py`` (cases and
+       runs above)
      - ``det_model.py``
+   * - ``top_loop_21db``, ``top_loop_21db_small``
+     - ``dsg_top`` of both builds, one sector at 21 dB through the closed
+       loop
+     - front-end model, ``backend.py`` and ``records.py``
    * - ``axis_loop``
      - the two stream components in loopback, with stalls, masked fields,
        an aborted filler packet, a channel-reset renumbering and one planted

@@ -182,6 +182,17 @@ def run_plans(rng):
         (new("g3", SYMMETRIC), adapt, 0, 0),
         ("g2", adapt, 1, 0),
     ]
+
+    # Sixteen commits later the epoch count has wrapped to the running tag, so the
+    # new values of the zone take effect without a reload
+    wrapped = dict(adapt, det_var_init=600, det_llr_scale=6, det_level_adapt=0,
+                   det_level=[-20, -10, 0, 10, -10, 0, 10, 20])
+    runs["epoch_wrap"] = [
+        (new("w0", SYMMETRIC), adapt, 0, 0),
+        (new("w1", SYMMETRIC), adapt, 0, 0),
+        (new("w2", SYMMETRIC), wrapped, 0, 0),
+        (new("w3", SYMMETRIC), wrapped, 0, 0),
+    ]
     return runs, sectors
 
 
