@@ -278,6 +278,21 @@ def _sum_by(index, values, size):
     return out
 
 
+DETECTOR_FIELDS = ("det_var_init", "det_mu_coef", "det_mu_level", "det_mu_var", "det_llr_scale",
+                   "det_np_enable", "det_level_adapt")
+
+
+def _complete(desc):
+    # Give a descriptor without detector fields the values of a fixed detector
+    full = dict(desc)
+    for name in DETECTOR_FIELDS:
+        full.setdefault(name, 0)
+    if "det_level" not in full:
+        full["det_level"] = [target_level(full["target_g0"], full["target_g1"],
+                                          full["target_g2"], j) for j in range(LEVELS)]
+    return full
+
+
 class DetectorSet:
     """Running set of the detector with its tag, and the pass set kept for each slot."""
 
@@ -354,6 +369,7 @@ class DetectorSet:
         still reloads, as the chapter has the reload in the clock after the
         start, but returns no LLRs and applies nothing.
         """
+        desc = _complete(desc)
         first = int(desc["global_iter"]) == 0
         if first:
             tag = (True, int(desc["zone_id"]), int(desc["epoch"]))
