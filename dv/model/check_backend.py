@@ -290,7 +290,7 @@ def main():
     pass_set = running_pass_set(running)
     copy = dset.state()["copies"][2]
     expect(all(np.array_equal(copy[name], pass_set[name]) for name in pass_set),
-           "slot copy holds the pass set formed from the running set")
+           "slot copy holds the running set's pass-set values")
     expect(int(np.count_nonzero(pass_set["c1"])) > 0, "predictor coefficients are not all zero")
     hard = compare_engines(llr, y, er, np.zeros(code.CODE_BITS, int), pass_set["level"],
                            pass_set, sm_tail, "adapted")
@@ -309,13 +309,18 @@ def main():
     want_llr = det_model._trellis(y, er, lam, copy["level"], copy, sm_tail, 16)[0]
     expect(np.array_equal(llr_later, want_llr), "later pass runs on the slot copy")
 
-    # Without level adaptation the pass levels come from the target, whatever the set holds
-    fixed_levels = dict(desc, det_level_adapt=0)
-    dset.run_pass(y, er, None, fixed_levels, 3, cancel=True)
-    copy = dset.state()["copies"][3]
-    expect(copy["level"].tolist() == det_model.levels(target).tolist()
-           and after["level"].tolist() != (det_model.levels(target) << 8).tolist(),
-           "levels from the target when level adaptation is off")
+    # Each enable that is off replaces its part of the source set
+    for np_enable, level_adapt in ((0, 0), (0, 1), (1, 0)):
+        masked = det_model.pass_set(copy, dict(desc, det_np_enable=np_enable,
+                                               det_level_adapt=level_adapt))
+        want_levels = copy["level"] if level_adapt else det_model.levels(target)
+        want_tables = copy if np_enable else det_model.release_tables()
+        expect(np.array_equal(masked["level"], want_levels)
+               and all(np.array_equal(masked[name], want_tables[name])
+                       for name in ("c1", "c2", "bias", "ivar", "logvar")),
+               f"pass set with np_enable {np_enable} and level_adapt {level_adapt}")
+    expect(not np.array_equal(copy["level"], det_model.levels(target)),
+           "adapted levels differ from the target")
 
     # A cancelled first pass drops its sums but still reloads on a new tag
     _, applied = dset.run_pass(y, er, None, desc, 0, cancel=True)

@@ -293,6 +293,19 @@ def _complete(desc):
     return full
 
 
+def pass_set(source, desc):
+    """Pass set of a pass from its source set and its own descriptor."""
+    if desc["det_np_enable"]:
+        tables = {name: source[name].copy() for name in ("c1", "c2", "bias", "ivar", "logvar")}
+    else:
+        tables = release_tables()
+    if desc["det_level_adapt"]:
+        tables["level"] = source["level"].copy()
+    else:
+        tables["level"] = levels((desc["target_g0"], desc["target_g1"], desc["target_g2"]))
+    return tables
+
+
 class DetectorSet:
     """Running set of the detector with its tag, and the pass set kept for each slot."""
 
@@ -331,22 +344,11 @@ class DetectorSet:
         self.zone_id = int(desc["zone_id"])
         self.epoch = int(desc["epoch"])
 
-    def _pass_set(self, desc):
-        # Form the pass set from the running set, or the levels from the target
-        if desc["det_level_adapt"]:
-            lvl = self.level >> LEVEL_FRAC
-        else:
-            lvl = np.array([target_level(desc["target_g0"], desc["target_g1"],
-                                         desc["target_g2"], j) for j in range(LEVELS)],
-                           dtype=np.int64)
-        if desc["det_np_enable"]:
-            tables = {"c1": self.coef1 >> COEF_SHIFT, "c2": self.coef2 >> COEF_SHIFT,
-                      "bias": self.offset >> OFFSET_FRAC, "ivar": self.ivar.copy(),
-                      "logvar": self.logvar.copy()}
-        else:
-            tables = release_tables()
-        tables["level"] = lvl
-        return tables
+    def _source(self):
+        # Pass-set values of the running set, before the enables act on them
+        return {"level": self.level >> LEVEL_FRAC, "c1": self.coef1 >> COEF_SHIFT,
+                "c2": self.coef2 >> COEF_SHIFT, "bias": self.offset >> OFFSET_FRAC,
+                "ivar": self.ivar.copy(), "logvar": self.logvar.copy()}
 
     def _update(self, sums, desc):
         if desc["det_level_adapt"]:
@@ -364,8 +366,10 @@ class DetectorSet:
         """One pass on a slot; returns (channel LLRs, sums_applied).
 
         A first pass (global_iter 0) reloads the running set when the tag
-        differs, keeps its pass set for the slot, and applies its sums on
-        completion. A later pass uses the slot's kept set. A cancelled pass
+        differs, keeps the running set's pass-set values for the slot, and
+        applies its sums on completion. A later pass takes its values from
+        the slot's copy. Either pass masks them with its own enables. A
+        cancelled pass
         still reloads, as the chapter has the reload in the clock after the
         start, but returns no LLRs and applies nothing.
         """
@@ -375,19 +379,19 @@ class DetectorSet:
             tag = (True, int(desc["zone_id"]), int(desc["epoch"]))
             if (self.valid, self.zone_id, self.epoch) != tag:
                 self._reload(desc)
-            self.copies[slot] = self._pass_set(desc)
+            self.copies[slot] = self._source()
         elif slot not in self.copies:
             raise ValueError(f"later pass on slot {slot} before any first pass")
         if cancel:
             return None, False
 
-        pass_set = self.copies[slot]
+        tables = pass_set(self.copies[slot], desc)
         y, er, lam = _inputs(samples, erasures, prior, desc["global_iter"])
-        llr, hard = _trellis(y, er, lam, pass_set["level"], pass_set, int(desc["sm_tail"]),
+        llr, hard = _trellis(y, er, lam, tables["level"], tables, int(desc["sm_tail"]),
                              self.engines)
         gather = first and (desc["det_np_enable"] or desc["det_level_adapt"])
         if gather:
-            self.last_sums = statistics(y, er, hard, pass_set, self.var, self.engines)
+            self.last_sums = statistics(y, er, hard, tables, self.var, self.engines)
             self._update(self.last_sums, desc)
         return llr.astype(np.int64), bool(gather)
 
