@@ -167,6 +167,10 @@ the build's slot count.
        committed sixteen times with new values (level adaptation off, a new
        variance seed and LLR scale), so the tag is unchanged and the set is
        not reloaded
+   * - ``limits``
+     - three sectors of a zone with every shift 0, a variance seed of 0 and
+       LLR scale 15, which drive the levels, coefficients, offsets,
+       variances and inverse variances to both of their limits
 
 Closed loop at 21 dB
 ~~~~~~~~~~~~~~~~~~~~

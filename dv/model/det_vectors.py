@@ -193,6 +193,12 @@ def run_plans(rng):
         (new("w2", SYMMETRIC), wrapped, 0, 0),
         (new("w3", SYMMETRIC), wrapped, 0, 0),
     ]
+
+    # Unshifted sums drive every running value to its limits
+    extreme = zone(20, 6, ASYMMETRIC, det_level=[-64, -40, -10, 20, -20, 10, 40, 63],
+                   det_var_init=0, det_mu_coef=0, det_mu_level=0, det_mu_var=0,
+                   det_llr_scale=15, det_np_enable=1, det_level_adapt=1)
+    runs["limits"] = [(new(f"l{n}", ASYMMETRIC), extreme, 0, 0) for n in range(3)]
     return runs, sectors
 
 
