@@ -382,8 +382,8 @@ The write port is checked against ``write_model.py``, which was written from
 builds the sector with ``code.sector_bits``, and gives each bit its
 precompensation code from the zone's ``precomp`` table by the rule in the
 "Write-precompensation" section of :doc:`write_path`, with the bits outside
-the sector taken as 0. The mark length is the stored ``SM_LEN`` rounded down
-to a multiple of 8, as the write path uses it. ``wr_vectors.py`` takes both
+the sector taken as 0. The mark length is the stored ``SM_LEN``, which holds
+16, 24 or 32. ``wr_vectors.py`` takes both
 the bits and the codes of its sectors from this model.
 
 The loopback test closes the loop through the channel model. Its prep script,

@@ -25,9 +25,8 @@ first 16 words there before you raise the gate.
 The fields follow the sector format in :doc:`interface`, using the active
 zone's ``preamble_len`` and ``gap_len`` and the ``SM1``, ``SM2`` and
 ``SM_LEN`` of the active set. The write path needs every field to be a whole
-number of clocks, so it uses ``SM_LEN`` rounded down to a multiple of 8 (16,
-24 or 32). Use one of these three values, because the read path searches for
-the length you program.
+number of clocks, which is why ``SM_LEN`` accepts only 16, 24 and 32 and
+refuses any other value (see :doc:`interface`).
 
 Encoding
 --------
