@@ -795,7 +795,9 @@ When requests meet
      - The gate is ignored and produces no record. ``OVERRUN_COUNT``
        counts it.
    * - Detector and decoder both ready for work
-     - Each takes the oldest ready slot. The order between them is free,
+     - Each takes one ready sector, a sector in its first global iteration
+       ahead of one in a later iteration and the oldest within each kind, as
+       the buffer chapter gives. The order between the two units is free,
        because the results do not depend on it.
 
 Budgets and schedule

@@ -60,7 +60,8 @@ the tests that run the feature (see `dv/tests.list`).
 - Closed read front end against the NumPy model in every clock (`frontend`,
   `frontend_small`, `acquisition`).
 - Four-slot buffer with separate sample and LLR owners, twelve result entries,
-  oldest-first scheduler, global iteration and reclaim (`sbuf`, `sbuf_small`).
+  a scheduler that grants first passes ahead of later ones, global iteration
+  and reclaim (`sbuf`, `sbuf_small`).
 - Sixteen windowed soft-output detector engines with staggered starts
   (`det`, `det_small`, bit for bit against the model).
 - Layered offset min-sum LDPC decoder over the generated quasi-cyclic code with
