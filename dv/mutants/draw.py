@@ -125,7 +125,8 @@ def main():
                                                                          len(datapath)))
     print(f"draw: {len(pool)} candidate lines ({len(control)} control, {len(datapath)} datapath)")
     lines = existing[:]
-    next_id = len(existing) + 1
+    # Number new rows after the highest id, because rows whose line is gone leave the table
+    next_id = max((int(r.split("\t")[0][1:]) for r in existing), default=0) + 1
     for file, number, kind, test, text in drawn:
         op_name, new = mutate(text)
         row = [f"M{next_id:02d}", file, str(number), kind, op_name, text.strip(), new.strip(),
