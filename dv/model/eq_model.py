@@ -14,6 +14,10 @@ RUNAWAY_WINDOW = 64
 TAP_LATENCY = 4
 OFFSET_LATENCY = 3
 RUNAWAY_LATENCY = 2
+TA_WINDOW = 4
+TA_HANG = 4
+ADC_MIN = -32
+ADC_MAX = 31
 
 SET_FIELDS = ("g0", "g1", "g2", "eq_mu_acq", "eq_mu_trk", "eq_leak", "eq_gear",
               "eq_err_thresh", "eq_err_limit", "tone_window", "eq_freeze")
@@ -116,6 +120,10 @@ class Dfe:
         self.offset_saved = 0
         self.offset_q = 0
         self.pole = 0
+        self.out_erasure = [0] * self.lanes
+        # Asperity detector: (clock sum, clip count) of the last port registers, detect clocks
+        self.ta_sums = [(0, 0)] * TA_WINDOW
+        self.ta_detects = []
         # Error pipeline: (registered errors, en, shift, error clock)
         self.err_q = None
         self.group_q = None
@@ -123,15 +131,38 @@ class Dfe:
         self.events = []
         self.clock = 0
 
+    def ta_active(self, t):
+        """A detecting window of clock c holds ta_active high in clocks c+4 to c+7."""
+        return int(any(t - TA_WINDOW - TA_HANG + 1 <= c <= t - TA_HANG for c in self.ta_detects))
+
     def outputs(self):
         return {"dfe_valid": self.out_valid, "dfe_sample": list(self.out_sample),
-                "dfe_erasure": [0] * self.lanes, "fe_pole": self.pole, "ta_active": 0}
+                "dfe_erasure": list(self.out_erasure), "fe_pole": self.pole,
+                "ta_active": self.ta_active(self.clock)}
 
-    def step(self, zone, set_load, ctl, adc_valid, adc_sample, eq_valid, eq_err):
+    def step(self, zone, set_load, ctl, adc_valid, adc_sample, eq_valid, eq_err, glb=None):
         """Advance one clock with the inputs of this clock."""
         t = self.clock
+        ta_enable = int(bool(glb and glb.get("ta_enable", 0)))
         if set_load or ctl.restore:
             self.events.append(t)
+
+        # Asperity window over the port registers of clocks t-3 to t
+        clock_sum = sum(self.port_x) if self.port_v else 0
+        clips = sum(int(x in (ADC_MIN, ADC_MAX)) for x in self.port_x) if self.port_v else 0
+        self.ta_sums = self.ta_sums[1:] + [(clock_sum, clips)]
+        window_sum = sum(v[0] for v in self.ta_sums)
+        window_clips = sum(v[1] for v in self.ta_sums)
+        detect = ta_enable and (
+            abs(window_sum) > zone["ta_level"] * TA_WINDOW * self.lanes
+            or (zone["ta_clip_count"] != 0 and window_clips >= zone["ta_clip_count"]))
+        if detect:
+            self.ta_detects.append(t)
+        self.ta_detects = [c for c in self.ta_detects if c > t - TA_WINDOW - TA_HANG]
+        ta_now = self.ta_active(t)
+        ta_next = self.ta_active(t + 1)
+        new_erasure = [int(bool(ta_enable and (ta_now or x in (ADC_MIN, ADC_MAX))))
+                       for x in self.port_x]
 
         # Correct the port-registered samples
         a = zone["asym_a"]
@@ -171,7 +202,8 @@ class Dfe:
         if self.err_q is not None:
             errs, en, shift, err_clock = self.err_q
             new_group = (sum(errs), en, shift, err_clock)
-        en = int(bool(eq_valid and ctl.gate and self.ctl.started and not ctl.hold))
+        en = int(bool(eq_valid and ctl.gate and self.ctl.started and not ctl.hold
+                      and not ta_now))
         shift = zone["dfe_trk"] if self.ctl.gear_count >= zone["eq_gear"] else zone["dfe_acq"]
         self.err_q = (list(eq_err), en, shift, t)
         self.group_q = new_group
@@ -182,7 +214,8 @@ class Dfe:
         self.offset_q = new_offset_q
         self.port_x = list(adc_sample)
         self.port_v = adc_valid
-        self.pole = zone["pole_code"]
+        self.out_erasure = new_erasure
+        self.pole = zone["pole_ta"] if ta_next else zone["pole_code"]
         self.ctl.advance(ctl)
         self.events = [e for e in self.events if e > t - 8]
         self.clock += 1
