@@ -32,9 +32,19 @@ class ReadFrontEnd:
         self.playing = False
         self.events = {}
 
-    def step(self, read_gate_pin, start_play=False, set_load=False):
-        """One clock; returns this clock's record."""
+    def step(self, read_gate_pin, start_play=False, set_load=False, play=None, load=None):
+        """One clock; returns this clock's record.
+
+        play (wave, phase_offset) restarts the front-end model on another
+        waveform, and load (zone, glb) makes that set active in this clock.
+        """
         lanes = self.cfg["lanes"]
+        if load is not None:
+            self.zone, self.glb = load
+            set_load = True
+        if play is not None:
+            self.front_end = fe_model.FrontEnd(play[0], lanes, play[1])
+            start_play = True
         zone, glb = self.zone, self.glb
 
         # Register outputs of this clock
@@ -51,7 +61,7 @@ class ReadFrontEnd:
                               dfe_out["dfe_valid"], dfe_out["dfe_sample"],
                               dfe_out["dfe_erasure"], ref_valid, ref_level)
         self.dfe.step(zone, int(set_load), ctl, self.adc_valid, self.adc_sample,
-                      eq_out["eq_valid"], eq_out["eq_err"])
+                      eq_out["eq_valid"], eq_out["eq_err"], glb)
         self.tim.step(zone, int(set_load), ctl, dfe_out["ta_active"], self.adc_valid,
                       self.adc_sample, eq_out)
         self.agc.step(zone, int(set_load), ctl, dfe_out["ta_active"], tim_out["corr"], eq_out)
@@ -77,9 +87,11 @@ class ReadFrontEnd:
         # Front-end model: the codes of this clock give the next clock's samples
         if start_play:
             self.playing = True
+            self.events.pop("play_end", None)
         if self.playing:
             word = self.front_end.step(*codes)
             if word is None:
+                self.events["play_end"] = self.clock
                 self.playing = False
                 self.adc_valid = 0
                 self.adc_sample = [0] * lanes
@@ -98,6 +110,27 @@ def run(cfg, zone, glb, wave, phase_offset, gate_rise, gate_fall, clocks):
     for t in range(-LEAD_CLOCKS, clocks):
         gate = int(gate_rise <= t < gate_fall)
         record = model.step(gate, start_play=(t == 0), set_load=(t == -LEAD_CLOCKS))
+        if t >= 0:
+            records.append(record)
+    return records, model
+
+
+def run_plan(cfg, zone, glb, clocks, plays, gates, loads=()):
+    """Closed loop over several plays, gates and set loads, in clocks from the first play.
+
+    plays holds (clock, wave, phase_offset), gates (rise, fall) and loads
+    (clock, zone, glb). The first set is loaded LEAD_CLOCKS before clock 0.
+    """
+    model = ReadFrontEnd(cfg, zone, glb, plays[0][1], plays[0][2])
+    starts = {clock: (wave, offset) for clock, wave, offset in plays}
+    loaded = {clock: (z, g) for clock, z, g in loads}
+    records = []
+    for t in range(-LEAD_CLOCKS, clocks):
+        gate = int(any(rise <= t < fall for rise, fall in gates))
+        if t in starts and model.playing:
+            raise ValueError(f"play restarted in clock {t} before the last one ended")
+        record = model.step(gate, set_load=(t == -LEAD_CLOCKS), play=starts.get(t),
+                            load=loaded.get(t))
         if t >= 0:
             records.append(record)
     return records, model

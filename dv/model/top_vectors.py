@@ -7,7 +7,7 @@ import sys
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
-from model import code, eq_model, frontend, regmap, waveform  # noqa: E402
+from model import backend, code, eq_model, frontend, records, regmap, waveform  # noqa: E402
 
 SEED = 9100
 ZONE_INDEX = 3
@@ -179,3 +179,196 @@ def main():
 
 if __name__ == "__main__":
     main()
+
+
+# Sectors of a scenario with several reads
+PLAY_MARGIN = 40
+COMMIT_WINDOW = 700
+TAIL_CLOCKS = 64
+GATE_HOLD = 16
+PHASE_CODES_PER_BIT = 128
+FREQ_FRAC = 4096
+
+
+def freq_code(ppm, lanes):
+    """tim_freq that matches a frequency offset of ppm in the waveform."""
+    return int(round(ppm * 1e-6 * PHASE_CODES_PER_BIT * lanes * FREQ_FRAC))
+
+
+def tone_bits(count, pattern):
+    """A pattern repeated over count bits."""
+    reps = -(-count // len(pattern))
+    return np.array(list(pattern) * reps, dtype=np.uint8)[:count]
+
+
+class Read:
+    """One read sector behind its own lead-in, played from its own waveform.
+
+    Positions of asperities, defects and tones are in bits from the first
+    preamble bit. marks_flipped names the sync marks (1, 2) whose bits are
+    inverted in the waveform, data_bits replaces the data field.
+    """
+
+    def __init__(self, cfg, zone, glb, zone_index, seed, pw50=2.5, snr_db=SECTOR_SNR_DB,
+                 freq_ppm=0.0, asperities=(), asymmetry=0.0, marks_flipped=(), data_bits=None,
+                 burst=None, phase=0, lead_clocks=48):
+        self.cfg, self.zone, self.glb, self.zone_index = cfg, zone, glb, zone_index
+        lanes = cfg["lanes"]
+        rng = np.random.default_rng(seed)
+        self.host_words = code.random_host_words(rng)
+        sector = code.sector_bits(self.host_words, zone, glb).astype(np.uint8)
+        n = glb["sm_len"]
+        self.sm1_at = zone["preamble_len"]
+        self.sm2_at = self.sm1_at + n + zone["gap_len"]
+        self.data_at = self.sm2_at + n
+        for mark in marks_flipped:
+            where = self.sm1_at if mark == 1 else self.sm2_at
+            sector[where:where + n] ^= 1
+        if data_bits is not None:
+            sector[self.data_at:self.data_at + len(data_bits)] = data_bits
+        self.start_bit = 16
+        self.lead_bits = self.start_bit + lanes * lead_clocks
+        lead = rng.integers(0, 2, self.lead_bits)
+        tail = rng.integers(0, 2, TAIL_CLOCKS * lanes)
+        bits = np.concatenate([lead, sector, tail])
+        self.sector_bits = sector.size
+        shifted = [(self.lead_bits + start, ratio, rise, decay)
+                   for start, ratio, rise, decay in asperities]
+        self.wave = waveform.make(bits, pw50, snr_db, gain_ref=zone["gain_init"],
+                                  freq_ppm=freq_ppm, asperities=shifted, asymmetry=asymmetry,
+                                  burst=None if burst is None else
+                                  (self.lead_bits + burst[0], burst[1], burst[2]), seed=seed)
+        self.phase_offset = 128 * self.start_bit + phase
+        self.preamble_offset = lead_clocks + 1
+        self.gate_offset = self.preamble_offset + (sector.size + lanes - 1) // lanes + GATE_HOLD
+        self.play_clocks = (bits.size - self.start_bit) // lanes
+
+
+class Plan:
+    """Reads and commits of one scenario, laid out in clocks from the first play."""
+
+    def __init__(self, cfg, zone, glb, zone_index):
+        self.cfg, self.zone, self.glb, self.zone_index = cfg, zone, glb, zone_index
+        self.reads = []
+        self.commits = []
+        self.clock = 0
+        self.extra_entries = []
+
+    def read(self, read):
+        read.play_clock = self.clock
+        read.gate_rise = self.clock + read.preamble_offset
+        read.gate_fall = self.clock + read.gate_offset
+        self.reads.append(read)
+        self.clock += read.play_clocks + PLAY_MARGIN
+
+    def commit(self, zone, glb, zone_index, epoch):
+        """Commit another entry between two reads; the model loads it mid-window."""
+        start = self.clock
+        self.commits.append((start, start + COMMIT_WINDOW, zone, glb, zone_index, epoch))
+        self.extra_entries.append((zone_index, zone))
+        self.clock += COMMIT_WINDOW + PLAY_MARGIN
+
+    def run(self):
+        self.clocks = self.clock
+        plays = [(r.play_clock, r.wave, r.phase_offset) for r in self.reads]
+        gates = [(r.gate_rise, r.gate_fall) for r in self.reads]
+        loads = [((start + end) // 2, zone, glb) for start, end, zone, glb, _, _ in self.commits]
+        self.records, self.model = frontend.run_plan(self.cfg, self.zone, self.glb, self.clocks,
+                                                     plays, gates, loads)
+        return self.records
+
+
+def sector_outcomes(plan):
+    """Per read: the model's capture or close, and its expected record."""
+    lanes = plan.cfg["lanes"]
+    engines = 16 if lanes == 8 else 8
+    expected = records.Scenario()
+    outcomes = []
+    for read in plan.reads:
+        span = plan.records[read.gate_rise:read.gate_fall + read.preamble_offset + 40]
+        beats = [r["cap"] for r in span if r["cap"]["beat"]]
+        closes = [r["cap"] for r in span if r["cap"]["close"]]
+        firsts = [c for c in beats if c["first"]]
+        outcome = {"beats": len(beats), "sm2_framed": 0, "reason": None}
+        if closes:
+            outcome["reason"] = closes[0]["reason"]
+            expected.missed(read.zone_index, closes[0]["reason"])
+        elif firsts and beats[-1]["last"]:
+            lanes_all = np.array([v for c in beats for v in c["cap_sample"]], dtype=np.int64)
+            samples = ((lanes_all & 0x7F) ^ 0x40) - 0x40
+            erasures = (lanes_all >> 7) & 1
+            zone, glb = read.zone, read.glb
+            result = backend.run_sector(samples, erasures.astype(bool),
+                                        (zone["g0"], zone["g1"], zone["g2"]), glb["sm2"] & 0xF,
+                                        zone["iter_local"], zone["iter_global"],
+                                        zone["ldpc_offset"], engines)
+            framed = firsts[0]["sm2_framed"]
+            rec = expected.captured(read.zone_index, read.host_words, result,
+                                    sm2_framed=bool(framed))
+            outcome.update(sm2_framed=framed, erasures=int(erasures.sum()),
+                           decoded=bool(rec.crc_ok and rec.converged),
+                           global_iters=result["global_iters"], reason=0)
+        else:
+            sys.exit(f"top_vectors: read at clock {read.play_clock} neither closed nor captured")
+        outcomes.append(outcome)
+    return outcomes, expected
+
+
+def write_plan_scenario(out, plan, name):
+    """Run a plan in the model and write its scenario folder for one build."""
+    lanes = plan.cfg["lanes"]
+    build = "large" if lanes == 8 else "small"
+    folder = out / name
+    folder.mkdir(parents=True, exist_ok=True)
+    plan.run()
+    outcomes, expected = sector_outcomes(plan)
+    for index, outcome in enumerate(outcomes):
+        print(f"top_vectors: {name} {build}: read {index}: {outcome}", flush=True)
+
+    # Waveforms and the plan of plays, gates and commits
+    lines = []
+    for index, read in enumerate(plan.reads):
+        wave_name = f"wave_{build}_{index}.hex"
+        waveform.write_hex(folder / wave_name, read.wave)
+        lines.append(f"P {read.play_clock} {wave_name} {read.wave.size} {read.phase_offset}")
+        lines.append(f"G {read.gate_rise} {read.gate_fall}")
+    for index, (start, end, zone, glb, zone_index, epoch) in enumerate(plan.commits):
+        script = f"commit_{build}_{index}.txt"
+        status = regmap.STATUS_VALID | zone_index | (epoch << 12)
+        mask = regmap.STATUS_VALID | regmap.STATUS_BUSY | 0x1F | (0xF << 12)
+        (folder / script).write_text(
+            f"W {regmap.ZONE_SEL:03x} {zone_index:08x}\n"
+            f"P {regmap.ZONE_STATUS:03x} {status:08x} {mask:08x} {regmap.POLL_LIMIT}\n")
+        lines.append(f"A {start} {end} {script}")
+    (folder / f"plan_{build}.txt").write_text("\n".join(lines) + "\n")
+
+    write_loop(folder / f"loop_{build}.txt", plan.records)
+    expected.write(folder / f"records_{build}.txt")
+    write_zone(folder / f"zone_{build}.txt", plan.zone, plan.glb)
+
+    # Write every entry first, then commit the first zone
+    script = []
+    for zone_index, zone in plan.extra_entries:
+        base = regmap.ZONE_BASE + regmap.ZONE_STRIDE * zone_index
+        for w, word in enumerate(regmap.zone_words(zone)):
+            script.append(f"W {base + 4 * w:03x} {word:08x}")
+    script += regmap.commit_zone(plan.zone_index, plan.zone, plan.glb, lanes)
+    (folder / f"apb_{build}.txt").write_text("\n".join(script) + "\n")
+    first = plan.reads[0]
+    with open(folder / f"meta_{build}.txt", "w") as handle:
+        handle.write(f"{first.wave.size} {first.phase_offset} {plan.clocks} {first.gate_rise} "
+                     f"{first.gate_fall} 400000 1 {first.gate_rise}\n")
+    return outcomes
+
+
+def write_loop(path, model_records):
+    with open(path, "w") as handle:
+        for r in model_records:
+            c = r["cap"]
+            k = r["ctl"]
+            ref_mask = sum(v << lane for lane, v in enumerate(r["ref_valid"]))
+            fields = [r["fe_phase"], r["fe_gain"], r["fe_pole"], c["open"], c["beat"],
+                      c["first"], c["last"], c["close"], c["reason"], c["sm2_framed"],
+                      k.locked, k.gate, k.start, k.data_field, k.restore, ref_mask]
+            fields += [v & 0xFF for v in c["cap_sample"]]
+            handle.write(" ".join(str(v) for v in fields) + "\n")

@@ -86,19 +86,28 @@ def amplitude(pw50, gain_ref=128, gain_error_db=0.0):
 
 
 def make(bits, pw50, snr_db=None, gain_ref=128, gain_error_db=0.0, freq_ppm=0.0,
-         asperities=(), seed=1):
+         asperities=(), asymmetry=0.0, burst=None, seed=1):
     """Integer waveform for the front-end model.
 
     snr_db is the isolated-transition peak over the RMS noise in the bit bandwidth
     (None for no noise). Each asperity is (start_bit, ratio, rise_bits, decay_bits),
     with a height of ratio times the signal range (twice the isolated peak).
+    asymmetry q bends the noiseless signal s into s + q s^2 / peak. A burst
+    (start_bit, bits, ratio) adds noise of RMS ratio times the isolated peak.
     """
     rng = np.random.default_rng(seed)
     peak = amplitude(pw50, gain_ref, gain_error_db)
     wave = peak * noiseless(bits, pw50, freq_ppm)
+    if asymmetry:
+        wave = wave + asymmetry * wave * wave / peak
     count = len(bits)
     if snr_db is not None:
         wave += bandlimited_noise(count, peak * 10.0 ** (-snr_db / 20.0), rng)
+    if burst is not None:
+        start_bit, length, ratio = burst
+        noise = bandlimited_noise(count, peak * ratio, rng)
+        t = np.arange(count * OVERSAMPLE) / OVERSAMPLE
+        wave += np.where((t >= start_bit) & (t < start_bit + length), noise, 0.0)
     for start_bit, ratio, rise_bits, decay_bits in asperities:
         wave += asperity(count, start_bit, ratio * 2.0 * peak, rise_bits, decay_bits)
     return np.rint(wave).astype(np.int64)
