@@ -91,6 +91,19 @@ module tb_top;
   int beats_seen;
   int loop_fd;
   longint watchdog;
+  string list_name;
+
+  // Plays, gates and register scripts of a scenario with several sectors
+  int play_clock[$];
+  string play_wave[$];
+  int play_words[$];
+  int play_offset[$];
+  int window_rise[$];
+  int window_fall[$];
+  int script_clock[$];
+  int script_end[$];
+  string script_path[$];
+  logic script_busy;
 
   dsg_top #(
       .CFG(CFG)
@@ -206,6 +219,102 @@ module tb_top;
              clocks, gate_rise, gate_fall, phase_offset);
   endtask
 
+  // Read the plan, or make the one play and gate of the meta file
+  task automatic read_plan(input string dir);
+    int fd;
+    int count;
+    string op;
+    string file;
+    int clock;
+    int words;
+    int offset;
+    int rise;
+    int fall;
+    play_clock.delete();
+    play_wave.delete();
+    play_words.delete();
+    play_offset.delete();
+    window_rise.delete();
+    window_fall.delete();
+    script_clock.delete();
+    script_end.delete();
+    script_path.delete();
+    fd = $fopen({dir, "/plan_", BUILD, ".txt"}, "r");
+    if (fd == 0) begin
+      play_clock.push_back(0);
+      play_wave.push_back({dir, "/wave_", BUILD, ".hex"});
+      play_words.push_back(wave_words);
+      play_offset.push_back(phase_offset);
+      window_rise.push_back(gate_rise);
+      window_fall.push_back(gate_fall);
+      return;
+    end
+    forever begin
+      count = $fscanf(fd, "%s", op);
+      if (count != 1) break;
+      if (op == "P") begin
+        if ($fscanf(fd, "%d %s %d %d", clock, file, words, offset) != 4)
+          fail("bad P line in the plan");
+        play_clock.push_back(clock);
+        play_wave.push_back({dir, "/", file});
+        play_words.push_back(words);
+        play_offset.push_back(offset);
+      end else if (op == "G") begin
+        if ($fscanf(fd, "%d %d", rise, fall) != 2) fail("bad G line in the plan");
+        window_rise.push_back(rise);
+        window_fall.push_back(fall);
+      end else if (op == "A") begin
+        if ($fscanf(fd, "%d %d %s", clock, rise, file) != 3) fail("bad A line in the plan");
+        script_clock.push_back(clock);
+        script_end.push_back(rise);
+        script_path.push_back({dir, "/", file});
+      end else begin
+        fail({"unknown plan operation ", op});
+      end
+    end
+    $fclose(fd);
+    if (play_clock.size() == 0) fail("plan without a play");
+    $display("tb_top: plan of %0d plays, %0d gates and %0d register scripts", play_clock.size(),
+             window_rise.size(), script_clock.size());
+  endtask
+
+  // Start a play, a register script or a gate in this clock
+  task automatic drive_plan(input int t, output logic masked);
+    logic start;
+    logic gate;
+    start = 1'b0;
+    foreach (play_clock[i]) begin
+      if (play_clock[i] == t) begin
+        if (fe_playing) fail($sformatf("play %0d starts in clock %0d while one plays", i, t));
+        u_fe.load(play_wave[i], play_words[i]);
+        phase_offset = play_offset[i];
+        start = 1'b1;
+      end
+    end
+    fe_start <= start;
+    gate = 1'b0;
+    foreach (window_rise[i]) if (window_rise[i] <= t && t < window_fall[i]) gate = 1'b1;
+    read_gate <= gate;
+    masked = 1'b0;
+    foreach (script_clock[i]) begin
+      if (script_clock[i] == t) begin
+        automatic string path = script_path[i];
+        script_busy = 1'b1;
+        fork
+          begin
+            run_apb_script(path);
+            script_busy = 1'b0;
+          end
+        join_none
+      end
+      if (script_clock[i] <= t && t < script_end[i]) masked = 1'b1;
+      if (script_end[i] == t && script_busy) begin
+        $display("tb_top: register script %s still running in clock %0d", script_path[i], t);
+        errors++;
+      end
+    end
+  endtask
+
   // Name a field of the loop file
   function automatic string field_name(input int i);
     string names[LOOP_FIELDS] = '{
@@ -230,7 +339,7 @@ module tb_top;
   endfunction
 
   // Compare one clock against the loop model
-  task automatic compare_clock(input int t);
+  task automatic compare_clock(input int t, input logic masked);
     int count;
     int expected[LOOP_FIELDS+LANES];
     int got[LOOP_FIELDS+LANES];
@@ -238,14 +347,16 @@ module tb_top;
     count = 0;
     for (int i = 0; i < LOOP_FIELDS + LANES; i++) count += $fscanf(loop_fd, "%d", expected[i]);
     if (count != LOOP_FIELDS + LANES) fail($sformatf("loop file ends at clock %0d", t));
-    got[0]  = int'(fe_phase);
-    got[1]  = int'(fe_gain);
-    got[2]  = int'(fe_pole);
-    got[3]  = int'(u_dut.cap_req.open);
-    got[4]  = int'(u_dut.cap_req.beat);
-    got[5]  = int'(u_dut.cap_req.first);
-    got[6]  = int'(u_dut.cap_req.last);
-    got[7]  = int'(u_dut.cap_req.close);
+    got[0] = int'(fe_phase);
+    got[1] = int'(fe_gain);
+    got[2] = int'(fe_pole);
+    got[3] = int'(u_dut.cap_req.open);
+    got[4] = int'(u_dut.cap_req.beat);
+    got[5] = int'(u_dut.cap_req.first);
+    got[6] = int'(u_dut.cap_req.last);
+    got[7] = int'(u_dut.cap_req.close);
+    // Leave the codes alone while a commit lands at a clock of the crossing's choosing
+    if (masked) for (int i = 0; i < 3; i++) got[i] = expected[i];
     got[8]  = u_dut.cap_req.close ? int'(u_dut.cap_req.reason) : expected[8];
     got[9]  = u_dut.cap_req.first ? int'(u_dut.cap_req.sm2_framed) : expected[9];
     got[10] = int'(u_dut.loop_ctl.locked);
@@ -304,7 +415,7 @@ module tb_top;
     repeat (4) @(posedge clk);
 
     read_meta(dir);
-    u_fe.load({dir, "/wave_", BUILD, ".hex"}, wave_words);
+    read_plan(dir);
     if (check_records != 0) u_sink.load({dir, "/records_", BUILD, ".txt"});
     loop_fd = $fopen({dir, "/loop_", BUILD, ".txt"}, "r");
     if (loop_fd == 0) fail({"cannot open the loop file in ", dir});
@@ -325,11 +436,12 @@ module tb_top;
     first_sm2   = 0;
     compared    = 0;
     beats_seen  = 0;
+    script_busy = 1'b0;
     for (cycle = 0; cycle < clocks; cycle++) begin
+      logic masked;
       @(negedge clk);
-      fe_start  <= (cycle == 0);
-      read_gate <= (gate_rise <= cycle) && (cycle < gate_fall);
-      compare_clock(cycle);
+      drive_plan(cycle, masked);
+      compare_clock(cycle, masked);
       if (lock_clock < 0 && u_dut.loop_ctl.locked) lock_clock = cycle;
       if (first_clock < 0 && u_dut.cap_req.first) begin
         first_clock = cycle;
@@ -344,6 +456,7 @@ module tb_top;
     fe_start  <= 1'b0;
     read_gate <= 1'b0;
     $fclose(loop_fd);
+    if (script_busy) fail("a register script outlived the scenario");
     $display("tb_top: scenario %0d (%s): compared %0d clocks, %0d beats, %0d mismatches so far",
              index, name, compared, beats_seen, errors);
 
@@ -405,8 +518,9 @@ module tb_top;
 
     // Run every scenario of the list
     if (!$value$plusargs("vec=%s", vec)) fail("no +vec=<dir>");
-    fd = $fopen({vec, "/scenarios_", BUILD, ".txt"}, "r");
-    if (fd == 0) fail({"cannot open ", vec, "/scenarios_", BUILD, ".txt"});
+    if (!$value$plusargs("scenarios=%s", list_name)) list_name = "scenarios";
+    fd = $fopen({vec, "/", list_name, "_", BUILD, ".txt"}, "r");
+    if (fd == 0) fail({"cannot open ", vec, "/", list_name, "_", BUILD, ".txt"});
     index = 0;
     forever begin
       count = $fscanf(fd, "%s", dir);
