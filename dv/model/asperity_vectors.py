@@ -1,0 +1,82 @@
+#!/usr/bin/env python3
+"""Vectors for the thermal asperities through dsg_top."""
+
+import multiprocessing
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
+from model import eq_model, top_vectors  # noqa: E402
+
+SEED = 9400
+ZONE_INDEX = 5
+GAP_LEN = 512
+
+# Asperities as (height in signal ranges, rise bits, decay bits): fast and moderate, the
+# same rates at twice the height, and the first height with half the rise rate and a
+# tenth of the decay rate
+FAST = (4.0, 20, 200)
+TALL = (8.0, 20, 200)
+SLOW = (4.0, 40, 2000)
+
+
+def asperity_zone(lanes):
+    zone = top_vectors.default_zone(lanes)
+    zone.update(gap_len=GAP_LEN, ta_level=6, ta_clip_count=8, pole_code=4, pole_ta=12)
+    return zone
+
+
+def asperity_glb():
+    glb = top_vectors.default_glb()
+    glb["ta_enable"] = 1
+    return glb
+
+
+def build(args):
+    out, cfg = args
+    lanes = cfg["lanes"]
+    zone, glb = asperity_zone(lanes), asperity_glb()
+    plan = top_vectors.Plan(cfg, zone, glb, ZONE_INDEX)
+    sm1_at = zone["preamble_len"]
+    gap_at = sm1_at + glb["sm_len"]
+    data_at = gap_at + zone["gap_len"] + glb["sm_len"]
+    cases = (("data", data_at + 12000, SLOW), ("gap", gap_at + 40, FAST),
+             ("sm1", sm1_at - 8, TALL))
+    for index, (where, start, (ratio, rise, decay)) in enumerate(cases):
+        print(f"asperity_vectors: {where}: {ratio} ranges at bit {start}, rise {rise}, "
+              f"decay {decay}", flush=True)
+        plan.read(top_vectors.Read(cfg, zone, glb, ZONE_INDEX, SEED + 10 * index + lanes,
+                                   asperities=[(start, ratio, rise, decay)]))
+    outcomes = top_vectors.write_plan_scenario(out, plan, "asperity")
+
+    # Show where the pole code moved and the loops held
+    records = plan.records
+    build_name = "large" if lanes == 8 else "small"
+    for index, read in enumerate(plan.reads):
+        span = range(read.play_clock, read.gate_fall)
+        active = [t for t in span if records[t]["ta_active"]]
+        poles = [t for t in span if records[t]["fe_pole"] == zone["pole_ta"]]
+        if not active or not poles:
+            sys.exit(f"asperity_vectors: {build_name} read {index}: the asperity was not seen")
+        print(f"asperity_vectors: {build_name} read {index}: ta_active in {len(active)} clocks "
+              f"from {active[0]} to {active[-1]}, pole_ta in {len(poles)} clocks from "
+              f"{poles[0]} to {poles[-1]}", flush=True)
+    if outcomes[0].get("erasures", 0) == 0:
+        sys.exit(f"asperity_vectors: {build_name}: no erasure reached the capture")
+    return build_name
+
+
+def main():
+    out = pathlib.Path(sys.argv[1]).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    jobs = [(out, eq_model.LARGE), (out, eq_model.SMALL)]
+    with multiprocessing.Pool(2) as pool:
+        for build_name in pool.imap_unordered(build, jobs):
+            top_vectors.write_list(out, build_name, ["asperity"])
+    print(f"asperity_vectors: wrote {out}")
+
+
+if __name__ == "__main__":
+    main()
