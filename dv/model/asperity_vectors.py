@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Vectors for the thermal asperities through dsg_top."""
 
-import multiprocessing
 import pathlib
 import sys
 
@@ -23,7 +22,7 @@ SLOW = (4.0, 40, 2000)
 
 
 def asperity_zone(lanes):
-    zone = top_vectors.default_zone(lanes)
+    zone = top_vectors.corner_zone(lanes)
     zone.update(gap_len=GAP_LEN, ta_level=6, ta_clip_count=8, pole_code=4, pole_ta=12)
     return zone
 
@@ -59,23 +58,26 @@ def build(args):
         active = [t for t in span if records[t]["ta_active"]]
         poles = [t for t in span if records[t]["fe_pole"] == zone["pole_ta"]]
         if not active or not poles:
-            sys.exit(f"asperity_vectors: {build_name} read {index}: the asperity was not seen")
+            raise top_vectors.VectorError(f"{build_name} read {index}: the asperity was not seen")
+        # An error clock with ta_active high moves neither the taps nor the gain
+        moved = [t for t in active
+                 if records[t + 5]["eq"]["acc"] != records[t + 4]["eq"]["acc"]
+                 or records[t + 3]["fe_gain"] != records[t + 2]["fe_gain"]]
+        if moved:
+            raise top_vectors.VectorError(f"{build_name} read {index}: a loop moved during the "
+                                          f"asperity in clocks {moved[:8]}")
         print(f"asperity_vectors: {build_name} read {index}: ta_active in {len(active)} clocks "
               f"from {active[0]} to {active[-1]}, pole_ta in {len(poles)} clocks from "
               f"{poles[0]} to {poles[-1]}", flush=True)
     if outcomes[0].get("erasures", 0) == 0:
-        sys.exit(f"asperity_vectors: {build_name}: no erasure reached the capture")
+        raise top_vectors.VectorError(f"{build_name}: no erasure reached the capture")
     return build_name
 
 
 def main():
     out = pathlib.Path(sys.argv[1]).resolve()
     out.mkdir(parents=True, exist_ok=True)
-    jobs = [(out, eq_model.LARGE), (out, eq_model.SMALL)]
-    with multiprocessing.Pool(2) as pool:
-        for build_name in pool.imap_unordered(build, jobs):
-            top_vectors.write_list(out, build_name, ["asperity"])
-    print(f"asperity_vectors: wrote {out}")
+    top_vectors.run_builds(out, build, ["asperity"], "asperity_vectors")
 
 
 if __name__ == "__main__":

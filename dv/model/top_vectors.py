@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Vectors for the top-level closed-loop tests of both builds."""
 
+import multiprocessing
 import pathlib
 import sys
 
@@ -182,6 +183,32 @@ if __name__ == "__main__":
 
 
 # Sectors of a scenario with several reads
+class VectorError(Exception):
+    """A scenario that the model shows to be unusable; raised so that worker pools end."""
+
+
+def run_builds(out, build, names, tag):
+    """Run build(out, cfg) for both builds in two processes and list the scenarios.
+
+    build returns the build's name, or the name and its own lists as a dict of
+    list name and scenario names.
+    """
+    jobs = [(out, eq_model.LARGE), (out, eq_model.SMALL)]
+    try:
+        with multiprocessing.Pool(2) as pool:
+            for result in pool.imap_unordered(build, jobs):
+                if isinstance(result, tuple):
+                    build_name, lists = result
+                    for list_name, scenarios in lists.items():
+                        with open(out / f"{list_name}_{build_name}.txt", "w") as handle:
+                            handle.write("\n".join(scenarios) + "\n")
+                else:
+                    write_list(out, result, names)
+    except VectorError as error:
+        sys.exit(f"{tag}: {error}")
+    print(f"{tag}: wrote {out}")
+
+
 PLAY_MARGIN = 40
 COMMIT_WINDOW = 700
 TAIL_CLOCKS = 64
@@ -199,6 +226,13 @@ def tone_bits(count, pattern):
     """A pattern repeated over count bits."""
     reps = -(-count // len(pattern))
     return np.array(list(pattern) * reps, dtype=np.uint8)[:count]
+
+
+def corner_zone(lanes, preamble_len=200):
+    """The default zone with every detector field at 0."""
+    zone = default_zone(lanes, preamble_len)
+    zone["det_level"] = [0] * 8
+    return zone
 
 
 class Read:
@@ -309,7 +343,7 @@ def sector_outcomes(plan):
                            decoded=bool(rec.crc_ok and rec.converged),
                            global_iters=result["global_iters"], reason=0)
         else:
-            sys.exit(f"top_vectors: read at clock {read.play_clock} neither closed nor captured")
+            raise VectorError(f"read at clock {read.play_clock} neither closed nor captured")
         outcomes.append(outcome)
     return outcomes, expected
 
