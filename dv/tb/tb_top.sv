@@ -230,6 +230,7 @@ module tb_top;
     int offset;
     int rise;
     int fall;
+    int finish;
     play_clock.delete();
     play_wave.delete();
     play_words.delete();
@@ -264,9 +265,9 @@ module tb_top;
         window_rise.push_back(rise);
         window_fall.push_back(fall);
       end else if (op == "A") begin
-        if ($fscanf(fd, "%d %d %s", clock, rise, file) != 3) fail("bad A line in the plan");
+        if ($fscanf(fd, "%d %d %s", clock, finish, file) != 3) fail("bad A line in the plan");
         script_clock.push_back(clock);
-        script_end.push_back(rise);
+        script_end.push_back(finish);
         script_path.push_back({dir, "/", file});
       end else begin
         fail({"unknown plan operation ", op});
