@@ -1,0 +1,91 @@
+#!/usr/bin/env python3
+"""Vectors for reads across the zone range and a zone swap between two reads."""
+
+import pathlib
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
+from model import top_vectors  # noqa: E402
+
+SEED = 9700
+# Zones as (index, frequency offset in ppm); the inner one runs in the large build only
+INNER = (0, -300.0)
+MIDDLE = (12, 250.0)
+SWAP_FROM = 3
+TOP = (31, 400.0)
+TOP_TARGET = 10
+
+
+def range_zone(lanes, ppm):
+    zone = top_vectors.corner_zone(lanes)
+    zone["tim_freq"] = top_vectors.freq_code(ppm, lanes)
+    return zone
+
+
+def top_zone(lanes, ppm):
+    """A zone that differs from the default in every read-side value."""
+    zone = top_vectors.corner_zone(lanes, 256)
+    scale = TOP_TARGET / 8
+    zone.update({
+        "g0": TOP_TARGET, "g1": 0, "g2": -TOP_TARGET,
+        "tap_init": [int(round(v * scale)) for v in zone["tap_init"]],
+        "gap_len": 96, "sync_tol": 1, "sync_timeout": 300,
+        "eq_mu_acq": 9, "eq_mu_trk": 11, "eq_gear": 300, "eq_err_thresh": 12,
+        "eq_err_limit": 200, "tone_window": 40,
+        "gain_init": 136, "agc_acq": 5, "agc_trk": 8, "agc_gear": 240,
+        "tim_kp_acq": 5, "tim_kp_trk": 7, "tim_ki_acq": 11, "tim_ki_trk": 13, "tim_gear": 240,
+        "tim_freq": top_vectors.freq_code(ppm, lanes), "dfe_acq": 5, "dfe_trk": 8,
+        "ta_level": 20, "ta_clip_count": 16, "pole_code": 5, "pole_ta": 11,
+        "iter_local": 5, "iter_global": 3,
+    })
+    return zone
+
+
+def check(outcomes, name, build_name, framing=0):
+    for index, outcome in enumerate(outcomes):
+        if not outcome.get("decoded") or outcome["sm2_framed"] != framing:
+            raise top_vectors.VectorError(f"{name} {build_name}: read {index} fails in the model")
+
+
+def single(cfg, out, name, zone_index, ppm, seed):
+    zone = range_zone(cfg["lanes"], ppm)
+    glb = top_vectors.default_glb()
+    plan = top_vectors.Plan(cfg, zone, glb, zone_index)
+    plan.read(top_vectors.Read(cfg, zone, glb, zone_index, seed, freq_ppm=ppm))
+    return top_vectors.write_plan_scenario(out, plan, name)
+
+
+def build(args):
+    out, cfg = args
+    lanes = cfg["lanes"]
+    build_name = "large" if lanes == 8 else "small"
+    lists = {}
+    if lanes == 8:
+        check(single(cfg, out, "inner", *INNER, SEED + lanes), "inner", build_name)
+        lists["inner"] = ["inner"]
+    check(single(cfg, out, "middle", *MIDDLE, SEED + 1 + lanes), "middle", build_name)
+    lists["middle"] = ["middle"]
+
+    # Swap from the default zone to the top zone between two reads
+    glb = top_vectors.default_glb()
+    glb["ta_enable"] = 1
+    first = top_vectors.corner_zone(lanes)
+    first.update(ta_level=255, ta_clip_count=0)
+    second = top_zone(lanes, TOP[1])
+    plan = top_vectors.Plan(cfg, first, glb, SWAP_FROM)
+    plan.read(top_vectors.Read(cfg, first, glb, SWAP_FROM, SEED + 2 + lanes))
+    plan.commit(second, glb, TOP[0], epoch=2)
+    plan.read(top_vectors.Read(cfg, second, glb, TOP[0], SEED + 3 + lanes, freq_ppm=TOP[1]))
+    check(top_vectors.write_plan_scenario(out, plan, "swap"), "swap", build_name)
+    lists["swap"] = ["swap"]
+    return build_name, lists
+
+
+def main():
+    out = pathlib.Path(sys.argv[1]).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    top_vectors.run_builds(out, build, [], "zone_vectors")
+
+
+if __name__ == "__main__":
+    main()
