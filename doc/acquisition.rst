@@ -387,6 +387,11 @@ in clock s+2 after a start in clock s.
 Carry-over follows the table of the timing loop, with ``gain_init * 2^12``
 loaded on ``set_load`` into ``gain_acc`` and its saved copy.
 
+A restore comes with the ``close`` of a read that found no mark, and every
+loop takes it in the same clock. The phase, frequency, gain, offset and taps
+then return to the values saved at the gate rise of that read, so the next
+read starts from where the previous read left the loops.
+
 Loop latencies
 --------------
 
@@ -579,6 +584,15 @@ So SM1 wins when both marks hit in one clock, and the first mark found fixes
 the data field. After SM1 the search goes on, but no later hit of either mark
 moves the data field: a contradiction between the marks is always decided by
 SM1. A missed SM1 costs nothing when SM2 is found.
+
+The search compares levels only and ignores the erasure flags. An asperity on
+SM1 is therefore treated as any other miss. When SM1 is not found, SM2 frames
+the data field and the record carries ``sm2_framed`` with whatever the back
+end decodes from the samples and their erasure flags. When both marks are
+missed, a copy of SM2 within ``sync_tol`` in the data field frames the sector
+at the wrong place if it comes before the timeout, and the read then ends with
+``END_GATE_DROP``. Keep ``sync_timeout`` short enough that the search ends
+soon after SM2 has passed.
 
 Gap levels after SM1
 ~~~~~~~~~~~~~~~~~~~~

@@ -177,7 +177,8 @@ the detector's delay:
 ``dfe_erasure`` is written with the sample, from ``ta_active`` of the same
 clock. ``fe_pole`` is registered from the next value of ``ta_active``, so it
 changes in the same clock as ``ta_active``, and otherwise follows the set with
-one clock of delay.
+one clock of delay. The pole code therefore rises in clock c+4 after the first
+detecting window c of an asperity and falls in clock c+8 after the last one.
 
 Equalizer
 ---------
@@ -369,7 +370,8 @@ t+2, with ``data_field`` and ``eq_valid`` delayed alongside:
 ``runaway`` is written at the end of clock t+2 and clears in any clock with
 ``set_load`` or with ``loop_ctl.gate`` low. Windows are 64 valid clocks of the
 data field. At the gate fall that ends a sector in which ``runaway`` was set,
-the taps return to their saved values.
+the taps return to their saved values. Only the taps return, and the offset,
+gain and timing loops keep the values they reached.
 
 The tone guard freezes decision-directed adaptation while the decided levels
 repeat, because a single-frequency pattern drives LMS toward a bandpass
