@@ -39,6 +39,9 @@ Reference model
      - vector writers for the unit tests ``fe_model`` and ``eq``
    * - ``top_vectors.py``, ``acq_vectors.py``
      - scenarios for the top-level testbench
+   * - ``asperity_vectors.py``, ``corner_vectors.py``, ``sync_vectors.py``,
+       ``zone_vectors.py``
+     - scenarios of several reads for the front-end corner cases
    * - ``acq_sweep.py``, ``eq_target.py``
      - the acquisition and equalization targets
 
@@ -115,6 +118,18 @@ signal range, taken as twice the isolated peak. The three asperities of *LMS
 Filter Adaptation in PRML Channels*, section 2.2, are a fast one of moderate
 height, one of the same rates and twice the height, and one of the first
 height whose rise is half as fast and whose decay is ten times slower.
+
+Asymmetry and defects
+~~~~~~~~~~~~~~~~~~~~~
+
+MR asymmetry bends the noiseless read-back s into s + q s^2 / V_peak, so
+with q = 0.1 the positive peaks are 10 % larger than the negative ones. The
+bend is applied before the noise and the asperities. The zone's ``asym_a``
+that cancels it at the initial gain is round(4096 q / V), with V the
+isolated peak in ADC steps (14 for q = 0.1 at PW50/T 2.5).
+
+A defect is a burst of band-limited noise over a stretch of bits, with an
+RMS given as a fraction of the isolated peak.
 
 Files
 ~~~~~
@@ -274,6 +289,17 @@ folder holds:
    * - ``records_<build>.txt``
      - the records the read stream must carry
 
+A scenario of several reads adds ``plan_<build>.txt``, whose lines are
+``P clock file words phase_offset`` (start the front-end model on that
+waveform), ``G rise fall`` (a read gate) and ``A clock end script`` (run a
+register script from that clock). The codes are not compared from ``clock``
+to ``end`` of a register script, because the commit it carries becomes
+active in a clock that the crossing chooses, and the script must have ended
+by ``end``. The model loads the set in the middle of that window. Between
+reads the front end does not play, so the clock of the load changes nothing
+else. ``+scenarios=NAME`` selects the list ``NAME_<build>.txt`` in place of
+``scenarios_<build>.txt``.
+
 Each scenario starts from a reset of both domains. After the register script
 the testbench starts the front-end model and, in every clock, drives the read
 gate and compares the codes, the capture requests and the captured samples
@@ -352,6 +378,73 @@ Tests
      - the equalization target on both builds
      - SciPy's solve of the Wiener equations
 
+Front-end corner cases
+~~~~~~~~~~~~~~~~~~~~~~
+
+These tests run the corner cases of the read front end through ``dsg_top``
+in closed loop, at PW50/T 2.5 and 30 dB, with several reads in one scenario.
+Every clock is compared as in ``top_loop``: the three codes (so the pole code
+rises and falls, and the gain and timing loops hold, exactly as the model
+says), ``loop_ctl``, ``ref_valid``, the capture requests and every captured
+sample with its erasure flag. Each record is the one that the back-end model
+(``backend.py``) gives for the samples that the model captured, with all its
+status fields and its 1,023 data words, decoded or not. Each writer also
+checks the model itself and stops if a case does not show what it is meant
+to show. Every test runs on both builds (a ``_small`` row for the small
+one), except ``top_zone_inner``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Reads and what the writer checks in the model
+   * - ``top_asperity``
+     - Three reads with ``ta_enable`` set, ``ta_level`` 6 and
+       ``ta_clip_count`` 8: the slow asperity (4 signal ranges, rise 40 bits,
+       decay 2,000 bits) in the data field, the fast one (4 ranges, 20 and
+       200 bits) in the gap and the tall one (8 ranges, 20 and 200 bits) from
+       8 bits before SM1, with a 512-bit gap. The pole code moves to ``pole_ta``, no error clock
+       with ``ta_active`` moves the taps or the gain, erasures reach the
+       capture, and the read with the asperity on SM1 is framed by SM2 and
+       decodes.
+   * - ``top_corner``
+     - The data field of one read carries the 0.125, 0.375 and 0.25 tones
+       (a third of the field each), with ``tone_window`` 32, a 512-bit
+       preamble and a fast step (``eq_mu_trk`` 8). The guard holds in at
+       least 90 % of the data clocks and never on known levels, where the
+       taps adapt. The taps drift less than half as far as in a run without
+       the guard, and the ordinary read after it decodes. A second pair of
+       reads has a noise burst in the data field (1,500 bits from bit 8,000,
+       RMS half the isolated peak) with ``eq_err_limit`` 60 and
+       ``eq_mu_trk`` 8: the runaway guard freezes the damaged taps, the gate fall returns them exactly to the values saved at the
+       gate rise, and the next read decodes.
+   * - ``top_sync``
+     - A read with SM1 inverted in the waveform (framed by SM2, record with
+       ``sm2_framed``), a read with both marks inverted and ``sync_timeout``
+       64 (record ``END_SYNC_TIMEOUT`` and a restore), and a normal read
+       after it. A second scenario has 10 % MR asymmetry with ``asym_a`` 14:
+       the read decodes, and its slicer error is smaller than without the
+       correction.
+   * - ``top_zone_inner``, ``top_zone_middle``
+     - One read each at -300 ppm (zone 0, channel clock 112.5 MHz, large
+       build only) and +250 ppm (zone 12, 225 MHz), with ``tim_freq``
+       seeded to the offset.
+   * - ``top_zone_swap``
+     - A read in zone 3, a commit of zone 31 between the reads, and a read
+       in zone 31 at +400 ppm and 450 MHz. Zone 31 differs from zone 3 in the
+       target (10, 0, -10), the initial taps and gain, every loop gain and
+       gearshift, ``tim_freq``, the preamble and gap lengths, ``sync_tol``,
+       the asperity settings and pole codes, and the tone window. Both
+       entries are written before the first read, and the commit's poll
+       checks epoch 2.
+
+Design review row 3 (the tone guard acts on decision-directed data only) is
+covered at the top level by ``top_corner`` and ``top_corner_small``. The
+runaway freeze of damaged taps and their restore at the gate fall are
+covered by the same two tests, and a restore after a sync timeout by
+``top_sync`` and ``top_sync_small``.
+
 Design review rows
 ~~~~~~~~~~~~~~~~~~
 
@@ -386,10 +479,6 @@ These cases are in the plan and have no test yet. Each is also listed in
        (sync timeout). The detector must reload its set when the first pass of
        the next captured sector with a new epoch starts, against the model
        (design review rows 8 and 19).
-   * - Asperities and tone sequence
-     - The three asperities of the reference documents, one on the sync mark,
-       and the 0.125, 0.375 and 0.25 tone sequence on decision-directed data,
-       through ``dsg_top`` against the model.
    * - Resets at the top level
      - Channel reset and host reset each in mid-traffic on both streams, with
        a transfer in the first cycle after each.
