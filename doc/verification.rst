@@ -404,10 +404,10 @@ one), except ``top_zone_inner``.
        ``ta_clip_count`` 8: the slow asperity (4 signal ranges, rise 40 bits,
        decay 2,000 bits) in the data field, the fast one (4 ranges, 20 and
        200 bits) in the gap and the tall one (8 ranges, 20 and 200 bits) from
-       8 bits before SM1, with a 512-bit gap. The pole code moves to ``pole_ta``, no error clock
-       with ``ta_active`` moves the taps or the gain, erasures reach the
-       capture, and the read with the asperity on SM1 is framed by SM2 and
-       decodes.
+       8 bits before SM1, with a 512-bit gap. The pole code moves to
+       ``pole_ta``, no error clock with ``ta_active`` moves the taps or the
+       gain, erasures reach the capture, and the read with the asperity on
+       SM1 is framed by SM2 and decodes.
    * - ``top_corner``
      - The data field of one read carries the 0.125, 0.375 and 0.25 tones
        (a third of the field each), with ``tone_window`` 32, a 512-bit
@@ -417,8 +417,9 @@ one), except ``top_zone_inner``.
        the guard, and the ordinary read after it decodes. A second pair of
        reads has a noise burst in the data field (1,500 bits from bit 8,000,
        RMS half the isolated peak) with ``eq_err_limit`` 60 and
-       ``eq_mu_trk`` 8: the runaway guard freezes the damaged taps, the gate fall returns them exactly to the values saved at the
-       gate rise, and the next read decodes.
+       ``eq_mu_trk`` 8: the runaway guard freezes the damaged taps, the gate
+       fall returns them exactly to the values saved at the gate rise, and
+       the next read decodes.
    * - ``top_sync``
      - A read with SM1 inverted in the waveform (framed by SM2, record with
        ``sm2_framed``), a read with both marks inverted and ``sync_timeout``
