@@ -400,11 +400,12 @@ one), except ``top_zone_inner``.
    * - Test
      - Reads and what the writer checks in the model
    * - ``top_asperity``
-     - Three reads with ``ta_enable`` set, ``ta_level`` 6 and
+     - Four reads with ``ta_enable`` set, ``ta_level`` 6 and
        ``ta_clip_count`` 8: the slow asperity (4 signal ranges, rise 40 bits,
        decay 2,000 bits) in the data field, the fast one (4 ranges, 20 and
-       200 bits) in the gap and the tall one (8 ranges, 20 and 200 bits) from
-       8 bits before SM1, with a 512-bit gap. The pole code moves to
+       200 bits) in the gap, the tall one (8 ranges, 20 and 200 bits) from
+       8 bits before SM1, and the fast one again from bit 48 of the preamble,
+       with a 512-bit gap. The pole code moves to
        ``pole_ta``, no error clock with ``ta_active`` moves the taps or the
        gain, erasures reach the capture, and the read with the asperity on
        SM1 is framed by SM2 and decodes.

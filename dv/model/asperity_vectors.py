@@ -42,7 +42,7 @@ def build(args):
     gap_at = sm1_at + glb["sm_len"]
     data_at = gap_at + zone["gap_len"] + glb["sm_len"]
     cases = (("data", data_at + 12000, SLOW), ("gap", gap_at + 40, FAST),
-             ("sm1", sm1_at - 8, TALL))
+             ("sm1", sm1_at - 8, TALL), ("preamble", 48, FAST))
     for index, (where, start, (ratio, rise, decay)) in enumerate(cases):
         print(f"asperity_vectors: {where}: {ratio} ranges at bit {start}, rise {rise}, "
               f"decay {decay}", flush=True)
