@@ -4,10 +4,8 @@
 import pathlib
 import sys
 
-import numpy as np
-
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
-from model import eq_model, top_vectors  # noqa: E402
+from model import top_vectors  # noqa: E402
 
 SEED = 9400
 ZONE_INDEX = 5
@@ -58,7 +56,8 @@ def build(args):
         active = [t for t in span if records[t]["ta_active"]]
         poles = [t for t in span if records[t]["fe_pole"] == zone["pole_ta"]]
         if not active or not poles:
-            raise top_vectors.VectorError(f"{build_name} read {index}: the asperity was not seen")
+            raise top_vectors.VectorError(f"{build_name} read {index}: the asperity was not "
+                                          f"seen")
         # An error clock with ta_active high moves neither the taps nor the gain
         moved = [t for t in active
                  if records[t + 5]["eq"]["acc"] != records[t + 4]["eq"]["acc"]

@@ -64,10 +64,11 @@ def check_tones(plan, outcomes, build_name):
           f"data clocks, adapting in {preamble_adapt} of {len(preamble)} known-level clocks",
           flush=True)
     if frozen < len(data) * 9 // 10 or preamble_tone or preamble_adapt < len(preamble) // 2:
-        raise top_vectors.VectorError(f"tones {build_name}: the tone guard does not act as specified")
+        raise top_vectors.VectorError(f"tones {build_name}: the tone guard does not act "
+                                      f"as specified")
     if not outcomes[1].get("decoded"):
-        raise top_vectors.VectorError(f"tones {build_name}: the ordinary sector after the tones "
-                 f"does not decode in the model")
+        raise top_vectors.VectorError(f"tones {build_name}: the ordinary sector after the "
+                                      f"tones does not decode in the model")
 
     # Show the drift that the guard prevents
     open_plan = tone_plan(plan.cfg, 0)

@@ -7,7 +7,7 @@ import sys
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
-from model import eq_model, records, top_vectors, waveform  # noqa: E402
+from model import records, top_vectors, waveform  # noqa: E402
 
 SEED = 9600
 ZONE_INDEX = 9
