@@ -3,14 +3,20 @@ Detector
 
 The detector (``dsg_det``) turns the equalized samples of one buffer slot into
 one 6-bit channel LLR per codeword bit. It is a windowed soft-output Viterbi
-detector on a 16-state trellis, split into ``ENGINES`` engines (16 in the large
-build, 8 in the small build) that run in parallel over contiguous segments of
-the codeword. Each engine runs one trellis step per clock.
+detector on a 16-state trellis with data-dependent noise prediction, split into
+``ENGINES`` engines (16 in the large build, 8 in the small build) that run in
+parallel over contiguous segments of the codeword. Each engine runs one trellis
+step per clock.
+
+Every engine reads one shared set of reference levels and noise-predictor
+tables for the pass. The set comes from a running set that adapts between
+sectors. The first pass of each sector gathers statistics from its own hard
+decisions and folds them into the running set when it completes, and later
+passes of the same sector reuse the set that the first pass used.
 
 This page gives the algorithm exactly, so that you can write a bit-exact model
-from it. In this release the reference levels are fixed from the zone target,
-the noise predictor is present with all coefficients at zero, and no
-statistics are gathered, so ``rsp.sums_applied`` is always low.
+from it. All shifts are arithmetic and round toward minus infinity, and
+``clip(x, lo, hi)`` is ``min(max(x, lo), hi)``.
 
 Pass and handshake
 ------------------
@@ -19,15 +25,23 @@ A pass starts when ``dsg_sbuf`` pulses ``req.start``. The detector registers
 ``req.slot`` and ``req.desc`` in that clock and raises ``rsp.busy`` from the
 next clock. It reads the slot's samples, reads the decoder's extrinsic LLRs as
 priors when ``desc.global_iter`` is not zero, and writes the 144 channel-LLR
-words of the slot. ``rsp.done`` is asserted for one clock together with the
-last channel-LLR write, and ``rsp.busy`` falls in the next clock.
+words of the slot. A pass with ``desc.global_iter`` equal to 0 is a first pass,
+and any other pass is a later pass.
+
+``rsp.done`` is asserted for one clock, six clocks after the last channel-LLR
+write, once the statistics of a first pass have been applied (see
+`Update`_). ``rsp.sums_applied`` is asserted together with ``rsp.done`` when
+the pass was a first pass and ``desc.det_np_enable`` or
+``desc.det_level_adapt`` is set. It is low in every other clock. ``rsp.busy``
+falls in the clock after ``rsp.done``.
 
 ``req.cancel`` ends the pass at once. From the clock after the cancel the
 detector issues no memory request and asserts no ``rsp.done``, and
-``rsp.busy`` is low from that clock on. A cancel in the clock of a start wins,
-and no pass starts. The next start may come in the clock of ``rsp.done``. A
-start that arrives earlier, while a pass runs, is ignored, and an assertion
-flags it as a protocol error.
+``rsp.busy`` is low from that clock on. The statistics of a cancelled pass are
+dropped, so the running set keeps its values. A cancel in the clock of a start
+wins, and no pass starts. The next start may come in the clock of
+``rsp.done``. A start that arrives earlier, while a pass runs, is ignored, and
+an assertion flags it as a protocol error.
 
 Trellis
 -------
@@ -39,15 +53,21 @@ state ``s`` comes from predecessor ``{s[2:0], x}``, where ``x`` is ``a[k-4]``,
 and covers the 5-bit pattern ``p = {s, x}`` (``p[4]`` is ``a[k]``, ``p[0]`` is
 ``a[k-4]``).
 
-Reference levels
-~~~~~~~~~~~~~~~~
+Pass set
+--------
 
-The eight reference levels are indexed by the three bits that the target spans,
-newest in bit 2. In this release level ``L[j]`` is
-``target_level(g0, g1, g2, j)`` from ``dsg_pkg``, with the target taken from
-``desc.target_g0``, ``desc.target_g1`` and ``desc.target_g2``. A branch with
-pattern ``p`` uses ``L[p[4:2]]`` for time ``k``, ``L[p[3:1]]`` for time
-``k-1`` and ``L[p[2:0]]`` for time ``k-2``.
+A pass uses one pass set, which holds for the whole pass:
+
+* eight reference levels ``L[j]``, signed 7-bit, indexed by the three bits
+  that the target spans with the newest in bit 2
+* per pattern ``p``, the predictor coefficients ``c1[p]`` and ``c2[p]``
+  (signed 6-bit, units of 1/32), the bias ``bias[p]`` (signed 8-bit, sample
+  steps), the inverse variance ``ivar[p]`` (unsigned 10-bit, units of 1/1024)
+  and the log-variance term ``logvar[p]`` (unsigned 6-bit, LLR steps)
+
+A branch with pattern ``p`` uses ``L[p[4:2]]`` for time ``k``, ``L[p[3:1]]``
+for time ``k-1`` and ``L[p[2:0]]`` for time ``k-2``. `Running set`_ tells
+where the pass set comes from.
 
 Branch metric
 -------------
@@ -62,42 +82,22 @@ erasure flag (sample word bits 6:0 and bit 7). The noise samples of pattern
 * ``n2 = y[k-2] - L[p[2:0]]``
 
 where ``n1`` or ``n2`` is taken as 0 when its sample is erased or lies before
-bit ``max(b0 - 48, 0)`` of its engine (see below). The prediction error, clipped to the range -127 to
-127, is
+bit ``max(b0 - 48, 0)`` of its engine (see below). Each noise sample lies from
+-127 to 127. The prediction error is
 
-``e = clip(n0 - ((c1[p] * n1 + c2[p] * n2 + 16) >>> 5) - bias[p])``
+``e = clip(n0 - ((c1[p] * n1 + c2[p] * n2 + 16) >> 5) - bias[p], -127, 127)``
 
-with the predictor coefficients ``c1`` and ``c2`` signed 6-bit values in units
-of 1/32 and ``bias`` a signed 8-bit value. The sample term is
+and the sample term is
 
 ``t = (e * e * ivar[p]) >> 10``
 
-with ``ivar`` an unsigned 8-bit inverse variance in units of 1/1024. The
-metric is
+The metric is
 
-``bm = min(S + P, 8191)``
+``bm = min(S + P, 16383)``
 
 where ``S`` is ``t + logvar[p]`` for an unerased sample and 0 for an erased
-one, ``logvar`` is an unsigned 6-bit value, and ``P`` is the prior term below.
-All shifts are arithmetic and round toward minus infinity.
-
-The tables hold, for every pattern in this release:
-
-===========  =====
-Table        Value
-===========  =====
-``c1``       0
-``c2``       0
-``bias``     0
-``ivar``     64
-``logvar``   0
-===========  =====
-
-So the metric is currently ``(n0 * n0) >> 4`` plus the prior term, and zero
-for an erased sample apart from the prior term. For white Gaussian noise with a
-standard deviation of 4 sample steps, one LLR step is then half a natural-log
-unit. Note that at higher noise the LLRs come out too large and most of them
-saturate at 31, until the inverse variance adapts.
+one, and ``P`` is the prior term below. Because ``t`` is at most 16,113 the
+limit is reached only in the postamble.
 
 Prior term
 ~~~~~~~~~~
@@ -115,7 +115,7 @@ Postamble
 Steps 36,864 and above lie in the postamble, whose bits are 1, 1, 0, 0
 repeated: bit ``k`` is 1 when ``(k - 36864) mod 4`` is 0 or 1. In these steps
 every branch whose ``p[4]`` differs from the postamble bit gets the metric
-8191, which takes it out of contention.
+16,383, which takes it out of contention.
 
 Add, compare, select
 --------------------
@@ -127,15 +127,14 @@ For each state ``s`` the two candidates are
 the smaller candidate, and the step's reliability is
 ``delta = min(|c0 - c1|, 63)``.
 
-Path metrics are 17-bit unsigned registers. After each step the detector
-checks whether every metric has bit 16 set, and if so clears bit 16 of every
+Path metrics are 18-bit unsigned registers. After each step the detector
+checks whether every metric has bit 17 set, and if so clears bit 17 of every
 metric on its way into the step after next. The check is registered, so it
-sits outside the add-compare-select loop. Because a branch metric is at most
-8191 and every state can be reached from every other in four steps, the
-spread of the metrics stays below 49,152 and no metric or candidate ever
-reaches 2^17. Normalization therefore never changes a decision or a
-reliability, and a model can use unbounded integers with no normalization at
-all.
+sits outside the add-compare-select loop. A branch metric is at most 16,383
+and every state can be reached from every other in four steps, so the spread
+of the metrics stays below 65,536 and no metric or candidate ever reaches
+2^18. Normalization therefore never changes a decision or a reliability, and a
+model can use unbounded integers with no normalization at all.
 
 Soft output
 -----------
@@ -157,10 +156,10 @@ starts at ``h = 0`` and ``r = 0`` when the engine starts. Entry 44 after step
 
 After step ``k`` the best state is the one with the smallest path metric, the
 lowest state number winning a tie. With ``hb`` and ``rel`` taken from entry 44
-of the best state, the total LLR of bit ``b`` is ``rel`` when ``hb`` is 0 and
-``-rel`` when ``hb`` is 1. The channel LLR written to the slot is the
-extrinsic value ``clip(total - lam[b], -31, 31)``. The value -32 is never
-written.
+of the best state, the hard decision of bit ``b`` is ``hb``, and its total LLR
+is ``rel`` when ``hb`` is 0 and ``-rel`` when ``hb`` is 1. The channel LLR
+written to the slot is the extrinsic value ``clip(total - lam[b], -31, 31)``.
+The value -32 is never written.
 
 Segments and windows
 --------------------
@@ -181,6 +180,186 @@ untouched, and ``y``, ``er`` and ``lam`` are not defined there.
 
 The last engine ends 48 steps into the postamble, which the postamble rule
 above ties to the known pattern.
+
+Running set
+-----------
+
+The detector keeps one running set, from which every first pass takes its pass
+set. It holds the values below with more fraction bits than the pass set
+needs, so that small updates accumulate. Each value saturates at the limits in
+the table and never wraps.
+
+.. list-table:: Running set
+   :header-rows: 1
+
+   * - Value
+     - Count
+     - Format
+     - Limits
+     - Pass-set value
+   * - ``level[j]``
+     - 8
+     - signed 15-bit, units of 1/256 sample step
+     - -16,384 to 16,383
+     - ``L[j] = level[j] >> 8``
+   * - ``coef1[p]``, ``coef2[p]``
+     - 32 each
+     - signed 16-bit, units of 1/32,768
+     - -32,768 to 32,767
+     - ``c1[p] = coef1[p] >> 10``, ``c2[p] = coef2[p] >> 10``
+   * - ``offset[p]``
+     - 32
+     - signed 16-bit, units of 1/256 sample step
+     - -32,768 to 32,767
+     - ``bias[p] = offset[p] >> 8``
+   * - ``var[p]``
+     - 32
+     - unsigned 16-bit, units of 1/16 square sample step
+     - 16 to 65,535
+     - through ``ivar[p]`` and ``logvar[p]`` below
+
+The set also carries the tag ``{valid, zone_id, epoch}``, which reset clears
+(``valid`` low). The running ``ivar[p]`` and ``logvar[p]`` are derived from
+``var[p]`` and ``desc.det_llr_scale`` whenever ``var[p]`` is loaded or
+updated.
+
+When ``desc.det_np_enable`` is 0, the pass set holds ``c1 = c2 = bias = 0``,
+``ivar = 64`` and ``logvar = 0`` for every pattern, whatever the running set
+holds. The levels always come from the running set.
+
+Zone fields
+~~~~~~~~~~~
+
+The zone's detector fields reach the detector in the descriptor. A zone whose
+fields below are all zero gives a fixed detector with the target's levels, no
+prediction, ``ivar = 64`` and ``logvar = 0``, which gathers nothing and never
+asserts ``rsp.sums_applied``.
+
+.. list-table:: Detector zone fields
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``det_np_enable``
+     - enables the predictor, the adaptive variances and their updates
+   * - ``det_level_adapt``
+     - seeds the levels from ``det_level`` instead of the target and enables
+       their updates
+   * - ``det_level[j]``
+     - signed 7-bit initial level ``j`` in sample steps
+   * - ``det_var_init``
+     - initial noise variance of every pattern, in units of 1/16 square
+       sample step
+   * - ``det_mu_coef``
+     - right shift of the coefficient and bias sums (0 to 15)
+   * - ``det_mu_level``
+     - right shift of the level sums (0 to 15)
+   * - ``det_mu_var``
+     - right shift of the variance sums (0 to 15)
+   * - ``det_llr_scale``
+     - LLR steps per half natural-log unit of noise likelihood, in units of
+       1/8 (8 gives one step per half unit)
+
+Reload and slot copies
+~~~~~~~~~~~~~~~~~~~~~~
+
+A first pass compares the tag with ``{1, desc.zone_id, desc.epoch}``. If they
+differ, the running set is reloaded from the descriptor before the pass uses
+it, and the tag takes the new value:
+
+* ``level[j] = det_level[j] << 8`` when ``det_level_adapt`` is 1, and
+  ``target_level(g0, g1, g2, j) << 8`` from ``dsg_pkg`` otherwise, with the
+  target from ``desc.target_g0``, ``desc.target_g1`` and ``desc.target_g2``
+* ``coef1[p] = coef2[p] = offset[p] = 0``
+* ``var[p] = max(det_var_init, 16)``
+
+The reload happens in the clock after the start, even when a cancel follows.
+Because every zone commit brings a new epoch, the tag changes whenever the
+zone's values may have changed, and no sector needs to carry a zone-change
+mark.
+
+The detector keeps one slot copy per buffer slot. A first pass forms its pass
+set from the running set (after any reload) and stores it in the copy of its
+slot. A later pass takes its pass set from the copy of its slot, gathers no
+statistics and leaves the running set and the tag untouched. Because first
+passes start in sector order, the running set depends only on the sequence of
+sectors, and the results do not depend on how the passes are scheduled.
+
+Statistics
+~~~~~~~~~~
+
+A first pass gathers statistics when ``det_np_enable`` or ``det_level_adapt``
+is set. Each engine gathers from the bits ``b`` of its own segment from
+``b0 + 4`` to ``b0 + SEG - 1`` whose samples ``y[b]``, ``y[b-1]`` and
+``y[b-2]`` are all unerased. Let ``a`` be the engine's own hard decisions and
+``p = {a[b], a[b-1], a[b-2], a[b-3], a[b-4]}``. With the pass set, the
+detector forms
+
+* ``n0 = y[b] - L[p[4:2]]``, ``n1 = y[b-1] - L[p[3:1]]``,
+  ``n2 = y[b-2] - L[p[2:0]]``
+* ``e = clip(n0 - ((c1[p] * n1 + c2[p] * n2 + 16) >> 5) - bias[p], -127, 127)``
+
+and adds, over all engines, the sums
+
+* ``SL[p[4:2]] += n0``
+* ``S1[p] += e * n1`` and ``S2[p] += e * n2``
+* ``SB[p] += e``
+* ``SV[p] += 16 * e * e - var[p]``, with ``var[p]`` of the running set
+
+The sums are exact (``SL`` and ``SB`` fit in 24 bits, ``S1`` and ``S2`` in
+31 bits and ``SV`` in 35 bits, all signed). Each engine sums its own segment,
+and the engines' sums are added after the pass.
+
+Update
+~~~~~~
+
+When a first pass that gathered statistics completes, the running set is
+updated from the sums in the clock before ``rsp.done``, and
+``rsp.sums_applied`` is asserted with ``rsp.done``. Every new value is formed
+from the old values and the sums:
+
+* when ``det_level_adapt`` is 1,
+  ``level[j] = clip(level[j] + (SL[j] >> det_mu_level), -16384, 16383)``
+* when ``det_np_enable`` is 1,
+  ``coef1[p] = clip(coef1[p] + (S1[p] >> det_mu_coef), -32768, 32767)``,
+  ``coef2[p] = clip(coef2[p] + (S2[p] >> det_mu_coef), -32768, 32767)``,
+  ``offset[p] = clip(offset[p] + (SB[p] >> det_mu_coef), -32768, 32767)``
+  and ``var[p] = clip(var[p] + (SV[p] >> det_mu_var), 16, 65535)``
+
+The new ``ivar[p]`` and ``logvar[p]`` come from the new ``var[p]``.
+
+Inverse variance and log-variance
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``sigma2 = var / 16`` square sample steps and ``s = det_llr_scale / 8``,
+the ideal values are ``ivar = 1024 * s / sigma2`` and
+``logvar = s * ln(sigma2)``, which make one LLR step ``1 / (2 s)`` natural-log
+units. The detector forms them without a divider. Let ``E`` be the position of
+the leading one of ``var`` (4 to 15) and ``f = var[E-1:E-4]`` the four bits
+below it. Then
+
+* ``ivar = min((det_llr_scale * R[f]) >> (E + 1), 1023)``
+* ``logvar = min((det_llr_scale * ((E - 4) * 256 + G[f]) * 355 + 2^19) >> 20, 63)``
+
+with the tables ``R[f] = round(2^17 / (33 + 2 f))`` and
+``G[f] = round(256 * log2((33 + 2 f) / 32))``, rounding halves up:
+
+=====  ====  ====  =====  ====  ====
+``f``  R     G     ``f``  R     G
+=====  ====  ====  =====  ====  ====
+0      3972  11    8      2675  157
+1      3745  33    9      2570  172
+2      3542  54    10     2473  186
+3      3361  73    11     2383  200
+4      3197  92    12     2300  213
+5      3048  109   13     2222  226
+6      2913  126   14     2149  238
+7      2789  142   15     2081  250
+=====  ====  ====  =====  ====  ====
+
+The constant 355 is ln 2 in units of 1/512. For example ``var = 256``
+(``sigma2 = 16``) at ``det_llr_scale = 8`` gives ``E = 8``, ``f = 0``,
+``ivar = 62`` and ``logvar = 3``.
 
 Memory access schedule
 ----------------------
@@ -203,9 +382,9 @@ Engine ``e`` presents block column ``c`` for writing in clock
 ``t0 + e + i + 16``, where ``i`` is the step index of the column's last bit
 plus 48. Requests of one kind from different engines therefore fall in clocks
 whose offsets modulo 32 (samples) or 256 (LLRs) differ, so no two meet, and an
-assertion checks this. The clock of ``rsp.done`` comes ``ENGINES + SEG + 111``
-clocks after the clock of ``req.start``, which is 2,431 clocks in the large
-build and 4,727 in the small build.
+assertion checks this. The clock of ``rsp.done`` comes ``ENGINES + SEG + 117``
+clocks after the clock of ``req.start``, which is 2,437 clocks in the large
+build and 4,733 in the small build.
 
 Pipeline
 --------
@@ -224,14 +403,25 @@ Clock  Work
 10     add, compare, select and normalization
 11     history exchange, best state of each group of four
 12     best state, oldest history entries registered
-13     soft output and prior removal
-14     shift into the assembly register
-15     complete word offered to the write port register
-16     channel-LLR write at the port
+13     soft output and prior removal, hard decision into the statistics
+14     assembly register, statistics pattern and noise samples
+15     complete word offered to the write port register, predictor products
+16     channel-LLR write at the port, prediction error
+17     statistics products
+18     statistics sums
+19     sums of the engine before added in (last step only)
 =====  ====================================================================
 
-The prior of a bit is held in a 58-stage delay line from clock 3 of its own
-step to clock 13 of the step 48 later.
+The prior and the sample of a bit are held in 58-stage delay lines from clock
+3 of their own step to clock 13 of the step 48 later. The sums of the last
+engine are complete in clock 20 of its last step. The new running values are
+formed in clock 20, the inverse variances and log-variances in clock 21, and
+the running set is written at the end of clock 21, so ``rsp.done`` follows in
+clock 22.
+
+The pass set is formed from the running set or the slot copy in the second
+clock after the start, and the slot copy is written in the same clock. Engine
+0 first reads the pass set two clocks later.
 
 Checks
 ------
@@ -239,68 +429,95 @@ Checks
 Assertions in the RTL check that no two engines request the same memory in one
 clock, that no memory request or ``rsp.done`` follows a cancel, that every
 write stays inside the engine's own segment, and that no path metric sum
-reaches 2^17. The last property is also written as a clocked assertion of one
-plain expression and is proved for free branch metrics by the formal job
-``dv/formal/det_acs.sby``.
+reaches 2^18. The last property is also written as a clocked assertion of one
+plain expression and is proved for free branch metrics up to 16,383 by the
+formal job ``dv/formal/det_acs.sby``. The same job proves for free sums that
+every running value stays inside its limits.
 
 Measured results
 ----------------
 
-The pass times below are measured by the unit testbench. The size and timing
-come from synthesis of ``dsg_det`` alone in the large build at the ASAP7 slow
-corner, before placement, so the slack is an estimate.
+The pass times below are measured by the unit testbench (``tb_det`` and
+``tb_det_small``). The size and timing come from synthesis of ``dsg_det``
+alone in the large build at the ASAP7 slow corner, before placement, so the
+slack is an estimate.
 
 ==============================  ==============  ==============
 Figure                          Large build     Small build
 ==============================  ==============  ==============
-Pass, ``req.start`` to done     2,431 clocks    4,727 clocks
+Pass, ``req.start`` to done     2,437 clocks    4,733 clocks
 Budget                          2,470 clocks
-Cells                           665,709
-Registers                       159,822
-Slack at 450 MHz                36 ps
+Cells                           not yet run
+Registers                       not yet run
+Slack at 450 MHz                not yet run
 ==============================  ==============  ==============
-
-The latest path runs from the path metrics through the first level of the best
-state search.
 
 Unit test vectors
 -----------------
 
 The unit testbench ``tb_det`` (large build) and ``tb_det_small`` (small build)
 read their vectors from the folder given by the ``+vec=<dir>`` plusarg. The
-model ``dv/model/det_model.py`` provides ``det_pass(samples, erasures, prior,
-target, sm_tail, global_iter, engines)``, which returns the 36,864 channel
-LLRs as integers, and ``det_bits_to_samples(bits, target, sm_tail)``, which
-returns the clean samples of a codeword and postamble. The prep script
-``dv/model/det_vectors.py`` writes two subfolders, ``e16`` for the large
-build and ``e8`` for the small one, each with the same file set:
+model ``dv/model/det_model.py`` computes the passes, and the prep script
+``dv/model/det_vectors.py`` writes two subfolders, ``e16`` for the large build
+and ``e8`` for the small one, each with the same file set. Hexadecimal lines
+give the most significant digit first.
 
-``cases.txt``
-   One case name per line.
+``runs.txt``
+   One run name per line. The testbench resets the detector before each run,
+   so every run starts with an invalid running set, and then runs its passes
+   in order on one detector instance.
 
-``<case>.desc``
-   One line of decimal integers: ``g0 g1 g2 sm_tail global_iter``.
+``<run>.run``
+   One line per pass, in order, of 25 decimal integers separated by spaces::
 
-``<case>.smp``
-   1,154 lines, one sample word per line as 64 hexadecimal digits, most
-   significant digit first, exactly as stored in the slot.
+      slot cancel_at g0 g1 g2 sm_tail global_iter zone_id epoch
+      l0 l1 l2 l3 l4 l5 l6 l7 var_init mu_coef mu_level mu_var
+      llr_scale np_enable level_adapt sums_applied
 
-``<case>.pri``
-   144 lines, one extrinsic LLR word per line as 384 hexadecimal digits, most
-   significant first. All zero when ``global_iter`` is 0.
+   ``slot`` is the buffer slot (below the build's slot count). ``cancel_at``
+   is 0 for a pass that runs to ``rsp.done``, or the number of clocks from
+   the clock of ``req.start`` to the clock of ``req.cancel`` (1 to 2,000).
+   ``g0`` to ``g2`` are the target, ``l0`` to ``l7`` the signed values of
+   ``det_level``, and the other fields are the descriptor fields of the same
+   names without their ``det_`` prefix. ``sums_applied`` is the expected
+   value of ``rsp.sums_applied`` with ``rsp.done``, and 0 for a cancelled
+   pass.
 
-``<case>.llr``
-   144 lines in the same format as ``.pri``, holding the expected channel-LLR
-   words.
+``<run>.<n>.smp``
+   Pass ``n`` (counted from 0 in the run), 1,154 lines, one sample word per
+   line as 64 hexadecimal digits, exactly as stored in the slot.
 
-``<case>.bits``
-   144 lines of 64 hexadecimal digits. Bit ``i`` of line ``c`` is the written
-   codeword bit ``256c + i``.
+``<run>.<n>.pri``
+   Pass ``n``, 144 lines, one extrinsic LLR word per line as 384 hexadecimal
+   digits. All zero when ``global_iter`` is 0.
 
-The cases cover a clean sector, noisy sectors, a sector with erasures
-(including bursts across segment boundaries) and noisy sectors with nonzero
-priors. The testbench compares every written word bit for bit, prints the pass
-time in clocks, and cancels the first case in mid-pass before running it again.
-Ahead of the model's cases it runs three clean sectors of its own, two of them
-with erased samples on both sides of every segment boundary and in every 997th
-position, and checks that every hard decision equals the written bit.
+``<run>.<n>.llr``
+   Pass ``n``, 144 lines in the same format as ``.pri``, holding the expected
+   channel-LLR words. A cancelled pass has no ``.llr`` file.
+
+The runs cover a run in which the set adapts over several sectors of one
+zone, a change of zone, a zone whose first sector never reaches the detector
+(the next sector of that zone comes first), a first pass cancelled in mid-pass
+(its statistics dropped), and a sector whose later passes use the set of its
+first pass while another sector's first pass changes the running set in
+between. The testbench compares every written word bit for bit and the
+``rsp.sums_applied`` of every pass, checks that a cancelled pass is silent
+from the clock after the cancel, and prints the time of every pass in clocks.
+
+The single-pass cases of the fixed detector use the same folder:
+``cases.txt`` lists one case name per line, and each case has a
+``<case>.desc`` line ``g0 g1 g2 sm_tail global_iter`` with every new zone
+field zero, and ``<case>.smp``, ``<case>.pri``, ``<case>.llr`` and
+``<case>.bits`` files. Bit ``i`` of line ``c`` of ``.bits`` is the written
+codeword bit ``256c + i``. The testbench runs these cases when ``cases.txt``
+is present, cancels the first one in mid-pass before running it again, and
+fails when neither ``cases.txt`` nor ``runs.txt`` is found.
+
+Ahead of the model's vectors the testbench runs clean sectors of its own, two
+of them with erased samples on both sides of every segment boundary and in
+every 997th position, and checks that every hard decision equals the written
+bit. It then runs a clean sector several times with the predictor and level
+adaptation enabled, and checks that the decisions stay right, that
+``rsp.sums_applied`` follows the rules above and that a later pass of the
+first sector, run after another sector's first pass, writes exactly the words
+of its first pass.

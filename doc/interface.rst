@@ -566,6 +566,20 @@ Bits outside the fields are not stored and read as 0.
    * - 15
      - ``precomp[k]`` at [4k+3:4k] for k = 0 to 7
 
+The detector fields are described in the Detector chapter, section Zone
+fields. ``det_np_enable`` turns on the detector's noise predictor and its
+adaptive variances. ``det_level_adapt`` seeds the reference levels from
+``det_level`` and lets them adapt. ``det_level[j]`` is the signed initial
+reference level ``j`` in sample steps, used only when ``det_level_adapt`` is
+set. ``det_var_init`` is the initial noise variance of every pattern in units
+of 1/16 square sample step. ``det_mu_coef`` is the right shift applied to the
+predictor-coefficient and bias sums. ``det_mu_level`` is the right shift
+applied to the level sums. ``det_mu_var`` is the right shift applied to the
+variance sums. ``det_llr_scale`` sets the LLR step of the predictor's metrics
+in units of 1/8, with 8 giving one LLR step per half natural-log unit. A
+zone whose detector fields other than ``det_level`` are all zero gets the
+fixed detector with the target's levels.
+
 Committing a zone
 ~~~~~~~~~~~~~~~~~
 
