@@ -23,41 +23,42 @@ module dsg_det
 
   localparam int unsigned ENGINES = CFG.engines;
   localparam int unsigned WR_COUNT_W = $clog2(BLOCK_COLS + 1);
+  localparam int unsigned FINISH_STAGES = 6;
 
-  logic                         busy_q;
-  logic                         done_q;
-  logic        [SLOT_IDX_W-1:0] slot_q;
-  logic                         prior_on_q;
-  logic        [           3:0] start_state_q;
-  det_level_t                   level_q;
-  logic        [   ENGINES-1:0] go_q;
-  logic        [WR_COUNT_W-1:0] wr_count_q;
-  logic                         accept;
+  logic                          busy_q;
+  logic                          done_q;
+  logic      [   SLOT_IDX_W-1:0] slot_q;
+  logic                          prior_on_q;
+  logic      [              3:0] start_state_q;
+  logic      [      ENGINES-1:0] go_q;
+  logic      [   WR_COUNT_W-1:0] wr_count_q;
+  logic      [FINISH_STAGES-1:0] finish_q;
+  logic                          sums_applied_q;
+  logic                          accept;
 
-  det_coef_t                    coef1;
-  det_coef_t                    coef2;
-  det_bias_t                    bias;
-  det_ivar_t                    ivar;
-  det_logvar_t                  logvar;
+  det_pass_t                     pass;
+  det_var_t                      var_run;
+  logic                          gather;
+  det_sums_t                     eng_sums       [ENGINES];
 
-  logic        [   ENGINES-1:0] eng_smp_valid;
-  logic        [SMP_ADDR_W-1:0] eng_smp_addr  [ENGINES];
-  logic        [   ENGINES-1:0] eng_ext_valid;
-  logic        [ COL_IDX_W-1:0] eng_ext_col   [ENGINES];
-  logic        [   ENGINES-1:0] eng_chn_valid;
-  logic        [ COL_IDX_W-1:0] eng_chn_col   [ENGINES];
-  logic        [LLR_WORD_W-1:0] eng_chn_data  [ENGINES];
-  logic        [SMP_ADDR_W-1:0] smp_addr_any;
-  logic        [ COL_IDX_W-1:0] ext_col_any;
-  logic        [ COL_IDX_W-1:0] chn_col_any;
-  logic        [LLR_WORD_W-1:0] chn_data_any;
-  logic                         smp_valid_q;
-  logic        [SMP_ADDR_W-1:0] smp_addr_q;
-  logic                         ext_valid_q;
-  logic        [ COL_IDX_W-1:0] ext_col_q;
-  logic                         chn_valid_q;
-  logic        [ COL_IDX_W-1:0] chn_col_q;
-  logic        [LLR_WORD_W-1:0] chn_data_q;
+  logic      [      ENGINES-1:0] eng_smp_valid;
+  logic      [   SMP_ADDR_W-1:0] eng_smp_addr   [ENGINES];
+  logic      [      ENGINES-1:0] eng_ext_valid;
+  logic      [    COL_IDX_W-1:0] eng_ext_col    [ENGINES];
+  logic      [      ENGINES-1:0] eng_chn_valid;
+  logic      [    COL_IDX_W-1:0] eng_chn_col    [ENGINES];
+  logic      [   LLR_WORD_W-1:0] eng_chn_data   [ENGINES];
+  logic      [   SMP_ADDR_W-1:0] smp_addr_any;
+  logic      [    COL_IDX_W-1:0] ext_col_any;
+  logic      [    COL_IDX_W-1:0] chn_col_any;
+  logic      [   LLR_WORD_W-1:0] chn_data_any;
+  logic                          smp_valid_q;
+  logic      [   SMP_ADDR_W-1:0] smp_addr_q;
+  logic                          ext_valid_q;
+  logic      [    COL_IDX_W-1:0] ext_col_q;
+  logic                          chn_valid_q;
+  logic      [    COL_IDX_W-1:0] chn_col_q;
+  logic      [   LLR_WORD_W-1:0] chn_data_q;
 
   assign accept = req.start & ~req.cancel & (~busy_q | done_q);
 
@@ -67,30 +68,31 @@ module dsg_det
       slot_q        <= '0;
       prior_on_q    <= 1'b0;
       start_state_q <= '0;
-      level_q       <= '0;
     end else if (accept) begin
       slot_q <= req.slot;
       prior_on_q <= (req.desc.global_iter != '0);
       start_state_q <= {
         req.desc.sm_tail[0], req.desc.sm_tail[1], req.desc.sm_tail[2], req.desc.sm_tail[3]
       };
-      for (int j = 0; j < LEVELS; j++) begin
-        level_q[j] <=
-            target_level(req.desc.target_g0, req.desc.target_g1, req.desc.target_g2, 3'(j));
-      end
     end
   end
 
-  // Fix the noise predictor at zero with unit variance
-  always_comb begin
-    for (int p = 0; p < PATTERNS; p++) begin
-      coef1[p]  = '0;
-      coef2[p]  = '0;
-      bias[p]   = '0;
-      ivar[p]   = IVAR_W'(IVAR_UNIT);
-      logvar[p] = '0;
-    end
-  end
+  // Running set, slot copies and the pass set
+  dsg_det_set #(
+      .CFG(CFG)
+  ) u_set (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start  (accept),
+      .slot   (req.slot),
+      .desc   (req.desc),
+      .sums   (eng_sums[ENGINES-1]),
+      .prepare(finish_q[FINISH_STAGES-2]),
+      .apply  (finish_q[FINISH_STAGES-1] & ~req.cancel),
+      .pass   (pass),
+      .var_run(var_run),
+      .gather (gather)
+  );
 
   // Start the engines one clock apart
   always_ff @(posedge clk or negedge rst_n) begin
@@ -115,12 +117,11 @@ module dsg_det
         .cancel     (req.cancel),
         .prior_on   (prior_on_q),
         .start_state(start_state_q),
-        .level      (level_q),
-        .coef1      (coef1),
-        .coef2      (coef2),
-        .bias       (bias),
-        .ivar       (ivar),
-        .logvar     (logvar),
+        .pass       (pass),
+        .var_run    (var_run),
+        .gather     (gather),
+        .sums_in    ((e == 0) ? '0 : eng_sums[(e+ENGINES-1)%ENGINES]),
+        .sums       (eng_sums[e]),
         .smp_valid  (eng_smp_valid[e]),
         .smp_addr   (eng_smp_addr[e]),
         .smp_data   (smp_data),
@@ -171,18 +172,24 @@ module dsg_det
   assign ext_rd = '{valid: ext_valid_q, slot: slot_q, col: ext_col_q};
   assign chn_wr = '{valid: chn_valid_q, slot: slot_q, col: chn_col_q, data: chn_data_q};
 
-  // Track the pass
+  // Track the pass, then finish once the last sums are applied
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q     <= 1'b0;
-      done_q     <= 1'b0;
-      wr_count_q <= '0;
+      busy_q         <= 1'b0;
+      done_q         <= 1'b0;
+      sums_applied_q <= 1'b0;
+      wr_count_q     <= '0;
+      finish_q       <= '0;
     end else if (req.cancel) begin
-      busy_q     <= 1'b0;
-      done_q     <= 1'b0;
-      wr_count_q <= '0;
+      busy_q         <= 1'b0;
+      done_q         <= 1'b0;
+      sums_applied_q <= 1'b0;
+      wr_count_q     <= '0;
+      finish_q       <= '0;
     end else begin
-      done_q <= 1'b0;
+      finish_q       <= {finish_q[FINISH_STAGES-2:0], 1'b0};
+      done_q         <= finish_q[FINISH_STAGES-1];
+      sums_applied_q <= finish_q[FINISH_STAGES-1] & gather;
       if (accept) begin
         busy_q     <= 1'b1;
         wr_count_q <= '0;
@@ -190,15 +197,15 @@ module dsg_det
         busy_q <= 1'b0;
       end
       if (|eng_chn_valid) begin
-        wr_count_q <= wr_count_q + 1'b1;
-        done_q     <= (wr_count_q == WR_COUNT_W'(BLOCK_COLS - 1));
+        wr_count_q  <= wr_count_q + 1'b1;
+        finish_q[0] <= (wr_count_q == WR_COUNT_W'(BLOCK_COLS - 1));
       end
     end
   end
 
   assign rsp.busy = busy_q;
   assign rsp.done = done_q;
-  assign rsp.sums_applied = 1'b0;
+  assign rsp.sums_applied = sums_applied_q;
 
 `ifndef SYNTHESIS
   start_when_idle :
@@ -211,6 +218,8 @@ module dsg_det
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(eng_chn_valid));
   done_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) rsp.done |-> rsp.busy);
+  sums_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp.sums_applied |-> rsp.done);
   requests_while_busy :
   assert property (
     @(posedge clk) disable iff (!rst_n)

@@ -7,27 +7,26 @@ module dsg_det_engine
     parameter dsg_cfg_t    CFG    = DSG_LARGE,
     parameter int unsigned ENGINE = 0
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         go,
-    input  logic                         cancel,
-    input  logic                         prior_on,
-    input  logic        [           3:0] start_state,
-    input  det_level_t                   level,
-    input  det_coef_t                    coef1,
-    input  det_coef_t                    coef2,
-    input  det_bias_t                    bias,
-    input  det_ivar_t                    ivar,
-    input  det_logvar_t                  logvar,
-    output logic                         smp_valid,
-    output logic        [SMP_ADDR_W-1:0] smp_addr,
-    input  logic        [SMP_WORD_W-1:0] smp_data,
-    output logic                         ext_valid,
-    output logic        [ COL_IDX_W-1:0] ext_col,
-    input  logic        [LLR_WORD_W-1:0] ext_data,
-    output logic                         chn_valid,
-    output logic        [ COL_IDX_W-1:0] chn_col,
-    output logic        [LLR_WORD_W-1:0] chn_data
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       go,
+    input  logic                       cancel,
+    input  logic                       prior_on,
+    input  logic      [           3:0] start_state,
+    input  det_pass_t                  pass,
+    input  det_var_t                   var_run,
+    input  logic                       gather,
+    input  det_sums_t                  sums_in,
+    output det_sums_t                  sums,
+    output logic                       smp_valid,
+    output logic      [SMP_ADDR_W-1:0] smp_addr,
+    input  logic      [SMP_WORD_W-1:0] smp_data,
+    output logic                       ext_valid,
+    output logic      [ COL_IDX_W-1:0] ext_col,
+    input  logic      [LLR_WORD_W-1:0] ext_data,
+    output logic                       chn_valid,
+    output logic      [ COL_IDX_W-1:0] chn_col,
+    output logic      [LLR_WORD_W-1:0] chn_data
 );
 
   // Segment geometry
@@ -49,6 +48,7 @@ module dsg_det_engine
   localparam int unsigned ST_SELECT = 13;
   localparam int unsigned ST_ASSEMBLE = 14;
   localparam int unsigned PRIOR_DELAY = WARMUP + ST_SELECT - ST_BMU;
+  localparam int unsigned GATHER_FROM = 2 * WARMUP + 4;
 
   typedef struct packed {
     logic valid;
@@ -60,35 +60,39 @@ module dsg_det_engine
     logic post_bit;
     logic out;
     logic col_end;
+    logic gather;
+    logic last;
   } tag_t;
 
-  logic                                    run_q;
-  logic        [    STEP_W-1:0]            step_q;
-  logic        [    STEP_W-1:0]            step_idx;
-  logic signed [       K_W-1:0]            bit_idx;
-  logic        [ COL_SHIFT-1:0]            out_low;
-  tag_t                                    fetch_tag;
-  tag_t                                    tag_q       [ST_ASSEMBLE:1];
+  logic                                     run_q;
+  logic        [     STEP_W-1:0]            step_q;
+  logic        [     STEP_W-1:0]            step_idx;
+  logic signed [        K_W-1:0]            bit_idx;
+  logic        [  COL_SHIFT-1:0]            out_low;
+  tag_t                                     fetch_tag;
+  tag_t                                     tag_q         [ST_ASSEMBLE:1];
 
-  logic        [SMP_WORD_W-1:0]            smp_shift_q;
-  logic        [LLR_WORD_W-1:0]            pri_shift_q;
-  logic        [     SMP_W-1:0]            smp_now;
-  logic signed [     LLR_W-1:0]            pri_now;
-  logic signed [      EQ_W-1:0]            sample_q;
-  logic                                    erased_q;
-  logic signed [     LLR_W-1:0]            prior_q;
-  logic signed [     LLR_W-1:0]            prior_line_q[  PRIOR_DELAY];
+  logic        [ SMP_WORD_W-1:0]            smp_shift_q;
+  logic        [ LLR_WORD_W-1:0]            pri_shift_q;
+  logic        [      SMP_W-1:0]            smp_now;
+  logic signed [      LLR_W-1:0]            pri_now;
+  logic signed [       EQ_W-1:0]            sample_q;
+  logic                                     erased_q;
+  logic signed [      LLR_W-1:0]            prior_q;
+  logic signed [      LLR_W-1:0]            prior_line_q  [  PRIOR_DELAY];
+  logic signed [       EQ_W-1:0]            smp_line_q    [  PRIOR_DELAY];
+  logic        [PRIOR_DELAY-1:0]            erased_line_q;
 
-  det_bm_t                                 bm;
-  logic        [    STATES-1:0][ PM_W-1:0] metric;
-  logic        [    STATES-1:0]            decision;
-  logic        [    STATES-1:0][REL_W-1:0] delta;
-  logic                                    hard;
-  logic        [     REL_W-1:0]            reliability;
-  logic signed [     LLR_W-1:0]            llr_q;
-  logic        [LLR_WORD_W-1:0]            assembly_q;
-  logic                                    full_q;
-  logic        [ COL_IDX_W-1:0]            col_q;
+  det_bm_t                                  bm;
+  logic        [     STATES-1:0][ PM_W-1:0] metric;
+  logic        [     STATES-1:0]            decision;
+  logic        [     STATES-1:0][REL_W-1:0] delta;
+  logic                                     hard;
+  logic        [      REL_W-1:0]            reliability;
+  logic signed [      LLR_W-1:0]            llr_q;
+  logic        [ LLR_WORD_W-1:0]            assembly_q;
+  logic                                     full_q;
+  logic        [  COL_IDX_W-1:0]            col_q;
 
   // Step through the segment
   always_ff @(posedge clk or negedge rst_n) begin
@@ -122,6 +126,8 @@ module dsg_det_engine
     fetch_tag.post_bit = ~bit_idx[1];
     fetch_tag.out = (32'(step_idx) >= 2 * WARMUP);
     fetch_tag.col_end = (out_low == '1);
+    fetch_tag.gather = (32'(step_idx) >= GATHER_FROM);
+    fetch_tag.last = (step_idx == STEP_W'(STEPS - 1));
   end
 
   assign smp_valid = fetch_tag.valid & fetch_tag.smp_load;
@@ -180,11 +186,14 @@ module dsg_det_engine
     prior_q  <= (prior_on && tag_q[ST_SAMPLE].act && !tag_q[ST_SAMPLE].post) ? pri_now : '0;
   end
 
-  // Delay priors to the output of their bit
+  // Delay priors and samples to the output of their bit
   always_ff @(posedge clk) begin
     prior_line_q[0] <= prior_q;
+    smp_line_q[0]   <= sample_q;
+    erased_line_q   <= {erased_line_q[PRIOR_DELAY-2:0], erased_q};
     for (int d = 1; d < PRIOR_DELAY; d++) begin
       prior_line_q[d] <= prior_line_q[d-1];
+      smp_line_q[d]   <= smp_line_q[d-1];
     end
   end
 
@@ -197,12 +206,12 @@ module dsg_det_engine
       .prior   (prior_q),
       .post    (tag_q[ST_BMU].post),
       .post_bit(tag_q[ST_BMU].post_bit),
-      .level   (level),
-      .coef1   (coef1),
-      .coef2   (coef2),
-      .bias    (bias),
-      .ivar    (ivar),
-      .logvar  (logvar),
+      .level   (pass.level),
+      .coef1   (pass.coef1),
+      .coef2   (pass.coef2),
+      .bias    (pass.bias),
+      .ivar    (pass.ivar),
+      .logvar  (pass.logvar),
       .bm      (bm)
   );
 
@@ -231,6 +240,26 @@ module dsg_det_engine
       .delta      (delta),
       .hard       (hard),
       .reliability(reliability)
+  );
+
+  // Gather noise statistics from the hard decisions
+  dsg_det_stats u_stats (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .init   (go),
+      .cancel (cancel),
+      .take   (gather & tag_q[ST_SELECT].valid & tag_q[ST_SELECT].out & tag_q[ST_SELECT].gather),
+      .last   (tag_q[ST_SELECT].valid & tag_q[ST_SELECT].last),
+      .hard   (hard),
+      .sample (smp_line_q[PRIOR_DELAY-1]),
+      .erased (erased_line_q[PRIOR_DELAY-1]),
+      .level  (pass.level),
+      .coef1  (pass.coef1),
+      .coef2  (pass.coef2),
+      .bias   (pass.bias),
+      .var_run(var_run),
+      .sums_in(sums_in),
+      .sums   (sums)
   );
 
   // Remove the prior and saturate

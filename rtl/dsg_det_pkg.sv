@@ -11,22 +11,22 @@ package dsg_det_pkg;
   localparam int unsigned DEPTH = WARMUP - 3;
 
   // Metric widths
-  localparam int unsigned PM_W = 17;
-  localparam int unsigned BM_W = 13;
+  localparam int unsigned PM_W = 18;
+  localparam int unsigned BM_W = 14;
   localparam int unsigned REL_W = 6;
   localparam int unsigned BM_MAX = (1 << BM_W) - 1;
   localparam int unsigned REL_MAX = (1 << REL_W) - 1;
   localparam int unsigned PM_START = 16384;
   localparam int signed LLR_MAX = (1 << (LLR_W - 1)) - 1;
 
-  // Noise predictor tables
+  // Pass-set tables
   localparam int unsigned NOISE_W = EQ_W + 1;
   localparam int unsigned PERR_W = 8;
   localparam int signed PERR_MAX = (1 << (PERR_W - 1)) - 1;
   localparam int unsigned COEF_W = 6;
   localparam int unsigned COEF_FRAC = 5;
   localparam int unsigned BIAS_W = 8;
-  localparam int unsigned IVAR_W = 8;
+  localparam int unsigned IVAR_W = 10;
   localparam int unsigned IVAR_FRAC = 10;
   localparam int unsigned IVAR_UNIT = 64;
   localparam int unsigned LOGVAR_W = 6;
@@ -37,5 +37,137 @@ package dsg_det_pkg;
   typedef logic [PATTERNS-1:0][LOGVAR_W-1:0] det_logvar_t;
   typedef logic [LEVELS-1:0][EQ_W-1:0] det_level_t;
   typedef logic [PATTERNS-1:0][BM_W-1:0] det_bm_t;
+
+  typedef struct packed {
+    det_level_t  level;
+    det_coef_t   coef1;
+    det_coef_t   coef2;
+    det_bias_t   bias;
+    det_ivar_t   ivar;
+    det_logvar_t logvar;
+  } det_pass_t;
+
+  // Running-set formats
+  localparam int unsigned LEVEL_FRAC = 8;
+  localparam int unsigned LEVEL_RUN_W = EQ_W + LEVEL_FRAC;
+  localparam int unsigned COEF_RUN_FRAC = 10;
+  localparam int unsigned COEF_RUN_W = COEF_W + COEF_RUN_FRAC;
+  localparam int unsigned BIAS_RUN_FRAC = 8;
+  localparam int unsigned BIAS_RUN_W = BIAS_W + BIAS_RUN_FRAC;
+  localparam int unsigned VAR_W = 16;
+  localparam int unsigned VAR_MIN = 16;
+  localparam int unsigned VAR_SCALE = 16;
+
+  typedef logic [LEVELS-1:0][LEVEL_RUN_W-1:0] det_level_run_t;
+  typedef logic [PATTERNS-1:0][COEF_RUN_W-1:0] det_coef_run_t;
+  typedef logic [PATTERNS-1:0][BIAS_RUN_W-1:0] det_bias_run_t;
+  typedef logic [PATTERNS-1:0][VAR_W-1:0] det_var_t;
+
+  typedef struct packed {
+    det_level_run_t level;
+    det_coef_run_t  coef1;
+    det_coef_run_t  coef2;
+    det_bias_run_t  offset;
+    det_var_t       variance;
+    det_ivar_t      ivar;
+    det_logvar_t    logvar;
+  } det_run_t;
+
+  // Statistics sums, exact over a whole codeword
+  localparam int unsigned SUM_LEVEL_W = 24;
+  localparam int unsigned SUM_PROD_W = 31;
+  localparam int unsigned SUM_ERR_W = 24;
+  localparam int unsigned SUM_VAR_W = 35;
+
+  typedef struct packed {
+    logic [LEVELS-1:0][SUM_LEVEL_W-1:0]  level;
+    logic [PATTERNS-1:0][SUM_PROD_W-1:0] prod1;
+    logic [PATTERNS-1:0][SUM_PROD_W-1:0] prod2;
+    logic [PATTERNS-1:0][SUM_ERR_W-1:0]  err;
+    logic [PATTERNS-1:0][SUM_VAR_W-1:0]  variance;
+  } det_sums_t;
+
+  // Reciprocal of the variance mantissa, round(2^17 / (33 + 2 f))
+  localparam logic [15:0][11:0] RECIP_TABLE = {
+    12'd2081,
+    12'd2149,
+    12'd2222,
+    12'd2300,
+    12'd2383,
+    12'd2473,
+    12'd2570,
+    12'd2675,
+    12'd2789,
+    12'd2913,
+    12'd3048,
+    12'd3197,
+    12'd3361,
+    12'd3542,
+    12'd3745,
+    12'd3972
+  };
+
+  // Base-2 logarithm of the variance mantissa, round(256 log2((33 + 2 f) / 32))
+  localparam logic [15:0][7:0] LOG_TABLE = {
+    8'd250,
+    8'd238,
+    8'd226,
+    8'd213,
+    8'd200,
+    8'd186,
+    8'd172,
+    8'd157,
+    8'd142,
+    8'd126,
+    8'd109,
+    8'd92,
+    8'd73,
+    8'd54,
+    8'd33,
+    8'd11
+  };
+
+  localparam int unsigned LN2_Q9 = 355;
+
+  // Inverse variance from leading-one normalization, units of 1/1024
+  function automatic logic [IVAR_W-1:0] inverse_variance(input logic [VAR_W-1:0] var_value,
+                                                         input logic [SHIFT_W-1:0] scale);
+    logic [ 3:0] lead;
+    logic [ 3:0] frac;
+    logic [15:0] product;
+    logic [15:0] shifted;
+    lead = '0;
+    for (int b = 0; b < int'(VAR_W); b++) begin
+      if (var_value[b]) begin
+        lead = 4'(b);
+      end
+    end
+    frac = 4'((var_value << (4'(VAR_W - 1) - lead)) >> (VAR_W - 5));
+    product = 16'(scale) * 16'(RECIP_TABLE[frac]);
+    shifted = product >> (5'(lead) + 5'd1);
+    return (shifted > 16'((1 << IVAR_W) - 1)) ? IVAR_W'((1 << IVAR_W) - 1) : IVAR_W'(shifted);
+  endfunction
+
+  // Log-variance term in LLR steps
+  function automatic logic [LOGVAR_W-1:0] log_variance(input logic [VAR_W-1:0] var_value,
+                                                       input logic [SHIFT_W-1:0] scale);
+    logic [ 3:0] lead;
+    logic [ 3:0] frac;
+    logic [11:0] log2_value;
+    logic [25:0] product;
+    logic [25:0] rounded;
+    lead = '0;
+    for (int b = 0; b < int'(VAR_W); b++) begin
+      if (var_value[b]) begin
+        lead = 4'(b);
+      end
+    end
+    frac = 4'((var_value << (4'(VAR_W - 1) - lead)) >> (VAR_W - 5));
+    log2_value = {lead - 4'd4, 8'd0} + 12'(LOG_TABLE[frac]);
+    product = 26'(scale) * 26'(log2_value) * 26'(LN2_Q9);
+    rounded = (product + 26'(1 << 19)) >> 20;
+    return (rounded > 26'((1 << LOGVAR_W) - 1)) ? LOGVAR_W'((1 << LOGVAR_W) - 1) :
+        LOGVAR_W'(rounded);
+  endfunction
 
 endpackage

@@ -25,6 +25,9 @@ dsg_sbuf.sv
 dsg_det_bmu.sv
 dsg_det_acs.sv
 dsg_det_sova.sv
+dsg_det_stats.sv
+dsg_det_update.sv
+dsg_det_set.sv
 dsg_det_engine.sv
 dsg_det.sv
 dsg_ldpc_rotate.sv

@@ -11,6 +11,7 @@ module tb_det;
   localparam int unsigned PASS_LIMIT = SEG + 166;
   localparam int unsigned WATCHDOG = 4 * PASS_LIMIT;
   localparam int unsigned MAX_CASES = 16;
+  localparam int unsigned RUN_FIELDS = 25;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -46,15 +47,19 @@ module tb_det;
   logic        [SLOT_IDX_W-1:0] slot;
   logic                         prior_on;
 
-  logic        [SMP_WORD_W-1:0] smp_mem         [ SMP_WORDS];
-  logic        [LLR_WORD_W-1:0] pri_mem         [BLOCK_COLS];
-  logic        [LLR_WORD_W-1:0] exp_llr         [BLOCK_COLS];
-  logic        [      CIRC-1:0] exp_bits        [BLOCK_COLS];
-  logic        [LLR_WORD_W-1:0] got_llr         [BLOCK_COLS];
-  int                           got_count       [BLOCK_COLS];
+  logic        [SMP_WORD_W-1:0] smp_mem          [ SMP_WORDS];
+  logic        [LLR_WORD_W-1:0] pri_mem          [BLOCK_COLS];
+  logic        [LLR_WORD_W-1:0] exp_llr          [BLOCK_COLS];
+  logic        [      CIRC-1:0] exp_bits         [BLOCK_COLS];
+  logic        [LLR_WORD_W-1:0] got_llr          [BLOCK_COLS];
+  int                           got_count        [BLOCK_COLS];
 
   int unsigned                  start_seen = 0;
   int unsigned                  done_seen = 0;
+  logic                         sums_seen = 1'b0;
+  logic        [LLR_WORD_W-1:0] keep_llr         [         6] [BLOCK_COLS];
+  logic        [SMP_WORD_W-1:0] keep_smp         [         3] [ SMP_WORDS];
+  logic        [      CIRC-1:0] keep_bits        [         3] [BLOCK_COLS];
 
   // Count clocks and note the start and done of each pass
   always @(posedge clk) begin
@@ -64,6 +69,11 @@ module tb_det;
     end
     if (rsp.done) begin
       done_seen <= cycle;
+      sums_seen <= rsp.sums_applied;
+    end
+    if (rsp.sums_applied && !rsp.done) begin
+      $error("tb_det: sums_applied without done");
+      errors++;
     end
   end
 
@@ -174,24 +184,19 @@ module tb_det;
   endtask
 
   // Start a pass and wait for its end
-  task automatic run_pass(input logic signed [TGT_W-1:0] g0, input logic signed [TGT_W-1:0] g1,
-                          input logic signed [TGT_W-1:0] g2, input logic [3:0] tail,
-                          input int global_iter, input int cancel_at, input bit chain = 1'b0);
+  task automatic run_desc(input logic [SLOT_IDX_W-1:0] slot_now, input dsg_desc_t desc,
+                          input int cancel_at, input bit chain = 1'b0);
     int unsigned start_cycle;
     for (int c = 0; c < BLOCK_COLS; c++) begin
       got_count[c] = 0;
     end
-    slot = SLOT_IDX_W'($urandom_range(CFG.slots - 1));
-    prior_on = (global_iter != 0);
+    slot = slot_now;
+    prior_on = (desc.global_iter != 0);
     @(posedge clk);
     req <= '0;
     req.start <= 1'b1;
     req.slot <= slot;
-    req.desc.target_g0 <= g0;
-    req.desc.target_g1 <= g1;
-    req.desc.target_g2 <= g2;
-    req.desc.sm_tail <= tail;
-    req.desc.global_iter <= ITER_W'(global_iter);
+    req.desc <= desc;
     @(posedge clk);
     start_cycle = cycle - 1;
     req.start <= 1'b0;
@@ -247,6 +252,60 @@ module tb_det;
     end
   endtask
 
+  // Start a pass of the fixed detector on a random slot
+  task automatic run_pass(input logic signed [TGT_W-1:0] g0, input logic signed [TGT_W-1:0] g1,
+                          input logic signed [TGT_W-1:0] g2, input logic [3:0] tail,
+                          input int global_iter, input int cancel_at, input bit chain = 1'b0);
+    dsg_desc_t desc;
+    desc = '0;
+    desc.target_g0 = g0;
+    desc.target_g1 = g1;
+    desc.target_g2 = g2;
+    desc.sm_tail = tail;
+    desc.global_iter = ITER_W'(global_iter);
+    run_desc(SLOT_IDX_W'($urandom_range(CFG.slots - 1)), desc, cancel_at, chain);
+    if (cancel_at == 0 && sums_seen !== 1'b0) begin
+      $error("tb_det: sums_applied with every detector zone field zero");
+      errors++;
+    end
+  endtask
+
+  // Check sums_applied at the last done
+  task automatic check_sums(input string name, input logic expected);
+    if (sums_seen !== expected) begin
+      $error("tb_det: %s sums_applied %0d, expected %0d", name, sums_seen, expected);
+      errors++;
+    end
+  endtask
+
+  // Keep or compare the words of a pass
+  task automatic keep_words(input int index);
+    for (int c = 0; c < BLOCK_COLS; c++) begin
+      keep_llr[index][c] = got_llr[c];
+    end
+  endtask
+
+  function automatic int words_differ(input int index);
+    int count = 0;
+    for (int c = 0; c < BLOCK_COLS; c++) begin
+      if (keep_llr[index][c] !== got_llr[c]) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  task automatic expect_same(input string name, input int index);
+    int count;
+    count = words_differ(index);
+    if (count != 0) begin
+      $error("tb_det: %s differs from its reference pass in %0d words", name, count);
+      errors += count;
+    end else begin
+      $display("tb_det: %s equals its reference pass", name);
+    end
+  endtask
+
   // Compare the written words with the expected ones
   task automatic check_llr(input string name);
     int wrong = 0;
@@ -292,7 +351,7 @@ module tb_det;
   // Build a clean sector from random bits, with erasure pairs where asked
   task automatic make_sector(input logic signed [TGT_W-1:0] g0, input logic signed [TGT_W-1:0] g1,
                              input logic signed [TGT_W-1:0] g2, input logic [3:0] tail,
-                             input bit erase);
+                             input bit erase, input int noise = 0);
     logic [2:0] window;
     window = {tail[0], tail[1], 1'b0};
     for (int c = 0; c < BLOCK_COLS; c++) begin
@@ -311,6 +370,9 @@ module tb_det;
       end
       window   = {bit_now, window[2:1]};
       byte_now = {1'b0, target_level(g0, g1, g2, {window[2], window[1], window[0]})};
+      if (noise > 0) begin
+        byte_now[EQ_W-1:0] = byte_now[EQ_W-1:0] + EQ_W'($urandom_range(2 * noise) - noise);
+      end
       if (erase && ((k % 997) == 5 || (k % int'(SEG)) == SEG - 1 || (k % int'(SEG)) == 0)) begin
         byte_now[SMP_W-1]  = 1'b1;
         byte_now[EQ_W-1:0] = EQ_W'($urandom);
@@ -330,10 +392,22 @@ module tb_det;
     int    g2;
     int    tail;
     int    global_iter;
+    bit    runs_seen;
+    runs_seen = 1'b0;
     dir = $sformatf("%s/e%0d", vec, ENGINES);
-    fd  = $fopen({dir, "/cases.txt"}, "r");
+    fd = $fopen({dir, "/runs.txt"}, "r");
+    if (fd != 0) begin
+      $fclose(fd);
+      $display("tb_det: runs from %s", dir);
+      runs_seen = 1'b1;
+      run_runs(dir);
+    end
+    fd = $fopen({dir, "/cases.txt"}, "r");
     if (fd == 0) begin
-      $display("tb_det: no cases.txt in %s", dir);
+      if (runs_seen) begin
+        return;
+      end
+      $display("tb_det: neither cases.txt nor runs.txt in %s", dir);
       $display("TEST FAILED");
       $fatal(1, "missing vectors");
     end
@@ -402,6 +476,197 @@ module tb_det;
     end
   endtask
 
+  // Keep and restore the sample image of a sector
+  task automatic keep_sector(input int index);
+    for (int w = 0; w < SMP_WORDS; w++) begin
+      keep_smp[index][w] = smp_mem[w];
+    end
+    for (int c = 0; c < BLOCK_COLS; c++) begin
+      keep_bits[index][c] = exp_bits[c];
+    end
+  endtask
+
+  task automatic load_sector(input int index);
+    for (int w = 0; w < SMP_WORDS; w++) begin
+      smp_mem[w] = keep_smp[index][w];
+    end
+    for (int c = 0; c < BLOCK_COLS; c++) begin
+      exp_bits[c] = keep_bits[index][c];
+      pri_mem[c]  = '0;
+    end
+  endtask
+
+  // Build the descriptor of an adaptive zone
+  function automatic dsg_desc_t adaptive_desc(input int zone, input logic [3:0] tail,
+                                              input int global_iter);
+    dsg_desc_t desc;
+    desc = '0;
+    desc.zone_id = ZONE_IDX_W'(zone);
+    desc.epoch = EPOCH_W'(1);
+    desc.target_g0 = 6'sd8;
+    desc.target_g1 = 6'sd16;
+    desc.target_g2 = 6'sd8;
+    for (int j = 0; j < 8; j++) begin
+      desc.det_level[j] = target_level(6'sd8, 6'sd16, 6'sd8, 3'(j));
+    end
+    desc.det_var_init = DET_VAR_W'(256);
+    desc.det_mu_coef = 4'd4;
+    desc.det_mu_level = 4'd6;
+    desc.det_mu_var = 4'd11;
+    desc.det_llr_scale = 4'd8;
+    desc.det_np_enable = 1'b1;
+    desc.det_level_adapt = 1'b1;
+    desc.sm_tail = tail;
+    desc.global_iter = ITER_W'(global_iter);
+    return desc;
+  endfunction
+
+  // Run noisy sectors of adaptive zones and check reload, slot copies and cancel
+  task automatic run_adaptive();
+    logic [3:0] tail[3];
+    for (int n = 0; n < 3; n++) begin
+      tail[n] = 4'($urandom);
+      make_sector(6'sd8, 6'sd16, 6'sd8, tail[n], 1'b0, 2);
+      keep_sector(n);
+    end
+    rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    $display("tb_det: adaptive zone, sector A first pass after reset");
+    load_sector(0);
+    run_desc(SLOT_IDX_W'(0), adaptive_desc(1, tail[0], 0), 0);
+    check_bits("adaptive sector A");
+    check_sums("adaptive sector A", 1'b1);
+    keep_words(0);
+    $display("tb_det: pass time %0d clocks with statistics applied", pass_cycles);
+    // Expect every variance to move down from the seed towards the noise power
+    for (int p = 0; p < int'(dsg_det_pkg::PATTERNS); p++) begin
+      int value;
+      value = int'(dut.u_set.run_q.variance[p]);
+      if (value >= 256 || value < int'(dsg_det_pkg::VAR_MIN)) begin
+        $error("tb_det: variance of pattern %0d is %0d after a pass at noise power 2", p, value);
+        errors++;
+      end
+    end
+
+    $display("tb_det: sector B first pass on the adapted set");
+    load_sector(1);
+    run_desc(SLOT_IDX_W'(1), adaptive_desc(1, tail[1], 0), 0);
+    check_bits("adaptive sector B");
+    check_sums("adaptive sector B", 1'b1);
+    keep_words(1);
+
+    $display("tb_det: sector A later pass with zero priors");
+    load_sector(0);
+    run_desc(SLOT_IDX_W'(0), adaptive_desc(1, tail[0], 1), 0);
+    check_sums("sector A later pass", 1'b0);
+    expect_same("sector A later pass", 0);
+
+    $display("tb_det: sector C first pass of another zone");
+    load_sector(2);
+    run_desc(SLOT_IDX_W'(2 % CFG.slots), adaptive_desc(2, tail[2], 0), 0);
+    check_bits("adaptive sector C");
+    check_sums("adaptive sector C", 1'b1);
+
+    $display("tb_det: sector A first pass again, reloaded from the zone");
+    load_sector(0);
+    run_desc(SLOT_IDX_W'(0), adaptive_desc(1, tail[0], 0), 0);
+    check_sums("sector A reloaded", 1'b1);
+    expect_same("sector A after the reload", 0);
+
+    $display("tb_det: sector B first pass cancelled, then run whole");
+    load_sector(1);
+    run_desc(SLOT_IDX_W'(1), adaptive_desc(1, tail[1], 0), 100 + $urandom_range(PASS_LIMIT - 300));
+    run_desc(SLOT_IDX_W'(1), adaptive_desc(1, tail[1], 0), 0);
+    check_sums("sector B after the cancel", 1'b1);
+    expect_same("sector B after the cancel", 1);
+  endtask
+
+  // Run the passes of the model's runs
+  task automatic run_runs(input string dir);
+    string names[$];
+    string name;
+    int    fd;
+    fd = $fopen({dir, "/runs.txt"}, "r");
+    while ($fscanf(
+        fd, "%s", name
+    ) == 1) begin
+      names.push_back(name);
+    end
+    $fclose(fd);
+    if (names.size() == 0) begin
+      $display("tb_det: runs.txt lists no run");
+      $display("TEST FAILED");
+      $fatal(1, "no runs");
+    end
+    foreach (names[n]) begin
+      int pass_count = 0;
+      int f[RUN_FIELDS];
+      rst_n <= 1'b0;
+      repeat (2) @(posedge clk);
+      rst_n <= 1'b1;
+      repeat (2) @(posedge clk);
+      fd = $fopen({dir, "/", names[n], ".run"}, "r");
+      if (fd == 0) begin
+        $display("tb_det: cannot open %s.run", names[n]);
+        $display("TEST FAILED");
+        $fatal(1, "bad run file");
+      end
+      forever begin
+        dsg_desc_t desc;
+        string     base;
+        int        got;
+        got = 0;
+        for (int i = 0; i < RUN_FIELDS; i++) begin
+          got += $fscanf(fd, "%d", f[i]);
+        end
+        if (got == 0) begin
+          break;
+        end
+        if (got != RUN_FIELDS) begin
+          $display("tb_det: %s.run pass %0d has %0d fields", names[n], pass_count, got);
+          $display("TEST FAILED");
+          $fatal(1, "bad run line");
+        end
+        desc = '0;
+        desc.target_g0 = TGT_W'(f[2]);
+        desc.target_g1 = TGT_W'(f[3]);
+        desc.target_g2 = TGT_W'(f[4]);
+        desc.sm_tail = 4'(f[5]);
+        desc.global_iter = ITER_W'(f[6]);
+        desc.zone_id = ZONE_IDX_W'(f[7]);
+        desc.epoch = EPOCH_W'(f[8]);
+        for (int j = 0; j < 8; j++) begin
+          desc.det_level[j] = EQ_W'(f[9+j]);
+        end
+        desc.det_var_init = DET_VAR_W'(f[17]);
+        desc.det_mu_coef = SHIFT_W'(f[18]);
+        desc.det_mu_level = SHIFT_W'(f[19]);
+        desc.det_mu_var = SHIFT_W'(f[20]);
+        desc.det_llr_scale = SHIFT_W'(f[21]);
+        desc.det_np_enable = 1'(f[22]);
+        desc.det_level_adapt = 1'(f[23]);
+        base = $sformatf("%s/%s.%0d", dir, names[n], pass_count);
+        $readmemh({base, ".smp"}, smp_mem);
+        $readmemh({base, ".pri"}, pri_mem);
+        $display("tb_det: run %s pass %0d, slot %0d, zone %0d epoch %0d, global iteration %0d%s",
+                 names[n], pass_count, f[0], f[7], f[8], f[6], (f[1] > 0) ? ", cancelled" : "");
+        run_desc(SLOT_IDX_W'(f[0]), desc, f[1]);
+        if (f[1] == 0) begin
+          $readmemh({base, ".llr"}, exp_llr);
+          $display("tb_det: run %s pass %0d time %0d clocks", names[n], pass_count, pass_cycles);
+          check_llr($sformatf("%s pass %0d", names[n], pass_count));
+          check_sums($sformatf("%s pass %0d", names[n], pass_count), 1'(f[24]));
+        end
+        pass_count++;
+      end
+      $fclose(fd);
+      $display("tb_det: run %s done, %0d passes", names[n], pass_count);
+    end
+  endtask
+
   initial begin
     req = '0;
     if (!$value$plusargs("vec=%s", vec)) begin
@@ -412,6 +677,8 @@ module tb_det;
     repeat (2) @(posedge clk);
     $display("tb_det: directed sectors, %0d engines", ENGINES);
     run_directed();
+    $display("tb_det: adaptive sectors, %0d engines", ENGINES);
+    run_adaptive();
     $display("tb_det: model vectors from %s, %0d engines", vec, ENGINES);
     run_vectors();
     repeat (4) @(posedge clk);

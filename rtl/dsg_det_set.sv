@@ -1,0 +1,237 @@
+// Detector running set, slot copies and pass set
+
+module dsg_det_set
+  import dsg_pkg::*;
+  import dsg_det_pkg::*;
+#(
+    parameter dsg_cfg_t CFG = DSG_LARGE
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       start,
+    input  logic      [SLOT_IDX_W-1:0] slot,
+    input  dsg_desc_t                  desc,
+    input  det_sums_t                  sums,
+    input  logic                       prepare,
+    input  logic                       apply,
+    output det_pass_t                  pass,
+    output det_var_t                   var_run,
+    output logic                       gather
+);
+
+  localparam int unsigned SLOTS = CFG.slots;
+
+  logic                            first_q;
+  logic           [SLOT_IDX_W-1:0] slot_q;
+  // The sequence number, iteration limits and sync tail are not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  dsg_desc_t                       desc_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            load_q;
+  logic                            copy_q;
+
+  logic                            tag_valid_q;
+  logic           [ZONE_IDX_W-1:0] tag_zone_q;
+  logic           [   EPOCH_W-1:0] tag_epoch_q;
+  logic                            reload;
+
+  det_run_t                        run_q;
+  det_run_t                        seed;
+  det_pass_t                       run_pass;
+  det_pass_t                       copy_mem_q   [SLOTS];
+  det_pass_t                       source;
+  det_pass_t                       masked;
+  det_pass_t                       pass_q;
+
+  det_level_run_t                  next_level;
+  det_coef_run_t                   next_coef1;
+  det_coef_run_t                   next_coef2;
+  det_bias_run_t                   next_offset;
+  det_var_t                        next_var;
+  det_level_run_t                  upd_level_q;
+  det_coef_run_t                   upd_coef1_q;
+  det_coef_run_t                   upd_coef2_q;
+  det_bias_run_t                   upd_offset_q;
+  det_var_t                        upd_var_q;
+
+  // Hold the descriptor of the pass
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_q <= 1'b0;
+      slot_q  <= '0;
+      desc_q  <= '0;
+      load_q  <= 1'b0;
+      copy_q  <= 1'b0;
+    end else begin
+      load_q <= start;
+      copy_q <= load_q;
+      if (start) begin
+        first_q <= (desc.global_iter == '0);
+        slot_q  <= slot;
+        desc_q  <= desc;
+      end
+    end
+  end
+
+  assign gather = first_q & (desc_q.det_np_enable | desc_q.det_level_adapt);
+
+  // Seed the running set from the zone
+  always_comb begin
+    logic [VAR_W-1:0] var_seed;
+    var_seed = (desc_q.det_var_init < DET_VAR_W'(VAR_MIN)) ? VAR_W'(VAR_MIN) :
+        VAR_W'(desc_q.det_var_init);
+    for (int j = 0; j < int'(LEVELS); j++) begin
+      logic signed [EQ_W-1:0] start_level;
+      start_level = desc_q.det_level_adapt ? $signed(desc_q.det_level[j]) :
+          target_level(desc_q.target_g0, desc_q.target_g1, desc_q.target_g2, 3'(j));
+      seed.level[j] = {start_level, LEVEL_FRAC'(0)};
+    end
+    for (int p = 0; p < int'(PATTERNS); p++) begin
+      seed.coef1[p]  = '0;
+      seed.coef2[p]  = '0;
+      seed.offset[p] = '0;
+      seed.variance[p]    = var_seed;
+      seed.ivar[p]   = inverse_variance(var_seed, desc_q.det_llr_scale);
+      seed.logvar[p] = log_variance(var_seed, desc_q.det_llr_scale);
+    end
+  end
+
+  assign reload = first_q &&
+      !(tag_valid_q && tag_zone_q == desc_q.zone_id && tag_epoch_q == desc_q.epoch);
+
+  // Tag the running set with its zone and epoch
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_valid_q <= 1'b0;
+      tag_zone_q  <= '0;
+      tag_epoch_q <= '0;
+    end else if (load_q && reload) begin
+      tag_valid_q <= 1'b1;
+      tag_zone_q  <= desc_q.zone_id;
+      tag_epoch_q <= desc_q.epoch;
+    end
+  end
+
+  // Form the new running values ahead of the write
+  dsg_det_update u_update (
+      .level_run (run_q.level),
+      .coef1_run (run_q.coef1),
+      .coef2_run (run_q.coef2),
+      .offset_run(run_q.offset),
+      .var_run   (run_q.variance),
+      .sums      (sums),
+      .mu_coef   (desc_q.det_mu_coef),
+      .mu_level  (desc_q.det_mu_level),
+      .mu_var    (desc_q.det_mu_var),
+      .level     (next_level),
+      .coef1     (next_coef1),
+      .coef2     (next_coef2),
+      .offset    (next_offset),
+      .var_next  (next_var)
+  );
+
+  always_ff @(posedge clk) begin
+    if (prepare) begin
+      upd_level_q  <= next_level;
+      upd_coef1_q  <= next_coef1;
+      upd_coef2_q  <= next_coef2;
+      upd_offset_q <= next_offset;
+      upd_var_q    <= next_var;
+    end
+  end
+
+  // Reload the running set, or apply the pass statistics
+  always_ff @(posedge clk) begin
+    if (load_q && reload) begin
+      run_q <= seed;
+    end else if (apply && gather) begin
+      if (desc_q.det_level_adapt) begin
+        run_q.level <= upd_level_q;
+      end
+      if (desc_q.det_np_enable) begin
+        run_q.coef1  <= upd_coef1_q;
+        run_q.coef2  <= upd_coef2_q;
+        run_q.offset <= upd_offset_q;
+        run_q.variance    <= upd_var_q;
+        for (int p = 0; p < int'(PATTERNS); p++) begin
+          run_q.ivar[p]   <= inverse_variance(upd_var_q[p], desc_q.det_llr_scale);
+          run_q.logvar[p] <= log_variance(upd_var_q[p], desc_q.det_llr_scale);
+        end
+      end
+    end
+  end
+
+  // Quantize the running set
+  always_comb begin
+    for (int j = 0; j < int'(LEVELS); j++) begin
+      run_pass.level[j] = run_q.level[j][LEVEL_RUN_W-1-:EQ_W];
+    end
+    for (int p = 0; p < int'(PATTERNS); p++) begin
+      run_pass.coef1[p]  = run_q.coef1[p][COEF_RUN_W-1-:COEF_W];
+      run_pass.coef2[p]  = run_q.coef2[p][COEF_RUN_W-1-:COEF_W];
+      run_pass.bias[p]   = run_q.offset[p][BIAS_RUN_W-1-:BIAS_W];
+      run_pass.ivar[p]   = run_q.ivar[p];
+      run_pass.logvar[p] = run_q.logvar[p];
+    end
+  end
+
+  // Take the set of a later pass from its slot's copy
+  always_comb begin
+    source = run_pass;
+    if (!first_q) begin
+      source = '0;
+      for (int s = 0; s < int'(SLOTS); s++) begin
+        if (slot_q == SLOT_IDX_W'(s)) begin
+          source = copy_mem_q[s];
+        end
+      end
+    end
+  end
+
+  // Replace what the zone does not adapt by the fixed values
+  always_comb begin
+    for (int j = 0; j < int'(LEVELS); j++) begin
+      if (desc_q.det_level_adapt) begin
+        masked.level[j] = source.level[j];
+      end else begin
+        masked.level[j] = target_level(desc_q.target_g0, desc_q.target_g1, desc_q.target_g2, 3'(j));
+      end
+    end
+    for (int p = 0; p < int'(PATTERNS); p++) begin
+      if (desc_q.det_np_enable) begin
+        masked.coef1[p]  = source.coef1[p];
+        masked.coef2[p]  = source.coef2[p];
+        masked.bias[p]   = source.bias[p];
+        masked.ivar[p]   = source.ivar[p];
+        masked.logvar[p] = source.logvar[p];
+      end else begin
+        masked.coef1[p]  = '0;
+        masked.coef2[p]  = '0;
+        masked.bias[p]   = '0;
+        masked.ivar[p]   = IVAR_W'(IVAR_UNIT);
+        masked.logvar[p] = '0;
+      end
+    end
+  end
+
+  // Keep each slot's set for its later passes
+  always_ff @(posedge clk) begin
+    if (copy_q) begin
+      pass_q <= masked;
+      if (first_q) begin
+        copy_mem_q[slot_q] <= run_pass;
+      end
+    end
+  end
+
+  assign pass    = pass_q;
+  assign var_run = run_q.variance;
+
+`ifndef SYNTHESIS
+  slot_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_q |-> 32'(slot_q) < SLOTS);
+  apply_after_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) apply |-> !load_q && !copy_q);
+`endif
+
+endmodule

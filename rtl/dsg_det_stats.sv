@@ -1,0 +1,219 @@
+// Detector noise statistics of one engine
+
+module dsg_det_stats
+  import dsg_pkg::*;
+  import dsg_det_pkg::*;
+(
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   init,
+    input  logic                   cancel,
+    input  logic                   take,
+    input  logic                   last,
+    input  logic                   hard,
+    input  logic signed [EQ_W-1:0] sample,
+    input  logic                   erased,
+    input  det_level_t             level,
+    input  det_coef_t              coef1,
+    input  det_coef_t              coef2,
+    input  det_bias_t              bias,
+    input  det_var_t               var_run,
+    input  det_sums_t              sums_in,
+    output det_sums_t              sums
+);
+
+  // Share one model of this unit among all engines to keep Verilator builds short
+  // verilator no_inline_module
+
+  localparam int unsigned PROD_W = COEF_W + NOISE_W;
+  localparam int unsigned PSUM_W = PROD_W + 1;
+  localparam int unsigned RAW_W = NOISE_W + 2;
+  localparam int unsigned CROSS_W = PERR_W + NOISE_W;
+  localparam int unsigned DEV_W = 2 * PERR_W + 4;
+  localparam int unsigned LAST_STAGES = 6;
+
+  typedef logic signed [NOISE_W-1:0] noise_t;
+
+  logic        [            4:0] hist_q;
+  logic signed [       EQ_W-1:0] smp_q         [3];
+  logic        [            2:0] erased_q;
+  logic                          take_q;
+  logic        [LAST_STAGES-1:0] last_q;
+
+  logic                          noise_valid_q;
+  logic        [            4:0] noise_pat_q;
+  noise_t                        n0_q;
+  noise_t                        n1_q;
+  noise_t                        n2_q;
+  logic signed [     COEF_W-1:0] coef1_q;
+  logic signed [     COEF_W-1:0] coef2_q;
+  logic signed [     BIAS_W-1:0] bias_q;
+  logic        [      VAR_W-1:0] var_q;
+
+  logic                          prod_valid_q;
+  logic        [            4:0] prod_pat_q;
+  noise_t                        prod_n0_q;
+  noise_t                        prod_n1_q;
+  noise_t                        prod_n2_q;
+  logic signed [     PROD_W-1:0] prod1_q;
+  logic signed [     PROD_W-1:0] prod2_q;
+  logic signed [     BIAS_W-1:0] prod_bias_q;
+  logic        [      VAR_W-1:0] prod_var_q;
+
+  logic                          err_valid_q;
+  logic        [            4:0] err_pat_q;
+  noise_t                        err_n0_q;
+  noise_t                        err_n1_q;
+  noise_t                        err_n2_q;
+  logic signed [     PERR_W-1:0] err_q;
+  logic        [      VAR_W-1:0] err_var_q;
+
+  logic                          term_valid_q;
+  logic        [            4:0] term_pat_q;
+  noise_t                        term_n0_q;
+  logic signed [    CROSS_W-1:0] cross1_q;
+  logic signed [    CROSS_W-1:0] cross2_q;
+  logic signed [     PERR_W-1:0] term_err_q;
+  logic signed [      DEV_W-1:0] dev_q;
+
+  det_sums_t                     sums_q;
+
+  // Shift in the decided bit, its sample and erasure
+  always_ff @(posedge clk) begin
+    hist_q   <= {hard, hist_q[4:1]};
+    smp_q[0] <= sample;
+    smp_q[1] <= smp_q[0];
+    smp_q[2] <= smp_q[1];
+    erased_q <= {erased_q[1:0], erased};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_q        <= 1'b0;
+      last_q        <= '0;
+      noise_valid_q <= 1'b0;
+      prod_valid_q  <= 1'b0;
+      err_valid_q   <= 1'b0;
+      term_valid_q  <= 1'b0;
+    end else if (cancel) begin
+      take_q        <= 1'b0;
+      last_q        <= '0;
+      noise_valid_q <= 1'b0;
+      prod_valid_q  <= 1'b0;
+      err_valid_q   <= 1'b0;
+      term_valid_q  <= 1'b0;
+    end else begin
+      take_q        <= take;
+      last_q        <= {last_q[LAST_STAGES-2:0], last};
+      noise_valid_q <= take_q & ~(|erased_q);
+      prod_valid_q  <= noise_valid_q;
+      err_valid_q   <= prod_valid_q;
+      term_valid_q  <= err_valid_q;
+    end
+  end
+
+  // Form the noise of the decided pattern and look up its predictor
+  always_ff @(posedge clk) begin
+    noise_pat_q <= hist_q;
+    n0_q        <= noise_t'(smp_q[0]) - noise_t'($signed(level[hist_q[4:2]]));
+    n1_q        <= noise_t'(smp_q[1]) - noise_t'($signed(level[hist_q[3:1]]));
+    n2_q        <= noise_t'(smp_q[2]) - noise_t'($signed(level[hist_q[2:0]]));
+    coef1_q     <= coef1[hist_q];
+    coef2_q     <= coef2[hist_q];
+    bias_q      <= bias[hist_q];
+    var_q       <= var_run[hist_q];
+  end
+
+  // Multiply past noise by the predictor
+  always_ff @(posedge clk) begin
+    prod_pat_q  <= noise_pat_q;
+    prod_n0_q   <= n0_q;
+    prod_n1_q   <= n1_q;
+    prod_n2_q   <= n2_q;
+    prod1_q     <= PROD_W'(coef1_q * n1_q);
+    prod2_q     <= PROD_W'(coef2_q * n2_q);
+    prod_bias_q <= bias_q;
+    prod_var_q  <= var_q;
+  end
+
+  // Round, remove the bias and clip the prediction error
+  always_ff @(posedge clk) begin
+    logic signed [PSUM_W-1:0] psum;
+    logic signed [ RAW_W-1:0] raw;
+    psum = PSUM_W'(prod1_q) + PSUM_W'(prod2_q) + PSUM_W'(1 << (COEF_FRAC - 1));
+    raw  = RAW_W'(prod_n0_q) - RAW_W'(prod_bias_q) - RAW_W'(psum >>> COEF_FRAC);
+    if (raw > RAW_W'(PERR_MAX)) begin
+      err_q <= PERR_W'(PERR_MAX);
+    end else if (raw < -RAW_W'(PERR_MAX)) begin
+      err_q <= PERR_W'(-PERR_MAX);
+    end else begin
+      err_q <= PERR_W'(raw);
+    end
+    err_pat_q <= prod_pat_q;
+    err_n0_q  <= prod_n0_q;
+    err_n1_q  <= prod_n1_q;
+    err_n2_q  <= prod_n2_q;
+    err_var_q <= prod_var_q;
+  end
+
+  // Correlate the error with past noise and measure its power
+  always_ff @(posedge clk) begin
+    term_pat_q <= err_pat_q;
+    term_n0_q  <= err_n0_q;
+    term_err_q <= err_q;
+    cross1_q   <= CROSS_W'(err_q * err_n1_q);
+    cross2_q   <= CROSS_W'(err_q * err_n2_q);
+    dev_q      <= DEV_W'(VAR_SCALE * DEV_W'(err_q * err_q)) - DEV_W'({1'b0, err_var_q});
+  end
+
+  // Sum over the segment, then add the sums of the engine before
+  always_ff @(posedge clk) begin
+    if (init) begin
+      sums_q <= '0;
+    end else begin
+      for (int j = 0; j < int'(LEVELS); j++) begin
+        logic signed [SUM_LEVEL_W-1:0] addend;
+        addend = '0;
+        if (last_q[LAST_STAGES-1]) begin
+          addend = sums_in.level[j];
+        end else if (term_valid_q && term_pat_q[4:2] == 3'(j)) begin
+          addend = SUM_LEVEL_W'(term_n0_q);
+        end
+        sums_q.level[j] <= sums_q.level[j] + addend;
+      end
+      for (int p = 0; p < int'(PATTERNS); p++) begin
+        logic signed [SUM_PROD_W-1:0] add1;
+        logic signed [SUM_PROD_W-1:0] add2;
+        logic signed [ SUM_ERR_W-1:0] add_err;
+        logic signed [ SUM_VAR_W-1:0] add_var;
+        add1 = '0;
+        add2 = '0;
+        add_err = '0;
+        add_var = '0;
+        if (last_q[LAST_STAGES-1]) begin
+          add1 = sums_in.prod1[p];
+          add2 = sums_in.prod2[p];
+          add_err = sums_in.err[p];
+          add_var = sums_in.variance[p];
+        end else if (term_valid_q && term_pat_q == 5'(p)) begin
+          add1 = SUM_PROD_W'(cross1_q);
+          add2 = SUM_PROD_W'(cross2_q);
+          add_err = SUM_ERR_W'(term_err_q);
+          add_var = SUM_VAR_W'(dev_q);
+        end
+        sums_q.prod1[p] <= sums_q.prod1[p] + add1;
+        sums_q.prod2[p] <= sums_q.prod2[p] + add2;
+        sums_q.err[p] <= sums_q.err[p] + add_err;
+        sums_q.variance[p] <= sums_q.variance[p] + add_var;
+      end
+    end
+  end
+
+  assign sums = sums_q;
+
+`ifndef SYNTHESIS
+  merge_after_sums :
+  assert property (@(posedge clk) disable iff (!rst_n) last_q[LAST_STAGES-1] |-> !term_valid_q);
+`endif
+
+endmodule
