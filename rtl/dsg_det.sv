@@ -23,7 +23,7 @@ module dsg_det
 
   localparam int unsigned ENGINES = CFG.engines;
   localparam int unsigned WR_COUNT_W = $clog2(BLOCK_COLS + 1);
-  localparam int unsigned FINISH_STAGES = 6;
+  localparam int unsigned FINISH_STAGES = 8;
 
   logic                          busy_q;
   logic                          done_q;
@@ -81,17 +81,19 @@ module dsg_det
   dsg_det_set #(
       .CFG(CFG)
   ) u_set (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .start  (accept),
-      .slot   (req.slot),
-      .desc   (req.desc),
-      .sums   (eng_sums[ENGINES-1]),
-      .prepare(finish_q[FINISH_STAGES-2]),
-      .apply  (finish_q[FINISH_STAGES-1] & ~req.cancel),
-      .pass   (pass),
-      .var_run(var_run),
-      .gather (gather)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (accept),
+      .slot     (req.slot),
+      .desc     (req.desc),
+      .sums     (eng_sums[ENGINES-1]),
+      .shift    (finish_q[FINISH_STAGES-4]),
+      .add      (finish_q[FINISH_STAGES-3]),
+      .normalize(finish_q[FINISH_STAGES-2]),
+      .apply    (finish_q[FINISH_STAGES-1] & ~req.cancel),
+      .pass     (pass),
+      .var_run  (var_run),
+      .gather   (gather)
   );
 
   // Start the engines one clock apart

@@ -129,41 +129,43 @@ package dsg_det_pkg;
 
   localparam int unsigned LN2_Q9 = 355;
 
-  // Inverse variance from leading-one normalization, units of 1/1024
-  function automatic logic [IVAR_W-1:0] inverse_variance(input logic [VAR_W-1:0] var_value,
-                                                         input logic [SHIFT_W-1:0] scale);
-    logic [ 3:0] lead;
-    logic [ 3:0] frac;
-    logic [15:0] product;
-    logic [15:0] shifted;
-    lead = '0;
+  typedef struct packed {
+    logic [3:0] lead;
+    logic [3:0] frac;
+  } det_norm_t;
+
+  typedef det_norm_t [PATTERNS-1:0] det_norm_array_t;
+
+  // Find the leading one of a variance and the four bits below it
+  function automatic det_norm_t normalize_variance(input logic [VAR_W-1:0] var_value);
+    det_norm_t norm;
+    norm.lead = '0;
     for (int b = 0; b < int'(VAR_W); b++) begin
       if (var_value[b]) begin
-        lead = 4'(b);
+        norm.lead = 4'(b);
       end
     end
-    frac = 4'((var_value << (4'(VAR_W - 1) - lead)) >> (VAR_W - 5));
-    product = 16'(scale) * 16'(RECIP_TABLE[frac]);
-    shifted = product >> (5'(lead) + 5'd1);
+    norm.frac = 4'((var_value << (4'(VAR_W - 1) - norm.lead)) >> (VAR_W - 5));
+    return norm;
+  endfunction
+
+  // Inverse variance in units of 1/1024
+  function automatic logic [IVAR_W-1:0] inverse_variance(input det_norm_t norm,
+                                                         input logic [SHIFT_W-1:0] scale);
+    logic [15:0] product;
+    logic [15:0] shifted;
+    product = 16'(scale) * 16'(RECIP_TABLE[norm.frac]);
+    shifted = product >> (5'(norm.lead) + 5'd1);
     return (shifted > 16'((1 << IVAR_W) - 1)) ? IVAR_W'((1 << IVAR_W) - 1) : IVAR_W'(shifted);
   endfunction
 
   // Log-variance term in LLR steps
-  function automatic logic [LOGVAR_W-1:0] log_variance(input logic [VAR_W-1:0] var_value,
+  function automatic logic [LOGVAR_W-1:0] log_variance(input det_norm_t norm,
                                                        input logic [SHIFT_W-1:0] scale);
-    logic [ 3:0] lead;
-    logic [ 3:0] frac;
     logic [11:0] log2_value;
     logic [25:0] product;
     logic [25:0] rounded;
-    lead = '0;
-    for (int b = 0; b < int'(VAR_W); b++) begin
-      if (var_value[b]) begin
-        lead = 4'(b);
-      end
-    end
-    frac = 4'((var_value << (4'(VAR_W - 1) - lead)) >> (VAR_W - 5));
-    log2_value = {lead - 4'd4, 8'd0} + 12'(LOG_TABLE[frac]);
+    log2_value = {norm.lead - 4'd4, 8'd0} + 12'(LOG_TABLE[norm.frac]);
     product = 26'(scale) * 26'(log2_value) * 26'(LN2_Q9);
     rounded = (product + 26'(1 << 19)) >> 20;
     return (rounded > 26'((1 << LOGVAR_W) - 1)) ? LOGVAR_W'((1 << LOGVAR_W) - 1) :

@@ -12,7 +12,9 @@ module dsg_det_set
     input  logic      [SLOT_IDX_W-1:0] slot,
     input  dsg_desc_t                  desc,
     input  det_sums_t                  sums,
-    input  logic                       prepare,
+    input  logic                       shift,
+    input  logic                       add,
+    input  logic                       normalize,
     input  logic                       apply,
     output det_pass_t                  pass,
     output det_var_t                   var_run,
@@ -21,54 +23,61 @@ module dsg_det_set
 
   localparam int unsigned SLOTS = CFG.slots;
 
-  logic                            first_q;
-  logic           [SLOT_IDX_W-1:0] slot_q;
+  logic                             first_q;
+  logic            [SLOT_IDX_W-1:0] slot_q;
   // The sequence number, iteration limits and sync tail are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  dsg_desc_t                       desc_q;
+  dsg_desc_t                        desc_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                            load_q;
-  logic                            copy_q;
+  logic                             load_q;
+  logic                             copy_q;
 
-  logic                            tag_valid_q;
-  logic           [ZONE_IDX_W-1:0] tag_zone_q;
-  logic           [   EPOCH_W-1:0] tag_epoch_q;
-  logic                            reload;
+  logic                             tag_valid_q;
+  logic            [ZONE_IDX_W-1:0] tag_zone_q;
+  logic            [   EPOCH_W-1:0] tag_epoch_q;
+  logic                             reload;
 
-  det_run_t                        run_q;
-  det_run_t                        seed;
-  det_pass_t                       run_pass;
-  det_pass_t                       copy_mem_q   [SLOTS];
-  det_pass_t                       source;
-  det_pass_t                       masked;
-  det_pass_t                       pass_q;
+  det_run_t                         run_q;
+  det_run_t                         seed;
+  det_pass_t                        run_pass;
+  det_pass_t                        copy_mem_q   [SLOTS];
+  det_pass_t                        source;
+  det_pass_t                        masked;
+  det_pass_t                        pass_q;
 
-  det_level_run_t                  next_level;
-  det_coef_run_t                   next_coef1;
-  det_coef_run_t                   next_coef2;
-  det_bias_run_t                   next_offset;
-  det_var_t                        next_var;
-  det_level_run_t                  upd_level_q;
-  det_coef_run_t                   upd_coef1_q;
-  det_coef_run_t                   upd_coef2_q;
-  det_bias_run_t                   upd_offset_q;
-  det_var_t                        upd_var_q;
+  det_level_run_t                   next_level;
+  det_coef_run_t                    next_coef1;
+  det_coef_run_t                    next_coef2;
+  det_bias_run_t                    next_offset;
+  det_var_t                         next_var;
+  det_level_run_t                   upd_level_q;
+  det_coef_run_t                    upd_coef1_q;
+  det_coef_run_t                    upd_coef2_q;
+  det_bias_run_t                    upd_offset_q;
+  det_var_t                         upd_var_q;
+  det_sums_t                        step_q;
+  det_norm_t                        seed_norm_q;
+  det_norm_array_t                  norm_q;
 
   // Hold the descriptor of the pass
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_q <= 1'b0;
-      slot_q  <= '0;
-      desc_q  <= '0;
-      load_q  <= 1'b0;
-      copy_q  <= 1'b0;
+      seed_norm_q <= '0;
+      slot_q <= '0;
+      desc_q <= '0;
+      load_q <= 1'b0;
+      copy_q <= 1'b0;
     end else begin
       load_q <= start;
       copy_q <= load_q;
       if (start) begin
+        seed_norm_q <= normalize_variance(
+            (desc.det_var_init < DET_VAR_W'(VAR_MIN)) ? VAR_W'(VAR_MIN) : VAR_W'(desc.det_var_init)
+        );
         first_q <= (desc.global_iter == '0);
-        slot_q  <= slot;
-        desc_q  <= desc;
+        slot_q <= slot;
+        desc_q <= desc;
       end
     end
   end
@@ -91,8 +100,8 @@ module dsg_det_set
       seed.coef2[p]  = '0;
       seed.offset[p] = '0;
       seed.variance[p]    = var_seed;
-      seed.ivar[p]   = inverse_variance(var_seed, desc_q.det_llr_scale);
-      seed.logvar[p] = log_variance(var_seed, desc_q.det_llr_scale);
+      seed.ivar[p]   = inverse_variance(seed_norm_q, desc_q.det_llr_scale);
+      seed.logvar[p] = log_variance(seed_norm_q, desc_q.det_llr_scale);
     end
   end
 
@@ -112,6 +121,21 @@ module dsg_det_set
     end
   end
 
+  // Shift the sums into steps
+  always_ff @(posedge clk) begin
+    if (shift) begin
+      for (int j = 0; j < int'(LEVELS); j++) begin
+        step_q.level[j] <= $signed(sums.level[j]) >>> desc_q.det_mu_level;
+      end
+      for (int p = 0; p < int'(PATTERNS); p++) begin
+        step_q.prod1[p]    <= $signed(sums.prod1[p]) >>> desc_q.det_mu_coef;
+        step_q.prod2[p]    <= $signed(sums.prod2[p]) >>> desc_q.det_mu_coef;
+        step_q.err[p]      <= $signed(sums.err[p]) >>> desc_q.det_mu_coef;
+        step_q.variance[p] <= $signed(sums.variance[p]) >>> desc_q.det_mu_var;
+      end
+    end
+  end
+
   // Form the new running values ahead of the write
   dsg_det_update u_update (
       .level_run (run_q.level),
@@ -119,10 +143,7 @@ module dsg_det_set
       .coef2_run (run_q.coef2),
       .offset_run(run_q.offset),
       .var_run   (run_q.variance),
-      .sums      (sums),
-      .mu_coef   (desc_q.det_mu_coef),
-      .mu_level  (desc_q.det_mu_level),
-      .mu_var    (desc_q.det_mu_var),
+      .sums      (step_q),
       .level     (next_level),
       .coef1     (next_coef1),
       .coef2     (next_coef2),
@@ -131,12 +152,21 @@ module dsg_det_set
   );
 
   always_ff @(posedge clk) begin
-    if (prepare) begin
+    if (add) begin
       upd_level_q  <= next_level;
       upd_coef1_q  <= next_coef1;
       upd_coef2_q  <= next_coef2;
       upd_offset_q <= next_offset;
       upd_var_q    <= next_var;
+    end
+  end
+
+  // Normalize the new variances
+  always_ff @(posedge clk) begin
+    if (normalize) begin
+      for (int p = 0; p < int'(PATTERNS); p++) begin
+        norm_q[p] <= normalize_variance(upd_var_q[p]);
+      end
     end
   end
 
@@ -154,8 +184,8 @@ module dsg_det_set
         run_q.offset <= upd_offset_q;
         run_q.variance    <= upd_var_q;
         for (int p = 0; p < int'(PATTERNS); p++) begin
-          run_q.ivar[p]   <= inverse_variance(upd_var_q[p], desc_q.det_llr_scale);
-          run_q.logvar[p] <= log_variance(upd_var_q[p], desc_q.det_llr_scale);
+          run_q.ivar[p]   <= inverse_variance(norm_q[p], desc_q.det_llr_scale);
+          run_q.logvar[p] <= log_variance(norm_q[p], desc_q.det_llr_scale);
         end
       end
     end
@@ -215,12 +245,18 @@ module dsg_det_set
   end
 
   // Keep each slot's set for its later passes
+  for (genvar s = 0; s < SLOTS; s++) begin : g_copy
+    always_ff @(posedge clk) begin
+      if (copy_q && first_q && slot_q == SLOT_IDX_W'(s)) begin
+        copy_mem_q[s] <= run_pass;
+      end
+    end
+  end
+
+  // Hold the pass set for the engines
   always_ff @(posedge clk) begin
     if (copy_q) begin
       pass_q <= masked;
-      if (first_q) begin
-        copy_mem_q[slot_q] <= run_pass;
-      end
     end
   end
 

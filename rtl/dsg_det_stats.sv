@@ -30,7 +30,7 @@ module dsg_det_stats
   localparam int unsigned RAW_W = NOISE_W + 2;
   localparam int unsigned CROSS_W = PERR_W + NOISE_W;
   localparam int unsigned DEV_W = 2 * PERR_W + 4;
-  localparam int unsigned LAST_STAGES = 6;
+  localparam int unsigned LAST_STAGES = 5;
 
   typedef logic signed [NOISE_W-1:0] noise_t;
 
@@ -68,8 +68,10 @@ module dsg_det_stats
   logic signed [     PERR_W-1:0] err_q;
   logic        [      VAR_W-1:0] err_var_q;
 
-  logic                          term_valid_q;
-  logic        [            4:0] term_pat_q;
+  logic        [   PATTERNS-1:0] hit_q;
+  logic        [     LEVELS-1:0] level_hit_q;
+  logic        [   PATTERNS-1:0] merge_q;
+  logic        [     LEVELS-1:0] level_merge_q;
   noise_t                        term_n0_q;
   logic signed [    CROSS_W-1:0] cross1_q;
   logic signed [    CROSS_W-1:0] cross2_q;
@@ -94,21 +96,34 @@ module dsg_det_stats
       noise_valid_q <= 1'b0;
       prod_valid_q  <= 1'b0;
       err_valid_q   <= 1'b0;
-      term_valid_q  <= 1'b0;
+      hit_q         <= '0;
+      level_hit_q   <= '0;
+      merge_q       <= '0;
+      level_merge_q <= '0;
     end else if (cancel) begin
       take_q        <= 1'b0;
       last_q        <= '0;
       noise_valid_q <= 1'b0;
       prod_valid_q  <= 1'b0;
       err_valid_q   <= 1'b0;
-      term_valid_q  <= 1'b0;
+      hit_q         <= '0;
+      level_hit_q   <= '0;
+      merge_q       <= '0;
+      level_merge_q <= '0;
     end else begin
       take_q        <= take;
       last_q        <= {last_q[LAST_STAGES-2:0], last};
       noise_valid_q <= take_q & ~(|erased_q);
       prod_valid_q  <= noise_valid_q;
       err_valid_q   <= prod_valid_q;
-      term_valid_q  <= err_valid_q;
+      for (int p = 0; p < int'(PATTERNS); p++) begin
+        hit_q[p]   <= err_valid_q && (err_pat_q == 5'(p));
+        merge_q[p] <= last_q[LAST_STAGES-1];
+      end
+      for (int j = 0; j < int'(LEVELS); j++) begin
+        level_hit_q[j]   <= err_valid_q && (err_pat_q[4:2] == 3'(j));
+        level_merge_q[j] <= last_q[LAST_STAGES-1];
+      end
     end
   end
 
@@ -158,7 +173,6 @@ module dsg_det_stats
 
   // Correlate the error with past noise and measure its power
   always_ff @(posedge clk) begin
-    term_pat_q <= err_pat_q;
     term_n0_q  <= err_n0_q;
     term_err_q <= err_q;
     cross1_q   <= CROSS_W'(err_q * err_n1_q);
@@ -174,9 +188,9 @@ module dsg_det_stats
       for (int j = 0; j < int'(LEVELS); j++) begin
         logic signed [SUM_LEVEL_W-1:0] addend;
         addend = '0;
-        if (last_q[LAST_STAGES-1]) begin
+        if (level_merge_q[j]) begin
           addend = sums_in.level[j];
-        end else if (term_valid_q && term_pat_q[4:2] == 3'(j)) begin
+        end else if (level_hit_q[j]) begin
           addend = SUM_LEVEL_W'(term_n0_q);
         end
         sums_q.level[j] <= sums_q.level[j] + addend;
@@ -190,12 +204,12 @@ module dsg_det_stats
         add2 = '0;
         add_err = '0;
         add_var = '0;
-        if (last_q[LAST_STAGES-1]) begin
+        if (merge_q[p]) begin
           add1 = sums_in.prod1[p];
           add2 = sums_in.prod2[p];
           add_err = sums_in.err[p];
           add_var = sums_in.variance[p];
-        end else if (term_valid_q && term_pat_q == 5'(p)) begin
+        end else if (hit_q[p]) begin
           add1 = SUM_PROD_W'(cross1_q);
           add2 = SUM_PROD_W'(cross2_q);
           add_err = SUM_ERR_W'(term_err_q);
@@ -213,7 +227,7 @@ module dsg_det_stats
 
 `ifndef SYNTHESIS
   merge_after_sums :
-  assert property (@(posedge clk) disable iff (!rst_n) last_q[LAST_STAGES-1] |-> !term_valid_q);
+  assert property (@(posedge clk) disable iff (!rst_n) (|merge_q) |-> (hit_q == '0));
 `endif
 
 endmodule

@@ -4,15 +4,12 @@ module det_acs_update_formal
   import dsg_pkg::*;
   import dsg_det_pkg::*;
 (
-    input det_level_run_t               level_run,
-    input det_coef_run_t                coef1_run,
-    input det_coef_run_t                coef2_run,
-    input det_bias_run_t                offset_run,
-    input det_var_t                     var_run,
-    input det_sums_t                    sums,
-    input logic           [SHIFT_W-1:0] mu_coef,
-    input logic           [SHIFT_W-1:0] mu_level,
-    input logic           [SHIFT_W-1:0] mu_var
+    input det_level_run_t level_run,
+    input det_coef_run_t  coef1_run,
+    input det_coef_run_t  coef2_run,
+    input det_bias_run_t  offset_run,
+    input det_var_t       var_run,
+    input det_sums_t      steps
 );
 
   typedef logic signed [63:0] wide_t;
@@ -23,17 +20,14 @@ module det_acs_update_formal
   det_bias_run_t  offset;
   det_var_t       var_next;
 
-  // Leave the running values, sums and shifts free
+  // Leave the running values and steps free
   dsg_det_update u_update (
       .level_run (level_run),
       .coef1_run (coef1_run),
       .coef2_run (coef2_run),
       .offset_run(offset_run),
       .var_run   (var_run),
-      .sums      (sums),
-      .mu_coef   (mu_coef),
-      .mu_level  (mu_level),
-      .mu_var    (mu_var),
+      .sums      (steps),
       .level     (level),
       .coef1     (coef1),
       .coef2     (coef2),
@@ -49,54 +43,27 @@ module det_acs_update_formal
   // Every running value takes the exact sum or the limit on its side
   always_comb begin
     for (int j = 0; j < int'(LEVELS); j++) begin
-      assert (wide_t'($signed(
-          level[j]
-      )) == clip(
-          wide_t'($signed(
-              level_run[j]
-          )) + (wide_t'($signed(
-              sums.level[j]
-          )) >>> mu_level),
-          -16384,
-          16383
-      ));
+      assert (wide_t'($signed(level[j])) == clip(
+              wide_t'($signed(level_run[j])) + wide_t'($signed(steps.level[j])), -16384, 16383));
     end
     for (int p = 0; p < int'(PATTERNS); p++) begin
       assert (wide_t'($signed(
           coef1[p]
       )) == clip(
-          wide_t'($signed(
-              coef1_run[p]
-          )) + (wide_t'($signed(
-              sums.prod1[p]
-          )) >>> mu_coef),
-          -32768,
-          32767
+          wide_t'($signed(coef1_run[p])) + wide_t'($signed(steps.prod1[p])), -32768, 32767
       ));
       assert (wide_t'($signed(
           coef2[p]
       )) == clip(
-          wide_t'($signed(
-              coef2_run[p]
-          )) + (wide_t'($signed(
-              sums.prod2[p]
-          )) >>> mu_coef),
-          -32768,
-          32767
+          wide_t'($signed(coef2_run[p])) + wide_t'($signed(steps.prod2[p])), -32768, 32767
       ));
       assert (wide_t'($signed(
           offset[p]
       )) == clip(
-          wide_t'($signed(
-              offset_run[p]
-          )) + (wide_t'($signed(
-              sums.err[p]
-          )) >>> mu_coef),
-          -32768,
-          32767
+          wide_t'($signed(offset_run[p])) + wide_t'($signed(steps.err[p])), -32768, 32767
       ));
       assert (wide_t'(var_next[p]) == clip(
-          wide_t'(var_run[p]) + (wide_t'($signed(sums.variance[p])) >>> mu_var), 16, 65535
+          wide_t'(var_run[p]) + wide_t'($signed(steps.variance[p])), 16, 65535
       ));
     end
   end

@@ -618,12 +618,15 @@ module tb_det;
         dsg_desc_t desc;
         string     base;
         int        got;
-        got = 0;
-        for (int i = 0; i < RUN_FIELDS; i++) begin
-          got += $fscanf(fd, "%d", f[i]);
-        end
-        if (got == 0) begin
+        // Stop at the end of the file, then expect a whole line
+        if ($fscanf(fd, "%d", f[0]) != 1) begin
           break;
+        end
+        got = 1;
+        for (int i = 1; i < RUN_FIELDS; i++) begin
+          if ($fscanf(fd, "%d", f[i]) == 1) begin
+            got++;
+          end
         end
         if (got != RUN_FIELDS) begin
           $display("tb_det: %s.run pass %0d has %0d fields", names[n], pass_count, got);
