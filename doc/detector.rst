@@ -28,8 +28,8 @@ priors when ``desc.global_iter`` is not zero, and writes the 144 channel-LLR
 words of the slot. A pass with ``desc.global_iter`` equal to 0 is a first pass,
 and any other pass is a later pass.
 
-``rsp.done`` is asserted for one clock, six clocks after the last channel-LLR
-write, once the statistics of a first pass have been applied (see
+``rsp.done`` is asserted for one clock, eight clocks after the last
+channel-LLR write, once the statistics of a first pass have been applied (see
 `Update`_). ``rsp.sums_applied`` is asserted together with ``rsp.done`` when
 the pass was a first pass and ``desc.det_np_enable`` or
 ``desc.det_level_adapt`` is set. It is low in every other clock. ``rsp.busy``
@@ -223,9 +223,14 @@ The set also carries the tag ``{valid, zone_id, epoch}``, which reset clears
 ``var[p]`` and ``desc.det_llr_scale`` whenever ``var[p]`` is loaded or
 updated.
 
-When ``desc.det_np_enable`` is 0, the pass set holds ``c1 = c2 = bias = 0``,
-``ivar = 64`` and ``logvar = 0`` for every pattern, whatever the running set
-holds. The levels always come from the running set.
+Every pass forms its pass set from a source set (see below) and its own
+descriptor. ``L[j]`` is ``level[j] >> 8`` of the source when
+``desc.det_level_adapt`` is 1, and ``target_level(g0, g1, g2, j)`` from
+``dsg_pkg`` otherwise, with the target from ``desc.target_g0``,
+``desc.target_g1`` and ``desc.target_g2``. When ``desc.det_np_enable`` is 1,
+``c1``, ``c2``, ``bias``, ``ivar`` and ``logvar`` are those of the source. When
+it is 0, the pass set holds ``c1 = c2 = bias = 0``, ``ivar = 64`` and
+``logvar = 0`` for every pattern.
 
 Zone fields
 ~~~~~~~~~~~
@@ -268,8 +273,7 @@ differ, the running set is reloaded from the descriptor before the pass uses
 it, and the tag takes the new value:
 
 * ``level[j] = det_level[j] << 8`` when ``det_level_adapt`` is 1, and
-  ``target_level(g0, g1, g2, j) << 8`` from ``dsg_pkg`` otherwise, with the
-  target from ``desc.target_g0``, ``desc.target_g1`` and ``desc.target_g2``
+  ``target_level(g0, g1, g2, j) << 8`` otherwise
 * ``coef1[p] = coef2[p] = offset[p] = 0``
 * ``var[p] = max(det_var_init, 16)``
 
@@ -278,10 +282,14 @@ Because every zone commit brings a new epoch, the tag changes whenever the
 zone's values may have changed, and no sector needs to carry a zone-change
 mark.
 
-The detector keeps one slot copy per buffer slot. A first pass forms its pass
-set from the running set (after any reload) and stores it in the copy of its
-slot. A later pass takes its pass set from the copy of its slot, gathers no
-statistics and leaves the running set and the tag untouched. Because first
+The detector keeps one slot copy per buffer slot. The source set of a first
+pass is the running set after any reload, and the pass stores the source's
+pass-set values (``level >> 8``, ``coef1 >> 10``, ``coef2 >> 10``,
+``offset >> 8``, ``ivar`` and ``logvar``) in the copy of its slot. The source
+set of a later pass is the copy of its slot, and a later pass gathers no
+statistics and leaves the running set and the tag untouched. A later pass
+carries the same descriptor fields as its sector's first pass, so it uses
+exactly the pass set of that first pass. Because first
 passes start in sector order, the running set depends only on the sequence of
 sectors, and the results do not depend on how the passes are scheduled.
 
@@ -382,9 +390,9 @@ Engine ``e`` presents block column ``c`` for writing in clock
 ``t0 + e + i + 16``, where ``i`` is the step index of the column's last bit
 plus 48. Requests of one kind from different engines therefore fall in clocks
 whose offsets modulo 32 (samples) or 256 (LLRs) differ, so no two meet, and an
-assertion checks this. The clock of ``rsp.done`` comes ``ENGINES + SEG + 117``
-clocks after the clock of ``req.start``, which is 2,437 clocks in the large
-build and 4,733 in the small build.
+assertion checks this. The clock of ``rsp.done`` comes ``ENGINES + SEG + 119``
+clocks after the clock of ``req.start``, which is 2,439 clocks in the large
+build and 4,735 in the small build.
 
 Pipeline
 --------
@@ -407,17 +415,18 @@ Clock  Work
 14     assembly register, statistics pattern and noise samples
 15     complete word offered to the write port register, predictor products
 16     channel-LLR write at the port, prediction error
-17     statistics products
+17     statistics products, pattern decode
 18     statistics sums
 19     sums of the engine before added in (last step only)
 =====  ====================================================================
 
 The prior and the sample of a bit are held in 58-stage delay lines from clock
 3 of their own step to clock 13 of the step 48 later. The sums of the last
-engine are complete in clock 20 of its last step. The new running values are
-formed in clock 20, the inverse variances and log-variances in clock 21, and
-the running set is written at the end of clock 21, so ``rsp.done`` follows in
-clock 22.
+engine are complete in clock 20 of its last step. They are shifted in clock
+20, added to the running values and clipped in clock 21, and the new
+variances are normalized in clock 22. In clock 23 the inverse variances and
+log-variances are formed and the running set is written, so ``rsp.done``
+follows in clock 24.
 
 The pass set is formed from the running set or the slot copy in the second
 clock after the start, and the slot copy is written in the same clock. Engine
@@ -445,7 +454,7 @@ slack is an estimate.
 ==============================  ==============  ==============
 Figure                          Large build     Small build
 ==============================  ==============  ==============
-Pass, ``req.start`` to done     2,437 clocks    4,733 clocks
+Pass, ``req.start`` to done     2,439 clocks    4,735 clocks
 Budget                          2,470 clocks
 Cells                           not yet run
 Registers                       not yet run
@@ -516,8 +525,12 @@ fails when neither ``cases.txt`` nor ``runs.txt`` is found.
 Ahead of the model's vectors the testbench runs clean sectors of its own, two
 of them with erased samples on both sides of every segment boundary and in
 every 997th position, and checks that every hard decision equals the written
-bit. It then runs a clean sector several times with the predictor and level
-adaptation enabled, and checks that the decisions stay right, that
-``rsp.sums_applied`` follows the rules above and that a later pass of the
-first sector, run after another sector's first pass, writes exactly the words
-of its first pass.
+bit. It then runs three sectors with small noise (uniform from -2 to 2 sample
+steps) on zones with the predictor and level adaptation enabled, and checks
+that the decisions stay right, that ``rsp.sums_applied`` follows the rules
+above, and that every variance moves down from its seed after the first pass.
+It also checks that a later pass of the first sector, run after another
+sector's first pass, writes exactly the words of its first pass, that the
+first sector's first pass after a change of zone and back repeats its words
+(the reload), and that a first pass cancelled in mid-pass leaves the running
+set as it was.

@@ -86,6 +86,12 @@ sources.
      - abc pdr
      - unbounded
      - PASS
+   * - Detector running values saturate and never wrap
+     - ``dsg_det_update``
+     - ``det_acs_update_prove``
+     - smtbmc bitwuzla
+     - unbounded (combinational)
+     - PASS
    * - LMS taps saturate and never wrap (sign-sign, 4 lanes, 8 taps)
      - ``dsg_eq``
      - ``eq_taps_sign_sign``
@@ -153,11 +159,18 @@ Path metrics
 
 The harness ``det_acs_formal`` runs one ``dsg_det_acs`` with a known start
 state (the configuration of engine 0). The 32 branch metrics are free at their
-full width of 13 bits in every clock, and ``init``, ``start_state`` and
-``step`` are free. The property is ``dsg_det_acs``'s own: no candidate metric
-reaches the top bit of the sum width in a clock that steps the trellis. The
-engines with an unknown start state (all metrics zero at ``init``) are not
-proved separately.
+full width of 14 bits (up to 16,383, the noise-predictive limit) in every
+clock, and ``init``, ``start_state`` and ``step`` are free. The property is
+``dsg_det_acs``'s own: no candidate metric reaches the top bit of the 19-bit
+sum in a clock that steps the trellis. The engines with an unknown start state
+(all metrics zero at ``init``) are not proved separately.
+
+The harness ``det_acs_update_formal`` leaves every running level, coefficient,
+bias and variance, every statistics sum and the three shifts free, and checks
+each new value of ``dsg_det_update`` against the clipped sum computed in
+64-bit arithmetic. Every value therefore takes the exact sum or the limit on
+its side, and never wraps. The unit is combinational, so the proof needs one
+step.
 
 Equalizer taps
 --------------
