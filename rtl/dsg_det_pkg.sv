@@ -87,6 +87,27 @@ package dsg_det_pkg;
     logic [PATTERNS-1:0][SUM_VAR_W-1:0]  variance;
   } det_sums_t;
 
+  // Shifted sums, limited to the range in which they can still move a value
+  localparam int unsigned RUN_STEP_W = 18;
+  localparam int signed RUN_STEP_MAX = (1 << (RUN_STEP_W - 1)) - 1;
+
+  typedef struct packed {
+    logic [LEVELS-1:0][RUN_STEP_W-1:0]   level;
+    logic [PATTERNS-1:0][RUN_STEP_W-1:0] prod1;
+    logic [PATTERNS-1:0][RUN_STEP_W-1:0] prod2;
+    logic [PATTERNS-1:0][RUN_STEP_W-1:0] err;
+    logic [PATTERNS-1:0][RUN_STEP_W-1:0] variance;
+  } det_steps_t;
+
+  function automatic logic [RUN_STEP_W-1:0] limit_step(input logic signed [SUM_VAR_W-1:0] value);
+    if (value > SUM_VAR_W'(RUN_STEP_MAX)) begin
+      return RUN_STEP_W'(RUN_STEP_MAX);
+    end else if (value < -SUM_VAR_W'(RUN_STEP_MAX) - 1) begin
+      return RUN_STEP_W'(-RUN_STEP_MAX - 1);
+    end
+    return RUN_STEP_W'(value);
+  endfunction
+
   // Reciprocal of the variance mantissa, round(2^17 / (33 + 2 f))
   localparam logic [15:0][11:0] RECIP_TABLE = {
     12'd2081,

@@ -55,7 +55,7 @@ module dsg_det_set
   det_coef_run_t                    upd_coef2_q;
   det_bias_run_t                    upd_offset_q;
   det_var_t                         upd_var_q;
-  det_sums_t                        step_q;
+  det_steps_t                       step_q;
   det_norm_t                        seed_norm_q;
   det_norm_array_t                  norm_q;
 
@@ -121,17 +121,19 @@ module dsg_det_set
     end
   end
 
-  // Shift the sums into steps
+  // Shift the sums into steps and limit them
+  // A step beyond the limit moves every value to its own limit, so the limit
+  // changes no result and keeps the adders of the update short.
   always_ff @(posedge clk) begin
     if (shift) begin
       for (int j = 0; j < int'(LEVELS); j++) begin
-        step_q.level[j] <= $signed(sums.level[j]) >>> desc_q.det_mu_level;
+        step_q.level[j] <= limit_step(SUM_VAR_W'($signed(sums.level[j]) >>> desc_q.det_mu_level));
       end
       for (int p = 0; p < int'(PATTERNS); p++) begin
-        step_q.prod1[p]    <= $signed(sums.prod1[p]) >>> desc_q.det_mu_coef;
-        step_q.prod2[p]    <= $signed(sums.prod2[p]) >>> desc_q.det_mu_coef;
-        step_q.err[p]      <= $signed(sums.err[p]) >>> desc_q.det_mu_coef;
-        step_q.variance[p] <= $signed(sums.variance[p]) >>> desc_q.det_mu_var;
+        step_q.prod1[p] <= limit_step(SUM_VAR_W'($signed(sums.prod1[p]) >>> desc_q.det_mu_coef));
+        step_q.prod2[p] <= limit_step(SUM_VAR_W'($signed(sums.prod2[p]) >>> desc_q.det_mu_coef));
+        step_q.err[p] <= limit_step(SUM_VAR_W'($signed(sums.err[p]) >>> desc_q.det_mu_coef));
+        step_q.variance[p] <= limit_step($signed(sums.variance[p]) >>> desc_q.det_mu_var);
       end
     end
   end

@@ -9,7 +9,7 @@ module dsg_det_update
     input  det_coef_run_t  coef2_run,
     input  det_bias_run_t  offset_run,
     input  det_var_t       var_run,
-    input  det_sums_t      sums,
+    input  det_steps_t     sums,
     output det_level_run_t level,
     output det_coef_run_t  coef1,
     output det_coef_run_t  coef2,
@@ -17,10 +17,10 @@ module dsg_det_update
     output det_var_t       var_next
 );
 
-  localparam int unsigned LEVEL_SUM_W = SUM_LEVEL_W + 1;
-  localparam int unsigned COEF_SUM_W = SUM_PROD_W + 1;
-  localparam int unsigned OFFSET_SUM_W = SUM_ERR_W + 1;
-  localparam int unsigned VAR_SUM_W = SUM_VAR_W + 1;
+  localparam int unsigned LEVEL_SUM_W = RUN_STEP_W + 1;
+  localparam int unsigned COEF_SUM_W = RUN_STEP_W + 1;
+  localparam int unsigned OFFSET_SUM_W = RUN_STEP_W + 1;
+  localparam int unsigned VAR_SUM_W = RUN_STEP_W + 1;
 
   localparam logic signed [LEVEL_SUM_W-1:0] LEVEL_HIGH = (1 <<< (LEVEL_RUN_W - 1)) - 1;
   localparam logic signed [LEVEL_SUM_W-1:0] LEVEL_LOW = -(1 <<< (LEVEL_RUN_W - 1));

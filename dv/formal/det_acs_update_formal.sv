@@ -9,7 +9,7 @@ module det_acs_update_formal
     input det_coef_run_t  coef2_run,
     input det_bias_run_t  offset_run,
     input det_var_t       var_run,
-    input det_sums_t      steps
+    input det_steps_t     steps
 );
 
   typedef logic signed [63:0] wide_t;
