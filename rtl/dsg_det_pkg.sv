@@ -79,12 +79,29 @@ package dsg_det_pkg;
   localparam int unsigned SUM_ERR_W = 24;
   localparam int unsigned SUM_VAR_W = 35;
 
+  // Wide sums are kept as a high part, a low part and a pending carry of -1 to
+  // +1 into the high part, so that no adder spans the whole sum in one clock.
+  localparam int unsigned PROD_LOW_W = 16;
+  localparam int unsigned VAR_LOW_W = 20;
+
   typedef struct packed {
-    logic [LEVELS-1:0][SUM_LEVEL_W-1:0]  level;
-    logic [PATTERNS-1:0][SUM_PROD_W-1:0] prod1;
-    logic [PATTERNS-1:0][SUM_PROD_W-1:0] prod2;
-    logic [PATTERNS-1:0][SUM_ERR_W-1:0]  err;
-    logic [PATTERNS-1:0][SUM_VAR_W-1:0]  variance;
+    logic [SUM_PROD_W-PROD_LOW_W-1:0] high;
+    logic [PROD_LOW_W-1:0]            low;
+    logic [1:0]                       carry;
+  } det_prod_sum_t;
+
+  typedef struct packed {
+    logic [SUM_VAR_W-VAR_LOW_W-1:0] high;
+    logic [VAR_LOW_W-1:0]           low;
+    logic [1:0]                     carry;
+  } det_var_sum_t;
+
+  typedef struct packed {
+    logic [LEVELS-1:0][SUM_LEVEL_W-1:0] level;
+    det_prod_sum_t [PATTERNS-1:0]       prod1;
+    det_prod_sum_t [PATTERNS-1:0]       prod2;
+    logic [PATTERNS-1:0][SUM_ERR_W-1:0] err;
+    det_var_sum_t [PATTERNS-1:0]        variance;
   } det_sums_t;
 
   // Shifted sums, limited to the range in which they can still move a value
@@ -98,6 +115,15 @@ package dsg_det_pkg;
     logic [PATTERNS-1:0][RUN_STEP_W-1:0] err;
     logic [PATTERNS-1:0][RUN_STEP_W-1:0] variance;
   } det_steps_t;
+
+  // Resolve a split sum
+  function automatic logic [SUM_PROD_W-1:0] product_sum_value(input det_prod_sum_t sum);
+    return {sum.high + {{(SUM_PROD_W - PROD_LOW_W - 2) {sum.carry[1]}}, sum.carry}, sum.low};
+  endfunction
+
+  function automatic logic [SUM_VAR_W-1:0] variance_sum_value(input det_var_sum_t sum);
+    return {sum.high + {{(SUM_VAR_W - VAR_LOW_W - 2) {sum.carry[1]}}, sum.carry}, sum.low};
+  endfunction
 
   function automatic logic [RUN_STEP_W-1:0] limit_step(input logic signed [SUM_VAR_W-1:0] value);
     if (value > SUM_VAR_W'(RUN_STEP_MAX)) begin

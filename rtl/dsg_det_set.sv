@@ -130,10 +130,16 @@ module dsg_det_set
         step_q.level[j] <= limit_step(SUM_VAR_W'($signed(sums.level[j]) >>> desc_q.det_mu_level));
       end
       for (int p = 0; p < int'(PATTERNS); p++) begin
-        step_q.prod1[p] <= limit_step(SUM_VAR_W'($signed(sums.prod1[p]) >>> desc_q.det_mu_coef));
-        step_q.prod2[p] <= limit_step(SUM_VAR_W'($signed(sums.prod2[p]) >>> desc_q.det_mu_coef));
+        step_q.prod1[p] <= limit_step(
+            SUM_VAR_W'($signed(product_sum_value(sums.prod1[p])) >>> desc_q.det_mu_coef)
+        );
+        step_q.prod2[p] <= limit_step(
+            SUM_VAR_W'($signed(product_sum_value(sums.prod2[p])) >>> desc_q.det_mu_coef)
+        );
         step_q.err[p] <= limit_step(SUM_VAR_W'($signed(sums.err[p]) >>> desc_q.det_mu_coef));
-        step_q.variance[p] <= limit_step($signed(sums.variance[p]) >>> desc_q.det_mu_var);
+        step_q.variance[p] <= limit_step(
+            $signed(variance_sum_value(sums.variance[p])) >>> desc_q.det_mu_var
+        );
       end
     end
   end

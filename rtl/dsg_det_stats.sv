@@ -180,6 +180,66 @@ module dsg_det_stats
     dev_q      <= DEV_W'(VAR_SCALE * DEV_W'(err_q * err_q)) - DEV_W'({1'b0, err_var_q});
   end
 
+  // Add a product to a split sum, or merge the sum of the engine before
+  function automatic det_prod_sum_t add_prod(input det_prod_sum_t sum, input det_prod_sum_t other,
+                                             input logic merge, input logic hit,
+                                             input logic signed [CROSS_W-1:0] value);
+    localparam int unsigned HIGH_W = SUM_PROD_W - PROD_LOW_W;
+    det_prod_sum_t                  next;
+    logic          [  PROD_LOW_W:0] low_sum;
+    logic signed   [    HIGH_W-1:0] pending;
+    logic signed   [    HIGH_W-1:0] other_pending;
+    logic          [PROD_LOW_W-1:0] low_value;
+    pending = HIGH_W'($signed(sum.carry));
+    other_pending = HIGH_W'($signed(other.carry));
+    low_value = PROD_LOW_W'(value);
+    if (merge) begin
+      low_sum = {1'b0, sum.low} + {1'b0, other.low};
+      next.high = sum.high + other.high + pending + other_pending;
+      next.carry = {1'b0, low_sum[PROD_LOW_W]};
+    end else if (hit) begin
+      low_sum = {1'b0, sum.low} + {1'b0, low_value};
+      next.high = sum.high + pending;
+      next.carry = {1'b0, low_sum[PROD_LOW_W]} - {1'b0, low_value[PROD_LOW_W-1]};
+    end else begin
+      low_sum = {1'b0, sum.low};
+      next.high = sum.high + pending;
+      next.carry = '0;
+    end
+    next.low = low_sum[PROD_LOW_W-1:0];
+    return next;
+  endfunction
+
+  // Add a deviation to a split sum, or merge the sum of the engine before
+  function automatic det_var_sum_t add_var(input det_var_sum_t sum, input det_var_sum_t other,
+                                           input logic merge, input logic hit,
+                                           input logic signed [DEV_W-1:0] value);
+    localparam int unsigned HIGH_W = SUM_VAR_W - VAR_LOW_W;
+    det_var_sum_t                 next;
+    logic         [  VAR_LOW_W:0] low_sum;
+    logic signed  [   HIGH_W-1:0] pending;
+    logic signed  [   HIGH_W-1:0] other_pending;
+    logic         [VAR_LOW_W-1:0] low_value;
+    pending = HIGH_W'($signed(sum.carry));
+    other_pending = HIGH_W'($signed(other.carry));
+    low_value = VAR_LOW_W'(value);
+    if (merge) begin
+      low_sum = {1'b0, sum.low} + {1'b0, other.low};
+      next.high = sum.high + other.high + pending + other_pending;
+      next.carry = {1'b0, low_sum[VAR_LOW_W]};
+    end else if (hit) begin
+      low_sum = {1'b0, sum.low} + {1'b0, low_value};
+      next.high = sum.high + pending;
+      next.carry = {1'b0, low_sum[VAR_LOW_W]} - {1'b0, low_value[VAR_LOW_W-1]};
+    end else begin
+      low_sum = {1'b0, sum.low};
+      next.high = sum.high + pending;
+      next.carry = '0;
+    end
+    next.low = low_sum[VAR_LOW_W-1:0];
+    return next;
+  endfunction
+
   // Sum over the segment, then add the sums of the engine before
   always_ff @(posedge clk) begin
     if (init) begin
@@ -196,29 +256,23 @@ module dsg_det_stats
         sums_q.level[j] <= sums_q.level[j] + addend;
       end
       for (int p = 0; p < int'(PATTERNS); p++) begin
-        logic signed [SUM_PROD_W-1:0] add1;
-        logic signed [SUM_PROD_W-1:0] add2;
-        logic signed [ SUM_ERR_W-1:0] add_err;
-        logic signed [ SUM_VAR_W-1:0] add_var;
-        add1 = '0;
-        add2 = '0;
+        logic signed [SUM_ERR_W-1:0] add_err;
         add_err = '0;
-        add_var = '0;
         if (merge_q[p]) begin
-          add1 = sums_in.prod1[p];
-          add2 = sums_in.prod2[p];
           add_err = sums_in.err[p];
-          add_var = sums_in.variance[p];
         end else if (hit_q[p]) begin
-          add1 = SUM_PROD_W'(cross1_q);
-          add2 = SUM_PROD_W'(cross2_q);
           add_err = SUM_ERR_W'(term_err_q);
-          add_var = SUM_VAR_W'(dev_q);
         end
-        sums_q.prod1[p] <= sums_q.prod1[p] + add1;
-        sums_q.prod2[p] <= sums_q.prod2[p] + add2;
         sums_q.err[p] <= sums_q.err[p] + add_err;
-        sums_q.variance[p] <= sums_q.variance[p] + add_var;
+        sums_q.prod1[p] <= add_prod(
+            sums_q.prod1[p], sums_in.prod1[p], merge_q[p], hit_q[p], cross1_q
+        );
+        sums_q.prod2[p] <= add_prod(
+            sums_q.prod2[p], sums_in.prod2[p], merge_q[p], hit_q[p], cross2_q
+        );
+        sums_q.variance[p] <= add_var(
+            sums_q.variance[p], sums_in.variance[p], merge_q[p], hit_q[p], dev_q
+        );
       end
     end
   end
