@@ -210,12 +210,12 @@ Large build:
      - -394
      - -
    * - ``dsg_det``
-     - 710,891
-     - 159,822
-     - 104,955
+     - 1,635,179
+     - 303,338
+     - 238,693
      - 0
-     - +100
-     - +268
+     - +34
+     - -92
      - -
    * - ``dsg_ldpc``
      - 235,945
@@ -328,12 +328,12 @@ Small build:
      - -317
      - -
    * - ``dsg_det``
-     - 356,114
-     - 80,766
-     - 52,730
+     - 851,192
+     - 158,081
+     - 123,883
      - 0
-     - +235
-     - +232
+     - +71
+     - -76
      - -
    * - ``dsg_ldpc``
      - 235,945
@@ -359,6 +359,11 @@ Small build:
      - +32
      - -24
      - +356
+
+The ``dsg_det`` rows come from a later run of ``dsg_det`` alone
+(``bash tools/synth.sh <build> dsg_det``, the unit step of ``make synth``)
+after the noise prediction and the detector statistics were added. The
+``dsg_top`` rows were not run again and still hold the fixed detector.
 
 With the estimate missed by 31 ps at ``clk``, the large build fails
 ``make synth``. The small build passes it. ``dsg_fmt`` and ``dsg_ldpc`` take
@@ -417,6 +422,17 @@ not by an exception.
        +100 ps after the change
      - Both gaps are saturated before the select. The run after that change
        meets the clock.
+   * - ``dsg_det_stats``: ``merge_q`` to ``sums_q``, and ``dsg_det_set``:
+       ``run_q`` to the updated coefficients
+     - 31- and 35-bit accumulators with the merge select, and the add of a
+       31-bit shifted sum to a coefficient
+     - -360 ps and -172 ps ideal (``dsg_det`` alone, large build), the
+       estimate missed by 182 ps
+     - The wide sums are split into high and low parts with a pending carry,
+       and the shifted sums are limited to 18 bits a clock before the add.
+       The run after these changes meets the clock by the estimate (+34 ps,
+       -92 ps ideal, from the last engine's sums through the carry of the
+       split sums and the shift into the step register).
 
 The paths that fail in the unit runs of ``dsg_agc`` and ``dsg_wr`` (from the
 zone set ``set``) and of ``dsg_eq`` (from ``dfe_sample``) start at a port
