@@ -440,8 +440,9 @@ clock, that no memory request or ``rsp.done`` follows a cancel, that every
 write stays inside the engine's own segment, and that no path metric sum
 reaches 2^18. The last property is also written as a clocked assertion of one
 plain expression and is proved for free branch metrics up to 16,383 by the
-formal job ``dv/formal/det_acs.sby``. The same job proves for free sums that
-every running value stays inside its limits.
+formal job ``dv/formal/det_acs.sby``. The job ``dv/formal/det_acs_update.sby``
+proves for free running values and free steps that every new running value is
+the exact sum or the limit on its side.
 
 Measured results
 ----------------

@@ -166,11 +166,13 @@ sum in a clock that steps the trellis. The engines with an unknown start state
 (all metrics zero at ``init``) are not proved separately.
 
 The harness ``det_acs_update_formal`` leaves every running level, coefficient,
-bias and variance, every statistics sum and the three shifts free, and checks
-each new value of ``dsg_det_update`` against the clipped sum computed in
-64-bit arithmetic. Every value therefore takes the exact sum or the limit on
-its side, and never wraps. The unit is combinational, so the proof needs one
-step.
+bias and variance and every shifted step (18 bits wide, as the detector limits
+it before the update) free, and checks each new value of ``dsg_det_update``
+against the clipped sum computed in 64-bit arithmetic. Every value therefore
+takes the exact sum or the limit on its side, and never wraps. The unit is
+combinational, so the proof needs one step. The limit of the steps to 18 bits
+is not proved here. It changes no result because every running value is 16
+bits wide or less, so a step at the limit already moves it to its own limit.
 
 Equalizer taps
 --------------
