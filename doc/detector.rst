@@ -550,4 +550,6 @@ It also checks that a later pass of the first sector, run after another
 sector's first pass, writes exactly the words of its first pass, that the
 first sector's first pass after a change of zone and back repeats its words
 (the reload), and that a first pass cancelled in mid-pass leaves the running
-set as it was.
+set as it was. Each of these three checks compares both the written words and
+the pass set inside the detector, and the testbench also checks that the
+second sector's first pass runs on a set that differs from the seed.

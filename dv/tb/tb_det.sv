@@ -40,26 +40,27 @@ module tb_det;
       .chn_wr  (chn_wr)
   );
 
-  string                        vec;
-  int                           errors = 0;
-  int unsigned                  cycle = 0;
-  int unsigned                  pass_cycles = 0;
-  logic        [SLOT_IDX_W-1:0] slot;
-  logic                         prior_on;
+  string                                   vec;
+  int                                      errors = 0;
+  int unsigned                             cycle = 0;
+  int unsigned                             pass_cycles = 0;
+  logic                   [SLOT_IDX_W-1:0] slot;
+  logic                                    prior_on;
 
-  logic        [SMP_WORD_W-1:0] smp_mem          [ SMP_WORDS];
-  logic        [LLR_WORD_W-1:0] pri_mem          [BLOCK_COLS];
-  logic        [LLR_WORD_W-1:0] exp_llr          [BLOCK_COLS];
-  logic        [      CIRC-1:0] exp_bits         [BLOCK_COLS];
-  logic        [LLR_WORD_W-1:0] got_llr          [BLOCK_COLS];
-  int                           got_count        [BLOCK_COLS];
+  logic                   [SMP_WORD_W-1:0] smp_mem          [ SMP_WORDS];
+  logic                   [LLR_WORD_W-1:0] pri_mem          [BLOCK_COLS];
+  logic                   [LLR_WORD_W-1:0] exp_llr          [BLOCK_COLS];
+  logic                   [      CIRC-1:0] exp_bits         [BLOCK_COLS];
+  logic                   [LLR_WORD_W-1:0] got_llr          [BLOCK_COLS];
+  int                                      got_count        [BLOCK_COLS];
 
-  int unsigned                  start_seen = 0;
-  int unsigned                  done_seen = 0;
-  logic                         sums_seen = 1'b0;
-  logic        [LLR_WORD_W-1:0] keep_llr         [         6] [BLOCK_COLS];
-  logic        [SMP_WORD_W-1:0] keep_smp         [         3] [ SMP_WORDS];
-  logic        [      CIRC-1:0] keep_bits        [         3] [BLOCK_COLS];
+  int unsigned                             start_seen = 0;
+  int unsigned                             done_seen = 0;
+  logic                                    sums_seen = 1'b0;
+  logic                   [LLR_WORD_W-1:0] keep_llr         [         6] [BLOCK_COLS];
+  logic                   [SMP_WORD_W-1:0] keep_smp         [         3] [ SMP_WORDS];
+  logic                   [      CIRC-1:0] keep_bits        [         3] [BLOCK_COLS];
+  dsg_det_pkg::det_pass_t                  keep_set         [         2];
 
   // Count clocks and note the start and done of each pass
   always @(posedge clk) begin
@@ -476,6 +477,14 @@ module tb_det;
     end
   endtask
 
+  // Compare the pass set of the last pass with a kept one
+  task automatic expect_set(input string name, input int index);
+    if (dut.u_set.pass_q !== keep_set[index]) begin
+      $error("tb_det: %s ran on another pass set than its reference pass", name);
+      errors++;
+    end
+  endtask
+
   // Keep and restore the sample image of a sector
   task automatic keep_sector(input int index);
     for (int w = 0; w < SMP_WORDS; w++) begin
@@ -540,6 +549,7 @@ module tb_det;
     check_bits("adaptive sector A");
     check_sums("adaptive sector A", 1'b1);
     keep_words(0);
+    keep_set[0] = dut.u_set.pass_q;
     $display("tb_det: pass time %0d clocks with statistics applied", pass_cycles);
     // Expect every variance to move down from the seed towards the noise power
     for (int p = 0; p < int'(dsg_det_pkg::PATTERNS); p++) begin
@@ -557,12 +567,18 @@ module tb_det;
     check_bits("adaptive sector B");
     check_sums("adaptive sector B", 1'b1);
     keep_words(1);
+    keep_set[1] = dut.u_set.pass_q;
+    if (keep_set[1] === keep_set[0]) begin
+      $error("tb_det: the first pass of sector B ran on the seed set");
+      errors++;
+    end
 
     $display("tb_det: sector A later pass with zero priors");
     load_sector(0);
     run_desc(SLOT_IDX_W'(0), adaptive_desc(1, tail[0], 1), 0);
     check_sums("sector A later pass", 1'b0);
     expect_same("sector A later pass", 0);
+    expect_set("sector A later pass", 0);
 
     $display("tb_det: sector C first pass of another zone");
     load_sector(2);
@@ -575,6 +591,7 @@ module tb_det;
     run_desc(SLOT_IDX_W'(0), adaptive_desc(1, tail[0], 0), 0);
     check_sums("sector A reloaded", 1'b1);
     expect_same("sector A after the reload", 0);
+    expect_set("sector A after the reload", 0);
 
     $display("tb_det: sector B first pass cancelled, then run whole");
     load_sector(1);
@@ -582,6 +599,7 @@ module tb_det;
     run_desc(SLOT_IDX_W'(1), adaptive_desc(1, tail[1], 0), 0);
     check_sums("sector B after the cancel", 1'b1);
     expect_same("sector B after the cancel", 1);
+    expect_set("sector B after the cancel", 1);
   endtask
 
   // Run the passes of the model's runs
