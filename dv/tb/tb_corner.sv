@@ -692,6 +692,9 @@ module tb_corner;
         wait_beats(arg[0]);
       end else if (op == "drain") begin
         drain();
+      end else if (op == "wait") begin
+        if ($fscanf(fd, "%d", arg[0]) != 1) fail("bad wait step");
+        repeat (arg[0]) @(posedge clk);
       end else if (op == "chan_reset") begin
         if ($fscanf(fd, "%d %s %h %h %h", arg[0], text, addr, value, mask) != 5)
           fail("bad chan_reset step");

@@ -1,0 +1,67 @@
+#!/usr/bin/env python3
+"""Vectors for the write gate in the first channel clock after each reset, both builds."""
+
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
+from model import corner, regmap, reset_vectors, top_vectors  # noqa: E402
+
+SEED = 5190
+RESET_CLOCKS = 100
+STATUS_WAIT_CLOCKS = 400
+INT_WRITE = 0x18
+ALL = 0xFFFFFFFF
+
+
+def refused(count):
+    """The refused gate has ended with its status in the registers."""
+    return [("R", reset_vectors.WR_COUNT, count, ALL),
+            ("R", reset_vectors.WR_STATUS, reset_vectors.WR_REFUSED, ALL),
+            ("R", reset_vectors.INT_STATUS, INT_WRITE, INT_WRITE)]
+
+
+def build_plan(out, build, lanes):
+    plan = corner.Plan(out, build, lanes, SEED)
+    rng = np.random.default_rng(SEED)
+    zone, _ = reset_vectors.zones(lanes)
+    glb = top_vectors.default_glb()
+    zone_index = reset_vectors.ZONE
+    commit = (corner.write_globals(glb) + corner.write_entry(zone_index, zone)
+              + [("W", regmap.ZONE_SEL, zone_index)])
+    for words in corner.host_words(rng, 4):
+        plan.sector(words, zone, glb)
+    plan.apb(commit + corner.poll_zone(zone_index, 1))
+
+    # Channel reset, write gate in the first clock after it; sector 0 is discarded
+    plan.step("chan_reset", RESET_CLOCKS, "write", f"{reset_vectors.WR_COUNT:03x}", f"{0:08x}",
+              f"{ALL:08x}")
+    plan.step("wait", STATUS_WAIT_CLOCKS)
+    plan.apb(refused(1) + corner.poll_zone(zone_index, 2))
+    plan.step("write", 1)
+
+    # Host reset, write gate in the first clock after it; sector 2 is dropped
+    plan.step("host_reset", reset_vectors.HOST_RESET_CLOCKS, "write", f"{regmap.SM1:03x}",
+              f"{0:08x}", f"{ALL:08x}")
+    plan.step("wait", STATUS_WAIT_CLOCKS)
+    plan.apb(refused(1) + commit + corner.poll_zone(zone_index, 1))
+    plan.step("write", 3)
+    plan.step("wait", STATUS_WAIT_CLOCKS)
+    plan.apb([("R", reset_vectors.WR_COUNT, 2, ALL),
+              ("R", reset_vectors.WR_STATUS, reset_vectors.WR_DONE, ALL)])
+    plan.finish()
+
+
+def main():
+    out = pathlib.Path(sys.argv[1]).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    for build, lanes in (("large", 8), ("small", 4)):
+        print(f"first_write_vectors: modelling the {build} build")
+        build_plan(out, build, lanes)
+    print(f"first_write_vectors: wrote {out}")
+
+
+if __name__ == "__main__":
+    main()
