@@ -101,26 +101,82 @@ handshake has completed.
 
 Channel reset alone
    Every sector in flight is aborted and every slot and result entry is
-   freed. Records that have not started on the read stream are lost, and
-   sequence numbers restart from 0. If a record is part-way out on the read
-   stream, the host side completes that packet with filler words and a status
-   word marked aborted. The write stream holds ``s_axis_tready`` low while the
-   channel is in reset, and the sector it was receiving is discarded up to its
-   ``TLAST``. Registers and the zone table keep their contents. The active
-   zone set becomes invalid, and the host side sends the selected entry again
-   when the channel leaves reset (if a zone was ever committed since the last
-   host reset). A read gate before the set is valid again produces a record
-   with no data whose reason is ``END_NO_ZONE``.
+   freed. A sector that is being captured gives no record. Records that have
+   not started on the read stream are lost, and sequence numbers restart from
+   0. If a record is part-way out on the read stream, the host side completes
+   that packet with filler words and a status word marked aborted (see
+   below). The write stream holds ``s_axis_tready`` low while the channel is
+   in reset, and the sector it was receiving is discarded up to its
+   ``TLAST``. A sector on the write port stops at once. Registers and the
+   zone table keep their contents. The active zone set becomes invalid, and
+   the host side sends the selected entry again when the channel leaves reset
+   (if a zone was ever committed since the last host reset). A read gate
+   before the set is valid again produces a record with no data whose reason
+   is ``END_NO_ZONE``, and a write gate writes nothing and sets ``refused``.
 
 Host reset alone
    The registers return to their reset values and the host side of both
-   streams is reset. The channel domain sees the host reset through the reset
-   bridge and is reset with it, so every sector in flight is aborted. The
-   channel then ignores both gates until software commits a zone.
+   streams is reset. A packet part-way out on the read stream is cut without
+   filler, and a write sector part-way in is lost. The channel domain sees
+   the host reset through the reset bridge and is reset with it, so every
+   sector in flight is aborted and sequence numbers restart from 0. Until
+   software commits a zone, the channel refuses both gates as it does with no
+   valid set: a read gate gives a record with no data and reason
+   ``END_NO_ZONE``, and a write gate writes nothing and sets ``refused``.
 
 No port accepts a transfer while the logic behind it is in reset:
-``s_axis_tready`` is low, ``m_axis_tvalid`` is low, and the APB slave answers
-only after ``host_rst_n`` has been released.
+``s_axis_tready`` is low, ``m_axis_tvalid`` is low, ``wd_valid`` is low, and
+the APB slave answers only after ``host_rst_n`` has been released.
+
+The gate synchronizers are cleared by the channel reset. A gate that is still
+high when the channel leaves reset is therefore taken as a gate that rises
+just after the release, and it is refused, because the zone set is not valid
+yet.
+
+The filled packet
+~~~~~~~~~~~~~~~~~
+
+The host side completes a packet cut by a channel reset on its own, at the
+pace of ``m_axis_tready``, whether or not the channel is still in reset. The
+words already in the host-side FIFO leave as they are, and the rest of the
+1,023 data words are 0. The status word carries the sequence number of the
+cut record, reason ``END_ABORTED``, ``aborted`` and ``error``, and 0 in every
+other field (``has_data`` included). The packet counts in ``RECORD_COUNT``,
+``ERROR_COUNT`` and ``LAST_STATUS`` as any other record.
+
+The first clock after a reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The crossings are released only after both domains are out of reset and have
+seen each other (see `Reset bridge`_). In the first host clock after either
+reset ends, ``s_axis_tready`` is therefore still low, and a word offered then
+waits until the write stream opens. The outcome of an access in the first
+clock after a reset is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - After a channel reset
+     - After a host reset
+   * - APB transfer
+     - completes with no wait state. ``ZONE_STATUS`` shows the set not valid
+       and ``busy``
+     - waits with ``PREADY`` low until the slave is released, then completes
+       with the reset values
+   * - Write-stream beat
+     - not accepted yet
+     - not accepted yet
+   * - Read stream
+     - a filled packet still open continues, otherwise ``m_axis_tvalid`` is
+       low
+     - ``m_axis_tvalid`` is low
+   * - Read gate
+     - a record with no data, ``END_NO_ZONE``, sequence number 0
+     - a record with no data, ``END_NO_ZONE``, sequence number 0
+   * - Write gate
+     - nothing written, ``refused``
+     - nothing written, ``refused``
 
 Ports
 -----
@@ -657,8 +713,11 @@ Resets and the registers
 The APB slave is reset by the host reset, released two host clocks after
 ``host_rst_n`` rises. While the host side is in reset ``PREADY`` is low and no
 transfer completes, and a transfer may start in the first host clock after
-the release. A transfer that is in its access phase when the host reset
-arrives is answered after the release as if it had just started.
+the release. A transfer that starts earlier, or that is in its access phase
+when the host reset arrives, is answered after the release as if it had just
+started. A ``ZONE_SEL`` write answered in this way commits the zone it
+carries, with the reset values of ``CTRL``, ``SM1``, ``SM2`` and ``SM_LEN``
+and with epoch 1.
 
 After a channel reset alone, the registers and the zone table keep their
 contents and ``set.valid`` is cleared in the channel domain. ``INT_STATUS``

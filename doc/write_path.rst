@@ -29,6 +29,11 @@ number of clocks, so it uses ``SM_LEN`` rounded down to a multiple of 8 (16,
 24 or 32). Use one of these three values, because the read path searches for
 the length you program.
 
+A commit that arrives while a sector is being written stays pending until the
+write path is idle, so every sector is written wholly with one set, and the
+first sector after the load uses every value of the new set. The write path
+uses no zone field other than ``preamble_len``, ``gap_len`` and ``precomp``.
+
 Encoding
 --------
 
@@ -99,10 +104,18 @@ crosses to the ``WR_STATUS`` register and the interrupt.
        waits for the next accepted gate.
      - ``refused``
    * - Channel reset alone while a sector is being received
-     - ``s_axis_tready`` stays low while the channel is in reset, the FIFO is
-       emptied, and the host side discards the words that follow up to the
-       sector's ``TLAST``.
-     - none
+     - ``s_axis_tready`` stays low while the channel is in reset and in the
+       first host clock after it, the FIFO is emptied, and the host side
+       discards the words that follow up to the sector's ``TLAST``. A sector
+       on the write port stops at once. If the last word taken before the
+       reset carried ``TLAST``, nothing is discarded and the next sector is
+       taken whole.
+     - none, ``WR_COUNT`` is unchanged
+   * - Host reset while a sector is being received or written
+     - The host side of the stream, the FIFO and the write path are reset,
+       and a sector on the write port stops at once. The words you send after
+       the reset start a new sector.
+     - none, ``WR_STATUS`` and ``WR_COUNT`` are reset
 
 Timing
 ------
