@@ -352,6 +352,114 @@ Tests
      - the equalization target on both builds
      - SciPy's solve of the Wiener equations
 
+Resets and zones at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tb/tb_corner.sv`` runs ``dsg_top`` of the build that its file list
+selects (``tb_corner.f`` or ``tb_corner_small.f``) with the front-end model,
+an APB driver, the read-stream checker ``dsg_axis_sink`` and the write-stream
+source ``dsg_axis_source``. The source sends the test's write sectors one
+after the other, so a sector that a reset discards or drops is followed by
+the next one on the list. A prep script writes a step file,
+``steps_<build>.txt``, and the testbench runs it from the top.
+
+.. list-table:: Steps
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Step
+     - Action
+   * - ``apb NAME``, ``records NAME``
+     - run a register script, or give the sink the records it must see next
+   * - ``write S``
+     - wait until sector S has 24 words on the stream, raise the write gate,
+       and compare every bit and precompensation code on the port with
+       ``write_model.py``, and the first bits' latency with the write-path
+       chapter
+   * - ``write_swap S NAME``
+     - ``write S`` with the register script NAME (a commit) started 200
+       clocks into the sector
+   * - ``write_cut S CLOCKS KIND HOLD GATES A V M``
+     - ``write S`` cut by a channel or host reset after CLOCKS clocks, then
+       as ``chan_reset`` or ``host_reset``. The bits before the cut are
+       compared
+   * - ``read W``, ``read_pulse W CLOCK``
+     - play waveform W under the read gate, with a 300 ps channel reset pulse
+       in read clock CLOCK for ``read_pulse``
+   * - ``chan_reset HOLD GATES A V M``, ``host_reset HOLD GATES A V M``
+     - hold the reset for HOLD clocks (0 for a 300 ps pulse), then in the
+       first clocks after it raise GATES (``read``, ``write``, ``read_write``
+       or ``none``), read register A and compare it with V under M, and
+       check both streams in the first host clock
+   * - ``host_commit ZONE DELAY HOLD GATES``
+     - write ``ZONE_SEL`` and assert the host reset DELAY clocks into the
+       access phase
+   * - ``stall``, ``wait_beats N``, ``filler W``, ``drain``
+     - stop the read-stream sink, wait until N beats of a packet are out,
+       expect the next packet filled after the data of waveform W, and wait
+       for every expected record
+   * - ``clock HALF``, ``enable``, ``wait N``
+     - change the channel clock's half period between sectors, let the source
+       start new sectors or not, and wait N clocks
+
+In every clock the testbench also checks that ``s_axis_tready`` is low while
+``rst_n`` is low, that ``PREADY`` is low while ``host_rst_n`` is low, and that
+``wd_valid`` is low while either reset is low, from the clock after the reset
+falls. The sink and the source check ``m_axis_tvalid`` and ``s_axis_tready``
+in the host reset. Every expected value comes from ``write_model.py``,
+``records.py`` and ``regmap.py``. In the zone tests the prep script also
+runs ``frontend.py`` over each read until the marks and requires SM1 to frame
+the data field, and the records expect every sector decoded. The iteration
+counts of decoded records are not checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Covers
+   * - ``reset``, ``reset_small``
+     - A channel reset while a record streams and a write sector is half
+       received: the packet filled with 0 and its aborted status, the next
+       record lost, the set resent with a new epoch, a read gate in the first
+       clock (``END_NO_ZONE``, sequence 0) and another after the set is
+       reloaded (decoded, sequence 1), the rest of the write sector discarded
+       and the next one written. A channel reset while a sector is on the
+       write port, with a read gate and a write gate just after it. A
+       channel reset after the sector on the port has passed its ``TLAST``,
+       after which the next sector is taken whole. A host reset while a
+       record streams, a host reset while a sector is on the write port, and
+       a host reset in the access phase of a ``ZONE_SEL`` write, which then
+       commits with the reset values of the global settings. A 300 ps channel
+       reset pulse under a read gate that stays high, and a 300 ps host reset
+       pulse while a record streams. After each reset: an APB read, a
+       write-stream beat that is not accepted yet, the read stream, and a
+       gate in the first clock, then the registers, counters and epochs
+   * - ``reset_first_write``, ``reset_first_write_small``
+     - a write gate in the first channel clock after a channel reset and
+       after a host reset, each refused with its status
+   * - ``zones``, ``zones_small``
+     - a sector written and read back in zone 0 with the channel clock at
+       112.5 MHz (0.9 Gb/s in the large build), zone 14 at 225 MHz and
+       zone 31 at 450 MHz, each with its own frequency register, preamble and
+       gap lengths, precompensation table and sync marks, and a waveform with
+       the matching frequency offset
+   * - ``zone_swap``, ``zone_swap_small``
+     - three sectors back to back, with the next zone committed in the middle
+       of each. The sector being written uses none of the new values and the
+       next sector uses all of them (preamble and gap lengths,
+       precompensation, ``SM1``, ``SM2`` and ``SM_LEN`` of 16, 24 and 32),
+       while the target, which the write path does not use, changes too
+
+The channel clock changes only between sectors with both gates low and no
+reset. Design review row 9 (stream framing on a write underrun and on each
+reset in mid-packet, and a transfer in the first clock after each reset) is
+covered at the top level by ``reset``, ``reset_small``,
+``reset_first_write`` and ``reset_first_write_small``, and the underrun itself
+by ``wr`` and ``wr_small``. Row 10 (channel reset in mid-traffic, a read gate
+in the first clock after it and another after the set is reloaded) is
+covered by ``reset`` and ``reset_small``.
+
 Design review rows
 ~~~~~~~~~~~~~~~~~~
 
@@ -390,9 +498,6 @@ These cases are in the plan and have no test yet. Each is also listed in
      - The three asperities of the reference documents, one on the sync mark,
        and the 0.125, 0.375 and 0.25 tone sequence on decision-directed data,
        through ``dsg_top`` against the model.
-   * - Resets at the top level
-     - Channel reset and host reset each in mid-traffic on both streams, with
-       a transfer in the first cycle after each.
 
 Known issues
 ~~~~~~~~~~~~
