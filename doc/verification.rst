@@ -391,6 +391,9 @@ the next one on the list. A prep script writes a step file,
        first clocks after it raise GATES (``read``, ``write``, ``read_write``
        or ``none``), read register A and compare it with V under M, and
        check both streams in the first host clock
+   * - ``chan_reset_apb HOLD NAME LIMIT``
+     - hold the channel reset for HOLD clocks and run the register script
+       NAME inside it, which must end within LIMIT clocks
    * - ``host_commit ZONE DELAY HOLD GATES``
      - write ``ZONE_SEL`` and assert the host reset DELAY clocks into the
        access phase
@@ -430,7 +433,9 @@ counts of decoded records are not checked.
        after which the next sector is taken whole. A host reset while a
        record streams, a host reset while a sector is on the write port, and
        a host reset in the access phase of a ``ZONE_SEL`` write, which then
-       commits with the reset values of the global settings. A 300 ps channel
+       commits with the reset values of the global settings. A ``ZONE_SEL``
+       write during a channel reset, which completes at once and becomes
+       active after it with the next epoch. A 300 ps channel
        reset pulse under a read gate that stays high, and a 300 ps host reset
        pulse while a record streams. After each reset: an APB read, a
        write-stream beat that is not accepted yet, the read stream, and a

@@ -21,6 +21,7 @@ HOST_RESET_CLOCKS = 12
 COMMIT_ACCESS_CLOCKS = 4
 WRITE_SECTORS = 16
 LATE_CUT_CLOCKS = 200
+COMMIT_IN_RESET_CLOCKS = 40
 PULSE_READ_CLOCK = 400
 
 INT_CHAN_RESET = 1 << 6
@@ -181,6 +182,11 @@ def build_plan(out, build, lanes):
     plan.step("write", 15)
     plan.step("drain")
     plan.apb(counters(1, 1, 2, WR_DONE))
+
+    # ZONE_SEL write while the channel is in reset, delivered as one commit after it
+    plan.step("chan_reset_apb", CHAN_RESET_CLOCKS,
+              plan.script([("W", regmap.ZONE_SEL, OTHER_ZONE)]), COMMIT_IN_RESET_CLOCKS)
+    plan.apb(corner.poll_zone(OTHER_ZONE, 2) + [("R", regmap.ZONE_SEL, OTHER_ZONE, ALL)])
     plan.finish()
 
 

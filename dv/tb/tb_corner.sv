@@ -561,6 +561,24 @@ module tb_corner;
     join
   endtask
 
+  // Channel reset with a register script run while it is held
+  task automatic chan_reset_apb(input int hold, input string script, input int limit);
+    longint start;
+    longint took;
+    @(negedge clk);
+    $display("tb_corner: channel reset for %0d clocks, register script %s inside it", hold, script);
+    rst_n = 1'b0;
+    start = clock_count;
+    repeat (2) @(posedge host_clk);
+    run_apb_script({vec, "/apb_", BUILD, "_", script, ".txt"});
+    took = clock_count - start;
+    if (took > limit)
+      flag($sformatf("register script in the channel reset took %0d clocks, limit %0d", took, limit
+           ));
+    while (clock_count - start < hold) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
   // Host reset alone, then the first-clock accesses
   task automatic host_reset(input int hold, input string gates, input logic [31:0] addr,
                             input logic [31:0] value, input logic [31:0] mask);
@@ -726,6 +744,9 @@ module tb_corner;
         if ($fscanf(fd, "%d %s %h %h %h", arg[0], text, addr, value, mask) != 5)
           fail("bad host_reset step");
         host_reset(arg[0], text, addr, value, mask);
+      end else if (op == "chan_reset_apb") begin
+        if ($fscanf(fd, "%d %s %d", arg[0], text, arg[1]) != 3) fail("bad chan_reset_apb step");
+        chan_reset_apb(arg[0], text, arg[1]);
       end else if (op == "host_commit") begin
         if ($fscanf(fd, "%d %d %d %s", arg[0], arg[1], arg[2], text) != 4)
           fail("bad host_commit step");
