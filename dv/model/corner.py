@@ -97,14 +97,22 @@ class Plan:
         records.write_records(self.out / f"records_{self.build}_{name}.txt", expected)
         self.step("records", name)
 
-    def sector(self, words, zone, glb):
-        """Queue a write sector on the source and return its index and modelled bits."""
+    def sector(self, words, zone, glb, underrun_at=None, stall_at=-1, stall_len=0):
+        """Queue a write sector on the source and return its index and modelled bits.
+
+        underrun_at is the first host word that the write port finds missing, and the
+        source holds TVALID low for stall_len clocks before word stall_at.
+        """
         index = len(self.source)
-        bits, codes = write_model.sector(words, zone, glb)
+        if underrun_at is not None:
+            bits, codes = write_model.underrun_sector(words, zone, glb, underrun_at)
+        else:
+            bits, codes = write_model.sector(words, zone, glb)
         stem = f"{self.build}_{index}"
         (self.out / f"bits_{stem}.bin").write_text("".join(f"{int(b)}\n" for b in bits))
         (self.out / f"codes_{stem}.hex").write_text("".join(f"{int(c):x}\n" for c in codes))
-        self.source.append((words, bits.size))
+        self.source.append((records.WriteSector(words=words, stall_at=stall_at,
+                                                stall_len=stall_len), bits.size))
         return index, bits
 
     def wave(self, bits, zone, words, freq_ppm=0.0):
@@ -129,7 +137,7 @@ class Plan:
     def finish(self):
         """Write the source's sectors, the tables of sectors and waves, and the steps."""
         records.write_sectors(self.out / f"source_{self.build}.txt",
-                              [records.WriteSector(words=w) for w, _ in self.source])
+                              [sector for sector, _ in self.source])
         (self.out / f"sectors_{self.build}.txt").write_text(
             "".join(f"{bits}\n" for _, bits in self.source))
         (self.out / f"waves_{self.build}.txt").write_text(

@@ -19,7 +19,13 @@ CUT_WRITE_CLOCKS = 1500
 CHAN_RESET_CLOCKS = 3000
 HOST_RESET_CLOCKS = 12
 COMMIT_ACCESS_CLOCKS = 4
-WRITE_SECTORS = 16
+WRITE_SECTORS = 19
+UNDERRUN_SECTOR = 17
+UNDERRUN_WORD = 300
+UNDERRUN_STALL = 800
+OPEN_CUT_BEATS = 100
+OPEN_RESET_CLOCKS = 200
+WR_UNDERRUN = 0x08
 LATE_CUT_CLOCKS = 200
 COMMIT_IN_RESET_CLOCKS = 40
 PULSE_READ_CLOCK = 400
@@ -63,8 +69,11 @@ def build_plan(out, build, lanes):
     words = corner.host_words(rng, WRITE_SECTORS + 1)
     for index in range(WRITE_SECTORS):
         after_commit = index == 7
+        dry = index == UNDERRUN_SECTOR
         plan.sector(words[index], other if after_commit else zone,
-                    RESET_GLB if after_commit else glb)
+                    RESET_GLB if after_commit else glb,
+                    underrun_at=UNDERRUN_WORD if dry else None,
+                    stall_at=UNDERRUN_WORD if dry else -1, stall_len=UNDERRUN_STALL if dry else 0)
     read_bits, _ = write_model.sector(words[WRITE_SECTORS], zone, glb)
     read = plan.wave(read_bits, zone, words[WRITE_SECTORS])
     read_words = words[WRITE_SECTORS]
@@ -187,6 +196,29 @@ def build_plan(out, build, lanes):
     plan.step("chan_reset_apb", CHAN_RESET_CLOCKS,
               plan.script([("W", regmap.ZONE_SEL, OTHER_ZONE)]), COMMIT_IN_RESET_CLOCKS)
     plan.apb(corner.poll_zone(OTHER_ZONE, 2) + [("R", regmap.ZONE_SEL, OTHER_ZONE, ALL)])
+
+    # Write stream run dry in mid-sector, then a whole sector; sector 16 went with the reset
+    plan.apb([("W", regmap.ZONE_SEL, ZONE)] + corner.poll_zone(ZONE, 3))
+    plan.step("write", 17)
+    plan.apb([("P", WR_COUNT, 3, ALL, regmap.POLL_LIMIT),
+              ("R", WR_STATUS, WR_UNDERRUN | WR_DONE, ALL)])
+    plan.step("write", 18)
+    plan.apb([("P", WR_COUNT, 4, ALL, regmap.POLL_LIMIT), ("R", WR_STATUS, WR_DONE, ALL)])
+
+    # Channel reset short enough that the filled packet is still open after it
+    plan.records("chan_open", [records.aborted_packet(0), corner.no_zone(0),
+                               corner.decoded(1, ZONE, read_words)])
+    plan.step("stall", 1)
+    plan.step("read", read)
+    plan.step("filler", read)
+    plan.step("stall", 0)
+    plan.step("wait_beats", OPEN_CUT_BEATS)
+    plan.step("chan_reset", OPEN_RESET_CLOCKS, "read", f"{WR_COUNT:03x}", f"{4:08x}",
+              f"{ALL:08x}")
+    plan.apb(corner.poll_zone(ZONE, 4))
+    plan.step("read", read)
+    plan.step("drain")
+    plan.apb(counters(4, 3, 4, WR_DONE))
     plan.finish()
 
 

@@ -62,3 +62,21 @@ def sector(host_words, zone, glb):
     bits = code.sector_bits(host_words, zone, marks)
     precomp = zone["precomp"] if isinstance(zone, dict) else zone.precomp
     return bits, precomp_codes(bits, precomp)
+
+
+def data_start(zone, glb):
+    """Bit of the sector at which the data field starts on the write port."""
+    return (_get(zone, "preamble_len") + _get(zone, "gap_len")
+            + 2 * written_sm_len(_get(glb, "sm_len")))
+
+
+def underrun_sector(host_words, zone, glb, first_missing):
+    """Bits and codes of a sector whose stream ran dry before host word first_missing.
+
+    Zeros are written from that word's first bit to the end of the sector.
+    """
+    bits, _ = sector(host_words, zone, glb)
+    bits = bits.copy()
+    bits[data_start(zone, glb) + 32 * int(first_missing):] = 0
+    precomp = zone["precomp"] if isinstance(zone, dict) else zone.precomp
+    return bits, precomp_codes(bits, precomp)

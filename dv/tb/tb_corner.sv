@@ -11,7 +11,7 @@ module tb_corner;
   localparam int unsigned LANES = CFG.lanes;
   localparam string TB_NAME = "tb_corner";
   localparam string BUILD = (LANES == 8) ? "large" : "small";
-  localparam int MAX_SECTORS = 16;
+  localparam int MAX_SECTORS = 32;
   localparam int MAX_WAVES = 8;
   localparam int MAX_BITS = 40000;
   localparam int WRITE_START_LIMIT = 200;
@@ -112,6 +112,7 @@ module tb_corner;
   logic got_bits[$];
   logic [PRECOMP_W-1:0] got_codes[$];
   int valid_bursts;
+  logic dry_start;
   logic wd_valid_seen = 1'b0;
   longint clock_count = 0;
   longint first_valid_clock;
@@ -387,10 +388,10 @@ module tb_corner;
     int waited;
     longint gate_clock;
 
-    // Have the sector's first words in the FIFO before the gate
+    // Have the sector's first words in the FIFO before the gate, unless the test runs it dry
     waited = 0;
-    while (u_source.sector_index < s ||
-           (u_source.sector_index == s && u_source.word_index < FIRST_WORDS)) begin
+    while (!dry_start && (u_source.sector_index < s ||
+                          (u_source.sector_index == s && u_source.word_index < FIRST_WORDS))) begin
       @(posedge host_clk);
       waited++;
       if (waited > BEAT_LIMIT) fail($sformatf("sector %0d never reached the write stream", s));
@@ -441,11 +442,13 @@ module tb_corner;
     check_write(s, 1'b0);
   endtask
 
-  // Write one sector
-  task automatic write_sector(input int s);
+  // Write one sector, waiting for its words on the stream or not
+  task automatic write_sector(input int s, input bit dry);
     bit started;
-    $display("tb_corner: writing sector %0d", s);
+    $display("tb_corner: writing sector %0d%s", s, dry ? " with no wait for its words" : "");
+    dry_start = dry;
     start_write(s, started);
+    dry_start = 1'b0;
     if (started) finish_write(s);
   endtask
 
@@ -695,7 +698,10 @@ module tb_corner;
         read_sector(arg[0], arg[1]);
       end else if (op == "write") begin
         if ($fscanf(fd, "%d", arg[0]) != 1 || arg[0] >= sector_count) fail("bad write step");
-        write_sector(arg[0]);
+        write_sector(arg[0], 1'b0);
+      end else if (op == "write_dry") begin
+        if ($fscanf(fd, "%d", arg[0]) != 1 || arg[0] >= sector_count) fail("bad write_dry step");
+        write_sector(arg[0], 1'b1);
       end else if (op == "write_swap") begin
         if ($fscanf(fd, "%d %s", arg[0], text) != 2 || arg[0] >= sector_count)
           fail("bad write_swap step");
@@ -781,6 +787,7 @@ module tb_corner;
     source_enable = 1'b1;
     source_hold = 1'b0;
     valid_bursts = 0;
+    dry_start = 1'b0;
     filler_armed = 1'b0;
     filler_cut = 0;
     start_phase = 0;
