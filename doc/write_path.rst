@@ -117,6 +117,16 @@ crosses to the ``WR_STATUS`` register and the interrupt.
        the reset start a new sector.
      - none, ``WR_STATUS`` and ``WR_COUNT`` are reset
 
+Zeros are written from the first bit of the missing word, which is bit
+``preamble_len + gap_len + 2 m + 32 w`` of the sector for host word w and the
+written mark length m, through the parity and the postamble, and each of these bits gets its
+precompensation code as any other bit. A discard runs up to its ``TLAST``
+even if the next write gate rises first. The next sector therefore begins
+with the word after that ``TLAST``, and it runs dry in turn if the port needs
+its first data word before that word arrives. If the gate rises before any
+word of its sector has arrived, the sector runs dry at word 0, and the words
+that arrive later are discarded up to their ``TLAST``.
+
 Timing
 ------
 
