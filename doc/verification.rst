@@ -437,12 +437,23 @@ counts of decoded records are not checked.
        write during a channel reset, which completes at once and becomes
        active after it with the next epoch. A 300 ps channel
        reset pulse under a read gate that stays high, and a 300 ps host reset
-       pulse while a record streams. After each reset: an APB read, a
+       pulse while a record streams. A write stream that runs dry at word
+       300, and a channel reset so short that the filled packet is still open
+       after it. After each reset: an APB read, a
        write-stream beat that is not accepted yet, the read stream, and a
        gate in the first clock, then the registers, counters and epochs
    * - ``reset_first_write``, ``reset_first_write_small``
      - a write gate in the first channel clock after a channel reset and
        after a host reset, each refused with its status
+   * - ``write_dry``, ``write_dry_small``
+     - a write gate before any word of its sector has arrived, alone and
+       while the host side still discards the sector that a channel reset
+       cut: zeros from the data field on, the late words discarded up to
+       their ``TLAST``, and the next sector written whole
+   * - ``write_dry_overlap``, ``write_dry_overlap_small``
+     - a write gate that rises while the rest of an underrun sector is still
+       discarded: that sector's words stay out of the next one, which runs
+       dry at word 0, and the sector after it is written whole
    * - ``zones``, ``zones_small``
      - a sector written and read back in zone 0 with the channel clock at
        112.5 MHz (0.9 Gb/s in the large build), zone 14 at 225 MHz and
@@ -459,8 +470,8 @@ counts of decoded records are not checked.
 The channel clock changes only between sectors with both gates low and no
 reset. Design review row 9 (stream framing on a write underrun and on each
 reset in mid-packet, and a transfer in the first clock after each reset) is
-covered at the top level by ``reset``, ``reset_small``,
-``reset_first_write`` and ``reset_first_write_small``, and the underrun itself
+covered at the top level by ``reset``, ``reset_first_write``,
+``write_dry`` and ``write_dry_overlap``, each on both builds, and in the unit
 by ``wr`` and ``wr_small``. Row 10 (channel reset in mid-traffic, a read gate
 in the first clock after it and another after the set is reloaded) is
 covered by ``reset`` and ``reset_small``.
