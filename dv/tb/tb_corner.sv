@@ -118,7 +118,7 @@ module tb_corner;
   longint first_valid_clock;
 
   // Reset monitors
-  logic rst_n_before;
+  int apb_waits;
   logic host_rst_n_before;
 
   // Read stream monitor
@@ -231,19 +231,28 @@ module tb_corner;
     errors++;
   endtask
 
-  // Check the ports closed while the logic behind them is in reset, skipping the edge at which
-  // the testbench drives a reset low
+  // Check the ports closed while the logic behind them is in reset, skipping the host clock in
+  // which the testbench drives the host reset low
   always @(posedge host_clk) begin
     if (!rst_n && s_axis_tready) flag("s_axis_tready high while rst_n is low");
     if (!host_rst_n && !host_rst_n_before && pready) flag("pready high while host_rst_n is low");
     host_rst_n_before = host_rst_n;
   end
 
+  // The testbench moves rst_n only between a falling edge and the next rising edge
+  always @(posedge clk) begin
+    if (!rst_n && wd_valid) flag("wd_valid high while rst_n is low");
+  end
+
+  // Check the host reset from the first host clock after it falls
   always @(negedge clk) begin
-    if (!rst_n && !rst_n_before && wd_valid) flag("wd_valid high while rst_n is low");
     if (!host_rst_n && !host_rst_n_before && wd_valid)
       flag("wd_valid high while host_rst_n is low");
-    rst_n_before = rst_n;
+  end
+
+  // Count the APB wait states
+  always @(posedge host_clk) begin
+    if (psel && penable && !pready) apb_waits++;
   end
 
   // Count the beats of the packet on the read stream and check a filled packet
@@ -513,8 +522,9 @@ module tb_corner;
 
   // APB read in the first host clock after a reset
   task automatic first_read(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] value,
-                            input logic [31:0] mask);
+                            input logic [31:0] mask, input bit no_wait);
     logic [31:0] data;
+    apb_waits = 0;
     apb_read(addr, data);
     if (((data ^ value) & mask) != 0)
       flag($sformatf(
@@ -524,7 +534,15 @@ module tb_corner;
            value,
            mask
            ));
-    else $display("tb_corner: first access after the reset reads %03h as %08h", addr, data);
+    else
+      $display(
+          "tb_corner: first access after the reset reads %03h as %08h, %0d wait states",
+          addr,
+          data,
+          apb_waits
+      );
+    if (no_wait && apb_waits != 0)
+      flag($sformatf("first access after the channel reset took %0d wait states", apb_waits));
   endtask
 
   // Check the stream handshakes of the first host clock after a reset
@@ -559,7 +577,7 @@ module tb_corner;
     rst_n = 1'b1;
     fork
       first_gates(gates);
-      first_read(addr[APB_ADDR_W-1:0], value, mask);
+      first_read(addr[APB_ADDR_W-1:0], value, mask, 1'b1);
       first_beats(packet_open);
     join
   endtask
@@ -598,7 +616,7 @@ module tb_corner;
         @(negedge clk);
         first_gates(gates);
       end
-      first_read(addr[APB_ADDR_W-1:0], value, mask);
+      first_read(addr[APB_ADDR_W-1:0], value, mask, 1'b0);
       first_beats(1'b0);
     join
   endtask
@@ -770,7 +788,6 @@ module tb_corner;
     watchdog = 0;
     rst_n = 1'b0;
     host_rst_n = 1'b0;
-    rst_n_before = 1'b0;
     host_rst_n_before = 1'b0;
     read_gate = 1'b0;
     write_gate = 1'b0;
