@@ -128,10 +128,9 @@ No port accepts a transfer while the logic behind it is in reset:
 ``s_axis_tready`` is low, ``m_axis_tvalid`` is low, ``wd_valid`` is low, and
 the APB slave answers only after ``host_rst_n`` has been released.
 
-The gate synchronizers are cleared by the channel reset. A gate that is still
-high when the channel leaves reset is therefore taken as a gate that rises
-just after the release, and it is refused, because the zone set is not valid
-yet.
+A gate that is still high when the channel leaves reset counts as a gate that
+rises just after the release. It is refused, because the zone set is not
+valid yet.
 
 The filled packet
 ~~~~~~~~~~~~~~~~~
