@@ -407,8 +407,8 @@ the next one on the list. A prep script writes a step file,
 
 In every clock the testbench also checks that ``s_axis_tready`` is low while
 ``rst_n`` is low, that ``PREADY`` is low while ``host_rst_n`` is low, and that
-``wd_valid`` is low while either reset is low, from the clock after the reset
-falls. The sink and the source check ``m_axis_tvalid`` and ``s_axis_tready``
+``wd_valid`` is low while either reset is low (for the host reset, from the
+host clock after it falls). The sink and the source check ``m_axis_tvalid`` and ``s_axis_tready``
 in the host reset. Every expected value comes from ``write_model.py``,
 ``records.py`` and ``regmap.py``. In the zone tests the prep script also
 runs ``frontend.py`` over each read until the marks and requires SM1 to frame
@@ -435,13 +435,13 @@ counts of decoded records are not checked.
        a host reset in the access phase of a ``ZONE_SEL`` write, which then
        commits with the reset values of the global settings. A ``ZONE_SEL``
        write during a channel reset, which completes at once and becomes
-       active after it with the next epoch. A 300 ps channel
-       reset pulse under a read gate that stays high, and a 300 ps host reset
-       pulse while a record streams. A write stream that runs dry at word
-       300, and a channel reset so short that the filled packet is still open
-       after it. After each reset: an APB read, a
-       write-stream beat that is not accepted yet, the read stream, and a
-       gate in the first clock, then the registers, counters and epochs
+       active after it with the next epoch. A 300 ps channel reset pulse
+       under a read gate that stays high, and a 300 ps host reset pulse while
+       a record streams. A write stream that runs dry at word 300, and a
+       channel reset so short that the filled packet is still open after it.
+       After each reset: an APB read, a write-stream beat that is not
+       accepted yet, the read stream, and a gate in the first clock, then the
+       registers, counters and epochs
    * - ``reset_first_write``, ``reset_first_write_small``
      - a write gate in the first channel clock after a channel reset and
        after a host reset, each refused with its status
@@ -471,10 +471,12 @@ The channel clock changes only between sectors with both gates low and no
 reset. Design review row 9 (stream framing on a write underrun and on each
 reset in mid-packet, and a transfer in the first clock after each reset) is
 covered at the top level by ``reset``, ``reset_first_write``,
-``write_dry`` and ``write_dry_overlap``, each on both builds, and in the unit
-by ``wr`` and ``wr_small``. Row 10 (channel reset in mid-traffic, a read gate
-in the first clock after it and another after the set is reloaded) is
-covered by ``reset`` and ``reset_small``.
+``write_dry`` and ``write_dry_overlap``, each on both builds, and at the unit
+level by ``wr`` and ``wr_small``. Row 10 (channel reset in mid-traffic, a
+read gate in the first clock after it and another after the set is reloaded)
+is covered by ``reset`` and ``reset_small``. ``reset_first_write`` and
+``write_dry_overlap`` fail on both builds and are listed in
+``dv/known_issues.list``.
 
 Design review rows
 ~~~~~~~~~~~~~~~~~~
