@@ -28,6 +28,11 @@ zone's ``preamble_len`` and ``gap_len`` and the ``SM1``, ``SM2`` and
 number of clocks, which is why ``SM_LEN`` accepts only 16, 24 and 32 and
 refuses any other value (see :doc:`interface`).
 
+A commit that arrives while a sector is being written stays pending until the
+write path is idle, so every sector is written wholly with one set, and the
+first sector after the load uses every value of the new set. The write path
+uses no zone field other than ``preamble_len``, ``gap_len`` and ``precomp``.
+
 Encoding
 --------
 
@@ -98,10 +103,28 @@ crosses to the ``WR_STATUS`` register and the interrupt.
        waits for the next accepted gate.
      - ``refused``
    * - Channel reset alone while a sector is being received
-     - ``s_axis_tready`` stays low while the channel is in reset, the FIFO is
-       emptied, and the host side discards the words that follow up to the
-       sector's ``TLAST``.
-     - none
+     - ``s_axis_tready`` stays low while the channel is in reset and in the
+       first host clock after it, the FIFO is emptied, and the host side
+       discards the words that follow up to the sector's ``TLAST``. A sector
+       on the write port stops at once. If the last word taken before the
+       reset carried ``TLAST``, nothing is discarded and the next sector is
+       taken whole.
+     - none, ``WR_COUNT`` is unchanged
+   * - Host reset while a sector is being received or written
+     - The host side of the stream, the FIFO and the write path are reset,
+       and a sector on the write port stops at once. The words you send after
+       the reset start a new sector.
+     - none, ``WR_STATUS`` and ``WR_COUNT`` are reset
+
+Zeros are written from the first bit of the missing word, which is bit
+``preamble_len + gap_len + 2 m + 32 w`` of the sector for host word w and the
+written mark length m, through the parity and the postamble, and each of these bits gets its
+precompensation code as any other bit. A discard runs up to its ``TLAST``
+even if the next write gate rises first. The next sector therefore begins
+with the word after that ``TLAST``, and it runs dry in turn if the port needs
+its first data word before that word arrives. If the gate rises before any
+word of its sector has arrived, the sector runs dry at word 0, and the words
+that arrive later are discarded up to their ``TLAST``.
 
 Timing
 ------
