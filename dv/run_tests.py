@@ -8,6 +8,7 @@ import pathlib
 import shlex
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -61,6 +62,28 @@ def judge_sim(log):
     return True, ""
 
 
+# One Verilator build per testbench top and file list, shared by every row that uses it
+BUILD_LOCKS = {}
+BUILD_RESULTS = {}
+BUILD_LOCKS_GUARD = threading.Lock()
+
+
+def verilator_build(build, top, filelist, seed, timeout):
+    key = f"{top}__{filelist.stem}"
+    with BUILD_LOCKS_GUARD:
+        lock = BUILD_LOCKS.setdefault(key, threading.Lock())
+    with lock:
+        if key not in BUILD_RESULTS:
+            folder = build / "verilator_builds" / key
+            folder.mkdir(parents=True, exist_ok=True)
+            log = folder / "build.log"
+            env = dict(os.environ, VERILATOR_OBJ=str(folder / "obj"), VERILATOR_STEP="build")
+            code, _ = run(["bash", str(SIMULATORS["verilator"]), str(folder), top, str(seed),
+                           str(filelist)], log, timeout, env=env)
+            BUILD_RESULTS[key] = (code == 0, folder / "obj", log)
+    return BUILD_RESULTS[key]
+
+
 def run_one(name, row, sims, build, seed, timeout):
     results = []
     test_dir = build / name
@@ -105,7 +128,16 @@ def run_one(name, row, sims, build, seed, timeout):
             continue
         cmd = ["bash", str(SIMULATORS[sim]), str(test_dir / sim), top, str(seed),
                str(filelist)] + plusargs
-        code, secs = run(cmd, log, timeout)
+        env = None
+        if sim == "verilator":
+            start = time.time()
+            built, obj, build_log = verilator_build(build, top, filelist, seed, timeout)
+            if not built:
+                pathlib.Path(log).write_text(f"runner: the Verilator build failed, see {build_log}\n")
+                results.append((name, sim, False, time.time() - start, "build failed", log))
+                continue
+            env = dict(os.environ, VERILATOR_OBJ=str(obj), VERILATOR_STEP="run")
+        code, secs = run(cmd, log, timeout, env=env)
         ok, why = judge_sim(log)
         if code != 0:
             ok, why = False, f"exit {code}" + (f", {why}" if why else "")
