@@ -8,7 +8,7 @@ JOBS        ?= $(shell nproc)
 SEED        ?= 1
 SV_FILES    := $(sort $(wildcard rtl/*.sv rtl/asap7/*.sv dv/tb/*.sv dv/tb/*.svh dv/formal/*.sv))
 
-.PHONY: all lint test elab formal mutants ci clean codegen detection acquisition equalization synth pnr
+.PHONY: all lint test elab formal mutants ci clean codegen detection acquisition equalization synth pnr throughput
 
 all: lint elab test
 
@@ -55,6 +55,12 @@ detection:
 # Sweep acquisition over phase and gain error (outside CI)
 acquisition:
 	$(PYTHON) dv/model/acq_sweep.py build/acquisition
+
+# Replay the throughput cases through dsg_top at full length and print each
+# figure against its requirement (outside CI)
+THROUGHPUT_SIM ?= verilator
+throughput:
+	$(PYTHON) dv/run_throughput.py --sim $(THROUGHPUT_SIM) --jobs 3
 
 # Measure converged equalizer MSE against the Wiener optimum
 equalization:
