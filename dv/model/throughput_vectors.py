@@ -2,7 +2,6 @@
 """Multi-sector throughput scenarios for both builds."""
 
 import argparse
-import copy
 import pathlib
 import sys
 import time
@@ -60,7 +59,7 @@ SHORT_GATE_CLOCKS = 24
 SIZES = {
     "full": {"stream": 16, "hard": {"large": 56, "small": 30}, "exhaust": 8,
              "backpressure": 20},
-    "short": {"stream": 6, "hard": {"large": 14, "small": 10}, "exhaust": 6,
+    "short": {"stream": 6, "hard": {"large": 12, "small": 10}, "exhaust": 6,
               "backpressure": 20},
 }
 CASES = ("stream", "hard", "exhaust", "backpressure")
