@@ -58,7 +58,7 @@ acquisition:
 
 # Replay the throughput cases through dsg_top at full length and print each
 # figure against its requirement (outside CI)
-THROUGHPUT_SIM ?= verilator
+THROUGHPUT_SIM ?= sim
 throughput:
 	$(PYTHON) dv/run_throughput.py --sim $(THROUGHPUT_SIM) --jobs 3
 

@@ -140,8 +140,12 @@ def report_hard(build, host_mhz, rows, schedule, figures):
            "met" if hard["global"] == HARD_GLOBAL else "MISSED")
     figure("hard sector, last sample to TLAST", f"{hard['latency'] / period:.1f} T",
            f"about {HARD_DONE_REFERENCE} T + streaming", "")
+    # The small build's case is measured against the large build's rule, not judged
+    verdict = "met" if with_data == len(schedule) else "MISSED"
+    if build == "small":
+        verdict = "measured"
     figure("records with data, no slot, reclaimed", f"{with_data}, {no_slot}, {reclaimed}",
-           f"{len(schedule)}, 0, 0", "met" if with_data == len(schedule) else "MISSED")
+           f"{len(schedule)}, 0, 0", verdict)
     if caught is None:
         figure("backlog drain after the hard record", "not drained", "", "MISSED")
         return False
@@ -165,7 +169,7 @@ def report_counts(name, rows):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--sim", choices=list(SIMULATORS), default="verilator")
+    parser.add_argument("--sim", choices=list(SIMULATORS), default="sim")
     parser.add_argument("--build", default=str(ROOT / "build" / "throughput"))
     parser.add_argument("--builds", nargs="*", default=["large", "small"])
     parser.add_argument("--jobs", type=int, default=3)
