@@ -23,7 +23,9 @@ run that covers it. A row whose test does not exist yet says so.
      - serious
      - Twelve result entries in the large build and six in the small. The
        schedule is given in the buffer chapter.
-     - not yet covered (top-level throughput test)
+     - ``throughput`` (case ``hard``) and ``make throughput``. The small
+       build drops a neighbour in the same case (see the verification
+       chapter).
    * - 2
      - Sync marks matched against bit decisions cannot work, because the
        slicer decides levels and two patterns can give one level.
@@ -66,7 +68,7 @@ run that covers it. A row whose test does not exist yet says so.
      - Result entries carry a valid bit. A started write-back finishes.
        Sample and LLR memories have separate owners. A sector with no valid
        entry sends its status word alone.
-     - ``sbuf``
+     - ``sbuf``; ``throughput`` (case ``exhaust``) at the top level
    * - 8
      - A zone swap reloads the detector's levels while an older sector of the
        old zone has not had its first pass.
@@ -123,7 +125,7 @@ run that covers it. A row whose test does not exist yet says so.
        about 40 T.
      - moderate
      - The buffer chapter states the drain time for each host clock.
-     - not yet covered (throughput test at two host clocks)
+     - ``make throughput`` (case ``hard`` at 125 MHz and 450 MHz)
    * - 16
      - A one-cycle reset of one domain is missed by the other clock, leaving
        FIFO pointers out of step and the zone set never re-sent.

@@ -282,6 +282,191 @@ with the model. The capture interface is probed on ``u_dut.cap_req`` and
 in bits from the clock in which the first preamble sample is at the ADC port
 to the first clock with ``locked`` high.
 
+Throughput testbench
+--------------------
+
+``dv/tb/tb_throughput.sv`` runs ``dsg_top`` of either build
+(``tb_throughput_large.f`` or ``tb_throughput_small.f``) through a stream of
+sectors at the top zone, with the channel clock at 450 MHz. Each sector is
+played from a waveform of its own by one of six front-end models, and the next
+model is started in the clock in which the previous gate falls, so the block
+sees the sectors back to back and its loops carry over from sector to sector.
+The closed-loop model swaps its front end in the same clock. The scenario
+writer ``dv/model/throughput_vectors.py`` runs the closed-loop model over the
+whole schedule, then the back-end model over every captured sector, and keeps
+the decisions, counts and CRC result of every global iteration. It picks the
+build from the test's name (``throughput_small`` gives the small build), and
+``--full`` gives the full-length cases.
+
+The read stream is checked twice. ``dsg_axis_sink`` compares every record whose
+content is fixed with the model, word for word. A monitor in the testbench
+checks the records that depend on timing. A record with data must carry the
+local iterations, convergence flag, CRC result and data words (compared as a
+digest of the 1,023 words) of the model's global iteration that its
+``global_iters`` names, ``partial`` set and reason ``END_OK``. A record with no
+data must have zero counts and reason ``END_RECLAIMED`` (or ``END_NO_SLOT``
+where the case allows it). The monitor also prints, for every record, the
+channel clock of its ``TLAST`` and the latency from the clock in which the
+sector's last postamble sample reached the ADC port. After the drain the
+testbench reads ``OVERRUN_COUNT``, ``RECORD_COUNT`` and ``ERROR_COUNT``.
+
+The zone is the one of the top-level tests (target (8, 0, -8), 200-bit
+preamble, 64-bit gap, 16-bit marks) with ``iter_local`` 4 and
+``iter_global`` 6. Its detector fields stay 0. The waveform is PW50/T 2.5 at
+30 dB SNR, and 128 random bits precede every preamble. The gate falls ten
+clocks after the last postamble sample, so the sector period at the read gate
+is 4,679 clocks in the large build and 9,348 in the small build, against T of
+4,608 and 9,216. The sink holds ``TREADY`` high except where a case stalls it.
+
+The hard sector has a stretch of its data field, from data bit 9,000, written
+with other random bits, which the loops take as ordinary data. The writer
+tries stretch lengths from a list until the model needs exactly six global
+iterations of four local iterations on the captured sector, and stops if none
+does. The lengths found are 800 bits (large) and 778 bits (small). The
+sectors of the exhaustion case carry a 3,000-bit stretch, which the model
+never corrects in eight global iterations.
+
+.. list-table:: Throughput cases
+   :header-rows: 1
+   :widths: 16 16 68
+
+   * - Case
+     - Gates (CI, full)
+     - What it shows
+   * - ``stream``
+     - 6, 16
+     - Back-to-back sectors that converge in one pass. Every sector is
+       captured and decoded once, records leave in order at the gate period,
+       and the latency does not grow.
+   * - ``hard``
+     - 12, 56 (small 10, 30)
+     - The third sector needs six global iterations among neighbours that
+       converge in one pass. In the large build it gets all six and its
+       record shows them, no neighbour is dropped or reclaimed, and every
+       record is exact. The latency of the following records shows the
+       backlog and its drain. In the small build the case is measured, and
+       the monitor accepts any legal end for the hard sector and the sectors
+       after it.
+   * - ``exhaust``
+     - 6, 8
+     - Every sector exhausts ``iter_global`` 8. Each capture with the slots
+       full reclaims the oldest sector, whose record carries the decisions
+       and counts of one complete global iteration with ``partial`` set, or
+       no data. The last four (small build three) sectors, which no later
+       capture reclaims, end normally with eight iterations and exact data.
+   * - ``backpressure``
+     - 23, 23
+     - ``TREADY`` stays low through 20 gates. Once the result entries are
+       held, captures end with ``END_NO_SLOT``, and once 16 records are
+       outstanding the gates are ignored and counted in ``OVERRUN_COUNT``.
+       After the release every record drains in order, then a sector, a gate
+       of 24 clocks that falls before the sync mark (its record has no data
+       and reason ``END_GATE_DROP``) and a last sector follow.
+
+The tests ``throughput`` and ``throughput_small`` run the CI forms of all
+four cases at a 180 MHz host clock under both simulators. ``make throughput``
+runs the full forms of every case at a 450 MHz host clock and ``stream`` and
+``hard`` again at 125 MHz, and prints each figure against its requirement. It
+runs the simulator unless ``THROUGHPUT_SIM=verilator`` is given, and its logs
+and vectors are in ``build/throughput``.
+
+Measured throughput
+~~~~~~~~~~~~~~~~~~~
+
+The figures below were measured by ``make throughput`` in the simulator, with
+the channel clock at 450 MHz. Latencies run from the clock in which a
+sector's last postamble sample reaches the ADC port to its record's
+``TLAST``. The backlog has drained at the first record after the hard one
+whose latency is within 2 % of T of the worst latency before the hard
+sector. The references in the right-hand column are those of the interface
+and buffer chapters, where they are computed from the budgets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 12 12 12 22
+
+   * - Figure
+     - Large, host 450 MHz
+     - Large, host 125 MHz
+     - Small, host 450 MHz
+     - Small, host 125 MHz
+     - Requirement or reference
+   * - Sector period at the read gate
+     - 4,679
+     - 4,679
+     - 9,348
+     - 9,348
+     - at least T (4,608 or 9,216 clocks)
+   * - Interval between records, least and most
+     - 4,679 and 4,679
+     - 4,676 and 4,681
+     - 9,348 and 9,348
+     - 9,346 and 9,350
+     - the sector period, with no sector dropped or stalled
+   * - Worst latency of a sector that converges in one pass (clocks)
+     - 4,369
+     - 7,040
+     - 6,665
+     - 9,336
+     - steady from sector to sector
+   * - Global iterations of the hard sector
+     - 6
+     - 6
+     - 6
+     - 6
+     - 6
+   * - Latency of the hard sector
+     - 7.3 T
+     - 7.9 T
+     - 5.8 T
+     - 6.1 T
+     - done about 10 T after capture
+   * - Records with data and with ``END_NO_SLOT`` in ``hard``
+     - 56 and 0
+     - 56 and 0
+     - 29 and 1
+     - 28 and 2
+     - every sector decoded
+   * - Backlog drain after the hard record
+     - 1.8 T
+     - 24.1 T
+     - 0.6 T
+     - 2.0 T
+     - about 3 T (450 MHz) and 40 T (125 MHz)
+
+The hard sector is done sooner than the budgets predict, because a detector
+pass and a decoder run of four local iterations take 2,431 and 2,656 clocks
+in the unit testbenches against budgets of 2,470 and 2,890, and its
+neighbours converge in one local iteration. Its backlog is therefore about seven records instead
+of ten, and it drains at the rate the buffer chapter gives.
+
+In the small build the hard sector also gets six global iterations, and its
+three slots are enough, since no sector is reclaimed. The six result entries
+are not. The hard sector and the five sectors after it hold every entry, so
+the sixth sector after it ends with ``END_NO_SLOT`` (and the seventh too at
+a 125 MHz host clock). This follows the buffer chapter's rules but not the
+interface chapter's statement that six entries and three slots cover the
+case, and it is listed in ``dv/known_issues.list``.
+
+In ``exhaust`` the full case reclaimed four sectors in the large build and
+five in the small build, each with a partial record after one or two complete
+global iterations, and the rest ended with eight. In ``backpressure`` the
+large build sent 12 records with data and 4 with ``END_NO_SLOT`` before the
+release and ignored 4 gates (6, 10 and 4 in the small build), as the buffer
+chapter predicts.
+
+Design review row 1 is covered by ``hard`` in the large build (``throughput``
+and ``make throughput``). Every sector captured while the hard sector
+iterates holds a result entry until its record has streamed, and none is
+dropped. Row 7 is covered at the top level by ``exhaust``, where every
+reclaimed record must carry the decisions of exactly one complete global
+iteration of the model. At the sector rate no capture reclaimed a sector
+before its first decoder run ended, so a reclaimed record without data did
+not occur. That record and captures timed into the decoder's write-back run
+in the ``sbuf`` unit test alone, because their timing cannot be placed from
+the ports. Row 15 is covered by ``hard`` at a 125 MHz host clock in
+``make throughput``.
+
 Targets
 -------
 
@@ -374,12 +559,6 @@ These cases are in the plan and have no test yet. Each is also listed in
 
    * - Case
      - What the test must show
-   * - Throughput schedule
-     - Back-to-back sectors at the top zone, one of which takes six global
-       iterations among neighbours that converge in one pass: every record
-       leaves in order and none is dropped, and the backlog drains in the time
-       the buffer chapter states at 125 MHz and 450 MHz host clocks (design
-       review rows 1 and 15).
    * - Zone swap and missed sync mark
      - A zone swap between back-to-back sectors while older sectors still
        iterate, and a first sector of the new zone that is never captured
