@@ -128,6 +128,7 @@ def report_hard(build, host_mhz, rows, schedule, figures):
         figure("hard sector record", "missing", "one record", "MISSED")
         return False
     hard = rows[index]
+    needed = figures.get("needed", HARD_GLOBAL)
     before = [r["latency"] for r in rows[:index]]
     baseline = max(before) if before else 0
     caught = next((r for r in rows[index + 1:]
@@ -136,8 +137,8 @@ def report_hard(build, host_mhz, rows, schedule, figures):
     no_slot = sum(1 for r in rows if not r["data"] and r["reason"] == 5)
     reclaimed = sum(1 for r in rows if r["partial"] or r["reason"] == 6)
     figure("hard sector global iterations", f"{hard['global']} (converged "
-           f"{(hard['status'] >> 26) & 1})", f"{HARD_GLOBAL}",
-           "met" if hard["global"] == HARD_GLOBAL else "MISSED")
+           f"{(hard['status'] >> 26) & 1})", f"{needed}",
+           "met" if hard["global"] == needed else "MISSED")
     figure("hard sector, last sample to TLAST", f"{hard['latency'] / period:.1f} T",
            f"about {HARD_DONE_REFERENCE} T + streaming", "")
     # The small build's case is measured against the large build's rule, not judged
@@ -154,7 +155,7 @@ def report_hard(build, host_mhz, rows, schedule, figures):
            f"about {DRAIN_REFERENCE[host_mhz]} T", "")
     figure("worst latency of any record", f"{max(r['latency'] for r in rows) / period:.1f} T",
            "", "")
-    return with_data == len(schedule) and hard["global"] == HARD_GLOBAL
+    return with_data == len(schedule) and hard["global"] == needed
 
 
 def report_counts(name, rows):
@@ -213,7 +214,7 @@ def main():
         cases = parse(log)
         say(f"{build} build, channel 450 MHz, host {mhz} MHz, T = {PERIOD[build]} clocks, "
             f"{ENTRIES[build]} entries: test {'passed' if passed else 'FAILED'}")
-        for case in ("stream", "hard", "exhaust", "backpressure"):
+        for case in ("stream", "hard", "hard4", "hard5", "exhaust", "backpressure"):
             if case not in cases:
                 continue
             rows = cases[case]
@@ -221,7 +222,7 @@ def main():
             say(f" {case}: {len(rows)} records")
             if case == "stream":
                 ok &= report_stream(build, mhz, rows, schedule)
-            elif case == "hard":
+            elif case.startswith("hard"):
                 met = report_hard(build, mhz, rows, schedule, read_figures(vec, case, build))
                 # The small build's hard case is a measurement of what its slots allow
                 ok &= met or build == "small"

@@ -38,6 +38,8 @@ HARD_BURSTS = {
     "small": (778, 776, 779, 774, 781, 773, 783),
 }
 HARD_LEAD = 2
+# Hard sectors that need four or five global iterations, measured in the small build
+FEWER_BURSTS = {4: (760, 750, 765, 755, 745), 5: (775, 773, 771, 769, 767)}
 
 # Sectors that exhaust their iterations carry a stretch the decoder never corrects
 EXHAUST_BURST = 3000
@@ -50,7 +52,8 @@ MODE_ANY = 2
 MODE_NO_DATA = 3
 EASY_WAVES = 4
 # Clocks after the last gate in which every record must have left
-DRAIN_CLOCKS = {"stream": 40000, "hard": 400000, "exhaust": 600000, "backpressure": 400000}
+DRAIN_CLOCKS = {"stream": 40000, "hard": 400000, "exhaust": 600000, "backpressure": 400000,
+                "hard4": 400000, "hard5": 400000}
 # Sink released this many clocks after the last stalled gate, then a gap before the next
 RELEASE_GAP_CLOCKS = 20000
 SHORT_GATE_CLOCKS = 24
@@ -58,7 +61,7 @@ SHORT_GATE_CLOCKS = 24
 # Sector counts of the full and the shortened cases
 SIZES = {
     "full": {"stream": 16, "hard": {"large": 56, "small": 30}, "exhaust": 8,
-             "backpressure": 20},
+             "backpressure": 20, "hard4": 16, "hard5": 16},
     "short": {"stream": 6, "hard": {"large": 12, "small": 10}, "exhaust": 6,
               "backpressure": 20},
 }
@@ -354,10 +357,10 @@ def build_stream(build, cfg, size):
     return case
 
 
-def find_hard(build, cfg):
-    """Pick the burst with which the model needs exactly HARD_GLOBAL iterations."""
-    for burst in HARD_BURSTS[build]:
-        case = Case("hard", build, cfg, HARD_GLOBAL)
+def find_hard(build, cfg, name, needed, bursts):
+    """Pick the burst with which the model needs exactly the given global iterations."""
+    for burst in bursts:
+        case = Case(name, build, cfg, HARD_GLOBAL)
         rng = np.random.default_rng(SEED)
         pool = case.easy_pool(rng)
         hard = case.plan.waveform(Sector(np.random.default_rng(SEED + burst), case.zone,
@@ -369,18 +372,19 @@ def find_hard(build, cfg):
         case.plan.run_front_end()
         check_captured(case, range(HARD_LEAD + 1))
         history = iterate(case.plan.sectors[HARD_LEAD], case.zone, case.glb, case.engines,
-                          bound=HARD_GLOBAL + 2)
+                          bound=needed + 2)
         steps = [(h["local_iters"], int(h["converged"])) for h in history]
-        log(f"hard {build}: burst of {burst} bits needs {len(history)} global iterations "
+        log(f"{name} {build}: burst of {burst} bits needs {len(history)} global iterations "
             f"(local, converged) {steps}")
-        if len(history) == HARD_GLOBAL and history[-1]["converged"]:
+        if len(history) == needed and history[-1]["converged"]:
             return burst
-    sys.exit(f"throughput_vectors: no burst gives {HARD_GLOBAL} global iterations in {build}")
+    sys.exit(f"throughput_vectors: no burst gives {needed} global iterations in {build}")
 
 
-def build_hard(build, cfg, size):
-    burst = find_hard(build, cfg)
-    case = Case("hard", build, cfg, HARD_GLOBAL)
+def build_hard(build, cfg, size, name="hard", needed=HARD_GLOBAL):
+    bursts = HARD_BURSTS[build] if needed == HARD_GLOBAL else FEWER_BURSTS[needed]
+    burst = find_hard(build, cfg, name, needed, bursts)
+    case = Case(name, build, cfg, HARD_GLOBAL)
     rng = np.random.default_rng(SEED)
     pool = case.easy_pool(rng)
     hard = case.plan.waveform(Sector(np.random.default_rng(SEED + burst), case.zone, case.glb,
@@ -400,14 +404,23 @@ def build_hard(build, cfg, size):
     for i, sector in enumerate(case.plan.sectors):
         mode = MODE_ANY if measured and i >= HARD_LEAD else MODE_EXACT
         history = case.decoded(sector, mode)
-        if i == HARD_LEAD and (len(history) != HARD_GLOBAL or not history[-1]["converged"]):
-            sys.exit(f"throughput_vectors: hard {build}: the full run needs "
+        if i == HARD_LEAD and (len(history) != needed or not history[-1]["converged"]):
+            sys.exit(f"throughput_vectors: {name} {build}: the full run needs "
                      f"{len(history)} global iterations")
     case.figures["hard_seq"] = case.plan.sectors[HARD_LEAD]["seq"]
     case.figures["burst"] = burst
+    case.figures["needed"] = needed
     if not measured:
         end_counts(case, 0)
     return case
+
+
+def build_hard_four(build, cfg, size):
+    return build_hard(build, cfg, size, "hard4", 4)
+
+
+def build_hard_five(build, cfg, size):
+    return build_hard(build, cfg, size, "hard5", 5)
 
 
 def build_exhaust(build, cfg, size):
@@ -470,7 +483,8 @@ def build_backpressure(build, cfg, size):
 
 
 BUILDERS = {"stream": build_stream, "hard": build_hard, "exhaust": build_exhaust,
-            "backpressure": build_backpressure}
+            "backpressure": build_backpressure, "hard4": build_hard_four,
+            "hard5": build_hard_five}
 
 
 def main():
@@ -478,7 +492,7 @@ def main():
     parser.add_argument("out")
     parser.add_argument("--full", action="store_true", help="full-length cases")
     parser.add_argument("--builds", nargs="*", default=None)
-    parser.add_argument("--cases", nargs="*", default=list(CASES))
+    parser.add_argument("--cases", nargs="*", default=None)
     args = parser.parse_args()
     out = pathlib.Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
@@ -491,8 +505,12 @@ def main():
     for build, cfg in BUILDS:
         if build not in builds:
             continue
+        # The full small build also measures hard sectors of four and five iterations
+        cases = args.cases
+        if cases is None:
+            cases = list(CASES) + (["hard4", "hard5"] if args.full and build == "small" else [])
         names = []
-        for name in args.cases:
+        for name in cases:
             size = sizes[name]
             if isinstance(size, dict):
                 size = size[build]
@@ -505,8 +523,11 @@ def main():
                     handle.write(f"{key} {value}\n")
             log(f"{name} {build}: done in {time.time() - started:.0f} s")
             names.append(name)
-        with open(out / f"scenarios_{build}.txt", "w") as handle:
-            handle.write("\n".join(names) + "\n")
+        # Keep the cases that an earlier run with other --cases listed
+        listing = out / f"scenarios_{build}.txt"
+        if args.cases is not None and listing.exists():
+            names = [n for n in listing.read_text().split() if n not in names] + names
+        listing.write_text("\n".join(names) + "\n")
     log(f"wrote {out}")
 
 
