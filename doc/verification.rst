@@ -366,7 +366,8 @@ never corrects in eight global iterations.
 The tests ``throughput`` and ``throughput_small`` run the CI forms of all
 four cases at a 180 MHz host clock under both simulators. ``make throughput``
 runs the full forms of every case at a 450 MHz host clock and ``stream`` and
-``hard`` again at 125 MHz, and prints each figure against its requirement. It
+``hard`` again at 125 MHz, and prints each figure against its requirement.
+For the small build it adds the cases ``hard4`` and ``hard5`` (below). It
 runs the simulator unless ``THROUGHPUT_SIM=verilator`` is given, and its logs
 and vectors are in ``build/throughput``.
 
@@ -391,13 +392,13 @@ and buffer chapters, where they are computed from the budgets.
      - Small, host 450 MHz
      - Small, host 125 MHz
      - Requirement or reference
-   * - Sector period at the read gate
+   * - Sector period at the read gate (clocks)
      - 4,679
      - 4,679
      - 9,348
      - 9,348
      - at least T (4,608 or 9,216 clocks)
-   * - Interval between records, least and most
+   * - Interval between records, least and most (clocks)
      - 4,679 and 4,679
      - 4,676 and 4,681
      - 9,348 and 9,348
@@ -437,8 +438,9 @@ and buffer chapters, where they are computed from the budgets.
 The hard sector is done sooner than the budgets predict, because a detector
 pass and a decoder run of four local iterations take 2,431 and 2,656 clocks
 in the unit testbenches against budgets of 2,470 and 2,890, and its
-neighbours converge in one local iteration. Its backlog is therefore about seven records instead
-of ten, and it drains at the rate the buffer chapter gives.
+neighbours converge in one local iteration. Its backlog is therefore about
+seven records instead of ten, and it drains at the rate the buffer chapter
+gives.
 
 In the small build the hard sector also gets six global iterations, and its
 three slots are enough, since no sector is reclaimed. The six result entries
@@ -446,7 +448,13 @@ are not. The hard sector and the five sectors after it hold every entry, so
 the sixth sector after it ends with ``END_NO_SLOT`` (and the seventh too at
 a 125 MHz host clock). This follows the buffer chapter's rules but not the
 interface chapter's statement that six entries and three slots cover the
-case, and it is listed in ``dv/known_issues.list``.
+case, and it is listed in ``dv/known_issues.list``. ``make throughput`` also
+runs the small build with a hard sector of four (``hard4``) and five
+(``hard5``) global iterations among 15 neighbours at a 450 MHz host clock.
+Both keep every neighbour, with the hard record 3.8 T and 4.8 T after the
+sector's last sample, so at a 450 MHz host clock five global iterations is
+the most that the small build gives one sector at its top zone without
+losing a neighbour. These two cases were not run at 125 MHz.
 
 In ``exhaust`` the full case reclaimed four sectors in the large build and
 five in the small build, each with a partial record after one or two complete
