@@ -387,6 +387,8 @@ module tb_throughput;
     last = check_options[r] - 1;
     if (mode == MODE_EXACT) begin
       if (status.has_data) check_option(r, status, sum);
+    end else if (mode == MODE_NO_DATA) begin
+      if (status.has_data) monitor_error($sformatf("record %0d has data, expected none", r));
     end else if (mode == MODE_RECLAIM || mode == MODE_ANY) begin
       if (status.has_data && status.partial) begin
         if (status.reason != END_OK || status.global_iters == 0)
