@@ -303,9 +303,10 @@ content is fixed with the model, word for word. A monitor in the testbench
 checks the records that depend on timing. A record with data must carry the
 local iterations, convergence flag, CRC result and data words (compared as a
 digest of the 1,023 words) of the model's global iteration that its
-``global_iters`` names, ``partial`` set and reason ``END_OK``. A record with no
-data must have zero counts and reason ``END_RECLAIMED`` (or ``END_NO_SLOT``
-where the case allows it). The monitor also prints, for every record, the
+``global_iters`` names, with reason ``END_OK``. With ``partial`` clear, that
+must be the sector's last iteration. A record with no data must have zero
+counts and reason ``END_RECLAIMED`` (or ``END_NO_SLOT`` where the case allows
+it). The monitor also prints, for every record, the
 channel clock of its ``TLAST`` and the latency from the clock in which the
 sector's last postamble sample reached the ADC port. After the drain the
 testbench reads ``OVERRUN_COUNT``, ``RECORD_COUNT`` and ``ERROR_COUNT``.
