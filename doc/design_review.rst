@@ -38,8 +38,9 @@ run that covers it. A row whose test does not exist yet says so.
      - moderate
      - The tone guard acts on decision-directed adaptation only.
      - ``eq`` (tone guard fires on decision-directed data only); ``acquisition``
-       (no freeze on the preamble). The 0.125, 0.375 and 0.25 tone sequence at
-       the top level is not yet covered.
+       (no freeze on the preamble); ``top_corner`` and ``top_corner_small``
+       (the 0.125, 0.375 and 0.25 tone sequence on decision-directed data at
+       the top level, with the taps held and the next sector decoded)
    * - 4
      - A codeword reached in the last allowed local iteration is reported as
        not converged.
@@ -53,7 +54,9 @@ run that covers it. A row whose test does not exist yet says so.
      - moderate
      - Levels are indexed by the three bits the target spans. Predictors stay
        indexed by the 5-bit pattern.
-     - not yet covered (adaptive levels are not built)
+     - ``det`` and ``det_small`` (run ``adapt``: asymmetric levels and
+       data-dependent noise, bit for bit against the model);
+       ``top_loop_21db`` and ``top_loop_21db_small`` at the top level
    * - 6
      - A lower-triangular parity part leaves its last column with weight 1.
      - moderate
@@ -75,7 +78,11 @@ run that covers it. A row whose test does not exist yet says so.
      - serious
      - Each descriptor carries the zone epoch, and the detector reloads when
        the first pass of a sector with another epoch starts.
-     - not yet covered (adaptive levels are not built)
+     - ``det`` and ``det_small`` (runs ``zones`` and ``global``: a zone
+       change with later passes of the old zone on their slot copies, bit for
+       bit against the model). At the top level ``top_zone_swap`` runs the
+       swap with the detector's zone fields zero, so the reload is not seen
+       there
    * - 9
      - Stream framing is lost after a write underrun or a channel reset
        mid-packet.
@@ -84,14 +91,20 @@ run that covers it. A row whose test does not exist yet says so.
        to it. The read stream's host side completes an open packet with
        filler and an aborted status word.
      - ``fmt`` (read stream), ``wr`` and ``wr_small`` (write stream),
-       ``loopback``
+       ``loopback``; at the top level ``reset`` and ``reset_small`` (each
+       reset in mid-packet on both streams, and a transfer in the first cycle
+       after each), ``write_dry`` and ``write_dry_small`` (underrun), and
+       ``write_dry_overlap`` and ``reset_first_write`` with their small-build
+       rows
    * - 10
      - After a channel reset alone the active zone set is lost and never sent
        again.
      - serious
      - The set has a valid bit, and the host side sends the selected entry
        again when the channel leaves reset.
-     - ``regs``
+     - ``regs``; ``reset`` and ``reset_small`` (a channel reset in
+       mid-traffic, a read gate in the first clock after it and another after
+       the set is reloaded)
    * - 11
      - Acquisition took at least 34 clocks before SM1 could be matched,
        against 200 bits allowed.
@@ -149,15 +162,18 @@ run that covers it. A row whose test does not exist yet says so.
      - Loop states are saved at each sector's start and restored after a
        sector without sync or with the runaway freeze. A commit of the same
        zone reloads the initial values.
-     - ``eq`` and ``tim_agc`` (save, restore and reload); not yet covered at the
-       top level
+     - ``eq`` and ``tim_agc`` (save, restore and reload); ``top_corner`` and
+       ``top_corner_small`` (a runaway freeze and the next sector read
+       normally), ``top_sync`` and ``top_sync_small`` (a sync timeout and the
+       next read)
    * - 19
      - The detector misses a zone change when the first sector of the new
        zone is never captured.
      - moderate
      - The detector's running set is tagged with the epoch and reloaded
        whenever a first pass sees a different epoch.
-     - not yet covered (adaptive levels are not built)
+     - ``det`` and ``det_small`` (run ``zones``: a zone whose first sector
+       never reached the detector); not run at the top level
    * - 20
      - Updating the selected entry word by word puts half-updated sets into
        use, because every write to it copied it again.
