@@ -365,10 +365,58 @@ The ``dsg_det`` rows come from a later run of ``dsg_det`` alone
 after the noise prediction and the detector statistics were added. The
 ``dsg_top`` rows were not run again and still hold the fixed detector.
 
-With the estimate missed by 31 ps at ``clk``, the large build fails
-``make synth``. The small build passes it. ``dsg_fmt`` and ``dsg_ldpc`` take
+In that earlier run the estimate missed by 31 ps at ``clk`` in the large
+build. The later run below meets it in both builds. ``dsg_fmt`` and ``dsg_ldpc`` take
 the build configuration but use none of its fields, so their figures are the
 same in both builds.
+
+Whole design with noise prediction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dsg_top`` of both builds was synthesized again after the detector's noise
+prediction, the retimed front-end paths, the buffer's victim register and the
+index bounds were in place (the ``dsg_top`` step of ``make synth``, run as
+``bash tools/synth.sh <build> dsg_top``). The unit rows above were not run
+again with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Registers
+     - Area (µm²)
+     - Macros
+     - Estimate
+     - ``clk``, ideal
+     - ``host_clk``, ideal
+   * - Large
+     - 1,996,888
+     - 367,014
+     - 662,015
+     - 187
+     - +65 (met)
+     - -193
+     - +56
+   * - Small
+     - 1,174,320
+     - 217,820
+     - 476,262
+     - 158
+     - +83 (met)
+     - -104
+     - +52
+
+Both builds meet 450 MHz by the estimate, so both pass ``make synth``. With
+ideal clocks the large build's worst ``clk`` path runs from the active zone
+set in ``dsg_regs`` through the ten-tap sum of the initial taps in
+``dsg_tim`` to the fold register of the zero-phase start, and the small
+build's from the detector's held descriptor to its update register. The
+first is a path of a constant that changes only between sectors, and an
+extra register stage there would be invisible to the loops. The worst
+``host_clk`` path in both builds is the zone-table access, from ``paddr``
+through the address decode and the table arbitration to the copy counter,
+which now meets the clock with ideal clocks.
 
 Critical paths
 --------------
