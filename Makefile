@@ -8,7 +8,8 @@ JOBS        ?= $(shell nproc)
 SEED        ?= 1
 SV_FILES    := $(sort $(wildcard rtl/*.sv rtl/asap7/*.sv dv/tb/*.sv dv/tb/*.svh dv/formal/*.sv))
 
-.PHONY: all lint test elab formal mutants ci clean codegen detection acquisition equalization synth pnr
+.PHONY: all lint test elab formal mutants ci clean codegen detection detection-float \
+        detection-noprediction acquisition equalization synth pnr
 
 all: lint elab test
 
@@ -49,8 +50,16 @@ mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
 
 # Measure the detection target over 200 sectors (outside CI)
+DETECTION_JOBS ?= 3
 detection:
-	$(PYTHON) dv/model/detection.py --sectors 200
+	$(PYTHON) dv/model/detection.py --models fixed,float --sectors 200 --jobs $(DETECTION_JOBS)
+
+detection-float:
+	$(PYTHON) dv/model/detection.py --models float --sectors 200 --jobs $(DETECTION_JOBS)
+
+detection-noprediction:
+	$(PYTHON) dv/model/detection.py --models noprediction,float --sectors 200 \
+	  --jobs $(DETECTION_JOBS)
 
 # Sweep acquisition over phase and gain error (outside CI)
 acquisition:

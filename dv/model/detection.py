@@ -2,86 +2,294 @@
 """Detection target: fixed-point against floating-point back end over the same sectors."""
 
 import argparse
+import collections
+import hashlib
+import importlib.util
 import multiprocessing
+import os
 import pathlib
+import pickle
 import sys
 import time
 
 import numpy as np
 
-sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
-from model import backend, code, det_model  # noqa: E402
+HERE = pathlib.Path(__file__).resolve().parents[1]
+sys.path.insert(0, str(HERE))
+import model  # noqa: E402
 
-TARGET = (8, 16, 8)
-SIGMA = 6.75
+# Take the detector model from the model package under DSG_DET_MODEL_ROOT when it is set
+if os.environ.get("DSG_DET_MODEL_ROOT"):
+    location = pathlib.Path(os.environ["DSG_DET_MODEL_ROOT"]) / "model" / "det_model.py"
+    spec = importlib.util.spec_from_file_location("model.det_model", location)
+    module = importlib.util.module_from_spec(spec)
+    sys.modules["model.det_model"] = module
+    spec.loader.exec_module(module)
+    model.det_model = module
+from model import code, det_channel, det_float, det_model, ldpc_float, ldpc_model  # noqa: E402
+
+ROOT = HERE.parent
+
+# Operating point
+PW50 = 2.5
+SNR_DB = 18.5
+JITTER = 0.08
+PREAMBLE = 512
+MARKS = (0xA5C3F00D, 0x3C5A0FF1, 32)
+SYNC_TOL = 6
+WARMUP_SECTORS = 10
+SEED_LIMIT = 2
+ENGINES = 16
+SLOTS = 4
+BASE_SEED = 93000
+
+# Zone settings of the back end
 ITER_LOCAL = 4
-ITER_GLOBAL = 4
+ITER_GLOBAL = 6
 OFFSET = 1
-BASE_SEED = 91000
+ZONE_ID = 3
+DET_ZONE = {
+    "det_var_init": 400,
+    "det_mu_coef": 2,
+    "det_mu_level": 6,
+    "det_mu_var": 11,
+    "det_llr_scale": 8,
+}
+
+MODELS = {
+    "fixed": "fixed point",
+    "float": "floating point",
+    "noprediction": "fixed point without prediction",
+}
+
+# Front-end model sources whose text keys the capture cache
+CHANNEL_SOURCES = ("code.py", "waveform.py", "fe_model.py", "eq_model.py", "acq_model.py",
+                   "frontend.py", "top_vectors.py", "det_channel.py")
 
 
-def make_sector(index, sigma):
-    # Draw one sector's data and noisy samples from its own seed
-    rng = np.random.default_rng(BASE_SEED + index)
-    words = code.random_host_words(rng)
-    cw = code.encode(code.info_bits(words))
-    sm_tail = int(rng.integers(16))
-    clean = det_model.det_bits_to_samples(cw, TARGET, sm_tail)
-    noisy = np.clip(np.round(clean + sigma * rng.standard_normal(clean.size)), -64, 63)
-    return words, sm_tail, noisy.astype(np.int64)
+def descriptor(zone, sm_tail, global_iter, prediction=True):
+    """Detector descriptor of one pass, keyed by the dsg_desc_t field names."""
+    desc = {
+        "target_g0": zone["g0"],
+        "target_g1": zone["g1"],
+        "target_g2": zone["g2"],
+        "det_level": list(zone["det_level"]),
+        "det_np_enable": int(prediction),
+        "det_level_adapt": int(prediction),
+        "zone_id": ZONE_ID,
+        "epoch": 0,
+        "sm_tail": sm_tail,
+        "global_iter": global_iter,
+    }
+    desc.update(DET_ZONE)
+    return desc
 
 
-def run_one(job):
-    index, sigma, engines = job
-    words, sm_tail, samples = make_sector(index, sigma)
-    erasures = np.zeros(samples.size, dtype=bool)
-    outcome = {"index": index}
-    for name, fixed in (("fixed", True), ("float", False)):
-        result = backend.run_sector(samples, erasures, TARGET, sm_tail, ITER_LOCAL, ITER_GLOBAL,
-                                    OFFSET, engines, fixed=fixed)
-        host, crc_ok = code.recover_words(result["info"])
-        outcome[name] = {
-            "ok": bool(crc_ok and np.array_equal(host, words)),
-            "global_iters": result["global_iters"],
-        }
-    return outcome
+def detector_set(kind):
+    if kind == "float":
+        return det_float.DetectorSet(ENGINES)
+    return det_model.DetectorSet(ENGINES)
+
+
+def decode(kind, chn):
+    # Run the decoder of the model and return extrinsics, decisions and convergence
+    if kind == "float":
+        result = ldpc_float.decode(chn, ITER_LOCAL, OFFSET)
+        return result["ext"], result["info"], result["converged"]
+    result = ldpc_model.decode(np.asarray(chn).reshape(code.BLOCK_COLS, code.CIRC), ITER_LOCAL,
+                               OFFSET)
+    return (result["ext"].reshape(-1), result["decisions"].reshape(-1).astype(np.uint8),
+            result["converged"])
+
+
+# Channel
+
+
+def channel_key(args):
+    digest = hashlib.sha256()
+    for name in CHANNEL_SOURCES:
+        digest.update((HERE / "model" / name).read_bytes())
+    digest.update(repr((args.pw50, args.snr, args.jitter, PREAMBLE, MARKS, SYNC_TOL,
+                        BASE_SEED)).encode())
+    return digest.hexdigest()[:16]
+
+
+def capture(job):
+    # Read one sector through the front end, from the cache when it is there
+    index, pw50, snr, jitter, cache = job
+    path = cache / f"sector{index:04d}.pkl" if cache else None
+    if path and path.exists():
+        with open(path, "rb") as handle:
+            return index, pickle.load(handle)
+    sector = det_channel.capture(BASE_SEED + 7 * index, pw50, snr, jitter,
+                                 preamble_len=PREAMBLE, marks=MARKS, sync_tol=SYNC_TOL)
+    sector = {name: sector[name] for name in ("words", "samples", "erasures", "sm_tail", "zone")}
+    if path:
+        temporary = path.with_suffix(".tmp")
+        with open(temporary, "wb") as handle:
+            pickle.dump(sector, handle)
+        temporary.replace(path)
+    return index, sector
+
+
+# Back end
+
+
+def finish(job):
+    """Decode one sector after its first pass and run the later global iterations."""
+    kind, index, sector, llrs, dset, slot = job
+    written = code.info_bits(sector["words"])
+    prediction = kind != "noprediction"
+    erasures = sector["erasures"]
+    global_iters = 1
+    while True:
+        ext, info, converged = decode(kind, llrs)
+        if converged or global_iters >= max(ITER_GLOBAL, 1):
+            break
+        desc = descriptor(sector["zone"], sector["sm_tail"], global_iters, prediction)
+        llrs, _ = dset.run_pass(sector["samples"], erasures, ext, desc, slot)
+        global_iters += 1
+    return {"kind": kind, "index": index, "ok": bool(np.array_equal(info, written)),
+            "converged": bool(converged), "global_iters": global_iters,
+            "bit_errors": int(np.count_nonzero(info != written))}
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--models", default="fixed,float",
+                        help="comma-separated list of fixed, float and noprediction")
     parser.add_argument("--sectors", type=int, default=200)
-    parser.add_argument("--sigma", type=float, default=SIGMA)
-    parser.add_argument("--engines", type=int, default=16)
-    parser.add_argument("--jobs", type=int, default=multiprocessing.cpu_count())
+    parser.add_argument("--warmup", type=int, default=WARMUP_SECTORS,
+                        help="sectors ahead of the measured ones that only train the running set")
+    parser.add_argument("--pw50", type=float, default=PW50)
+    parser.add_argument("--snr", type=float, default=SNR_DB)
+    parser.add_argument("--jitter", type=float, default=JITTER)
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--cache", default=str(ROOT / "build" / "detection"),
+                        help="folder for captured sectors, or an empty string for none")
     args = parser.parse_args()
+    kinds = [kind for kind in args.models.split(",") if kind]
+    for kind in kinds:
+        if kind not in MODELS:
+            parser.error(f"unknown model {kind}")
 
-    print(f"detection: {args.sectors} sectors, target {TARGET}, noise sigma {args.sigma}, "
-          f"{args.engines} engines, {ITER_LOCAL} local and {ITER_GLOBAL} global iterations")
+    print(f"detection: {args.sectors} sectors, PW50/T {args.pw50}, SNR {args.snr} dB, "
+          f"jitter {args.jitter} T RMS, target (8, 0, -8), {ENGINES} engines, "
+          f"iter_local {ITER_LOCAL}, iter_global {ITER_GLOBAL}, offset {OFFSET}, "
+          f"{args.warmup} training sectors ahead", flush=True)
+    print(f"detection: models {', '.join(MODELS[kind] for kind in kinds)}", flush=True)
+    cache = None
+    if args.cache:
+        cache = pathlib.Path(args.cache) / channel_key(args)
+        cache.mkdir(parents=True, exist_ok=True)
+        print(f"detection: capture cache {cache}", flush=True)
+
     start = time.time()
-    jobs = [(i, args.sigma, args.engines) for i in range(args.sectors)]
-    failures = {"fixed": 0, "float": 0}
-    iterations = {"fixed": 0, "float": 0}
-    done = 0
-    with multiprocessing.Pool(args.jobs) as pool:
-        for outcome in pool.imap_unordered(run_one, jobs):
-            done += 1
-            for name in failures:
-                failures[name] += not outcome[name]["ok"]
-                iterations[name] += outcome[name]["global_iters"]
-            if done % 10 == 0 or done == args.sectors:
-                print(f"detection: {done} sectors, failures fixed {failures['fixed']}, "
-                      f"float {failures['float']}, {time.time() - start:.0f} s", flush=True)
+    sets = {kind: detector_set(kind) for kind in kinds}
+    for dset in sets.values():
+        dset.reset()
+    results = {kind: {} for kind in kinds}
+    missed = []
+    pending = []
+    workers = max(args.jobs - 1, 1)
+    total = args.warmup + args.sectors
+    seeds = SEED_LIMIT * total
+    number = -args.warmup - 1
+    with multiprocessing.Pool(workers) as pool:
+        # Keep a few captures in flight, in seed order
+        ahead = collections.deque()
+        next_seed = 0
+        while number + 1 < args.sectors:
+            while len(ahead) < workers + 2 and next_seed < seeds:
+                job = (next_seed, args.pw50, args.snr, args.jitter, cache)
+                ahead.append(pool.apply_async(capture, (job,)))
+                next_seed += 1
+            if not ahead:
+                break
+            index, sector = ahead.popleft().get()
 
-    for name, label in (("fixed", "fixed-point"), ("float", "floating-point")):
-        print(f"detection: {label} sector failure rate {failures[name]}/{args.sectors}, "
-              f"mean global iterations {iterations[name] / args.sectors:.2f}")
-    if failures["fixed"] <= 2 * failures["float"]:
-        print("detection: target met (fixed-point failures at most twice floating-point)")
-        print("TEST PASSED")
-        return 0
-    print("detection: target missed")
-    print("TEST FAILED")
-    return 1
+            # Run the first passes in sector order, since each applies its sums to the running set
+            if sector["samples"].size == 0:
+                print(f"detection: seed {index} was not captured by the front end, "
+                      "taking the next", flush=True)
+                missed.append(index)
+                continue
+            number += 1
+            slot = number % SLOTS
+            for kind in kinds:
+                prediction = kind != "noprediction"
+                desc = descriptor(sector["zone"], sector["sm_tail"], 0, prediction)
+                llrs, applied = sets[kind].run_pass(sector["samples"], sector["erasures"],
+                                                    np.zeros(code.CODE_BITS), desc, slot)
+                if applied != prediction:
+                    print(f"detection: {MODELS[kind]}: sector {number} has sums_applied "
+                          f"{int(applied)}")
+                    print("TEST FAILED")
+                    return 1
+                if number < 0:
+                    continue
+
+                # Hand the later passes a copy, which holds the slot's pass set
+                dset = pickle.loads(pickle.dumps(sets[kind]))
+                pending.append(pool.apply_async(finish, ((kind, number, sector, llrs, dset,
+                                                          slot),)))
+
+            # Collect what has finished
+            done = [p for p in pending if p.ready()]
+            pending = [p for p in pending if not p.ready()]
+            for p in done:
+                r = p.get()
+                results[r["kind"]][r["index"]] = r
+            if number >= 0 and (number + 1) % 10 == 0:
+                print(f"detection: {number + 1} sectors captured, {time.time() - start:.0f} s, "
+                      + ", ".join(f"{kind} {sum(not r['ok'] for r in results[kind].values())} "
+                                  f"failed of {len(results[kind])}" for kind in kinds), flush=True)
+        for p in pending:
+            r = p.get()
+            results[r["kind"]][r["index"]] = r
+    elapsed = time.time() - start
+
+    # Report each model
+    failures = {}
+    for kind in kinds:
+        rows = results[kind]
+        failed = sorted(i for i, r in rows.items() if not r["ok"])
+        failures[kind] = len(failed)
+        iterations = np.mean([r["global_iters"] for r in rows.values()]) if rows else 0.0
+        print(f"detection: {MODELS[kind]}: {len(failed)} of {len(rows)} sectors failed, "
+              f"mean global iterations {iterations:.2f}, failed sectors {failed}")
+    print(f"detection: {len(missed)} seeds not captured by the front end and replaced")
+    print(f"detection: run time {elapsed:.0f} s with {args.jobs} processes")
+
+    # Decide against the requirement
+    if number + 1 < args.sectors or any(len(results[kind]) != args.sectors for kind in kinds):
+        print(f"detection: only {number + 1} of {args.sectors} sectors were captured in {seeds} "
+              "seeds, so the comparison is not decided")
+        print("TEST FAILED")
+        return 1
+    if "float" not in kinds:
+        print("detection: no floating-point figure in this run, so no verdict")
+        print("TEST FAILED")
+        return 1
+    limit = 2 * failures["float"]
+    print(f"detection: requirement: at most {limit} failed sectors in fixed point "
+          f"(twice the floating-point {failures['float']})")
+    verdict = True
+    for kind in kinds:
+        if kind == "float":
+            continue
+        met = failures[kind] <= limit
+        print(f"detection: {MODELS[kind]}: {failures[kind]} failed, target "
+              f"{'met' if met else 'missed'}")
+        # The requirement binds the detector with prediction only
+        if kind == "fixed":
+            verdict = met
+    if kinds == ["float"]:
+        print("detection: floating point alone sets the limit")
+    if "noprediction" in kinds:
+        print("detection: the figure without prediction is a measurement, not a requirement")
+    print("TEST PASSED" if verdict else "TEST FAILED")
+    return 0 if verdict else 1
 
 
 if __name__ == "__main__":
