@@ -6,6 +6,8 @@ import numpy as np
 
 from model import code
 
+EXT_MAX = 31.0
+
 
 @functools.lru_cache(maxsize=None)
 def layer_index():
@@ -37,9 +39,9 @@ def messages(min1, min2, first, sign, edge_sign, offset):
 def decode(chn, iter_local, offset):
     """Decode one sector from 36,864 real channel LLRs.
 
-    Returns the extrinsic LLRs (APP minus channel, unclipped), the 32,768
-    information decisions, the local iterations made and the convergence flag
-    computed from the final decisions.
+    Returns the extrinsic LLRs (APP minus channel, held to the write-back's
+    symmetric limit of 31), the 32,768 information decisions, the local
+    iterations made and the convergence flag computed from the final decisions.
     """
     chn = np.asarray(chn, dtype=np.float64).reshape(-1)
     app = chn.copy()
@@ -86,7 +88,7 @@ def decode(chn, iter_local, offset):
 
     decisions = (app < 0).astype(np.uint8)
     return {
-        "ext": app - chn,
+        "ext": np.clip(app - chn, -EXT_MAX, EXT_MAX),
         "info": decisions[:code.INFO_BITS],
         "local_iters": iterations,
         "converged": code.is_codeword(decisions),
