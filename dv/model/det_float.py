@@ -138,27 +138,39 @@ class DetectorSet:
         self.var = np.full(PATTERNS, max(desc["det_var_init"] / 16.0, self.VAR_FLOOR))
         self.tag = (desc["zone_id"], desc["epoch"])
 
-    def pass_set(self, desc):
-        levels = self.level.copy()
-        if not desc["det_level_adapt"]:
-            levels = target_levels(desc)
+    def source(self, desc):
+        # Keep the running set's values unmasked, as a slot copy holds them
         scale = desc["det_llr_scale"] / 8.0
-        if desc["det_np_enable"]:
-            return {"levels": levels, "c1": self.coef1.copy(), "c2": self.coef2.copy(),
-                    "bias": self.offset.copy(), "weight": scale / self.var,
-                    "logvar": scale * np.log(self.var)}
-        zero = np.zeros(PATTERNS)
-        return {"levels": levels, "c1": zero, "c2": zero, "bias": zero,
-                "weight": np.full(PATTERNS, 64 / 1024.0), "logvar": zero}
+        return {"levels": self.level.copy(), "c1": self.coef1.copy(), "c2": self.coef2.copy(),
+                "bias": self.offset.copy(), "weight": scale / self.var,
+                "logvar": scale * np.log(self.var)}
+
+    @staticmethod
+    def pass_set(source, desc):
+        """Mask a source set with the pass's own enables."""
+        used = dict(source)
+        if not desc["det_level_adapt"]:
+            used["levels"] = target_levels(desc)
+        if not desc["det_np_enable"]:
+            zero = np.zeros(PATTERNS)
+            used.update({"c1": zero, "c2": zero, "bias": zero,
+                         "weight": np.full(PATTERNS, 64 / 1024.0), "logvar": zero})
+        return used
 
     def run_pass(self, samples, erasures, prior, desc, slot, cancel=False):
-        """One pass over a slot; returns the channel LLRs and whether sums were applied."""
+        """One pass over a slot; returns the channel LLRs and whether sums were applied.
+
+        A cancelled pass still reloads a stale set, as the detector does in the
+        clock after the start, and returns no LLRs.
+        """
         first = desc["global_iter"] == 0
         if first:
             if self.tag != (desc["zone_id"], desc["epoch"]):
                 self.reload(desc)
-            self.copies[slot] = self.pass_set(desc)
-        used = self.copies[slot]
+            self.copies[slot] = self.source(desc)
+        if cancel:
+            return None, False
+        used = self.pass_set(self.copies[slot], desc)
 
         y = np.asarray(samples, dtype=np.float64)
         er = np.asarray(erasures, dtype=bool)
@@ -170,10 +182,10 @@ class DetectorSet:
                               self.REL_MAX)
         llrs = np.clip(total - lam, -self.LLR_MAX, self.LLR_MAX)
 
-        gather = first and (desc["det_np_enable"] or desc["det_level_adapt"])
-        if gather and not cancel:
+        gather = first and bool(desc["det_np_enable"] or desc["det_level_adapt"])
+        if gather:
             self.update(y, er, hard, used, desc)
-        return llrs, bool(gather and not cancel)
+        return llrs, gather
 
     def update(self, y, er, hard, used, desc):
         # Pick the bits of every segment whose three samples are unerased
