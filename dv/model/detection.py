@@ -32,7 +32,7 @@ ROOT = HERE.parent
 
 # Operating point
 PW50 = 2.5
-SNR_DB = 18.5
+SNR_DB = 18.0
 JITTER = 0.08
 PREAMBLE = 512
 MARKS = (0xA5C3F00D, 0x3C5A0FF1, 32)
