@@ -181,41 +181,215 @@ test makes the write FIFO run dry mid-sector.
 Detection target
 ----------------
 
-The detection target compares the fixed-point detector and decoder with the
-floating-point model of the same algorithm over the same 200 sectors. Each
-sector is random host data, encoded, mapped through the target (8, 16, 8)
-with white Gaussian noise of 6.75 sample steps RMS added to the equalizer
-output, and rounded to the 7-bit sample range. The front end is not in this
-loop, so the run measures the back end's arithmetic alone. Both models run 16
-engines, 4 local and 4 global iterations with offset 1. A sector fails when
-its decoded data differ from the host words. The target is met when the
-fixed-point failures are at most twice the floating-point failures.
+The detection target compares the fixed-point detector and decoder with a
+floating-point model of the same algorithm over the same 200 sectors. The
+fixed point is the bit-exact pair ``det_model.DetectorSet`` and
+``ldpc_model.decode``. The floating point is ``det_float.DetectorSet`` and
+``ldpc_float.decode``, written from :doc:`detector` and :doc:`decoder`. With
+the fixed release's tables and no limits its trellis gives the same LLRs as
+the floating-point mode of the earlier ``det_pass``, and without the extrinsic
+limit its decoder gives the same values as ``ldpc_model.decode`` with
+``fixed=False``.
 
-You run it with ``python3 dv/model/detection.py``. The CI test
-``detection_small`` runs the first 8 of the same sectors.
+Channel
+~~~~~~~
 
-.. list-table:: Detection run, 200 sectors
+Every sector is random host data, encoded and laid out by
+``code.sector_bits`` and written onto a Lorentzian channel by
+``det_channel.py``. Each transition is moved by a Gaussian offset, and
+electronic noise in the bit bandwidth is added as ``waveform.py`` adds it. The
+waveform is then read by the closed-loop front-end model of the large build
+(``frontend.run``: front end, DFE, equalizer with its LMS loop, gain and
+timing loops and read sequencer) with the zone values of the top-level test,
+and the slot receives the capture beats of the read sequencer. The detector
+therefore sees the equalizer's colored noise (a correlation of about -0.6
+between neighbouring samples) and the jitter noise, whose variance follows the
+transitions.
+
+.. list-table:: Operating point
    :header-rows: 1
 
-   * - Model
+   * - Setting
+     - Value
+   * - Density
+     - PW50/T 2.5
+   * - Electronic noise
+     - 18 dB, isolated-transition peak over RMS noise in the bit bandwidth
+   * - Transition jitter
+     - 0.08 bit RMS
+   * - Target and equalizer
+     - (8, 0, -8), the top-level test's initial taps, LMS on
+   * - Preamble, sync marks
+     - 512 bits, marks ``0xA5C3F00D`` and ``0x3C5A0FF1`` of 32 bits,
+       ``sync_tol`` 6
+   * - Engines
+     - 16 (large build)
+
+At this noise the slicer of the front end errs too often for a 16-bit mark
+at ``sync_tol`` 2, so the longest preamble and longer marks are used. The
+detection target measures the back end, and a sector that the front end does
+not capture would fail in every model alike. A seed whose sector is not
+captured is therefore replaced by the next seed, and the run prints how many
+were replaced.
+
+Back end
+~~~~~~~~
+
+Each model runs its own running set through the sectors in order, as the
+detector does. A sector's first pass takes the running set and applies its
+sums after the pass, and its later passes use the slot copy of that first
+pass. The detector pass and the decoder run then alternate until the decoder
+converges or the sector has had ``iter_global`` passes. A sector fails when
+its 32,768 decided information bits after its last decoder run differ from
+the written bits.
+
+.. list-table:: Zone values of the back end
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``iter_local``, ``iter_global``, ``ldpc_offset``
+     - 4, 6, 1
+   * - ``det_np_enable``, ``det_level_adapt``
+     - 1, 1
+   * - ``det_level``
+     - the levels of the target
+   * - ``det_var_init``
+     - 400 (25 square sample steps)
+   * - ``det_mu_coef``, ``det_mu_level``, ``det_mu_var``
+     - 2, 6, 11
+   * - ``det_llr_scale``
+     - 8 (one LLR step per half natural-log unit)
+
+Four local iterations are what the throughput budget allows for every sector,
+and six global iterations are the most that the buffer carries for one
+sector. The shifts were set from the expected statistics, before any
+detection run: with about 1,150 bits per pattern in a sector, one sector's
+sums move the predictor coefficients about a fifth of the way to their
+optimum, the biases about once the mean error (a shift of 1 would make this
+step unstable), the levels about a quarter and the variances about half.
+
+The running set starts from the zone values, with every coefficient zero, so
+the first sectors are detected without prediction. Ten sectors ahead of the
+200 only train the running set (first pass only) and are not counted. Every
+model sees the same ten.
+
+Floating-point model
+~~~~~~~~~~~~~~~~~~~~
+
+The floating-point model drops the quantization and keeps the limits that
+shape the algorithm's output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kept
+     - Dropped
+   * - reliability cap of 63, channel-LLR clip at 31, extrinsic-LLR clip at
+       31, decoder offset, variance floor of one square sample step, the
+       schedules, windows, postamble rule and termination rules
+     - integer levels, coefficients, biases, inverse variances and
+       log-variances of the pass set, every rounding shift, the prediction
+       error clip, the branch-metric limit, the running set's limits and
+       fraction widths, the 4-bit check-message magnitude
+
+Results
+~~~~~~~
+
+You run the three measurements with ``make detection``,
+``make detection-float`` and ``make detection-noprediction``. Each prints the
+operating point, every failed sector and the requirement's limit, and takes
+``DETECTION_JOBS`` processes (3 by default). Captured sectors are kept in
+``build/detection`` under a key of the operating point and the front-end
+model sources, so that the three targets read the same samples. Without
+prediction the descriptor has ``det_np_enable`` and ``det_level_adapt`` at 0,
+which is the fixed detector of the target's levels, and the same ten sectors
+still lead in.
+
+.. list-table:: Detection runs, 200 sectors at 18 dB
+   :header-rows: 1
+
+   * - Make target
+     - Model
      - Failed sectors
      - Mean global iterations
-   * - fixed point
-     - 3
-     - 3.56
-   * - floating point
-     - 23
-     - 3.12
+     - Run time
+   * - ``make detection``
+     - fixed point
+     - 43
+     - 4.76
+     - 466 s, both models
+   * - ``make detection``, ``make detection-float``
+     - floating point
+     - 4
+     - 3.44
+     - 778 s alone, with the captures
+   * - ``make detection-noprediction``
+     - fixed point without prediction
+     - 200
+     - 6.00
+     - 940 s with 2 processes, with floating point
 
-The target is met. Note that the floating-point model fails more often than
-the fixed-point one. The detector's metric is scaled for a noise variance of
-8 (``(n0 * n0) >> 4``), which is well below the variance at this operating
-point, so its reliabilities are too large. The fixed-point model clips them
-(reliabilities at 63, channel LLRs at 31, check messages at 15), and the
-floating-point model, which clips nothing, passes them on at full size. The
-comparison therefore bounds the loss of the fixed-point arithmetic against
-the same algorithm, and says nothing about the loss against a detector whose
-metric is matched to the noise.
+The run times are on a shared machine with 3 processes unless the table says
+otherwise. The first
+``make detection-float`` also read the sectors through the front end (238
+seeds, 28 of them replaced). The other runs took the captures from
+``build/detection``.
+
+The requirement allows at most 8 failed sectors (twice the floating-point 4),
+so the fixed point misses the target by a wide margin. Without prediction
+every sector fails after six global iterations, because the fixed inverse
+variance of 64/1024 suits a noise variance of 16 square steps, and the noise
+that reaches the detector has a variance of about 42 (measured on six of the
+captured sectors). The figure without prediction is a measurement,
+and the requirement binds only the detector with prediction.
+
+The operating point was first 18.5 dB, where ``make detection`` measured no
+failed sector in either model (mean global iterations 2.33 fixed and 1.95
+floating), so the noise was raised to 18 dB for a measurable floating-point
+rate. Note that the extrinsic-LLR limit matters to the floating-point model.
+Before it was kept, ``make detection-float`` at 18.5 dB failed 4 sectors with
+2.77 mean global iterations, because unlimited extrinsic values from the
+decoder outweigh the channel evidence in the next detector pass.
+
+Why the fixed point loses
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The loss is in the detector, not the decoder. This was diagnosed once, by a
+script outside the project, on ten sectors outside the 200 after ten training
+sectors of their own. The
+floating-point detector with the fixed-point decoder fails as often as the
+floating-point pair, and the fixed-point detector with the floating-point
+decoder as often as the fixed-point pair. The fixed-point detector's first
+passes also make more wrong hard decisions.
+
+Putting the quantization of the pass set into the floating-point detector one
+step at a time shows where the loss comes from:
+
+* The levels and biases of the pass set are whole sample steps, taken from
+  the running set by a right shift, which rounds down. This is the largest
+  single loss. The running levels and offsets settle about half a step high
+  to make up for the rounding, and a pattern whose mean lies between two
+  steps still gets a bias up to half a step away from it.
+* The sample term ``(e * e * ivar) >> 10`` is a whole number of LLR steps,
+  and the prediction is rounded to a whole sample step. Together they add
+  about as much again.
+* The integer inverse variances and log-variances add a little, and the
+  predictor coefficients' 1/32 steps add nothing that the run can see.
+
+Doubling ``det_llr_scale`` to 16 reduces the wrong decisions of the first
+pass but not the failed sectors, because the reliability cap, the LLR clip
+and the decoder offset then stand for half as many natural-log units. A
+pass set with fractional levels and biases (rounded, not rounded down) and a
+finer sample term are the changes that this diagnosis points to.
+
+The CI test ``detection_small`` runs 6 sectors after 2 training sectors at
+20 dB, so that it shows within two minutes that the measurement runs and
+decides. Its figures are not the target's. It fails, and is listed as a known
+issue, because the fixed point fails the first of its sectors and the floating
+point none. Both models fail early sectors at 18 dB too (sector 0 in both, and
+sectors 1, 2, 4 and 5 in fixed point), so the fixed-point running set also
+needs more sectors to train.
 
 Tests
 -----
@@ -236,7 +410,7 @@ Tests
        iterations
      - scalar detector and decoder
    * - ``detection_small``
-     - detection target on 8 sectors
+     - detection target on 6 sectors at 20 dB
      - floating-point model
    * - ``ldpc``
      - ``dsg_ldpc`` against ``ldpc_vectors.py`` (cases above)
