@@ -132,6 +132,16 @@ def capture(job):
     return index, sector
 
 
+def noise_moments(sector):
+    """Variance and neighbour correlation of the samples less the written bits' levels."""
+    zone = sector["zone"]
+    written = code.encode(code.info_bits(sector["words"]))
+    clean = det_model.det_bits_to_samples(written, (zone["g0"], zone["g1"], zone["g2"]),
+                                          sector["sm_tail"])
+    noise = sector["samples"] - clean
+    return float(noise.var()), float(np.corrcoef(noise[:-1], noise[1:])[0, 1])
+
+
 # Back end
 
 
@@ -190,6 +200,7 @@ def main():
         dset.reset()
     results = {kind: {} for kind in kinds}
     missed = []
+    noise = []
     pending = []
     workers = max(args.jobs - 1, 1)
     total = args.warmup + args.sectors
@@ -216,6 +227,8 @@ def main():
                 continue
             number += 1
             slot = number % SLOTS
+            if number >= 0:
+                noise.append(noise_moments(sector))
             for kind in kinds:
                 prediction = kind != "noprediction"
                 desc = descriptor(sector["zone"], sector["sm_tail"], 0, prediction)
@@ -259,6 +272,10 @@ def main():
         print(f"detection: {MODELS[kind]}: {len(failed)} of {len(rows)} sectors failed, "
               f"mean global iterations {iterations:.2f}, failed sectors {failed}")
     print(f"detection: {len(missed)} seeds not captured by the front end and replaced")
+    if noise:
+        variance, correlation = np.mean(noise, axis=0)
+        print(f"detection: noise at the detector (samples less the target's levels): variance "
+              f"{variance:.1f} square steps, correlation of neighbours {correlation:.2f}")
     print(f"detection: run time {elapsed:.0f} s with {args.jobs} processes")
 
     # Decide against the requirement
