@@ -202,9 +202,11 @@ waveform is then read by the closed-loop front-end model of the large build
 (``frontend.run``: front end, DFE, equalizer with its LMS loop, gain and
 timing loops and read sequencer) with the zone values of the top-level test,
 and the slot receives the capture beats of the read sequencer. The detector
-therefore sees the equalizer's colored noise (a correlation of about -0.6
-between neighbouring samples) and the jitter noise, whose variance follows the
-transitions.
+therefore sees the equalizer's colored noise and the jitter noise, whose
+variance follows the transitions. Over the 200 sectors, ``make
+detection-float`` measures a variance of 42.5 square sample steps and a
+correlation of -0.60 between neighbouring samples for the samples less the
+target's levels of the written bits.
 
 .. list-table:: Operating point
    :header-rows: 1
@@ -323,7 +325,7 @@ still lead in.
      - floating point
      - 4
      - 3.44
-     - 778 s alone, with the captures
+     - 167 s alone, 778 s with the captures
    * - ``make detection-noprediction``
      - fixed point without prediction
      - 200
@@ -340,8 +342,7 @@ The requirement allows at most 8 failed sectors (twice the floating-point 4),
 so the fixed point misses the target by a wide margin. Without prediction
 every sector fails after six global iterations, because the fixed inverse
 variance of 64/1024 suits a noise variance of 16 square steps, and the noise
-that reaches the detector has a variance of about 42 (measured on six of the
-captured sectors). The figure without prediction is a measurement,
+that reaches the detector has a variance of 42.5. The figure without prediction is a measurement,
 and the requirement binds only the detector with prediction.
 
 The operating point was first 18.5 dB, where ``make detection`` measured no
