@@ -191,7 +191,7 @@ module dsg_acq_bench
           int index;
           index = expected_data + seen_beats * L + l;
           if (index < 0 || index >= stream_len
-              || cap_sample[l] != {stream_era[index], stream_sample[index]}) begin
+              || cap_sample[l] !== {stream_era[index], stream_sample[index]}) begin
             beat_errors++;
           end
         end
