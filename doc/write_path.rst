@@ -124,7 +124,9 @@ even if the next write gate rises first. The next sector therefore begins
 with the word after that ``TLAST``, and it runs dry in turn if the port needs
 its first data word before that word arrives. If the gate rises before any
 word of its sector has arrived, the sector runs dry at word 0, and the words
-that arrive later are discarded up to their ``TLAST``.
+that arrive later are discarded up to their ``TLAST``. The write path counts
+up to 15 sectors that are still to be discarded, so no more than 15 sectors
+may end before the rest of their words has arrived.
 
 Timing
 ------

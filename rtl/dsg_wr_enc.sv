@@ -29,6 +29,7 @@ module dsg_wr_enc
   localparam int unsigned SHIFT_IDX_W = $clog2(CIRC);
   localparam int unsigned HALF_ROWS = BLOCK_ROWS / 2;
   localparam int unsigned PAR_STEP_W = $clog2(BLOCK_ROWS + 1);
+  localparam int unsigned DISCARD_W = 4;
   localparam logic [31:0] CRC_POLY = 32'hEDB88320;
   localparam logic [15:0] LFSR_SEED = 16'hACE1;
 
@@ -71,15 +72,20 @@ module dsg_wr_enc
 
   // Intake state
   logic                                 active;
-  logic                                 discard;
-  logic                                 tlast_seen;
+  logic    [ DISCARD_W-1:0]             discard_count;
+  logic                                 discarding;
+  logic                                 discard_add;
+  logic                                 discard_done;
+  logic                                 words_closed;
+  logic                                 take_last;
+  logic                                 take_final;
   logic    [WORD_IDX_W-1:0]             in_count;
   logic                                 crc_pending;
   logic    [          31:0]             crc;
   logic    [          15:0]             lfsr;
 
   // Word buffer toward the port
-  logic    [    AXIS_W-1:0]             buffer       [ BUF_DEPTH];
+  logic    [    AXIS_W-1:0]             buffer        [ BUF_DEPTH];
   logic    [ BUF_IDX_W-1:0]             buf_head;
   logic    [ BUF_IDX_W-1:0]             buf_tail;
   logic    [   BUF_IDX_W:0]             buf_count;
@@ -105,7 +111,7 @@ module dsg_wr_enc
   logic                                 use_high;
   int                                   shift_low;
   int                                   shift_high;
-  column_t                              accum        [BLOCK_ROWS];
+  column_t                              accum         [BLOCK_ROWS];
   column_t                              parity_first;
   logic    [PAR_STEP_W-1:0]             par_step;
   logic                                 parity_ready;
@@ -126,21 +132,37 @@ module dsg_wr_enc
   assign host_word = in_data[AXIS_W-1:0];
   assign host_last = in_data[AXIS_W];
 
-  // Take host words while the sector needs them, or drop them while discarding
-  assign pop_word = active && !crc_pending && !short_sector && (in_count < WORD_IDX_W'(HOST_WORDS))
+  // Drop the words of older sectors first, then take this sector's words
+  assign discarding = discard_count != '0;
+  assign pop_word = active && !discarding && !crc_pending && !short_sector
+                  && (in_count < WORD_IDX_W'(HOST_WORDS))
                   && (buf_count < (BUF_IDX_W + 1)'(BUF_DEPTH - 1));
-  assign in_ready = pop_word || (discard && !active);
+  assign in_ready = pop_word || discarding;
 
   assign crc_next = crc_word(crc, host_word);
   assign push_word = crc_pending ? ~crc : host_word;
   assign scrambled = scramble_word(lfsr, push_word);
   assign buf_push = (pop_word && in_valid) || crc_pending;
 
+  // Queue a discard for each sector whose words stop short of its TLAST
+  assign take_last = pop_word && in_valid && host_last;
+  assign take_final = pop_word && in_valid && (in_count == WORD_IDX_W'(HOST_WORDS - 1));
+  assign discard_add = (take_final && !host_last)
+                     || (abandon && !words_closed && !take_last && !take_final);
+  assign discard_done = discarding && in_valid && host_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discard_count <= '0;
+    end else begin
+      discard_count <= discard_count + DISCARD_W'(discard_add) - DISCARD_W'(discard_done);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active       <= 1'b0;
-      discard      <= 1'b0;
-      tlast_seen   <= 1'b0;
+      words_closed <= 1'b0;
       in_count     <= '0;
       crc_pending  <= 1'b0;
       crc          <= '1;
@@ -149,7 +171,7 @@ module dsg_wr_enc
       bad_last     <= 1'b0;
     end else if (start) begin
       active       <= 1'b1;
-      tlast_seen   <= 1'b0;
+      words_closed <= 1'b0;
       in_count     <= '0;
       crc_pending  <= 1'b0;
       crc          <= '1;
@@ -157,11 +179,6 @@ module dsg_wr_enc
       short_sector <= 1'b0;
       bad_last     <= 1'b0;
     end else begin
-      // Drop words up to the next TLAST
-      if (discard && !active && in_valid && host_last) begin
-        discard <= 1'b0;
-      end
-
       // Scramble and count each taken word
       if (buf_push) begin
         lfsr <= scrambled[47:32];
@@ -169,8 +186,8 @@ module dsg_wr_enc
       if (pop_word && in_valid) begin
         crc      <= crc_next;
         in_count <= in_count + 1'b1;
-        if (host_last) begin
-          tlast_seen <= 1'b1;
+        if (host_last || in_count == WORD_IDX_W'(HOST_WORDS - 1)) begin
+          words_closed <= 1'b1;
         end
         if (host_last && in_count < WORD_IDX_W'(HOST_WORDS - 1)) begin
           short_sector <= 1'b1;
@@ -180,7 +197,6 @@ module dsg_wr_enc
           crc_pending <= 1'b1;
           if (!host_last) begin
             bad_last <= 1'b1;
-            discard  <= 1'b1;
           end
         end
       end
@@ -192,11 +208,9 @@ module dsg_wr_enc
 
       // Give up the sector when the port stops taking it
       if (abandon) begin
-        active      <= 1'b0;
-        crc_pending <= 1'b0;
-        if (!tlast_seen && !short_sector && !(pop_word && in_valid && host_last)) begin
-          discard <= 1'b1;
-        end
+        active       <= 1'b0;
+        crc_pending  <= 1'b0;
+        words_closed <= 1'b1;
       end
     end
   end
@@ -391,6 +405,10 @@ module dsg_wr_enc
   assign last_row_check = accum[BLOCK_ROWS-1] ^ accum[BLOCK_ROWS-2] ^ rotate(
       parity_first, SHIFT_IDX_W'(CODE_OUTER_SHIFT)
   );
+
+  discard_count_never_wraps :
+  assert property (@(posedge clk) disable iff (!rst_n) discard_add && !discard_done |->
+    discard_count != '1);
 
   buffer_never_overflows :
   assert property (@(posedge clk) disable iff (!rst_n) buf_count <= (BUF_IDX_W + 1)'(BUF_DEPTH));
