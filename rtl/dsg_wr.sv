@@ -103,6 +103,9 @@ module dsg_wr
   );
 
   // Frame and drive the sector
+  logic    frame_status_valid;
+  status_t frame_status;
+
   dsg_wr_frame #(
       .CFG     (CFG),
       .status_t(status_t)
@@ -124,13 +127,39 @@ module dsg_wr
       .wd_nrz      (wd_nrz),
       .wd_precomp  (wd_precomp),
       .idle        (idle),
-      .status_valid(status_valid),
-      .status      (status)
+      .status_valid(frame_status_valid),
+      .status      (frame_status)
   );
+
+  // Hold a status until the crossing leaves reset
+  // The write path leaves reset a few clocks before the status crossing does, and a gate
+  // refused in those clocks must still be reported.
+  logic    status_held;
+  status_t held_status;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_held <= 1'b0;
+      held_status <= '0;
+    end else if (!chan_xing_rst_n) begin
+      if (frame_status_valid) begin
+        status_held <= 1'b1;
+        held_status <= frame_status;
+      end
+    end else begin
+      status_held <= 1'b0;
+    end
+  end
+
+  assign status_valid = chan_xing_rst_n && (frame_status_valid || status_held);
+  assign status = status_held ? held_status : frame_status;
 
 `ifndef SYNTHESIS
   stream_held_in_reset :
   assert property (@(posedge host_clk) !host_xing_rst_n |-> !s_axis_tready);
+
+  one_status_held :
+  assert property (@(posedge clk) disable iff (!rst_n) status_held |-> !frame_status_valid);
 `endif
 
 endmodule
