@@ -272,6 +272,7 @@ module tb_wr;
     logic [31:0] setup_sm1;
     logic [31:0] setup_sm2;
     logic [3:0] pc[8];
+    int early_count;
 
     if (!$value$plusargs("vec=%s", vec)) begin
       $display("tb_wr: +vec=<dir> missing");
@@ -419,6 +420,61 @@ module tb_wr;
     // Host reset alone, then a sector
     apply_resets(1'b0, 1'b1, 10);
     normal_sector(13, 0);
+
+    // A gate refused before the status crossing leaves reset is still reported
+    set.valid <= 1'b0;
+    rst_n <= 1'b0;
+    chan_xing_rst_n <= 1'b0;
+    host_xing_rst_n <= 1'b0;
+    repeat (10) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    early_count = status_count;
+    write_gate <= 1'b1;
+    repeat (8) @(posedge clk);
+    write_gate <= 1'b0;
+    repeat (4) @(posedge clk);
+    if (status_count != early_count) begin
+      $display("tb_wr: status sent while the crossing is in reset");
+      errors++;
+    end
+    chan_xing_rst_n <= 1'b1;
+    @(posedge host_clk);
+    host_xing_rst_n <= 1'b1;
+    repeat (8) @(posedge clk);
+    if (status_count != early_count + 1) begin
+      $display("tb_wr: gate before the crossing release gave %0d statuses, expected 1",
+               status_count - early_count);
+      errors++;
+    end
+    expect_status(
+        "gate before the crossing release",
+        '{done: 1'b0, underrun: 1'b0, gate_drop: 1'b0, bad_last: 1'b0, refused: 1'b1});
+    set.valid <= 1'b1;
+    normal_sector(0, 0);
+
+    // The next gate rises while the rest of an underrun sector is discarded
+    load_sector(2);
+    send(0, 300, HOST_WORDS - 1, 0);
+    repeat (40) @(posedge host_clk);
+    write_sector(0);
+    wait_sent();
+    check_sector("underrun before the overlap", 0, 0);
+    fork
+      write_sector(0);
+      begin
+        repeat (4) @(posedge clk);
+        send(300, HOST_WORDS - 300, HOST_WORDS - 1, 0);
+        wait_sent();
+        send(0, HOST_WORDS, HOST_WORDS - 1, 0);
+        wait_sent();
+      end
+    join
+    check_sector("sector during the discard", 0, 0);
+    expect_status(
+        "sector during the discard",
+        '{done: 1'b1, underrun: 1'b1, gate_drop: 1'b0, bad_last: 1'b0, refused: 1'b0});
+    normal_sector(3, 0);
 
     if (errors == 0) begin
       $display("TEST PASSED");
