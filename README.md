@@ -62,8 +62,12 @@ the tests that run the feature (see `dv/tests.list`).
 - Four-slot buffer with separate sample and LLR owners, twelve result entries,
   a scheduler that grants first passes ahead of later ones, global iteration
   and reclaim (`sbuf`, `sbuf_small`).
-- Sixteen windowed soft-output detector engines with staggered starts
-  (`det`, `det_small`, bit for bit against the model).
+- Sixteen windowed soft-output detector engines with staggered starts,
+  data-dependent second-order noise prediction per 5-bit branch pattern and
+  eight adaptive reference levels, from a running set that adapts after each
+  sector's first pass, is tagged with its zone and epoch and keeps a copy per
+  slot for later passes (`det`, `det_small`, bit for bit against the model;
+  `top_loop_21db`, `top_loop_21db_small` decode at 21 dB through `dsg_top`).
 - Layered offset min-sum LDPC decoder over the generated quasi-cyclic code with
   early termination and a full syndrome at write-back (`ldpc`, bit for bit;
   `code_gen` checks weights and girth).
@@ -73,34 +77,55 @@ the tests that run the feature (see `dv/tests.list`).
   precompensation, with underrun, TLAST and gate errors (`wr`, `wr_small`).
 - Whole block: sectors decoded end to end through `dsg_top` (`top_loop`,
   `top_loop_small`, `top_loop_slow`) and written then read back (`loopback`,
-  `loopback_small`, `loopback_slow_host`).
+  `loopback_small`, `loopback_slow_host`, and `zones`, `zones_small` in three
+  zones at 112.5, 225 and 450 MHz).
+- Throughput at the top zone through `dsg_top`: back-to-back sectors, one
+  sector of six global iterations among easy neighbours, a buffer full of
+  sectors that exhaust their iterations, and read-stream backpressure
+  (`throughput`, `throughput_small`, and `make throughput` in full).
+- The requirement's corner cases through `dsg_top` in closed loop: the three
+  thermal asperities, one on SM1 (`top_asperity`), the 0.125, 0.375 and 0.25
+  tone sequence and a runaway defect (`top_corner`), a missed SM1, a sync
+  timeout and MR asymmetry (`top_sync`), a zone swap between back-to-back
+  reads and writes (`top_zone_swap`, `zone_swap`) and the zone range
+  (`top_zone_inner`, `top_zone_middle`), each on both builds where it applies.
+- Each reset alone in mid-traffic on both streams, with an access in the first
+  cycle after each (`reset`, `reset_small`, `write_dry`, `reset_first_write`,
+  `write_dry_overlap`).
 - Proofs with SymbiYosys (`make formal`, chapter `doc/formal.rst`) and a
   mutant table of deliberate test bugs (`make mutants`, `dv/mutants/`). A
   mutant that changes no output of its unit is proved equal to the original
   with eqy and listed in `dv/mutants/equivalent.list`.
 
-Noise prediction, adaptive reference levels and the detector's statistics are
-not built yet; the detector runs with fixed levels from the zone target.
-
 ## Measured results
+
+Each figure names the make target that measured it. The synthesis rows come
+from the `dsg_top` step of `make synth`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Detector pass, large build | at most 2,470 clocks | 2,431 clocks | `make test` (`det`) |
-| Detector pass, small build | not stated separately | 4,727 clocks | `make test` (`det_small`) |
+| Detector pass, large build | at most 2,470 clocks | 2,439 clocks | `make test` (`det`) |
+| Detector pass, small build | not stated separately | 4,735 clocks | `make test` (`det_small`) |
 | Decoder iteration | at most 650 clocks | 590 clocks (one bank stall) | `make test` (`ldpc`) |
 | Decoder run of 4 iterations | at most 2,890 clocks | 2,656 clocks | `make test` (`ldpc`) |
-| Sector failure rate, fixed point over floating point, 200 sectors | no worse than twice | 3 of 200 against 23 of 200 | `make detection` |
-| Acquisition within 200 bits, PW50/T 2.5, 21 dB, +/-6 dB, 32 phases | every point | 27 of 32 points; worst lock 216 bits | `make acquisition` |
-| Equalizer MSE over the Wiener optimum, PW50/T 2.0, 25 dB | within 0.5 dB | 0.84 dB large, 0.67 dB small | `make equalization` |
+THROUGHPUT_ROWS
+| Failed sectors of 200, fixed point with prediction, PW50/T 2.5, 18 dB, jitter | no more than twice floating point (8) | 43 (missed) | `make detection` |
+| Failed sectors of the same 200, floating point | reference | 4 | `make detection-float` |
+| Failed sectors of the same 200, fixed point without prediction | none stated | 200 | `make detection-noprediction` |
+| Acquisition within 200 bits, PW50/T 2.5, 21 dB, +/-6 dB, 32 phases | every point | 32 of 32, worst lock 192 bits (zone taps trained on another sector) | `make acquisition` |
+| Equalizer MSE over the Wiener optimum, PW50/T 2.0, 25 dB | within 0.5 dB | 0.23 dB large, 0.25 dB small (zone taps trained on another sector) | `make equalization` |
+| Large build at 450 MHz, slow corner, synthesis estimate | met | +65 ps (-193 ps with ideal clocks), 1,996,888 cells, 187 RAM macros | `make synth` |
+| Small build at 450 MHz, slow corner, synthesis estimate | met | +83 ps (-104 ps with ideal clocks), 1,174,320 cells, 158 RAM macros | `make synth` |
+| Layout of `dsg_wr` (large build), WC and BC corners | routed, no DRC, no negative slack | +402 ps setup (WC), +23 ps hold (BC), no router DRC, on an earlier `dsg_wr` | `make pnr` |
 
-| Large build at 450 MHz, slow corner, synthesis estimate | met | +9 ps slack, 1,049,103 cells, 187 RAM macros | `make synth` |
-| Small build at 450 MHz, slow corner, synthesis estimate | met | +15 ps slack, 668,420 cells, 158 RAM macros | `make synth` |
-| Layout of `dsg_wr` (large build), WC and BC corners | routed, no DRC, no negative slack | +402 ps setup (WC), +23 ps hold (BC), no router DRC | `make pnr` |
-
-The detection figure compares the fixed-point and floating-point models of the
-same algorithm, and the CI shows on a few sectors that the RTL equals the
-fixed-point model bit for bit (`det`, `ldpc`). Synthesis results are in
+The detection figures compare the fixed-point and floating-point models of
+the same algorithm on sectors read through the Lorentzian channel and the
+front-end model, and the CI shows on a few sectors that the RTL equals the
+fixed-point model bit for bit (`det`, `ldpc`). The fixed point misses the
+detection target, because the detector's pass set holds whole-step levels,
+biases and sample terms (`doc/verification_backend.rst`). The acquisition and
+equalization figures rest on zone taps trained on a separate sector
+(`doc/acquisition.rst`, `doc/equalizer.rst`). Synthesis results are in
 `doc/implementation.rst`.
 
 ## Known issues
@@ -123,6 +148,7 @@ make ci
 (synthesis elaboration of both builds, refusing latches, loops and bad
 drivers), `test` (every registered testbench under the simulator and under
 Verilator, on fixed seeds), `formal` (the SymbiYosys proofs) and `mutants`
-(the mutant table). `make synth`, `make detection`, `make acquisition` and
-`make equalization` run outside CI. The house tools behind these steps are
+(the mutant table). `make synth`, `make pnr`, `make detection`,
+`make detection-float`, `make detection-noprediction`, `make throughput`,
+`make acquisition` and `make equalization` run outside CI. The house tools behind these steps are
 described in `tools/README.rst`.
