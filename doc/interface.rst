@@ -881,6 +881,8 @@ iterations therefore fit in T = 4,608 clocks, and back-to-back sectors never
 stall. A sector that takes six global iterations among neighbours that
 converge in one pass with four local iterations finishes about 10 T after its
 capture, and its result entry frees only after its record has streamed. Twelve
-result entries and four slots (six and three in the small build) cover that
-case. The measured figures and the replayed schedule are in :doc:`buffer`,
+result entries and four slots cover that case in the large build. The small
+build's six entries and three slots cover a sector of four global iterations
+among such neighbours; with five or six, one or two neighbours find no entry
+and end with ``END_NO_SLOT``. The measured figures and the replayed schedule are in :doc:`buffer`,
 :doc:`detector` and :doc:`decoder`.

@@ -108,7 +108,9 @@ from the `dsg_top` step of `make synth`.
 | Detector pass, small build | not stated separately | 4,735 clocks | `make test` (`det_small`) |
 | Decoder iteration | at most 650 clocks | 590 clocks (one bank stall) | `make test` (`ldpc`) |
 | Decoder run of 4 iterations | at most 2,890 clocks | 2,656 clocks | `make test` (`ldpc`) |
-THROUGHPUT_ROWS
+| Back-to-back sectors at the top zone, large build, host 450 and 125 MHz | never stall | gate period 4,679 clocks, records every 4,679 (4,676 to 4,681 at 125 MHz), worst latency 4,377 and 7,048 clocks, none dropped | `make throughput` |
+| One sector of six global iterations among one-pass neighbours, large build | no neighbour dropped | 6 iterations, 56 of 56 records with data, record 7.3 T (7.9 T at 125 MHz) after its last sample, backlog drained in 1.8 T (24.1 T) | `make throughput` |
+| The same in the small build (three slots, six entries) | not stated | 4 iterations keep every neighbour; with 5 one neighbour and with 6 two end without a slot | `make throughput` |
 | Failed sectors of 200, fixed point with prediction, PW50/T 2.5, 18 dB, jitter | no more than twice floating point (8) | 43 (missed) | `make detection` |
 | Failed sectors of the same 200, floating point | reference | 4 | `make detection-float` |
 | Failed sectors of the same 200, fixed point without prediction | none stated | 200 | `make detection-noprediction` |
@@ -150,5 +152,5 @@ drivers), `test` (every registered testbench under the simulator and under
 Verilator, on fixed seeds), `formal` (the SymbiYosys proofs) and `mutants`
 (the mutant table). `make synth`, `make pnr`, `make detection`,
 `make detection-float`, `make detection-noprediction`, `make throughput`,
-`make acquisition` and `make equalization` run outside CI. The house tools behind these steps are
-described in `tools/README.rst`.
+`make acquisition` and `make equalization` run outside CI. The house tools
+behind these steps are described in `tools/README.rst`.
