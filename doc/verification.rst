@@ -429,13 +429,13 @@ and buffer chapters, where they are computed from the budgets.
      - 4,679 and 4,679
      - 4,676 and 4,681
      - 9,348 and 9,348
-     - 9,346 and 9,350
+     - 9,346 and 9,351
      - the sector period, with no sector dropped or stalled
    * - Worst latency of a sector that converges in one pass (clocks)
-     - 4,369
-     - 7,040
-     - 6,665
-     - 9,336
+     - 4,377
+     - 7,048
+     - 6,673
+     - 9,345
      - steady from sector to sector
    * - Global iterations of the hard sector
      - 6
@@ -446,24 +446,24 @@ and buffer chapters, where they are computed from the budgets.
    * - Latency of the hard sector
      - 7.3 T
      - 7.9 T
-     - 5.8 T
-     - 6.1 T
+     - 6.6 T
+     - 6.8 T
      - done about 10 T after capture
    * - Records with data and with ``END_NO_SLOT`` in ``hard``
      - 56 and 0
      - 56 and 0
-     - 29 and 1
+     - 28 and 2
      - 28 and 2
      - every sector decoded
    * - Backlog drain after the hard record
      - 1.8 T
      - 24.1 T
      - 0.6 T
-     - 2.0 T
+     - 3.3 T
      - about 3 T (450 MHz) and 40 T (125 MHz)
 
 The hard sector is done sooner than the budgets predict, because a detector
-pass and a decoder run of four local iterations take 2,431 and 2,656 clocks
+pass and a decoder run of four local iterations take 2,439 and 2,656 clocks
 in the unit testbenches against budgets of 2,470 and 2,890, and its
 neighbours converge in one local iteration. Its backlog is therefore about
 seven records instead of ten, and it drains at the rate the buffer chapter
@@ -471,17 +471,17 @@ gives.
 
 In the small build the hard sector also gets six global iterations, and its
 three slots are enough, since no sector is reclaimed. The six result entries
-are not. The hard sector and the five sectors after it hold every entry, so
-the sixth sector after it ends with ``END_NO_SLOT`` (and the seventh too at
-a 125 MHz host clock). This follows the buffer chapter's rules but not the
-interface chapter's statement that six entries and three slots cover the
-case, and it is listed in ``dv/known_issues.list``. ``make throughput`` also
-runs the small build with a hard sector of four (``hard4``) and five
-(``hard5``) global iterations among 15 neighbours at a 450 MHz host clock.
-Both keep every neighbour, with the hard record 3.8 T and 4.8 T after the
-sector's last sample, so at a 450 MHz host clock five global iterations is
-the most that the small build gives one sector at its top zone without
-losing a neighbour. These two cases were not run at 125 MHz.
+are not. The hard sector and the sectors after it hold every entry, so two
+later sectors end with ``END_NO_SLOT``. ``make throughput`` also runs the
+small build with a hard sector of four (``hard4``) and five (``hard5``)
+global iterations among 15 neighbours at a 450 MHz host clock. Four keeps
+every neighbour, with the hard record 4.5 T after the sector's last sample,
+and five loses one, so four global iterations is the most that the small
+build gives one sector at its top zone without losing a neighbour, as the
+interface chapter states. These two cases were not run at 125 MHz. With the
+oldest-first grants of an earlier design the same cases kept every
+neighbour at five iterations, and the difference is listed in
+``dv/known_issues.list``.
 
 In ``exhaust`` the full case reclaimed four sectors in the large build and
 five in the small build, each with a partial record after one or two complete
