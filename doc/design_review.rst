@@ -80,9 +80,11 @@ run that covers it. A row whose test does not exist yet says so.
        the first pass of a sector with another epoch starts.
      - ``det`` and ``det_small`` (runs ``zones`` and ``global``: a zone
        change with later passes of the old zone on their slot copies, bit for
-       bit against the model). At the top level ``top_zone_swap`` runs the
-       swap with the detector's zone fields zero, so the reload is not seen
-       there
+       bit against the model); ``top_zone_swap_np`` and
+       ``top_zone_swap_np_small`` swap zones between two reads at the top
+       level with prediction and level adaptation on, the records against the
+       model's running set. Older sectors still iterating at the swap are
+       not run at the top level
    * - 9
      - Stream framing is lost after a write underrun or a channel reset
        mid-packet.

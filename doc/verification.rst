@@ -634,6 +634,11 @@ one), except ``top_zone_inner``.
        the asperity settings and pole codes, and the tone window. Both
        entries are written before the first read, and the commit's poll
        checks epoch 2.
+   * - ``top_zone_swap_np``
+     - The same swap with the detector's prediction and level adaptation on
+       in both zones, the levels seeded from each zone's target. The records
+       come from the model's running set carried over both reads, so the
+       second read's record shows the set reloaded for zone 31 and epoch 2.
 
 Design review row 3 (the tone guard acts on decision-directed data only) is
 covered at the top level by ``top_corner`` and ``top_corner_small``. The

@@ -318,7 +318,12 @@ def sector_outcomes(plan):
     engines = 16 if lanes == 8 else 8
     expected = records.Scenario()
     outcomes = []
-    for read in plan.reads:
+
+    # Carry the detector's running set across the reads when a zone adapts it
+    adaptive = any(r.zone.get("det_np_enable", 0) or r.zone.get("det_level_adapt", 0)
+                   for r in plan.reads)
+    chain = backend.Backend(engines) if adaptive else None
+    for index, read in enumerate(plan.reads):
         span = plan.records[read.gate_rise:read.gate_fall + read.preamble_offset + 40]
         beats = [r["cap"] for r in span if r["cap"]["beat"]]
         closes = [r["cap"] for r in span if r["cap"]["close"]]
@@ -332,10 +337,18 @@ def sector_outcomes(plan):
             samples = ((lanes_all & 0x7F) ^ 0x40) - 0x40
             erasures = (lanes_all >> 7) & 1
             zone, glb = read.zone, read.glb
-            result = backend.run_sector(samples, erasures.astype(bool),
-                                        (zone["g0"], zone["g1"], zone["g2"]), glb["sm2"] & 0xF,
-                                        zone["iter_local"], zone["iter_global"],
-                                        zone["ldpc_offset"], engines)
+            if chain is not None:
+                epoch = 1
+                for start, _, _, _, _, commit_epoch in plan.commits:
+                    if start < read.play_clock:
+                        epoch = commit_epoch
+                desc = backend.descriptor(zone, glb, read.zone_index, epoch)
+                result = chain.sector(samples, erasures.astype(bool), desc, index % 3)
+            else:
+                result = backend.run_sector(samples, erasures.astype(bool),
+                                            (zone["g0"], zone["g1"], zone["g2"]),
+                                            glb["sm2"] & 0xF, zone["iter_local"],
+                                            zone["iter_global"], zone["ldpc_offset"], engines)
             framed = firsts[0]["sm2_framed"]
             rec = expected.captured(read.zone_index, read.host_words, result,
                                     sm2_framed=bool(framed))
