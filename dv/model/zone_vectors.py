@@ -5,7 +5,7 @@ import pathlib
 import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
-from model import eq_model, top_vectors  # noqa: E402
+from model import det_model, top_21db_vectors, top_vectors  # noqa: E402
 
 SEED = 9700
 # Zones as (index, frequency offset in ppm); the inner one runs in the large build only
@@ -17,15 +17,7 @@ TOP_TARGET = 10
 
 # Detector prediction and level adaptation for the second swap, with the seeds
 # and shifts of the 21 dB closed-loop test and levels seeded from each target
-DETECTOR_ON = {
-    "det_var_init": 336, "det_mu_coef": 3, "det_mu_level": 5, "det_mu_var": 11,
-    "det_llr_scale": 8, "det_np_enable": 1, "det_level_adapt": 1,
-}
-
-
-def target_levels(zone):
-    return [eq_model.target_level(zone["g0"], zone["g1"], zone["g2"],
-                                  (b & 1, (b >> 1) & 1, (b >> 2) & 1)) for b in range(8)]
+DETECTOR_ON = top_21db_vectors.DETECTOR
 
 
 def range_zone(lanes, ppm):
@@ -92,8 +84,12 @@ def build(args):
     lists["swap"] = ["swap"]
 
     # Swap again with the detector's prediction and level adaptation on in both zones
-    first_np = dict(first, **DETECTOR_ON, det_level=target_levels(first))
-    second_np = dict(second, **DETECTOR_ON, det_level=target_levels(second))
+    first_np = dict(first, **DETECTOR_ON,
+                    det_level=[int(v) for v in det_model.levels((first["g0"], first["g1"],
+                                                                 first["g2"]))])
+    second_np = dict(second, **DETECTOR_ON,
+                     det_level=[int(v) for v in det_model.levels((second["g0"], second["g1"],
+                                                                  second["g2"]))])
     plan = top_vectors.Plan(cfg, first_np, glb, SWAP_FROM)
     plan.read(top_vectors.Read(cfg, first_np, glb, SWAP_FROM, SEED + 2 + lanes))
     plan.commit(second_np, glb, TOP[0], epoch=2)
