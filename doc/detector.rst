@@ -58,12 +58,13 @@ Pass set
 
 A pass uses one pass set, which holds for the whole pass:
 
-* eight reference levels ``L[j]``, signed 7-bit, indexed by the three bits
-  that the target spans with the newest in bit 2
+* eight reference levels ``L[j]``, signed 10-bit in units of 1/8 sample step,
+  indexed by the three bits that the target spans with the newest in bit 2
 * per pattern ``p``, the predictor coefficients ``c1[p]`` and ``c2[p]``
-  (signed 6-bit, units of 1/32), the bias ``bias[p]`` (signed 8-bit, sample
-  steps), the inverse variance ``ivar[p]`` (unsigned 10-bit, units of 1/1024)
-  and the log-variance term ``logvar[p]`` (unsigned 6-bit, LLR steps)
+  (signed 6-bit, units of 1/32), the bias ``bias[p]`` (signed 11-bit, units
+  of 1/8 sample step), the inverse variance ``ivar[p]`` (unsigned 12-bit,
+  units of 1/4096) and the log-variance term ``logvar[p]`` (unsigned 9-bit,
+  units of 1/8 LLR step)
 
 A branch with pattern ``p`` uses ``L[p[4:2]]`` for time ``k``, ``L[p[3:1]]``
 for time ``k-1`` and ``L[p[2:0]]`` for time ``k-2``. `Running set`_ tells
@@ -72,32 +73,33 @@ where the pass set comes from.
 Branch metric
 -------------
 
-Every branch metric is an unsigned integer in units of one LLR step. Let
-``y[k]`` be the 7-bit signed sample of codeword bit ``k`` and ``er[k]`` its
-erasure flag (sample word bits 6:0 and bit 7). The noise samples of pattern
-``p`` are
+Every branch metric is an unsigned integer in units of 1/8 LLR step, the
+metric unit. Let ``y[k]`` be the 7-bit signed sample of codeword bit ``k``
+and ``er[k]`` its erasure flag (sample word bits 6:0 and bit 7). The noise
+samples of pattern ``p`` are, in units of 1/8 sample step,
 
-* ``n0 = y[k] - L[p[4:2]]``
-* ``n1 = y[k-1] - L[p[3:1]]``
-* ``n2 = y[k-2] - L[p[2:0]]``
+* ``n0 = 8 * y[k] - L[p[4:2]]``
+* ``n1 = 8 * y[k-1] - L[p[3:1]]``
+* ``n2 = 8 * y[k-2] - L[p[2:0]]``
 
 where ``n1`` or ``n2`` is taken as 0 when its sample is erased or lies before
 bit ``max(b0 - 48, 0)`` of its engine (see below). Each noise sample lies from
--127 to 127. The prediction error is
+-1,023 to 1,016. The prediction error is
 
-``e = clip(n0 - ((c1[p] * n1 + c2[p] * n2 + 16) >> 5) - bias[p], -127, 127)``
+``e = clip(n0 - ((c1[p] * n1 + c2[p] * n2 + 16) >> 5) - bias[p], -255, 255)``
 
-and the sample term is
+which limits it to just under 32 sample steps, and the sample term is
 
-``t = (e * e * ivar[p]) >> 10``
+``t = (e * e * ivar[p]) >> 15``
 
 The metric is
 
 ``bm = min(S + P, 16383)``
 
 where ``S`` is ``t + logvar[p]`` for an unerased sample and 0 for an erased
-one, and ``P`` is the prior term below. Because ``t`` is at most 16,113 the
-limit is reached only in the postamble.
+one, and ``P`` is the prior term below. Because ``t`` is at most 8,126,
+``logvar`` at most 511 and ``P`` at most 256, the limit is reached only in
+the postamble.
 
 Prior term
 ~~~~~~~~~~
@@ -105,9 +107,9 @@ Prior term
 Let ``lam[k]`` be the prior LLR of bit ``k``: the decoder's extrinsic LLR from
 the slot when ``desc.global_iter`` is not zero and ``k`` is below 36,864, and 0
 otherwise. A positive LLR favours bit 0. The prior term of a branch is
-``max(lam[k], 0)`` when ``p[4]`` is 1 and ``max(-lam[k], 0)`` when ``p[4]``
-is 0. The metric of a 1 branch minus that of the matching 0 branch therefore
-grows by exactly ``lam[k]``.
+``8 * max(lam[k], 0)`` when ``p[4]`` is 1 and ``8 * max(-lam[k], 0)`` when
+``p[4]`` is 0. The metric of a 1 branch minus that of the matching 0 branch
+therefore grows by exactly ``8 * lam[k]``, which is ``lam[k]`` LLR steps.
 
 Postamble
 ~~~~~~~~~
@@ -124,8 +126,8 @@ For each state ``s`` the two candidates are
 ``c0 = pm[{s[2:0], 0}] + bm[{s, 0}]`` and
 ``c1 = pm[{s[2:0], 1}] + bm[{s, 1}]``. The decision is ``d = 1`` when
 ``c1 < c0`` and ``d = 0`` otherwise (ties select ``x = 0``). The new metric is
-the smaller candidate, and the step's reliability is
-``delta = min(|c0 - c1|, 63)``.
+the smaller candidate, and the step's reliability in LLR steps is
+``delta = min((|c0 - c1| + 4) >> 3, 63)``.
 
 Path metrics are 18-bit unsigned registers. After each step the detector
 checks whether every metric has bit 17 set, and if so clears bit 17 of every
@@ -201,35 +203,38 @@ the table and never wraps.
      - 8
      - signed 15-bit, units of 1/256 sample step
      - -16,384 to 16,383
-     - ``L[j] = level[j] >> 8``
+     - ``L[j] = min((level[j] + 16) >> 5, 511)``
    * - ``coef1[p]``, ``coef2[p]``
      - 32 each
      - signed 16-bit, units of 1/32,768
      - -32,768 to 32,767
-     - ``c1[p] = coef1[p] >> 10``, ``c2[p] = coef2[p] >> 10``
+     - ``c1[p] = min((coef1[p] + 512) >> 10, 31)``, and ``c2[p]`` the same
+       of ``coef2[p]``
    * - ``offset[p]``
      - 32
      - signed 16-bit, units of 1/256 sample step
      - -32,768 to 32,767
-     - ``bias[p] = offset[p] >> 8``
+     - ``bias[p] = min((offset[p] + 16) >> 5, 1023)``
    * - ``var[p]``
      - 32
      - unsigned 16-bit, units of 1/16 square sample step
      - 16 to 65,535
      - through ``ivar[p]`` and ``logvar[p]`` below
 
-The set also carries the tag ``{valid, zone_id, epoch}``, which reset clears
+The pass-set values are rounded to the nearest step, halves up, and the
+``min`` keeps the largest running values inside the pass set's width. The set
+also carries the tag ``{valid, zone_id, epoch}``, which reset clears
 (``valid`` low). The running ``ivar[p]`` and ``logvar[p]`` are derived from
 ``var[p]`` and ``desc.det_llr_scale`` whenever ``var[p]`` is loaded or
 updated.
 
 Every pass forms its pass set from a source set (see below) and its own
-descriptor. ``L[j]`` is ``level[j] >> 8`` of the source when
-``desc.det_level_adapt`` is 1, and ``target_level(g0, g1, g2, j)`` from
-``dsg_pkg`` otherwise, with the target from ``desc.target_g0``,
+descriptor. ``L[j]`` is the source's ``L[j]`` when ``desc.det_level_adapt``
+is 1, and ``8 * target_level(g0, g1, g2, j)`` otherwise, with
+``target_level`` from ``dsg_pkg`` and the target from ``desc.target_g0``,
 ``desc.target_g1`` and ``desc.target_g2``. When ``desc.det_np_enable`` is 1,
 ``c1``, ``c2``, ``bias``, ``ivar`` and ``logvar`` are those of the source. When
-it is 0, the pass set holds ``c1 = c2 = bias = 0``, ``ivar = 64`` and
+it is 0, the pass set holds ``c1 = c2 = bias = 0``, ``ivar = 256`` and
 ``logvar = 0`` for every pattern.
 
 Zone fields
@@ -237,7 +242,7 @@ Zone fields
 
 The zone's detector fields reach the detector in the descriptor. A zone whose
 fields below are all zero gives a fixed detector with the target's levels, no
-prediction, ``ivar = 64`` and ``logvar = 0``, which gathers nothing and never
+prediction, ``ivar = 256`` and ``logvar = 0``, which gathers nothing and never
 asserts ``rsp.sums_applied``.
 
 .. list-table:: Detector zone fields
@@ -284,8 +289,8 @@ mark.
 
 The detector keeps one slot copy per buffer slot. The source set of a first
 pass is the running set after any reload, and the pass stores the source's
-pass-set values (``level >> 8``, ``coef1 >> 10``, ``coef2 >> 10``,
-``offset >> 8``, ``ivar`` and ``logvar``) in the copy of its slot. The source
+pass-set values (``L``, ``c1``, ``c2``, ``bias``, ``ivar`` and ``logvar`` of
+the table above) in the copy of its slot. The source
 set of a later pass is the copy of its slot, and a later pass gathers no
 statistics and leaves the running set and the tag untouched. A later pass
 carries the same descriptor fields as its sector's first pass, so it uses
@@ -303,19 +308,21 @@ is set. Each engine gathers from the bits ``b`` of its own segment from
 ``p = {a[b], a[b-1], a[b-2], a[b-3], a[b-4]}``. With the pass set, the
 detector forms
 
-* ``n0 = y[b] - L[p[4:2]]``, ``n1 = y[b-1] - L[p[3:1]]``,
-  ``n2 = y[b-2] - L[p[2:0]]``
-* ``e = clip(n0 - ((c1[p] * n1 + c2[p] * n2 + 16) >> 5) - bias[p], -127, 127)``
+* ``n0 = 8 * y[b] - L[p[4:2]]``, ``n1 = 8 * y[b-1] - L[p[3:1]]``,
+  ``n2 = 8 * y[b-2] - L[p[2:0]]``
+* ``e = clip(n0 - ((c1[p] * n1 + c2[p] * n2 + 16) >> 5) - bias[p], -255, 255)``
 
 and adds, over all engines, the sums
 
 * ``SL[p[4:2]] += n0``
 * ``S1[p] += e * n1`` and ``S2[p] += e * n2``
 * ``SB[p] += e``
-* ``SV[p] += 16 * e * e - var[p]``, with ``var[p]`` of the running set
+* ``SV[p] += e * e - 4 * var[p]``, with ``var[p]`` of the running set
 
-The sums are exact (``SL`` and ``SB`` fit in 24 bits, ``S1`` and ``S2`` in
-31 bits and ``SV`` in 35 bits, all signed). Each engine sums its own segment,
+The noise and error are in units of 1/8 sample step, so ``SL`` and ``SB``
+are in units of 1/8 step and ``S1``, ``S2`` and ``SV`` in units of 1/64
+square step. The sums are exact (``SL`` fits in 27 bits, ``SB`` in 25 bits,
+and ``S1``, ``S2`` and ``SV`` in 35 bits, all signed). Each engine sums its own segment,
 and the engines' sums are added after the pass.
 
 Update
@@ -327,12 +334,15 @@ updated from the sums in the clock before ``rsp.done``, and
 from the old values and the sums:
 
 * when ``det_level_adapt`` is 1,
-  ``level[j] = clip(level[j] + (SL[j] >> det_mu_level), -16384, 16383)``
+  ``level[j] = clip(level[j] + (SL[j] >> (det_mu_level + 3)), -16384, 16383)``
 * when ``det_np_enable`` is 1,
-  ``coef1[p] = clip(coef1[p] + (S1[p] >> det_mu_coef), -32768, 32767)``,
-  ``coef2[p] = clip(coef2[p] + (S2[p] >> det_mu_coef), -32768, 32767)``,
-  ``offset[p] = clip(offset[p] + (SB[p] >> det_mu_coef), -32768, 32767)``
-  and ``var[p] = clip(var[p] + (SV[p] >> det_mu_var), 16, 65535)``
+  ``coef1[p] = clip(coef1[p] + (S1[p] >> (det_mu_coef + 6)), -32768, 32767)``,
+  ``coef2[p] = clip(coef2[p] + (S2[p] >> (det_mu_coef + 6)), -32768, 32767)``,
+  ``offset[p] = clip(offset[p] + (SB[p] >> (det_mu_coef + 3)), -32768, 32767)``
+  and ``var[p] = clip(var[p] + (SV[p] >> (det_mu_var + 2)), 16, 65535)``
+
+The extra shifts take the sums to whole sample steps, so a shift field gives
+the same step size as it would for sums of whole steps.
 
 The new ``ivar[p]`` and ``logvar[p]`` come from the new ``var[p]``.
 
@@ -340,14 +350,14 @@ Inverse variance and log-variance
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 With ``sigma2 = var / 16`` square sample steps and ``s = det_llr_scale / 8``,
-the ideal values are ``ivar = 1024 * s / sigma2`` and
-``logvar = s * ln(sigma2)``, which make one LLR step ``1 / (2 s)`` natural-log
-units. The detector forms them without a divider. Let ``E`` be the position of
-the leading one of ``var`` (4 to 15) and ``f = var[E-1:E-4]`` the four bits
-below it. Then
+the ideal values are ``ivar = 4096 * s / sigma2`` and
+``logvar = 8 * s * ln(sigma2)``, which make one LLR step ``1 / (2 s)``
+natural-log units. The detector forms them without a divider. Let ``E`` be the
+position of the leading one of ``var`` (4 to 15) and ``f = var[E-1:E-4]`` the
+four bits below it. Then
 
-* ``ivar = min((det_llr_scale * R[f]) >> (E + 1), 1023)``
-* ``logvar = min((det_llr_scale * ((E - 4) * 256 + G[f]) * 355 + 2^19) >> 20, 63)``
+* ``ivar = min((det_llr_scale * R[f]) >> (E - 1), 4095)``
+* ``logvar = min((det_llr_scale * ((E - 4) * 256 + G[f]) * 355 + 2^16) >> 17, 511)``
 
 with the tables ``R[f] = round(2^17 / (33 + 2 f))`` and
 ``G[f] = round(256 * log2((33 + 2 f) / 32))``, rounding halves up:
@@ -367,7 +377,7 @@ with the tables ``R[f] = round(2^17 / (33 + 2 f))`` and
 
 The constant 355 is ln 2 in units of 1/512. For example ``var = 256``
 (``sigma2 = 16``) at ``det_llr_scale = 8`` gives ``E = 8``, ``f = 0``,
-``ivar = 62`` and ``logvar = 3``.
+``ivar = 248`` and ``logvar = 22``.
 
 Memory access schedule
 ----------------------
