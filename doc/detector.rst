@@ -63,7 +63,7 @@ A pass uses one pass set, which holds for the whole pass:
 * per pattern ``p``, the predictor coefficients ``c1[p]`` and ``c2[p]``
   (signed 6-bit, units of 1/32), the bias ``bias[p]`` (signed 11-bit, units
   of 1/8 sample step), the inverse variance ``ivar[p]`` (unsigned 12-bit,
-  units of 1/4096) and the log-variance term ``logvar[p]`` (unsigned 9-bit,
+  units of 1/4096) and the log-variance term ``logvar[p]`` (unsigned 7-bit,
   units of 1/8 LLR step)
 
 A branch with pattern ``p`` uses ``L[p[4:2]]`` for time ``k``, ``L[p[3:1]]``
@@ -98,7 +98,7 @@ The metric is
 
 where ``S`` is ``t + logvar[p]`` for an unerased sample and 0 for an erased
 one, and ``P`` is the prior term below. Because ``t`` is at most 8,126,
-``logvar`` at most 511 and ``P`` at most 256, the limit is reached only in
+``logvar`` at most 127 and ``P`` at most 256, the limit is reached only in
 the postamble.
 
 Prior term
@@ -127,7 +127,9 @@ For each state ``s`` the two candidates are
 ``c1 = pm[{s[2:0], 1}] + bm[{s, 1}]``. The decision is ``d = 1`` when
 ``c1 < c0`` and ``d = 0`` otherwise (ties select ``x = 0``). The new metric is
 the smaller candidate, and the step's reliability in LLR steps is
-``delta = min((|c0 - c1| + 4) >> 3, 63)``.
+``delta = min(|c0 - c1| >> 3, 63)``. The shift rounds the reliability down,
+which takes a little off the soft output's overconfidence, and the decoder
+does better with it than with rounding to the nearest step.
 
 Path metrics are 18-bit unsigned registers. After each step the detector
 checks whether every metric has bit 17 set, and if so clears bit 17 of every
@@ -357,7 +359,7 @@ position of the leading one of ``var`` (4 to 15) and ``f = var[E-1:E-4]`` the
 four bits below it. Then
 
 * ``ivar = min((det_llr_scale * R[f]) >> (E - 1), 4095)``
-* ``logvar = min((det_llr_scale * ((E - 4) * 256 + G[f]) * 355 + 2^16) >> 17, 511)``
+* ``logvar = min((det_llr_scale * ((E - 4) * 256 + G[f]) * 355 + 2^16) >> 17, 127)``
 
 with the tables ``R[f] = round(2^17 / (33 + 2 f))`` and
 ``G[f] = round(256 * log2((33 + 2 f) / 32))``, rounding halves up:
