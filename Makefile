@@ -51,15 +51,17 @@ mutants:
 
 # Measure the detection target over 200 sectors (outside CI)
 DETECTION_JOBS ?= 3
+DETECTION_SEED ?= 93000
+DETECTION    = $(PYTHON) dv/model/detection.py --sectors 200 --jobs $(DETECTION_JOBS) \
+               --base-seed $(DETECTION_SEED)
 detection:
-	$(PYTHON) dv/model/detection.py --models fixed,float --sectors 200 --jobs $(DETECTION_JOBS)
+	$(DETECTION) --models fixed,float
 
 detection-float:
-	$(PYTHON) dv/model/detection.py --models float --sectors 200 --jobs $(DETECTION_JOBS)
+	$(DETECTION) --models float
 
 detection-noprediction:
-	$(PYTHON) dv/model/detection.py --models noprediction,float --sectors 200 \
-	  --jobs $(DETECTION_JOBS)
+	$(DETECTION) --models noprediction,float
 
 # Sweep acquisition over phase and gain error (outside CI)
 acquisition:

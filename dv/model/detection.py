@@ -110,18 +110,18 @@ def channel_key(args):
     for name in CHANNEL_SOURCES:
         digest.update((HERE / "model" / name).read_bytes())
     digest.update(repr((args.pw50, args.snr, args.jitter, PREAMBLE, MARKS, SYNC_TOL,
-                        BASE_SEED)).encode())
+                        args.base_seed)).encode())
     return digest.hexdigest()[:16]
 
 
 def capture(job):
     # Read one sector through the front end, from the cache when it is there
-    index, pw50, snr, jitter, cache = job
+    index, base_seed, pw50, snr, jitter, cache = job
     path = cache / f"sector{index:04d}.pkl" if cache else None
     if path and path.exists():
         with open(path, "rb") as handle:
             return index, pickle.load(handle)
-    sector = det_channel.capture(BASE_SEED + 7 * index, pw50, snr, jitter,
+    sector = det_channel.capture(base_seed + 7 * index, pw50, snr, jitter,
                                  preamble_len=PREAMBLE, marks=MARKS, sync_tol=SYNC_TOL)
     sector = {name: sector[name] for name in ("words", "samples", "erasures", "sm_tail", "zone")}
     if path:
@@ -175,6 +175,8 @@ def main():
     parser.add_argument("--snr", type=float, default=SNR_DB)
     parser.add_argument("--jitter", type=float, default=JITTER)
     parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--base-seed", type=int, default=BASE_SEED,
+                        help="seed of the first sector; the sectors of another base are another set")
     parser.add_argument("--cache", default=str(ROOT / "build" / "detection"),
                         help="folder for captured sectors, or an empty string for none")
     args = parser.parse_args()
@@ -186,7 +188,7 @@ def main():
     print(f"detection: {args.sectors} sectors, PW50/T {args.pw50}, SNR {args.snr} dB, "
           f"jitter {args.jitter} T RMS, target (8, 0, -8), {ENGINES} engines, "
           f"iter_local {ITER_LOCAL}, iter_global {ITER_GLOBAL}, offset {OFFSET}, "
-          f"{args.warmup} training sectors ahead", flush=True)
+          f"{args.warmup} training sectors ahead, seeds from {args.base_seed}", flush=True)
     print(f"detection: models {', '.join(MODELS[kind] for kind in kinds)}", flush=True)
     cache = None
     if args.cache:
@@ -212,7 +214,7 @@ def main():
         next_seed = 0
         while number + 1 < args.sectors:
             while len(ahead) < workers + 2 and next_seed < seeds:
-                job = (next_seed, args.pw50, args.snr, args.jitter, cache)
+                job = (next_seed, args.base_seed, args.pw50, args.snr, args.jitter, cache)
                 ahead.append(pool.apply_async(capture, (job,)))
                 next_seed += 1
             if not ahead:
