@@ -54,12 +54,12 @@ def scalar_engine(e, engines, y, er, lam, lvl, tables, sm_tail):
                 post = 1 if (k - code.CODE_BITS) % 4 < 2 else 0
                 if (p >> 4) != post:
                     return 16383
-            n0 = y[k] - lvl[p >> 2]
-            n1 = y[k - 1] - lvl[(p >> 1) & 7] if k - 1 >= first and not er[k - 1] else 0
-            n2 = y[k - 2] - lvl[p & 7] if k - 2 >= first and not er[k - 2] else 0
-            e_val = clip(n0 - ((c1[p] * n1 + c2[p] * n2 + 16) >> 5) - bias[p], -127, 127)
-            s_term = 0 if er[k] else ((e_val * e_val * ivar[p]) >> 10) + logvar[p]
-            prior = max(lam_k, 0) if (p >> 4) else max(-lam_k, 0)
+            n0 = 8 * y[k] - lvl[p >> 2]
+            n1 = 8 * y[k - 1] - lvl[(p >> 1) & 7] if k - 1 >= first and not er[k - 1] else 0
+            n2 = 8 * y[k - 2] - lvl[p & 7] if k - 2 >= first and not er[k - 2] else 0
+            e_val = clip(n0 - ((c1[p] * n1 + c2[p] * n2 + 16) >> 5) - bias[p], -255, 255)
+            s_term = 0 if er[k] else ((e_val * e_val * ivar[p]) >> 15) + logvar[p]
+            prior = 8 * max(lam_k, 0) if (p >> 4) else 8 * max(-lam_k, 0)
             return min(s_term + prior, 16383)
 
         new_pm = [0] * 16
@@ -70,7 +70,7 @@ def scalar_engine(e, engines, y, er, lam, lvl, tables, sm_tail):
             cand1 = pm[((s & 7) << 1) | 1] + bm((s << 1) | 1)
             d = 1 if cand1 < cand0 else 0
             new_pm[s] = cand1 if d else cand0
-            delta = min(abs(cand0 - cand1), 63)
+            delta = min((abs(cand0 - cand1) + 4) >> 3, 63)
             q = ((s & 7) << 1) | d
             o = ((s & 7) << 1) | (1 - d)
             hh = [d]
@@ -109,28 +109,29 @@ def scalar_update(y, er, hard, pass_set, running, desc, engines):
         p = 0
         for n in range(5):
             p = (p << 1) | int(hard[b - n])
-        n0 = y[b] - lvl[p >> 2]
-        n1 = y[b - 1] - lvl[(p >> 1) & 7]
-        n2 = y[b - 2] - lvl[p & 7]
+        n0 = 8 * y[b] - lvl[p >> 2]
+        n1 = 8 * y[b - 1] - lvl[(p >> 1) & 7]
+        n2 = 8 * y[b - 2] - lvl[p & 7]
         pred = (int(pass_set["c1"][p]) * n1 + int(pass_set["c2"][p]) * n2 + 16) >> 5
-        e_val = clip(n0 - pred - int(pass_set["bias"][p]), -127, 127)
+        e_val = clip(n0 - pred - int(pass_set["bias"][p]), -255, 255)
         sl[p >> 2] += n0
         s1[p] += e_val * n1
         s2[p] += e_val * n2
         sb[p] += e_val
-        sv[p] += 16 * e_val * e_val - int(running["var"][p])
+        sv[p] += e_val * e_val - 4 * int(running["var"][p])
     new = {name: [int(v) for v in running[name]] for name in ("level", "coef1", "coef2",
                                                                 "offset", "var")}
     if desc["det_level_adapt"]:
-        new["level"] = [clip(new["level"][j] + (sl[j] >> desc["det_mu_level"]), -16384, 16383)
+        shift = desc["det_mu_level"] + 3
+        new["level"] = [clip(new["level"][j] + (sl[j] >> shift), -16384, 16383)
                         for j in range(8)]
     if desc["det_np_enable"]:
         mu = desc["det_mu_coef"]
         for p in range(32):
-            new["coef1"][p] = clip(new["coef1"][p] + (s1[p] >> mu), -32768, 32767)
-            new["coef2"][p] = clip(new["coef2"][p] + (s2[p] >> mu), -32768, 32767)
-            new["offset"][p] = clip(new["offset"][p] + (sb[p] >> mu), -32768, 32767)
-            new["var"][p] = clip(new["var"][p] + (sv[p] >> desc["det_mu_var"]), 16, 65535)
+            new["coef1"][p] = clip(new["coef1"][p] + (s1[p] >> (mu + 6)), -32768, 32767)
+            new["coef2"][p] = clip(new["coef2"][p] + (s2[p] >> (mu + 6)), -32768, 32767)
+            new["offset"][p] = clip(new["offset"][p] + (sb[p] >> (mu + 3)), -32768, 32767)
+            new["var"][p] = clip(new["var"][p] + (sv[p] >> (desc["det_mu_var"] + 2)), 16, 65535)
     return new
 
 
@@ -145,8 +146,8 @@ def scalar_inverse_variance(var, scale):
     var = int(var)
     exponent = var.bit_length() - 1
     f = (var >> (exponent - 4)) & 15
-    ivar = min((scale * CHAPTER_R[f]) >> (exponent + 1), 1023)
-    logvar = min((scale * ((exponent - 4) * 256 + CHAPTER_G[f]) * 355 + (1 << 19)) >> 20, 63)
+    ivar = min((scale * CHAPTER_R[f]) >> (exponent - 1), 4095)
+    logvar = min((scale * ((exponent - 4) * 256 + CHAPTER_G[f]) * 355 + (1 << 16)) >> 17, 511)
     return ivar, logvar
 
 
@@ -193,9 +194,20 @@ def zero_desc(target, sm_tail):
 
 
 def running_pass_set(running):
-    return {"level": running["level"] >> 8, "c1": running["coef1"] >> 10,
-            "c2": running["coef2"] >> 10, "bias": running["offset"] >> 8,
+    # Round halves up and limit the top, one value at a time
+    def rounded(values, shift, top):
+        return np.array([min((int(v) + (1 << (shift - 1))) >> shift, top) for v in values],
+                        dtype=np.int64)
+
+    return {"level": rounded(running["level"], 5, 511), "c1": rounded(running["coef1"], 10, 31),
+            "c2": rounded(running["coef2"], 10, 31), "bias": rounded(running["offset"], 5, 1023),
             "ivar": running["ivar"], "logvar": running["logvar"]}
+
+
+def fixed_tables():
+    return {"c1": np.zeros(32, dtype=np.int64), "c2": np.zeros(32, dtype=np.int64),
+            "bias": np.zeros(32, dtype=np.int64), "ivar": np.full(32, 256, dtype=np.int64),
+            "logvar": np.zeros(32, dtype=np.int64)}
 
 
 def states_equal(a, b, copies=True):
@@ -246,8 +258,8 @@ def main():
     er[36850:36900] = True
     lam = rng.integers(-31, 32, size=code.CODE_BITS)
     model = det_model.det_pass(y, er, lam, target, sm_tail, 1, 16)
-    compare_engines(model, y, er, lam, det_model.levels(target),
-                    det_model.release_tables(), sm_tail, "fixed")
+    target_levels = 8 * det_model.levels(target)
+    compare_engines(model, y, er, lam, target_levels, fixed_tables(), sm_tail, "fixed")
 
     # Detector set: all zone fields zero gives the fixed detector and applies nothing
     print("detector set: zone fields all zero against the fixed detector")
@@ -264,7 +276,7 @@ def main():
     print("detector set: inverse variance and log-variance of every variance and scale")
     expect(det_model.R_TABLE.tolist() == CHAPTER_R, "R table")
     expect(det_model.G_TABLE.tolist() == CHAPTER_G, "G table")
-    expect(scalar_inverse_variance(256, 8) == (62, 3), "example var 256 at scale 8")
+    expect(scalar_inverse_variance(256, 8) == (248, 22), "example var 256 at scale 8")
     wrong = 0
     variances = np.arange(16, 65536)
     for scale in range(16):
@@ -313,13 +325,13 @@ def main():
     for np_enable, level_adapt in ((0, 0), (0, 1), (1, 0)):
         masked = det_model.pass_set(copy, dict(desc, det_np_enable=np_enable,
                                                det_level_adapt=level_adapt))
-        want_levels = copy["level"] if level_adapt else det_model.levels(target)
-        want_tables = copy if np_enable else det_model.release_tables()
+        want_levels = copy["level"] if level_adapt else target_levels
+        want_tables = copy if np_enable else fixed_tables()
         expect(np.array_equal(masked["level"], want_levels)
                and all(np.array_equal(masked[name], want_tables[name])
                        for name in ("c1", "c2", "bias", "ivar", "logvar")),
                f"pass set with np_enable {np_enable} and level_adapt {level_adapt}")
-    expect(not np.array_equal(copy["level"], det_model.levels(target)),
+    expect(not np.array_equal(copy["level"], target_levels),
            "adapted levels differ from the target")
 
     # A cancelled first pass drops its sums but still reloads on a new tag
@@ -332,6 +344,25 @@ def main():
     expect(reloaded["epoch"] == 3 and reloaded["level"].tolist()
            == [v << 8 for v in desc["det_level"]] and not reloaded["coef1"].any()
            and reloaded["var"].tolist() == [500] * 32, "cancelled first pass reloads a new tag")
+
+    # Round running values near both limits into a slot copy
+    print("detector set: pass-set rounding and limits of the running values")
+    dset.level = np.array([-16384, -16369, -16368, -1, 15, 16, 16335, 16383], dtype=np.int64)
+    edges = np.array([-32768, -32257, -32256, -513, -512, 511, 512, 32255, 32256, 32767]
+                     + [0] * 22, dtype=np.int64)
+    dset.coef1 = edges.copy()
+    dset.coef2 = -edges[::-1].copy()
+    dset.offset = edges.copy()
+    dset.run_pass(y, er, None, new_tag, 3, cancel=True)
+    copy = dset.state()["copies"][3]
+    want = running_pass_set(dset.state())
+    expect(all(np.array_equal(copy[name], want[name]) for name in ("level", "c1", "c2", "bias")),
+           "slot copy of running values near the limits")
+    expect((copy["level"].min(), copy["level"].max()) == (-512, 511), "level limits -512 and 511")
+    expect((copy["c1"].min(), copy["c1"].max()) == (-32, 31), "coefficient limits -32 and 31")
+    expect((copy["bias"].min(), copy["bias"].max()) == (-1024, 1023), "bias limits -1024 and 1023")
+    print(f"detector set: levels {copy['level'].tolist()}, "
+          f"coefficients {copy['c1'][:10].tolist()}")
     dset.reset()
     expect(not dset.state()["valid"], "reset clears the tag")
 

@@ -16,22 +16,32 @@ EQ_W = 7
 BM_MAX = 16383
 REL_MAX = 63
 LLR_MAX = 31
-ERR_MAX = 127
+ERR_MAX = 255
 START_METRIC = 16384
 SAMPLE_BITS = code.SLOT_BITS
 
-# Pass-set values of a detector without prediction
-IVAR_UNIT = 64
-IVAR_MAX = 1023
-LOGVAR_MAX = 63
+# Eighths of a sample step (noise, levels, biases) and of an LLR step (metrics)
+UNIT = 8
+REL_ROUND = 4
+
+# Pass-set formats and the values of a detector without prediction
+IVAR_ONE = 4096
+TERM_SHIFT = 15
+IVAR_UNIT = 256
+IVAR_MAX = 4095
+LOGVAR_MAX = 511
+L_MAX = 511
+BIAS_MAX = 1023
+C_MAX = 31
 
 # Running-set limits
 LEVEL_LIMITS = (-16384, 16383)
 COEF_LIMITS = (-32768, 32767)
 VAR_LIMITS = (16, 65535)
 LEVEL_FRAC = 8
+LEVEL_SHIFT = 5
 COEF_SHIFT = 10
-OFFSET_FRAC = 8
+OFFSET_SHIFT = 5
 LN2_512 = 355
 STAT_FIRST = 4
 
@@ -57,12 +67,18 @@ def target_level(g0, g1, g2, bits):
 
 
 def levels(target):
+    """Target levels in sample steps, as the samples and det_level carry them."""
     g0, g1, g2 = target
     return np.array([target_level(g0, g1, g2, j) for j in range(LEVELS)], dtype=np.int64)
 
 
+def pass_levels(target):
+    """Target levels as a pass set holds them, in eighths of a sample step."""
+    return UNIT * levels(target)
+
+
 def release_tables():
-    """Per-pattern tables with no prediction: inverse variance 64/1024, no bias."""
+    """Per-pattern tables with no prediction: inverse variance 256/4096, no bias."""
     return {
         "c1": np.zeros(PATTERNS, dtype=np.int64),
         "c2": np.zeros(PATTERNS, dtype=np.int64),
@@ -78,9 +94,9 @@ def inverse_variance(var, llr_scale):
     exponent = np.array([int(v).bit_length() - 1 for v in var.reshape(-1)],
                         dtype=np.int64).reshape(var.shape)
     frac = (var >> (exponent - 4)) & 0xF
-    ivar = np.minimum((llr_scale * R_TABLE[frac]) >> (exponent + 1), IVAR_MAX)
+    ivar = np.minimum((llr_scale * R_TABLE[frac]) >> (exponent - 1), IVAR_MAX)
     logvar = np.minimum((llr_scale * ((exponent - 4) * 256 + G_TABLE[frac]) * LN2_512
-                         + (1 << 19)) >> 20, LOGVAR_MAX)
+                         + (1 << 16)) >> 17, LOGVAR_MAX)
     return ivar, logvar
 
 
@@ -100,7 +116,8 @@ def det_bits_to_samples(bits, target, sm_tail=0):
 
 
 def _branch_metrics(y, er, lam, lvl, tables, engines, fixed):
-    # Metrics of every branch pattern at every step of every engine
+    # Metrics of every branch pattern at every step of every engine, in eighths of an LLR
+    # step when fixed and in LLR steps otherwise
     seg = code.CODE_BITS // engines
     steps = seg + 2 * WARMUP
     b0 = np.arange(engines, dtype=np.int64) * seg
@@ -110,6 +127,12 @@ def _branch_metrics(y, er, lam, lvl, tables, engines, fixed):
     p = np.arange(PATTERNS)
     p4 = (p >> 4) & 1
 
+    # Take the noise in eighths when fixed and in sample steps otherwise
+    if fixed:
+        y = UNIT * y
+    else:
+        y = y.astype(np.float64)
+        lvl = lvl / UNIT
     n0 = y[kc][..., None] - lvl[p >> 2][None, None, :]
     noise = []
     for back, lvl_index in ((1, (p >> 1) & 7), (2, p & 7)):
@@ -122,17 +145,21 @@ def _branch_metrics(y, er, lam, lvl, tables, engines, fixed):
     if fixed:
         pred = (tables["c1"] * n1 + tables["c2"] * n2 + 16) >> 5
         e = np.clip(n0 - pred - tables["bias"], -ERR_MAX, ERR_MAX)
-        t = (e * e * tables["ivar"]) >> 10
+        t = (e * e * tables["ivar"]) >> TERM_SHIFT
+        s_term = t + tables["logvar"]
+        prior_weight = UNIT
     else:
         pred = (tables["c1"] * n1 + tables["c2"] * n2) / 32.0
-        e = n0 - pred - tables["bias"]
-        t = e * e * tables["ivar"] / 1024.0
-    s_term = np.where(er[kc][..., None], 0, t + tables["logvar"])
+        e = n0 - pred - tables["bias"] / UNIT
+        t = e * e * tables["ivar"] / IVAR_ONE
+        s_term = t + tables["logvar"] / UNIT
+        prior_weight = 1
+    s_term = np.where(er[kc][..., None], 0, s_term)
 
     in_code = (k >= 0) & (k < code.CODE_BITS)
     lam_k = np.where(in_code, lam[np.clip(k, 0, code.CODE_BITS - 1)], 0)
-    prior = np.where(p4[None, None, :] == 1, np.maximum(lam_k, 0)[..., None],
-                     np.maximum(-lam_k, 0)[..., None])
+    prior = prior_weight * np.where(p4[None, None, :] == 1, np.maximum(lam_k, 0)[..., None],
+                                    np.maximum(-lam_k, 0)[..., None])
     bm = s_term + prior
     if fixed:
         bm = np.minimum(bm, BM_MAX)
@@ -161,7 +188,6 @@ def _trellis(y, er, lam, lvl, tables, sm_tail, engines, fixed=True):
     pm[0, start] = 0
     hist_h = np.zeros((engines, STATES, HISTORY), dtype=np.uint8)
     hist_r = np.zeros((engines, STATES, HISTORY), dtype=np.uint8 if fixed else dtype)
-    rel_max = REL_MAX if fixed else np.inf
 
     s = np.arange(STATES)
     pred0 = (s & 7) << 1
@@ -180,7 +206,10 @@ def _trellis(y, er, lam, lvl, tables, sm_tail, engines, fixed=True):
         c1 = pm[:, pred0 | 1] + bmi[:, pat1]
         d = c1 < c0
         new_pm = np.where(d, c1, c0)
-        delta = np.minimum(np.abs(c0 - c1), rel_max).astype(hist_r.dtype)
+        if fixed:
+            delta = np.minimum((np.abs(c0 - c1) + REL_ROUND) >> 3, REL_MAX).astype(hist_r.dtype)
+        else:
+            delta = np.abs(c0 - c1)
 
         # Hagenauer update along the survivor
         q = pred0[None, :] | d
@@ -237,14 +266,15 @@ def det_pass(samples, erasures, prior, target, sm_tail, global_iter, engines,
 
     samples are the 36,928 signed 7-bit equalized samples (data field and
     postamble), erasures their flags, prior the decoder's extrinsic LLRs
-    (ignored when global_iter is 0). With fixed=False the same algorithm runs
-    in floating point: no rounding, clipping or reliability limit.
+    (ignored when global_iter is 0). tables are in the pass set's formats.
+    With fixed=False the same algorithm runs in floating point, in sample
+    steps and LLR steps: no rounding, clipping or reliability limit.
     """
     if tables is None:
         tables = release_tables()
     y, er, lam = _inputs(samples, erasures, prior, global_iter,
                          np.int64 if fixed else np.float64)
-    llr, _ = _trellis(y, er, lam, levels(target), tables, sm_tail, engines, fixed)
+    llr, _ = _trellis(y, er, lam, pass_levels(target), tables, sm_tail, engines, fixed)
     return llr
 
 
@@ -256,9 +286,9 @@ def statistics(y, er, hard, pass_set, var, engines):
     b = b[~er[b] & ~er[b - 1] & ~er[b - 2]]
     p = (hard[b] << 4) | (hard[b - 1] << 3) | (hard[b - 2] << 2) | (hard[b - 3] << 1) | hard[b - 4]
     lvl = pass_set["level"]
-    n0 = y[b] - lvl[p >> 2]
-    n1 = y[b - 1] - lvl[(p >> 1) & 7]
-    n2 = y[b - 2] - lvl[p & 7]
+    n0 = UNIT * y[b] - lvl[p >> 2]
+    n1 = UNIT * y[b - 1] - lvl[(p >> 1) & 7]
+    n2 = UNIT * y[b - 2] - lvl[p & 7]
     pred = (pass_set["c1"][p] * n1 + pass_set["c2"][p] * n2 + 16) >> 5
     e = np.clip(n0 - pred - pass_set["bias"][p], -ERR_MAX, ERR_MAX)
     return {
@@ -266,9 +296,14 @@ def statistics(y, er, hard, pass_set, var, engines):
         "S1": _sum_by(p, e * n1, PATTERNS),
         "S2": _sum_by(p, e * n2, PATTERNS),
         "SB": _sum_by(p, e, PATTERNS),
-        "SV": _sum_by(p, 16 * e * e - var[p], PATTERNS),
+        "SV": _sum_by(p, e * e - 4 * var[p], PATTERNS),
         "count": np.bincount(p, minlength=PATTERNS),
     }
+
+
+def _rounded(value, shift, top):
+    # Round halves up to the pass set's step, and keep the top running values in its width
+    return np.minimum((value + (1 << (shift - 1))) >> shift, top)
 
 
 def _sum_by(index, values, size):
@@ -302,7 +337,7 @@ def pass_set(source, desc):
     if desc["det_level_adapt"]:
         tables["level"] = source["level"].copy()
     else:
-        tables["level"] = levels((desc["target_g0"], desc["target_g1"], desc["target_g2"]))
+        tables["level"] = pass_levels((desc["target_g0"], desc["target_g1"], desc["target_g2"]))
     return tables
 
 
@@ -345,21 +380,25 @@ class DetectorSet:
         self.epoch = int(desc["epoch"])
 
     def _source(self):
-        # Pass-set values of the running set, before the enables act on them
-        return {"level": self.level >> LEVEL_FRAC, "c1": self.coef1 >> COEF_SHIFT,
-                "c2": self.coef2 >> COEF_SHIFT, "bias": self.offset >> OFFSET_FRAC,
+        # Round the running set to the pass set's steps, before the enables act on it
+        return {"level": _rounded(self.level, LEVEL_SHIFT, L_MAX),
+                "c1": _rounded(self.coef1, COEF_SHIFT, C_MAX),
+                "c2": _rounded(self.coef2, COEF_SHIFT, C_MAX),
+                "bias": _rounded(self.offset, OFFSET_SHIFT, BIAS_MAX),
                 "ivar": self.ivar.copy(), "logvar": self.logvar.copy()}
 
     def _update(self, sums, desc):
+        # Shift the sums of eighths back to whole sample steps on the way
         if desc["det_level_adapt"]:
-            self.level = np.clip(self.level + (sums["SL"] >> int(desc["det_mu_level"])),
+            self.level = np.clip(self.level + (sums["SL"] >> (int(desc["det_mu_level"]) + 3)),
                                  *LEVEL_LIMITS)
         if desc["det_np_enable"]:
             mu = int(desc["det_mu_coef"])
-            self.coef1 = np.clip(self.coef1 + (sums["S1"] >> mu), *COEF_LIMITS)
-            self.coef2 = np.clip(self.coef2 + (sums["S2"] >> mu), *COEF_LIMITS)
-            self.offset = np.clip(self.offset + (sums["SB"] >> mu), *COEF_LIMITS)
-            self.var = np.clip(self.var + (sums["SV"] >> int(desc["det_mu_var"])), *VAR_LIMITS)
+            self.coef1 = np.clip(self.coef1 + (sums["S1"] >> (mu + 6)), *COEF_LIMITS)
+            self.coef2 = np.clip(self.coef2 + (sums["S2"] >> (mu + 6)), *COEF_LIMITS)
+            self.offset = np.clip(self.offset + (sums["SB"] >> (mu + 3)), *COEF_LIMITS)
+            self.var = np.clip(self.var + (sums["SV"] >> (int(desc["det_mu_var"]) + 2)),
+                               *VAR_LIMITS)
             self.ivar, self.logvar = inverse_variance(self.var, int(desc["det_llr_scale"]))
 
     def run_pass(self, samples, erasures, prior, desc, slot, cancel=False):
