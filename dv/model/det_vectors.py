@@ -202,13 +202,45 @@ def run_plans(rng):
     return runs, sectors
 
 
+def limits_missed(used, running, llr_scale):
+    """Pass-set and running limits that the passes of the limits run never reach."""
+    # A 4-bit det_llr_scale keeps logvar far below its 511 limit, so expect the range
+    # that the variance limits give at this scale instead
+    ivar, logvar = det_model.inverse_variance(np.array(det_model.VAR_LIMITS), llr_scale)
+    wanted = [
+        (used, "level", (-512, 511)),
+        (used, "c1", (-32, 31)),
+        (used, "c2", (-32, 31)),
+        (used, "bias", (-1024, 1023)),
+        (used, "ivar", (int(ivar[1]), int(ivar[0]))),
+        (used, "logvar", (int(logvar[0]), int(logvar[1]))),
+        (running, "level", det_model.LEVEL_LIMITS),
+        (running, "coef1", det_model.COEF_LIMITS),
+        (running, "coef2", det_model.COEF_LIMITS),
+        (running, "offset", det_model.COEF_LIMITS),
+        (running, "var", det_model.VAR_LIMITS),
+    ]
+    missed = []
+    for sets, name, (low, high) in wanted:
+        reached = (min(int(v[name].min()) for v in sets), max(int(v[name].max()) for v in sets))
+        kind = "pass-set" if sets is used else "running"
+        print(f"det vectors: limits run, {kind} {name} from {reached[0]} to {reached[1]}, "
+              f"limits {low} and {high}", flush=True)
+        if reached != (low, high):
+            missed.append(f"{kind} {name}")
+    return missed
+
+
 def write_runs(target_dir, engines, slots, runs, sectors):
     names = []
+    missed = []
     for run, plan in runs.items():
         dset = det_model.DetectorSet(engines)
         slot_of = {}
         prior_of = {}
         lines = []
+        used = []
+        running = []
         for n, (name, desc, global_iter, cancel_at) in enumerate(plan):
             sec = sectors[name]
             if global_iter == 0:
@@ -245,6 +277,8 @@ def write_runs(target_dir, engines, slots, runs, sectors):
                                                1)["ext"].reshape(-1)
             wrong = int(((llr < 0) != sec["cw"]).sum())
             state = dset.state()
+            used.append(state["copies"][slot])
+            running.append(state)
             print(f"det vectors: {target_dir.name} {run}.{n}: sector {name} slot {slot} "
                   f"zone {desc['zone_id']} epoch {desc['epoch']} global {global_iter}, "
                   f"{wrong} hard-decision errors, mean |LLR| {np.abs(llr).mean():.1f}, "
@@ -252,7 +286,13 @@ def write_runs(target_dir, engines, slots, runs, sectors):
                   flush=True)
         vecio.write_lines(target_dir / f"{run}.run", lines)
         names.append(run)
+
+        # Check that the limits run still drives every value to both ends
+        if run == "limits":
+            missed += [f"{target_dir.name} {m}" for m in
+                       limits_missed(used, running, plan[0][1]["det_llr_scale"])]
     vecio.write_lines(target_dir / "runs.txt", names)
+    return missed
 
 
 def main():
@@ -263,12 +303,16 @@ def main():
     cases = fixed_cases(np.random.default_rng(SEED))
     runs, sectors = run_plans(np.random.default_rng(RUN_SEED))
 
+    missed = []
     for folder, (engines, slots) in BUILDS.items():
         target_dir = out / folder
         target_dir.mkdir(parents=True, exist_ok=True)
         write_fixed(target_dir, engines, cases)
-        write_runs(target_dir, engines, slots, runs, sectors)
+        missed += write_runs(target_dir, engines, slots, runs, sectors)
     print(f"det vectors: done in {time.time() - start:.0f} s")
+    if missed:
+        print(f"det vectors: the limits run misses {', '.join(missed)}")
+        return 1
     return 0
 
 
