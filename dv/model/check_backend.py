@@ -70,7 +70,7 @@ def scalar_engine(e, engines, y, er, lam, lvl, tables, sm_tail):
             cand1 = pm[((s & 7) << 1) | 1] + bm((s << 1) | 1)
             d = 1 if cand1 < cand0 else 0
             new_pm[s] = cand1 if d else cand0
-            delta = min((abs(cand0 - cand1) + 4) >> 3, 63)
+            delta = min(abs(cand0 - cand1) // 8, 63)
             q = ((s & 7) << 1) | d
             o = ((s & 7) << 1) | (1 - d)
             hh = [d]
@@ -147,7 +147,7 @@ def scalar_inverse_variance(var, scale):
     exponent = var.bit_length() - 1
     f = (var >> (exponent - 4)) & 15
     ivar = min((scale * CHAPTER_R[f]) >> (exponent - 1), 4095)
-    logvar = min((scale * ((exponent - 4) * 256 + CHAPTER_G[f]) * 355 + (1 << 16)) >> 17, 511)
+    logvar = min((scale * ((exponent - 4) * 256 + CHAPTER_G[f]) * 355 + (1 << 16)) >> 17, 127)
     return ivar, logvar
 
 
@@ -286,6 +286,9 @@ def main():
                 wrong += 1
     expect(wrong == 0, f"inverse variance: {wrong} values differ from the scalar form")
     print(f"detector set: inverse variance, {wrong} values differ")
+    top = max(scalar_inverse_variance(v, 15)[1] for v in range(16, 65536))
+    expect(top == 125, f"largest log-variance is {top}, not 125")
+    print(f"detector set: largest log-variance {top}")
 
     # Adapt over two sectors, then check a third pass and its update one step at a time
     print("detector set: adapted pass set, engines 0 and 15 and the update against scalar code")

@@ -22,14 +22,13 @@ SAMPLE_BITS = code.SLOT_BITS
 
 # Eighths of a sample step (noise, levels, biases) and of an LLR step (metrics)
 UNIT = 8
-REL_ROUND = 4
 
 # Pass-set formats and the values of a detector without prediction
 IVAR_ONE = 4096
 TERM_SHIFT = 15
 IVAR_UNIT = 256
 IVAR_MAX = 4095
-LOGVAR_MAX = 511
+LOGVAR_MAX = 127
 L_MAX = 511
 BIAS_MAX = 1023
 C_MAX = 31
@@ -207,7 +206,7 @@ def _trellis(y, er, lam, lvl, tables, sm_tail, engines, fixed=True):
         d = c1 < c0
         new_pm = np.where(d, c1, c0)
         if fixed:
-            delta = np.minimum((np.abs(c0 - c1) + REL_ROUND) >> 3, REL_MAX).astype(hist_r.dtype)
+            delta = np.minimum(np.abs(c0 - c1) >> 3, REL_MAX).astype(hist_r.dtype)
         else:
             delta = np.abs(c0 - c1)
 

@@ -204,8 +204,8 @@ def run_plans(rng):
 
 def limits_missed(used, running, llr_scale):
     """Pass-set and running limits that the passes of the limits run never reach."""
-    # A 4-bit det_llr_scale keeps logvar far below its 511 limit, so expect the range
-    # that the variance limits give at this scale instead
+    # Expect logvar to span what the variance limits give at this scale. Even scale 15
+    # stops at 125, two below the 7-bit limit of 127.
     ivar, logvar = det_model.inverse_variance(np.array(det_model.VAR_LIMITS), llr_scale)
     wanted = [
         (used, "level", (-512, 511)),
