@@ -26,7 +26,7 @@ module dsg_det_bmu
   localparam int unsigned PROD_W = COEF_W + NOISE_W;
   localparam int unsigned PSUM_W = PROD_W + 1;
   localparam int unsigned RAW_W = NOISE_W + 2;
-  localparam int unsigned SQ_W = 2 * PERR_W - 1;
+  localparam int unsigned SQ_W = 2 * (PERR_W - 1);
   localparam int unsigned TERM_W = SQ_W + IVAR_W;
   localparam int unsigned TAG_STAGES = 6;
 
@@ -39,25 +39,25 @@ module dsg_det_bmu
     logic                    post_bit;
   } tag_t;
 
-  noise_t                             noise0_q  [    LEVELS];
-  noise_t                             masked0_q [    LEVELS];
-  noise_t                             noise1_q  [    LEVELS];
-  noise_t                             noise2_q  [    LEVELS];
-  noise_t                             noise0_d_q[    LEVELS];
-  logic signed [          PROD_W-1:0] prod1_q   [  PATTERNS];
-  logic signed [          PROD_W-1:0] prod2_q   [  PATTERNS];
-  logic signed [PSUM_W-COEF_FRAC-1:0] pred_q    [  PATTERNS];
-  logic signed [           RAW_W-1:0] base_q    [  PATTERNS];
-  logic signed [          PERR_W-1:0] perr_q    [  PATTERNS];
-  logic        [            SQ_W-1:0] square_q  [  PATTERNS];
-  logic        [TERM_W-IVAR_FRAC-1:0] term_q    [  PATTERNS];
-  tag_t                               tag_q     [TAG_STAGES];
+  noise_t                              noise0_q  [    LEVELS];
+  noise_t                              masked0_q [    LEVELS];
+  noise_t                              noise1_q  [    LEVELS];
+  noise_t                              noise2_q  [    LEVELS];
+  noise_t                              noise0_d_q[    LEVELS];
+  logic signed [           PROD_W-1:0] prod1_q   [  PATTERNS];
+  logic signed [           PROD_W-1:0] prod2_q   [  PATTERNS];
+  logic signed [ PSUM_W-COEF_FRAC-1:0] pred_q    [  PATTERNS];
+  logic signed [            RAW_W-1:0] base_q    [  PATTERNS];
+  logic signed [           PERR_W-1:0] perr_q    [  PATTERNS];
+  logic        [             SQ_W-1:0] square_q  [  PATTERNS];
+  logic        [TERM_W-TERM_SHIFT-1:0] term_q    [  PATTERNS];
+  tag_t                                tag_q     [TAG_STAGES];
 
   // Form noise samples for every level
   always_ff @(posedge clk) begin
     for (int j = 0; j < LEVELS; j++) begin
-      noise0_q[j]  <= noise_t'(sample) - noise_t'($signed(level[j]));
-      masked0_q[j] <= erased ? '0 : noise_t'(sample) - noise_t'($signed(level[j]));
+      noise0_q[j]  <= (noise_t'(sample) <<< STEP_FRAC) - noise_t'($signed(level[j]));
+      masked0_q[j] <= erased ? '0 : (noise_t'(sample) <<< STEP_FRAC) - noise_t'($signed(level[j]));
       noise1_q[j]  <= first ? '0 : masked0_q[j];
       noise2_q[j]  <= first ? '0 : noise1_q[j];
     end
@@ -113,7 +113,7 @@ module dsg_det_bmu
     for (int p = 0; p < PATTERNS; p++) begin
       logic [TERM_W-1:0] weighted;
       weighted = TERM_W'(square_q[p]) * TERM_W'(ivar[p]);
-      term_q[p] <= (TERM_W - IVAR_FRAC)'(weighted >> IVAR_FRAC);
+      term_q[p] <= (TERM_W - TERM_SHIFT)'(weighted >> TERM_SHIFT);
     end
   end
 
@@ -126,10 +126,11 @@ module dsg_det_bmu
       sample_term = tag_q[TAG_STAGES-1].erased ? '0 :
           (BM_W + 1)'(term_q[p]) + (BM_W + 1)'(logvar[p]);
       if (p[4]) begin
-        prior_term = (tag_q[TAG_STAGES-1].prior > 0) ? (BM_W + 1)'(tag_q[TAG_STAGES-1].prior) : '0;
+        prior_term = (tag_q[TAG_STAGES-1].prior > 0) ?
+            (BM_W + 1)'(tag_q[TAG_STAGES-1].prior) << METRIC_FRAC : '0;
       end else begin
         prior_term = (tag_q[TAG_STAGES-1].prior < 0) ?
-            (BM_W + 1)'(-(LLR_W + 1)'(tag_q[TAG_STAGES-1].prior)) : '0;
+            (BM_W + 1)'(-(LLR_W + 1)'(tag_q[TAG_STAGES-1].prior)) << METRIC_FRAC : '0;
       end
       total = sample_term + prior_term;
       if (tag_q[TAG_STAGES-1].post && (p[4] != tag_q[TAG_STAGES-1].post_bit)) begin

@@ -20,22 +20,28 @@ package dsg_det_pkg;
   localparam int signed LLR_MAX = (1 << (LLR_W - 1)) - 1;
 
   // Pass-set tables
-  localparam int unsigned NOISE_W = EQ_W + 1;
-  localparam int unsigned PERR_W = 8;
+  // Levels, biases, noise and prediction errors are in units of 1/8 sample step.
+  localparam int unsigned STEP_FRAC = 3;
+  localparam int unsigned LEVEL_W = EQ_W + STEP_FRAC;
+  localparam int unsigned NOISE_W = LEVEL_W + 1;
+  localparam int unsigned PERR_W = 9;
   localparam int signed PERR_MAX = (1 << (PERR_W - 1)) - 1;
   localparam int unsigned COEF_W = 6;
   localparam int unsigned COEF_FRAC = 5;
-  localparam int unsigned BIAS_W = 8;
-  localparam int unsigned IVAR_W = 10;
-  localparam int unsigned IVAR_FRAC = 10;
-  localparam int unsigned IVAR_UNIT = 64;
-  localparam int unsigned LOGVAR_W = 6;
+  localparam int unsigned BIAS_W = 11;
+  localparam int unsigned IVAR_W = 12;
+  localparam int unsigned IVAR_UNIT = 256;
+  localparam int unsigned LOGVAR_W = 9;
+
+  // Branch metrics are in units of 1/8 LLR step
+  localparam int unsigned METRIC_FRAC = 3;
+  localparam int unsigned TERM_SHIFT = 15;
 
   typedef logic [PATTERNS-1:0][COEF_W-1:0] det_coef_t;
   typedef logic [PATTERNS-1:0][BIAS_W-1:0] det_bias_t;
   typedef logic [PATTERNS-1:0][IVAR_W-1:0] det_ivar_t;
   typedef logic [PATTERNS-1:0][LOGVAR_W-1:0] det_logvar_t;
-  typedef logic [LEVELS-1:0][EQ_W-1:0] det_level_t;
+  typedef logic [LEVELS-1:0][LEVEL_W-1:0] det_level_t;
   typedef logic [PATTERNS-1:0][BM_W-1:0] det_bm_t;
 
   typedef struct packed {
@@ -48,15 +54,16 @@ package dsg_det_pkg;
   } det_pass_t;
 
   // Running-set formats
+  localparam int unsigned RUN_W = 16;
   localparam int unsigned LEVEL_FRAC = 8;
   localparam int unsigned LEVEL_RUN_W = EQ_W + LEVEL_FRAC;
   localparam int unsigned COEF_RUN_FRAC = 10;
   localparam int unsigned COEF_RUN_W = COEF_W + COEF_RUN_FRAC;
   localparam int unsigned BIAS_RUN_FRAC = 8;
-  localparam int unsigned BIAS_RUN_W = BIAS_W + BIAS_RUN_FRAC;
+  localparam int unsigned BIAS_RUN_W = RUN_W;
   localparam int unsigned VAR_W = 16;
   localparam int unsigned VAR_MIN = 16;
-  localparam int unsigned VAR_SCALE = 16;
+  localparam int unsigned VAR_FRAC = 4;
 
   typedef logic [LEVELS-1:0][LEVEL_RUN_W-1:0] det_level_run_t;
   typedef logic [PATTERNS-1:0][COEF_RUN_W-1:0] det_coef_run_t;
@@ -73,35 +80,39 @@ package dsg_det_pkg;
     det_logvar_t    logvar;
   } det_run_t;
 
+  // Round a running value to a pass-set value of the given width, halves up,
+  // holding the top half step at the largest value
+  function automatic logic signed [RUN_W:0] round_run(
+      input logic signed [RUN_W-1:0] value, input int unsigned drop, input int unsigned width);
+    logic signed [RUN_W:0] rounded;
+    logic signed [RUN_W:0] high;
+    rounded = ((RUN_W + 1)'(value) + (RUN_W + 1)'(1 << (drop - 1))) >>> drop;
+    high = (RUN_W + 1)'((1 << (width - 1)) - 1);
+    return (rounded > high) ? high : rounded;
+  endfunction
+
   // Statistics sums, exact over a whole codeword
-  localparam int unsigned SUM_LEVEL_W = 24;
-  localparam int unsigned SUM_PROD_W = 31;
-  localparam int unsigned SUM_ERR_W = 24;
-  localparam int unsigned SUM_VAR_W = 35;
+  localparam int unsigned SUM_LEVEL_W = 27;
+  localparam int unsigned SUM_ERR_W = 25;
+  localparam int unsigned SUM_WIDE_W = 35;
 
-  // Wide sums are kept as a high part, a low part and a pending carry of -1 to
-  // +1 into the high part, so that no adder spans the whole sum in one clock.
-  localparam int unsigned PROD_LOW_W = 16;
-  localparam int unsigned VAR_LOW_W = 20;
+  // The product and variance sums are kept as a high part, a low part and a
+  // pending carry of -1 to +1 into the high part, so that no adder spans the
+  // whole sum in one clock. The low part is as wide as the widest addend.
+  localparam int unsigned WIDE_LOW_W = 20;
 
   typedef struct packed {
-    logic [SUM_PROD_W-PROD_LOW_W-1:0] high;
-    logic [PROD_LOW_W-1:0]            low;
+    logic [SUM_WIDE_W-WIDE_LOW_W-1:0] high;
+    logic [WIDE_LOW_W-1:0]            low;
     logic [1:0]                       carry;
-  } det_prod_sum_t;
-
-  typedef struct packed {
-    logic [SUM_VAR_W-VAR_LOW_W-1:0] high;
-    logic [VAR_LOW_W-1:0]           low;
-    logic [1:0]                     carry;
-  } det_var_sum_t;
+  } det_wide_sum_t;
 
   typedef struct packed {
     logic [LEVELS-1:0][SUM_LEVEL_W-1:0] level;
-    det_prod_sum_t [PATTERNS-1:0]       prod1;
-    det_prod_sum_t [PATTERNS-1:0]       prod2;
+    det_wide_sum_t [PATTERNS-1:0]       prod1;
+    det_wide_sum_t [PATTERNS-1:0]       prod2;
     logic [PATTERNS-1:0][SUM_ERR_W-1:0] err;
-    det_var_sum_t [PATTERNS-1:0]        variance;
+    det_wide_sum_t [PATTERNS-1:0]       variance;
   } det_sums_t;
 
   // Shifted sums, limited to the range in which they can still move a value
@@ -117,18 +128,14 @@ package dsg_det_pkg;
   } det_steps_t;
 
   // Resolve a split sum
-  function automatic logic [SUM_PROD_W-1:0] product_sum_value(input det_prod_sum_t sum);
-    return {sum.high + {{(SUM_PROD_W - PROD_LOW_W - 2) {sum.carry[1]}}, sum.carry}, sum.low};
+  function automatic logic [SUM_WIDE_W-1:0] wide_sum_value(input det_wide_sum_t sum);
+    return {sum.high + {{(SUM_WIDE_W - WIDE_LOW_W - 2) {sum.carry[1]}}, sum.carry}, sum.low};
   endfunction
 
-  function automatic logic [SUM_VAR_W-1:0] variance_sum_value(input det_var_sum_t sum);
-    return {sum.high + {{(SUM_VAR_W - VAR_LOW_W - 2) {sum.carry[1]}}, sum.carry}, sum.low};
-  endfunction
-
-  function automatic logic [RUN_STEP_W-1:0] limit_step(input logic signed [SUM_VAR_W-1:0] value);
-    if (value > SUM_VAR_W'(RUN_STEP_MAX)) begin
+  function automatic logic [RUN_STEP_W-1:0] limit_step(input logic signed [SUM_WIDE_W-1:0] value);
+    if (value > SUM_WIDE_W'(RUN_STEP_MAX)) begin
       return RUN_STEP_W'(RUN_STEP_MAX);
-    end else if (value < -SUM_VAR_W'(RUN_STEP_MAX) - 1) begin
+    end else if (value < -SUM_WIDE_W'(RUN_STEP_MAX) - 1) begin
       return RUN_STEP_W'(-RUN_STEP_MAX - 1);
     end
     return RUN_STEP_W'(value);
@@ -196,26 +203,26 @@ package dsg_det_pkg;
     return norm;
   endfunction
 
-  // Inverse variance in units of 1/1024
+  // Inverse variance in units of 1/4096
   function automatic logic [IVAR_W-1:0] inverse_variance(input det_norm_t norm,
                                                          input logic [SHIFT_W-1:0] scale);
     logic [15:0] product;
     logic [15:0] shifted;
     product = 16'(scale) * 16'(RECIP_TABLE[norm.frac]);
-    shifted = product >> (5'(norm.lead) + 5'd1);
+    shifted = product >> (norm.lead - 4'd1);
     return (shifted > 16'((1 << IVAR_W) - 1)) ? IVAR_W'((1 << IVAR_W) - 1) : IVAR_W'(shifted);
   endfunction
 
-  // Log-variance term in LLR steps
+  // Log-variance term in units of 1/8 LLR step
   function automatic logic [LOGVAR_W-1:0] log_variance(input det_norm_t norm,
                                                        input logic [SHIFT_W-1:0] scale);
     logic [11:0] log2_value;
-    logic [25:0] product;
-    logic [25:0] rounded;
+    logic [24:0] product;
+    logic [24:0] rounded;
     log2_value = {norm.lead - 4'd4, 8'd0} + 12'(LOG_TABLE[norm.frac]);
-    product = 26'(scale) * 26'(log2_value) * 26'(LN2_Q9);
-    rounded = (product + 26'(1 << 19)) >> 20;
-    return (rounded > 26'((1 << LOGVAR_W) - 1)) ? LOGVAR_W'((1 << LOGVAR_W) - 1) :
+    product = 25'(scale) * 25'(log2_value) * 25'(LN2_Q9);
+    rounded = (product + 25'(1 << 16)) >> 17;
+    return (rounded > 25'((1 << LOGVAR_W) - 1)) ? LOGVAR_W'((1 << LOGVAR_W) - 1) :
         LOGVAR_W'(rounded);
   endfunction
 

@@ -22,6 +22,10 @@ module dsg_det_set
 );
 
   localparam int unsigned SLOTS = CFG.slots;
+  localparam int unsigned LEVEL_SUM_SHIFT = STEP_FRAC;
+  localparam int unsigned PROD_SUM_SHIFT = 2 * STEP_FRAC;
+  localparam int unsigned ERR_SUM_SHIFT = STEP_FRAC;
+  localparam int unsigned VAR_SUM_SHIFT = 2 * STEP_FRAC - VAR_FRAC;
 
   logic                             first_q;
   logic            [SLOT_IDX_W-1:0] slot_q;
@@ -122,24 +126,31 @@ module dsg_det_set
   end
 
   // Shift the sums into steps and limit them
+  // The fixed part of each shift is taken first. It brings the sums back to
+  // whole sample steps (sixteenths of a square step for the variance), so the
+  // barrel shifter sees only the zone's field.
   // A step beyond the limit moves every value to its own limit, so the limit
   // changes no result and keeps the adders of the update short.
   always_ff @(posedge clk) begin
     if (shift) begin
       for (int j = 0; j < int'(LEVELS); j++) begin
-        step_q.level[j] <= limit_step(SUM_VAR_W'($signed(sums.level[j]) >>> desc_q.det_mu_level));
+        logic signed [SUM_WIDE_W-1:0] level_sum;
+        level_sum = SUM_WIDE_W'($signed(sums.level[j])) >>> LEVEL_SUM_SHIFT;
+        step_q.level[j] <= limit_step(level_sum >>> desc_q.det_mu_level);
       end
       for (int p = 0; p < int'(PATTERNS); p++) begin
-        step_q.prod1[p] <= limit_step(
-            SUM_VAR_W'($signed(product_sum_value(sums.prod1[p])) >>> desc_q.det_mu_coef)
-        );
-        step_q.prod2[p] <= limit_step(
-            SUM_VAR_W'($signed(product_sum_value(sums.prod2[p])) >>> desc_q.det_mu_coef)
-        );
-        step_q.err[p] <= limit_step(SUM_VAR_W'($signed(sums.err[p]) >>> desc_q.det_mu_coef));
-        step_q.variance[p] <= limit_step(
-            $signed(variance_sum_value(sums.variance[p])) >>> desc_q.det_mu_var
-        );
+        logic signed [SUM_WIDE_W-1:0] prod1_sum;
+        logic signed [SUM_WIDE_W-1:0] prod2_sum;
+        logic signed [SUM_WIDE_W-1:0] err_sum;
+        logic signed [SUM_WIDE_W-1:0] var_sum;
+        prod1_sum = $signed(wide_sum_value(sums.prod1[p])) >>> PROD_SUM_SHIFT;
+        prod2_sum = $signed(wide_sum_value(sums.prod2[p])) >>> PROD_SUM_SHIFT;
+        err_sum   = SUM_WIDE_W'($signed(sums.err[p])) >>> ERR_SUM_SHIFT;
+        var_sum   = $signed(wide_sum_value(sums.variance[p])) >>> VAR_SUM_SHIFT;
+        step_q.prod1[p] <= limit_step(prod1_sum >>> desc_q.det_mu_coef);
+        step_q.prod2[p] <= limit_step(prod2_sum >>> desc_q.det_mu_coef);
+        step_q.err[p] <= limit_step(err_sum >>> desc_q.det_mu_coef);
+        step_q.variance[p] <= limit_step(var_sum >>> desc_q.det_mu_var);
       end
     end
   end
@@ -199,15 +210,16 @@ module dsg_det_set
     end
   end
 
-  // Quantize the running set
+  // Round the running set to the pass set
   always_comb begin
     for (int j = 0; j < int'(LEVELS); j++) begin
-      run_pass.level[j] = run_q.level[j][LEVEL_RUN_W-1-:EQ_W];
+      run_pass.level[j] =
+          LEVEL_W'(round_run(RUN_W'($signed(run_q.level[j])), LEVEL_FRAC - STEP_FRAC, LEVEL_W));
     end
     for (int p = 0; p < int'(PATTERNS); p++) begin
-      run_pass.coef1[p]  = run_q.coef1[p][COEF_RUN_W-1-:COEF_W];
-      run_pass.coef2[p]  = run_q.coef2[p][COEF_RUN_W-1-:COEF_W];
-      run_pass.bias[p]   = run_q.offset[p][BIAS_RUN_W-1-:BIAS_W];
+      run_pass.coef1[p]  = COEF_W'(round_run(run_q.coef1[p], COEF_RUN_FRAC, COEF_W));
+      run_pass.coef2[p]  = COEF_W'(round_run(run_q.coef2[p], COEF_RUN_FRAC, COEF_W));
+      run_pass.bias[p]   = BIAS_W'(round_run(run_q.offset[p], BIAS_RUN_FRAC - STEP_FRAC, BIAS_W));
       run_pass.ivar[p]   = run_q.ivar[p];
       run_pass.logvar[p] = run_q.logvar[p];
     end
@@ -232,7 +244,9 @@ module dsg_det_set
       if (desc_q.det_level_adapt) begin
         masked.level[j] = source.level[j];
       end else begin
-        masked.level[j] = target_level(desc_q.target_g0, desc_q.target_g1, desc_q.target_g2, 3'(j));
+        masked.level[j] = {
+          target_level(desc_q.target_g0, desc_q.target_g1, desc_q.target_g2, 3'(j)), STEP_FRAC'(0)
+        };
       end
     end
     for (int p = 0; p < int'(PATTERNS); p++) begin

@@ -29,7 +29,7 @@ module dsg_det_stats
   localparam int unsigned PSUM_W = PROD_W + 1;
   localparam int unsigned RAW_W = NOISE_W + 2;
   localparam int unsigned CROSS_W = PERR_W + NOISE_W;
-  localparam int unsigned DEV_W = 2 * PERR_W + 4;
+  localparam int unsigned DEV_W = VAR_W + 2 * STEP_FRAC - VAR_FRAC + 1;
   localparam int unsigned LAST_STAGES = 5;
 
   typedef logic signed [NOISE_W-1:0] noise_t;
@@ -130,9 +130,9 @@ module dsg_det_stats
   // Form the noise of the decided pattern and look up its predictor
   always_ff @(posedge clk) begin
     noise_pat_q <= hist_q;
-    n0_q        <= noise_t'(smp_q[0]) - noise_t'($signed(level[hist_q[4:2]]));
-    n1_q        <= noise_t'(smp_q[1]) - noise_t'($signed(level[hist_q[3:1]]));
-    n2_q        <= noise_t'(smp_q[2]) - noise_t'($signed(level[hist_q[2:0]]));
+    n0_q        <= (noise_t'(smp_q[0]) <<< STEP_FRAC) - noise_t'($signed(level[hist_q[4:2]]));
+    n1_q        <= (noise_t'(smp_q[1]) <<< STEP_FRAC) - noise_t'($signed(level[hist_q[3:1]]));
+    n2_q        <= (noise_t'(smp_q[2]) <<< STEP_FRAC) - noise_t'($signed(level[hist_q[2:0]]));
     coef1_q     <= coef1[hist_q];
     coef2_q     <= coef2[hist_q];
     bias_q      <= bias[hist_q];
@@ -177,66 +177,34 @@ module dsg_det_stats
     term_err_q <= err_q;
     cross1_q   <= CROSS_W'(err_q * err_n1_q);
     cross2_q   <= CROSS_W'(err_q * err_n2_q);
-    dev_q      <= DEV_W'(VAR_SCALE * DEV_W'(err_q * err_q)) - DEV_W'({1'b0, err_var_q});
+    dev_q      <= DEV_W'(err_q * err_q) - DEV_W'({err_var_q, (2 * STEP_FRAC - VAR_FRAC)'(0)});
   end
 
-  // Add a product to a split sum, or merge the sum of the engine before
-  function automatic det_prod_sum_t add_prod(input det_prod_sum_t sum, input det_prod_sum_t other,
+  // Add a term to a split sum, or merge the sum of the engine before
+  function automatic det_wide_sum_t add_wide(input det_wide_sum_t sum, input det_wide_sum_t other,
                                              input logic merge, input logic hit,
-                                             input logic signed [CROSS_W-1:0] value);
-    localparam int unsigned HIGH_W = SUM_PROD_W - PROD_LOW_W;
-    det_prod_sum_t                  next;
-    logic          [  PROD_LOW_W:0] low_sum;
-    logic signed   [    HIGH_W-1:0] pending;
-    logic signed   [    HIGH_W-1:0] other_pending;
-    logic          [PROD_LOW_W-1:0] low_value;
+                                             input logic signed [WIDE_LOW_W-1:0] value);
+    localparam int unsigned HIGH_W = SUM_WIDE_W - WIDE_LOW_W;
+    det_wide_sum_t                next;
+    logic          [WIDE_LOW_W:0] low_sum;
+    logic signed   [  HIGH_W-1:0] pending;
+    logic signed   [  HIGH_W-1:0] other_pending;
     pending = HIGH_W'($signed(sum.carry));
     other_pending = HIGH_W'($signed(other.carry));
-    low_value = PROD_LOW_W'(value);
     if (merge) begin
       low_sum = {1'b0, sum.low} + {1'b0, other.low};
       next.high = sum.high + other.high + pending + other_pending;
-      next.carry = {1'b0, low_sum[PROD_LOW_W]};
+      next.carry = {1'b0, low_sum[WIDE_LOW_W]};
     end else if (hit) begin
-      low_sum = {1'b0, sum.low} + {1'b0, low_value};
+      low_sum = {1'b0, sum.low} + {1'b0, value};
       next.high = sum.high + pending;
-      next.carry = {1'b0, low_sum[PROD_LOW_W]} - {1'b0, low_value[PROD_LOW_W-1]};
+      next.carry = {1'b0, low_sum[WIDE_LOW_W]} - {1'b0, value[WIDE_LOW_W-1]};
     end else begin
       low_sum = {1'b0, sum.low};
       next.high = sum.high + pending;
       next.carry = '0;
     end
-    next.low = low_sum[PROD_LOW_W-1:0];
-    return next;
-  endfunction
-
-  // Add a deviation to a split sum, or merge the sum of the engine before
-  function automatic det_var_sum_t add_var(input det_var_sum_t sum, input det_var_sum_t other,
-                                           input logic merge, input logic hit,
-                                           input logic signed [DEV_W-1:0] value);
-    localparam int unsigned HIGH_W = SUM_VAR_W - VAR_LOW_W;
-    det_var_sum_t                 next;
-    logic         [  VAR_LOW_W:0] low_sum;
-    logic signed  [   HIGH_W-1:0] pending;
-    logic signed  [   HIGH_W-1:0] other_pending;
-    logic         [VAR_LOW_W-1:0] low_value;
-    pending = HIGH_W'($signed(sum.carry));
-    other_pending = HIGH_W'($signed(other.carry));
-    low_value = VAR_LOW_W'(value);
-    if (merge) begin
-      low_sum = {1'b0, sum.low} + {1'b0, other.low};
-      next.high = sum.high + other.high + pending + other_pending;
-      next.carry = {1'b0, low_sum[VAR_LOW_W]};
-    end else if (hit) begin
-      low_sum = {1'b0, sum.low} + {1'b0, low_value};
-      next.high = sum.high + pending;
-      next.carry = {1'b0, low_sum[VAR_LOW_W]} - {1'b0, low_value[VAR_LOW_W-1]};
-    end else begin
-      low_sum = {1'b0, sum.low};
-      next.high = sum.high + pending;
-      next.carry = '0;
-    end
-    next.low = low_sum[VAR_LOW_W-1:0];
+    next.low = low_sum[WIDE_LOW_W-1:0];
     return next;
   endfunction
 
@@ -264,14 +232,14 @@ module dsg_det_stats
           add_err = SUM_ERR_W'(term_err_q);
         end
         sums_q.err[p] <= sums_q.err[p] + add_err;
-        sums_q.prod1[p] <= add_prod(
-            sums_q.prod1[p], sums_in.prod1[p], merge_q[p], hit_q[p], cross1_q
+        sums_q.prod1[p] <= add_wide(
+            sums_q.prod1[p], sums_in.prod1[p], merge_q[p], hit_q[p], WIDE_LOW_W'(cross1_q)
         );
-        sums_q.prod2[p] <= add_prod(
-            sums_q.prod2[p], sums_in.prod2[p], merge_q[p], hit_q[p], cross2_q
+        sums_q.prod2[p] <= add_wide(
+            sums_q.prod2[p], sums_in.prod2[p], merge_q[p], hit_q[p], WIDE_LOW_W'(cross2_q)
         );
-        sums_q.variance[p] <= add_var(
-            sums_q.variance[p], sums_in.variance[p], merge_q[p], hit_q[p], dev_q
+        sums_q.variance[p] <= add_wide(
+            sums_q.variance[p], sums_in.variance[p], merge_q[p], hit_q[p], WIDE_LOW_W'(dev_q)
         );
       end
     end
