@@ -182,15 +182,30 @@ package dsg_det_pkg;
   };
 
   localparam int unsigned LN2_Q9 = 355;
+  localparam int unsigned LN_W = 21;
 
+  // Take ln 2 into the logarithm table, G[f] * 355
+  function automatic logic [15:0][LN_W-1:0] ln_table();
+    logic [15:0][LN_W-1:0] table_value;
+    for (int f = 0; f < 16; f++) begin
+      table_value[f] = LN_W'(LOG_TABLE[f]) * LN_W'(LN2_Q9);
+    end
+    return table_value;
+  endfunction
+
+  localparam logic [15:0][LN_W-1:0] LN_TABLE = ln_table();
+
+  // The natural log ((E - 4) * 256 + G[f]) * 355 is formed with the leading
+  // one, so that the apply clock only multiplies it by the scale.
   typedef struct packed {
-    logic [3:0] lead;
-    logic [3:0] frac;
+    logic [3:0]      lead;
+    logic [3:0]      frac;
+    logic [LN_W-1:0] ln;
   } det_norm_t;
 
   typedef det_norm_t [PATTERNS-1:0] det_norm_array_t;
 
-  // Find the leading one of a variance and the four bits below it
+  // Find the leading one of a variance, the four bits below it and its log
   function automatic det_norm_t normalize_variance(input logic [VAR_W-1:0] var_value);
     det_norm_t norm;
     norm.lead = '0;
@@ -200,29 +215,28 @@ package dsg_det_pkg;
       end
     end
     norm.frac = 4'((var_value << (4'(VAR_W - 1) - norm.lead)) >> (VAR_W - 5));
+    norm.ln   = LN_W'(norm.lead - 4'd4) * LN_W'(LN2_Q9 << 8) + LN_TABLE[norm.frac];
     return norm;
   endfunction
 
   // Inverse variance in units of 1/4096
-  function automatic logic [IVAR_W-1:0] inverse_variance(input det_norm_t norm,
-                                                         input logic [SHIFT_W-1:0] scale);
+  function automatic logic [IVAR_W-1:0] inverse_variance(
+      input logic [3:0] lead, input logic [3:0] frac, input logic [SHIFT_W-1:0] scale);
     logic [15:0] product;
     logic [15:0] shifted;
-    product = 16'(scale) * 16'(RECIP_TABLE[norm.frac]);
-    shifted = product >> (norm.lead - 4'd1);
+    product = 16'(scale) * 16'(RECIP_TABLE[frac]);
+    shifted = product >> (lead - 4'd1);
     return (shifted > 16'((1 << IVAR_W) - 1)) ? IVAR_W'((1 << IVAR_W) - 1) : IVAR_W'(shifted);
   endfunction
 
   // Log-variance term in units of 1/8 LLR step
-  function automatic logic [LOGVAR_W-1:0] log_variance(input det_norm_t norm,
+  function automatic logic [LOGVAR_W-1:0] log_variance(input logic [LN_W-1:0] ln,
                                                        input logic [SHIFT_W-1:0] scale);
-    logic [11:0] log2_value;
-    logic [24:0] product;
-    logic [24:0] rounded;
-    log2_value = {norm.lead - 4'd4, 8'd0} + 12'(LOG_TABLE[norm.frac]);
-    product = 25'(scale) * 25'(log2_value) * 25'(LN2_Q9);
-    rounded = (product + 25'(1 << 16)) >> 17;
-    return (rounded > 25'((1 << LOGVAR_W) - 1)) ? LOGVAR_W'((1 << LOGVAR_W) - 1) :
+    logic [LN_W+SHIFT_W-1:0] product;
+    logic [LN_W+SHIFT_W-1:0] rounded;
+    product = (LN_W + SHIFT_W)'(scale) * (LN_W + SHIFT_W)'(ln);
+    rounded = (product + (LN_W + SHIFT_W)'(1 << 16)) >> 17;
+    return (rounded > (LN_W + SHIFT_W)'((1 << LOGVAR_W) - 1)) ? LOGVAR_W'((1 << LOGVAR_W) - 1) :
         LOGVAR_W'(rounded);
   endfunction
 

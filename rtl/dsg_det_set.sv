@@ -104,8 +104,8 @@ module dsg_det_set
       seed.coef2[p]  = '0;
       seed.offset[p] = '0;
       seed.variance[p]    = var_seed;
-      seed.ivar[p]   = inverse_variance(seed_norm_q, desc_q.det_llr_scale);
-      seed.logvar[p] = log_variance(seed_norm_q, desc_q.det_llr_scale);
+      seed.ivar[p]   = inverse_variance(seed_norm_q.lead, seed_norm_q.frac, desc_q.det_llr_scale);
+      seed.logvar[p] = log_variance(seed_norm_q.ln, desc_q.det_llr_scale);
     end
   end
 
@@ -203,8 +203,8 @@ module dsg_det_set
         run_q.offset <= upd_offset_q;
         run_q.variance    <= upd_var_q;
         for (int p = 0; p < int'(PATTERNS); p++) begin
-          run_q.ivar[p]   <= inverse_variance(norm_q[p], desc_q.det_llr_scale);
-          run_q.logvar[p] <= log_variance(norm_q[p], desc_q.det_llr_scale);
+          run_q.ivar[p]   <= inverse_variance(norm_q[p].lead, norm_q[p].frac, desc_q.det_llr_scale);
+          run_q.logvar[p] <= log_variance(norm_q[p].ln, desc_q.det_llr_scale);
         end
       end
     end
