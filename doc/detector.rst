@@ -458,35 +458,42 @@ Measured results
 ----------------
 
 The pass times below are measured by the unit testbench (``tb_det`` and
-``tb_det_small``, run by ``make test``). The size and timing come from
-``make synth`` on ``dsg_det`` alone at the ASAP7 slow corner, before
-placement. The estimate covers wires, clock tree and buffers, and the
-ideal-clock slack times the netlist as written.
+``tb_det_small``, run by ``make test``). The size and timing come from the
+unit step of ``make synth`` on ``dsg_det`` alone in the large build
+(``bash tools/synth.sh large dsg_det``), at the ASAP7 slow corner and before
+placement, run after the change to eighth-step pass-set values and metrics.
+The estimate covers wires, clock tree and buffers, and the ideal-clock slack
+times the netlist as written. The small build was not synthesized again after
+that change.
 
 ==============================  ==============  ==============
 Figure                          Large build     Small build
 ==============================  ==============  ==============
 Pass, ``req.start`` to done     2,439 clocks    4,735 clocks
 Budget                          2,470 clocks
-Cells                           1,635,179       851,192
-Registers                       303,338         158,081
-Slack at 450 MHz, estimate      +34 ps          +71 ps
-Slack at 450 MHz, ideal clocks  -92 ps          -76 ps
+Cells                           1,818,840       not run
+Registers                       319,405         not run
+Slack at 450 MHz, estimate      +8 ps           not run
+Slack at 450 MHz, ideal clocks  -55 ps          not run
 ==============================  ==============  ==============
 
-The statistics, the running set and the slot copies roughly double the
-detector against the fixed detector (665,709 cells and 159,822 registers in
-the large build). By the synthesis log's rough count, 31 % of the gates of
-the large build are in the per-engine statistics (``dsg_det_stats``). With ideal clocks the latest path runs from the last engine's sums
-through the carry of the split sums, the shift and the limit into the step
-register. By the estimate the latest path runs from ``det_llr_scale`` through
-the log-variance product of the apply clock into the running set.
+By the synthesis log's rough count, 31 % of the gates of the large build are
+in the per-engine statistics (``dsg_det_stats``). By the estimate the latest
+path runs from the merge flag of engine 0's statistics through the 27-bit
+adder of a level sum (``SL``). With ideal clocks it runs from the last
+engine's ``S1`` sum through the carry of the split sum, the shift and the
+limit into the step register. The log-variance product of the apply clock
+missed the clock by 42 ps by the estimate until the logarithm
+``((E - 4) * 256 + G[f]) * 355`` was moved into the normalization, so the
+apply clock now only multiplies it by ``det_llr_scale``. The earlier run at
+whole-step values gave 1,635,179 cells and 303,338 registers in the large
+build and 851,192 cells and 158,081 registers in the small build.
 
-Each wide sum of an engine (``S1``, ``S2`` and ``SV``) is held as a high
-part, a low part of 16 or 20 bits and a pending carry of -1 to +1 into the
-high part, so that no adder spans a whole sum. The shifted sums are limited to
-18 bits before the update, which changes no result because a step of that
-size already takes every value to its limit.
+Each wide sum of an engine (``S1``, ``S2`` and ``SV``, 35 bits each) is held
+as a 15-bit high part, a 20-bit low part and a pending carry of -1 to +1 into
+the high part, so that no adder spans a whole sum. The shifted sums are
+limited to 18 bits before the update, which changes no result because a step
+of that size already takes every value to its limit.
 
 Unit test vectors
 -----------------
