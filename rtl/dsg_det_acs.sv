@@ -76,22 +76,25 @@ module dsg_det_acs
     end
   end
 
-  // Round a candidate gap to LLR steps and saturate
-  function automatic logic [REL_W-1:0] gap_steps(input logic [SUM_W:0] diff);
-    logic [SUM_W-METRIC_FRAC:0] whole;
-    whole = diff[SUM_W:METRIC_FRAC];
+  // Saturate a candidate gap in whole LLR steps
+  function automatic logic [REL_W-1:0] gap_steps(input logic [SUM_W-METRIC_FRAC:0] whole);
     if (whole >= (SUM_W - METRIC_FRAC + 1)'(REL_MAX)) begin
       return REL_W'(REL_MAX);
     end
-    return REL_W'(whole) + REL_W'(diff[METRIC_FRAC-1]);
+    return REL_W'(whole);
   endfunction
 
   // Record decisions and reliabilities
   // Saturate both differences before the select, which keeps this path inside the clock.
+  // Dropping the eighths rounds each reliability down.
   always_ff @(posedge clk) begin
     for (int s = 0; s < STATES; s++) begin
+      logic [REL_W-1:0] gap01;
+      logic [REL_W-1:0] gap10;
+      gap01 = gap_steps(diff01[s][SUM_W:METRIC_FRAC]);
+      gap10 = gap_steps(diff10[s][SUM_W:METRIC_FRAC]);
       decision[s] <= pick1[s];
-      delta[s] <= pick1[s] ? gap_steps(diff01[s]) : gap_steps(diff10[s]);
+      delta[s] <= pick1[s] ? gap01 : gap10;
     end
   end
 

@@ -31,7 +31,7 @@ package dsg_det_pkg;
   localparam int unsigned BIAS_W = 11;
   localparam int unsigned IVAR_W = 12;
   localparam int unsigned IVAR_UNIT = 256;
-  localparam int unsigned LOGVAR_W = 9;
+  localparam int unsigned LOGVAR_W = 7;
 
   // Branch metrics are in units of 1/8 LLR step
   localparam int unsigned METRIC_FRAC = 3;
