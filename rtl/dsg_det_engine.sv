@@ -84,6 +84,7 @@ module dsg_det_engine
   logic        [PRIOR_DELAY-1:0]            erased_line_q;
 
   det_bm_t                                  bm;
+  det_ivar_t                                ivar_q;
   logic        [     STATES-1:0][ PM_W-1:0] metric;
   logic        [     STATES-1:0]            decision;
   logic        [     STATES-1:0][REL_W-1:0] delta;
@@ -197,6 +198,14 @@ module dsg_det_engine
     end
   end
 
+  // Copy the inverse variances into the engine
+  // One register feeds every engine's pass set, and this copy keeps that fan-out
+  // out of the clock of the weighting multiply. It lags the pass set by one clock,
+  // which is well before the first weighting of a pass.
+  always_ff @(posedge clk) begin
+    ivar_q <= pass.ivar;
+  end
+
   // Branch metrics
   dsg_det_bmu u_bmu (
       .clk     (clk),
@@ -210,7 +219,7 @@ module dsg_det_engine
       .coef1   (pass.coef1),
       .coef2   (pass.coef2),
       .bias    (pass.bias),
-      .ivar    (pass.ivar),
+      .ivar    (ivar_q),
       .logvar  (pass.logvar),
       .bm      (bm)
   );
