@@ -111,9 +111,10 @@ from the `dsg_top` step of `make synth`.
 | Back-to-back sectors at the top zone, large build, host 450 and 125 MHz | never stall | gate period 4,679 clocks, records every 4,679 (4,676 to 4,681 at 125 MHz), worst latency 4,377 and 7,048 clocks, none dropped | `make throughput` |
 | One sector of six global iterations among one-pass neighbours, large build | no neighbour dropped | 6 iterations, 56 of 56 records with data, record 7.3 T (7.9 T at 125 MHz) after its last sample, backlog drained in 1.8 T (24.1 T) | `make throughput` |
 | The same in the small build (three slots, six entries) | not stated | 4 iterations keep every neighbour; with 5 one neighbour and with 6 two end without a slot | `make throughput` |
-| Failed sectors of 200, fixed point with prediction, PW50/T 2.5, 18 dB, jitter | no more than twice floating point (8) | 43 (missed) | `make detection` |
+| Failed sectors of 200, fixed point with prediction, PW50/T 2.5, 18 dB, jitter | no more than twice floating point (8) | 4 (met) | `make detection` |
 | Failed sectors of the same 200, floating point | reference | 4 | `make detection-float` |
 | Failed sectors of the same 200, fixed point without prediction | none stated | 200 | `make detection-noprediction` |
+| The same on two other sets of 200 sectors | no more than twice floating point | 5 against 2 (missed by one), 7 against 4 (met) | `make detection DETECTION_SEED=193000`, `293000` |
 | Acquisition within 200 bits, PW50/T 2.5, 21 dB, +/-6 dB, 32 phases | every point | 32 of 32, worst lock 192 bits (zone taps trained on another sector) | `make acquisition` |
 | Equalizer MSE over the Wiener optimum, PW50/T 2.0, 25 dB | within 0.5 dB | 0.23 dB large, 0.25 dB small (zone taps trained on another sector) | `make equalization` |
 | Large build at 450 MHz, slow corner, synthesis estimate | met | +65 ps (-193 ps with ideal clocks), 1,996,888 cells, 187 RAM macros | `make synth` |
@@ -123,9 +124,9 @@ from the `dsg_top` step of `make synth`.
 The detection figures compare the fixed-point and floating-point models of
 the same algorithm on sectors read through the Lorentzian channel and the
 front-end model, and the CI shows on a few sectors that the RTL equals the
-fixed-point model bit for bit (`det`, `ldpc`). The fixed point misses the
-detection target, because the detector's pass set holds whole-step levels,
-biases and sample terms (`doc/verification_backend.rst`). The acquisition and
+fixed-point model bit for bit (`det`, `ldpc`). The fixed point meets the
+detection target on its 200 sectors and on one other set, and misses it by
+one sector on a third (`doc/verification_backend.rst`). The acquisition and
 equalization figures rest on zone taps trained on a separate sector
 (`doc/acquisition.rst`, `doc/equalizer.rst`). Synthesis results are in
 `doc/implementation.rst`.
