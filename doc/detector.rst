@@ -442,7 +442,10 @@ follows in clock 24.
 
 The pass set is formed from the running set or the slot copy in the second
 clock after the start, and the slot copy is written in the same clock. Engine
-0 first reads the pass set two clocks later.
+0 first reads the pass set two clocks later. Each engine also keeps its own
+copy of the inverse variances, loaded in clock 3 of its first step, so that
+the fan-out of the pass set to every engine is not in the clock of the
+weighting multiply.
 
 Checks
 ------

@@ -200,10 +200,13 @@ module dsg_det_engine
 
   // Copy the inverse variances into the engine
   // One register feeds every engine's pass set, and this copy keeps that fan-out
-  // out of the clock of the weighting multiply. It lags the pass set by one clock,
-  // which is well before the first weighting of a pass.
+  // out of the clock of the weighting multiply. It loads when the engine's first
+  // step enters the branch metric unit, five clocks before its first weighting,
+  // and the engine's own enable keeps synthesis from merging the copies.
   always_ff @(posedge clk) begin
-    ivar_q <= pass.ivar;
+    if (tag_q[ST_BMU].valid && tag_q[ST_BMU].first) begin
+      ivar_q <= pass.ivar;
+    end
   end
 
   // Branch metrics
