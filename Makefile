@@ -6,6 +6,7 @@ BUILDS      := large small
 PYTHON      ?= python3
 JOBS        ?= $(shell nproc)
 SEED        ?= 1
+COVERAGE    ?= 1
 SV_FILES    := $(sort $(wildcard rtl/*.sv rtl/asap7/*.sv dv/tb/*.sv dv/tb/*.svh dv/formal/*.sv))
 
 .PHONY: all lint test elab formal mutants ci clean codegen detection detection-float \
@@ -27,9 +28,9 @@ lint:
 	done; test $$bad = 0
 	@echo "lint: clean"
 
-# Run every registered test under both simulators
+# Run every registered test under both simulators, Verilator with coverage
 test:
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --seed $(SEED)
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --seed $(SEED) $(if $(filter 1,$(COVERAGE)),--coverage)
 
 # Elaborate both builds and refuse latches, loops and bad drivers
 elab:

@@ -68,7 +68,7 @@ BUILD_RESULTS = {}
 BUILD_LOCKS_GUARD = threading.Lock()
 
 
-def verilator_build(build, top, filelist, seed, timeout):
+def verilator_build(build, top, filelist, seed, timeout, coverage):
     key = f"{top}__{filelist.stem}"
     with BUILD_LOCKS_GUARD:
         lock = BUILD_LOCKS.setdefault(key, threading.Lock())
@@ -77,14 +77,15 @@ def verilator_build(build, top, filelist, seed, timeout):
             folder = build / "verilator_builds" / key
             folder.mkdir(parents=True, exist_ok=True)
             log = folder / "build.log"
-            env = dict(os.environ, VERILATOR_OBJ=str(folder / "obj"), VERILATOR_STEP="build")
+            env = dict(os.environ, VERILATOR_OBJ=str(folder / "obj"), VERILATOR_STEP="build",
+                       COVERAGE="1" if coverage else "0")
             code, _ = run(["bash", str(SIMULATORS["verilator"]), str(folder), top, str(seed),
                            str(filelist)], log, timeout, env=env)
             BUILD_RESULTS[key] = (code == 0, folder / "obj", log)
     return BUILD_RESULTS[key]
 
 
-def run_one(name, row, sims, build, seed, timeout):
+def run_one(name, row, sims, build, seed, timeout, coverage):
     results = []
     test_dir = build / name
     test_dir.mkdir(parents=True, exist_ok=True)
@@ -131,7 +132,9 @@ def run_one(name, row, sims, build, seed, timeout):
         env = None
         if sim == "verilator":
             start = time.time()
-            built, obj, build_log = verilator_build(build, top, filelist, seed, timeout)
+            # Remove the coverage of an earlier run, so a run that ends early leaves none
+            (test_dir / sim / "coverage.dat").unlink(missing_ok=True)
+            built, obj, build_log = verilator_build(build, top, filelist, seed, timeout, coverage)
             if not built:
                 pathlib.Path(log).write_text(f"runner: the Verilator build failed, see {build_log}\n")
                 results.append((name, sim, False, time.time() - start, "build failed", log))
@@ -153,6 +156,9 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--coverage", action="store_true",
+                        help="build Verilator with line and branch coverage, each run writing "
+                             "coverage.dat into its own folder")
     args = parser.parse_args()
 
     rows = read_list(TESTS)
@@ -175,11 +181,11 @@ def main():
     build.mkdir(parents=True, exist_ok=True)
 
     print(f"runner: {len(tests)} tests, simulators {', '.join(sims)}, seed {args.seed}, "
-          f"{args.jobs} jobs", flush=True)
+          f"{args.jobs} jobs" + (", Verilator coverage on" if args.coverage else ""), flush=True)
     passed = failed = known_failed = 0
     report = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, n, r, sims, build, args.seed, args.timeout)
+        futures = [pool.submit(run_one, n, r, sims, build, args.seed, args.timeout, args.coverage)
                    for n, r in tests.items()]
         for future in concurrent.futures.as_completed(futures):
             for name, sim, ok, secs, why, log in future.result():
