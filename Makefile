@@ -9,7 +9,7 @@ SEED        ?= 1
 COVERAGE    ?= 1
 SV_FILES    := $(sort $(wildcard rtl/*.sv rtl/asap7/*.sv dv/tb/*.sv dv/tb/*.svh dv/formal/*.sv))
 
-.PHONY: all lint test elab formal mutants ci clean codegen detection detection-float \
+.PHONY: all lint test coverage elab formal mutants ci clean codegen detection detection-float \
         detection-noprediction acquisition equalization synth pnr throughput
 
 all: lint elab test
@@ -31,6 +31,10 @@ lint:
 # Run every registered test under both simulators, Verilator with coverage
 test:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --seed $(SEED) $(if $(filter 1,$(COVERAGE)),--coverage)
+
+# Merge the Verilator coverage of the last make test and judge it
+coverage:
+	$(PYTHON) dv/coverage/report.py
 
 # Elaborate both builds and refuse latches, loops and bad drivers
 elab:
@@ -94,7 +98,7 @@ pnr:
 codegen:
 	$(PYTHON) rtl/dsg_code_gen.py --check
 
-ci: lint elab test formal mutants
+ci: lint elab test coverage formal mutants
 
 clean:
 	rm -rf build
