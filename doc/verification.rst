@@ -645,7 +645,7 @@ covered at the top level by ``top_corner`` and ``top_corner_small``. The
 runaway freeze of damaged taps and their restore at the gate fall are
 covered by the same two tests, and a restore after a sync timeout by
 ``top_sync`` and ``top_sync_small``.
-=======
+
 Resets and zones at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
