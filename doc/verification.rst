@@ -807,3 +807,145 @@ Known issues
 ``dv/known_issues.list`` carries every test that fails and every target that
 is missed, each with its reason. A test listed there still runs, and the
 runner reports it apart from the failures that nobody has explained.
+
+Coverage
+--------
+
+Verilator measures line and branch coverage of the RTL in every Verilator
+run of ``make test``. Each testbench is built with ``--coverage-line
+--coverage-user``, and each run writes ``coverage.dat`` into its own folder,
+``build/test/<test>/verilator``. You then run:
+
+.. code-block:: none
+
+   make coverage
+
+It checks the file of every Verilator test in ``dv/tests.list``, merges them
+with ``verilator_coverage`` and prints the line and branch figures of each
+file in ``rtl/`` and their totals. The merged data, a copy of the sources
+annotated with their counts and the list of points never reached are written
+to ``build/coverage``. The script tests carry no coverage.
+``make test COVERAGE=0`` builds without coverage, and ``make coverage`` then
+fails for want of data.
+
+What is counted
+~~~~~~~~~~~~~~~
+
+Verilator places a point on every block of statements (the body of a
+process, function, task or loop) and on every arm of a decision. The arms
+are the then and else arms of an ``if`` (an ``if`` without ``else`` still has
+its empty else arm), each arm of an ``else if`` chain, each ``case`` item and
+both arms of the conditional operator. Each point spans the source lines of
+its statements. Continuous assignments carry no point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Figure
+     - Counts
+     - Reached when
+   * - Lines
+     - every source line that some point spans
+     - a point that spans the line is reached
+   * - Branches
+     - every arm, once per source position
+     - the arm is taken
+
+The counts of one source position are summed over its instances, both builds
+and every test, so a line of a module that is placed sixteen times counts
+once. Only the design's files in ``rtl/`` are counted. The testbenches and
+their models, the RAM macro models in ``rtl/asap7`` and the formal harnesses
+are not. Code that no build elaborates carries no point and counts neither
+way. The target is 90 % for each of the two totals.
+
+The test plan in this chapter names no cover points, and the RTL holds no
+SVA cover property, so ``make coverage`` reports that it has none to count.
+The ``cover`` statements in ``dv/formal`` belong to the proofs
+(``doc/formal.rst``).
+
+``make coverage`` fails when either total is under 90 %, when a Verilator
+test has no ``coverage.dat`` or one older than the RTL, when
+``verilator_coverage`` is missing or fails, when a line of a coverage file
+cannot be read, and when an exclusion has no reason or holds no point. A
+test listed in ``dv/known_issues.list`` that writes no file is reported as
+KNOWN and left out. A missed target is reported as KNOWN, with its figures,
+only while ``coverage`` is listed there.
+
+Verilator 5.052 never counts an ``if`` arm or a ``case`` item whose body is
+a ``return`` statement, although the function runs, as a small module
+confirms. The fifteen arms of this kind in ``dsg_regs_host`` (all eight items
+of ``word_mask``), ``dsg_eq``, ``dsg_tim`` and ``dsg_det_pkg`` therefore stay
+unreached, and they are not excluded, because they can run.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions`` lists every excluded line range with its reason.
+A point is excluded when the line it starts on lies in a range, and so is
+every line of the range. Only code that can never run in a build, or that
+exists only for the simulation checks, may be excluded. A range must be
+moved whenever its file is edited, because a range that holds no point fails
+the check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Lines
+     - Reason
+   * - ``dsg_ram_1rw.sv`` 31-48, ``dsg_ram_1r1w.sv`` 32-49
+     - ``pick_kind`` is a constant function that chooses the macro shape at
+       elaboration (compiled only in ``ram_map``), so it never runs
+   * - ``dsg_dfe.sv`` 152 and 283, ``dsg_eq.sv`` 454
+     - both builds have whole groups of four lanes, so ``lane < LANES``
+       always holds and the empty else arm never runs
+   * - ``dsg_sbuf.sv`` 223-406
+     - the ownership and order invariants feed only the assertions and the
+       formal properties, and their failing arms run only on a design error
+
+Measured coverage
+~~~~~~~~~~~~~~~~~
+
+The figures below were measured by ``make coverage`` after ``make test`` on
+seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 32 20
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Lines of the RTL
+     - 90 %
+     - 3,607 of 3,650 (98.8 %)
+     - ``make coverage``
+   * - Branch arms of the RTL
+     - 90 %
+     - 1,280 of 1,314 (97.4 %)
+     - ``make coverage``
+   * - SVA cover properties of the RTL
+     - none named
+     - none in the RTL
+     - ``make coverage``
+
+Of the 34 points never reached, 15 are the ``return`` arms above. The others
+are:
+
+- saturation arms that no test drives to their limit: the corrected sample
+  and the DC offset in ``dsg_dfe``, the frequency register in ``dsg_tim``,
+  the branch metric in ``dsg_det_bmu``, the tone magnitude in ``dsg_agc``,
+  the mark length and the second fold of ``mod127`` in ``dsg_acq``, and the
+  negative fourth target level in ``dsg_eq``
+- the sync timeout of ``dsg_acq``'s settle state and its state default
+- the column guard of ``dsg_ldpc`` and ``dsg_ldpc_wb``
+- a capture close while ``dsg_sbuf_sched`` drops a sector, and a reclaimed
+  record without data
+- the commit of ``dsg_regs_host`` waiting for a busy crossing, and an active
+  set whose epoch is not the commit's
+
+The lowest files are ``dsg_det_pkg`` (87.5 % of lines and 60.0 % of arms,
+both missed arms being ``return`` arms), ``dsg_dfe`` (92.2 % of arms),
+``dsg_regs_host`` (92.8 %) and ``dsg_tim`` (93.8 %).

@@ -149,8 +149,10 @@ make ci
 `make ci` runs `lint` (Verilator `-Wall` and slang on both builds), `elab`
 (synthesis elaboration of both builds, refusing latches, loops and bad
 drivers), `test` (every registered testbench under the simulator and under
-Verilator, on fixed seeds), `formal` (the SymbiYosys proofs) and `mutants`
-(the mutant table). `make synth`, `make pnr`, `make detection`,
-`make detection-float`, `make detection-noprediction`, `make throughput`,
-`make acquisition` and `make equalization` run outside CI. The house tools
+Verilator, on fixed seeds, with Verilator measuring coverage), `coverage`
+(the RTL's line and branch coverage against 90 %, `doc/verification.rst`),
+`formal` (the SymbiYosys proofs) and `mutants` (the mutant table).
+`make synth`, `make pnr`, `make detection`, `make detection-float`,
+`make detection-noprediction`, `make throughput`, `make acquisition` and
+`make equalization` run outside CI. The house tools
 behind these steps are described in `tools/README.rst`.
