@@ -11,8 +11,8 @@ testbench and the model see exactly the same samples.
 
 Every test runs under both the simulator and Verilator, and Verilator also
 measures line and branch coverage. You run one test, or all of them, with
-``python3 dv/run_tests.py [--only NAME ...] [--sim sim|verilator]``. Vectors
-are written at run time into the test's own build folder, which the
+``python3 dv/run_tests.py [--only NAME ...] [--sim sim|verilator] [--coverage]``.
+Vectors are written at run time into the test's own build folder, which the
 testbench receives as ``+vec=<dir>``. No vector file is committed.
 
 Reference model
