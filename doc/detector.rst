@@ -464,31 +464,30 @@ Measured results
 
 The pass times below are measured by the unit testbench (``tb_det`` and
 ``tb_det_small``, run by ``make test``). The size and timing come from the
-unit step of ``make synth`` on ``dsg_det`` alone in the large build
-(``bash tools/synth.sh large dsg_det``), at the ASAP7 slow corner and before
-placement, run after the change to eighth-step pass-set values and metrics.
-The estimate covers wires, clock tree and buffers, and the ideal-clock slack
-times the netlist as written. The small build was not synthesized again after
-that change.
+unit step of ``make synth`` on ``dsg_det`` alone
+(``bash tools/synth.sh <build> dsg_det``), at the ASAP7 slow corner and before
+placement. The estimate covers wires, clock tree and buffers, and the
+ideal-clock slack times the netlist as written.
 
 ==============================  ==============  ==============
 Figure                          Large build     Small build
 ==============================  ==============  ==============
 Pass, ``req.start`` to done     2,439 clocks    4,735 clocks
 Budget                          2,470 clocks
-Cells                           1,818,840       not run
-Registers                       319,405         not run
-Slack at 450 MHz, estimate      +8 ps           not run
-Slack at 450 MHz, ideal clocks  -55 ps          not run
+Cells                           1,826,936       941,337
+Registers                       325,350         169,908
+Slack at 450 MHz, estimate      +42 ps          +34 ps
+Slack at 450 MHz, ideal clocks  -64 ps          -67 ps
 ==============================  ==============  ==============
 
 By the synthesis log's rough count, 31 % of the gates of the large build are
 in the per-engine statistics (``dsg_det_stats``). By the estimate the latest
-path runs from the merge flag of engine 0's statistics through the 27-bit
-adder of a level sum (``SL``). With ideal clocks it runs from the last
-engine's ``S1`` sum through the carry of the split sum, the shift and the
-limit into the step register. The log-variance product of the apply clock
-missed the clock by 42 ps by the estimate until the logarithm
+path in both builds runs from an engine's merge flag through the adders of
+its statistics sums. With ideal clocks the large build's latest path is the
+weighting multiply of the branch metric unit, from the engine's copy of the
+inverse variances, and the small build's the product of the prediction error
+and a past noise sample in the statistics. The log-variance product of the
+apply clock missed the clock by 42 ps by the estimate until the logarithm
 ``((E - 4) * 256 + G[f]) * 355`` was moved into the normalization, so the
 apply clock now only multiplies it by ``det_llr_scale``. The earlier run at
 whole-step values gave 1,635,179 cells and 303,338 registers in the large

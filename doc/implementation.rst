@@ -210,12 +210,12 @@ Large build:
      - -394
      - -
    * - ``dsg_det``
-     - 1,635,179
-     - 303,338
-     - 238,693
+     - 1,826,936
+     - 325,350
+     - 264,282
      - 0
-     - +34
-     - -92
+     - +42
+     - -64
      - -
    * - ``dsg_ldpc``
      - 235,945
@@ -328,12 +328,12 @@ Small build:
      - -317
      - -
    * - ``dsg_det``
-     - 851,192
-     - 158,081
-     - 123,883
+     - 941,337
+     - 169,908
+     - 136,085
      - 0
-     - +71
-     - -76
+     - +34
+     - -67
      - -
    * - ``dsg_ldpc``
      - 235,945
@@ -362,8 +362,8 @@ Small build:
 
 The ``dsg_det`` rows come from a later run of ``dsg_det`` alone
 (``bash tools/synth.sh <build> dsg_det``, the unit step of ``make synth``)
-after the noise prediction and the detector statistics were added. The
-``dsg_top`` rows were not run again and still hold the fixed detector.
+with the detector's pass set in eighths of a step. The ``dsg_top`` rows of
+this table were not run again and still hold the fixed detector.
 
 In that earlier run the estimate missed by 31 ps at ``clk`` in the large
 build. The later run below meets it in both builds. ``dsg_fmt`` and ``dsg_ldpc`` take
@@ -373,11 +373,10 @@ same in both builds.
 Whole design with noise prediction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``dsg_top`` of both builds was synthesized again after the detector's noise
-prediction, the retimed front-end paths, the buffer's victim register and the
-index bounds were in place (the ``dsg_top`` step of ``make synth``, run as
-``bash tools/synth.sh <build> dsg_top``). The unit rows above were not run
-again with it.
+``dsg_top`` of both builds was synthesized again with the detector's pass
+set in eighths of a step and each engine's copy of the inverse variances (the
+``dsg_top`` step of ``make synth``, run as ``bash tools/synth.sh <build>
+dsg_top``). Of the unit rows above, only ``dsg_det`` was run again with it.
 
 .. list-table::
    :header-rows: 1
@@ -391,32 +390,32 @@ again with it.
      - ``clk``, ideal
      - ``host_clk``, ideal
    * - Large
-     - 1,996,888
-     - 367,014
-     - 662,015
+     - 2,186,748
+     - 389,028
+     - 687,668
      - 187
-     - +65 (met)
-     - -193
-     - +56
+     - +9 (met)
+     - -150
+     - +99
    * - Small
-     - 1,174,320
-     - 217,820
-     - 476,262
+     - 1,279,156
+     - 229,656
+     - 490,299
      - 158
-     - +83 (met)
-     - -104
-     - +52
+     - +30 (met)
+     - -224
+     - +39
 
-Both builds meet 450 MHz by the estimate, so both pass ``make synth``. With
-ideal clocks the large build's worst ``clk`` path runs from the active zone
-set in ``dsg_regs`` through the ten-tap sum of the initial taps in
-``dsg_tim`` to the fold register of the zero-phase start, and the small
-build's from the detector's held descriptor to its update register. The
-first is a path of a constant that changes only between sectors, and an
-extra register stage there would be invisible to the loops. The worst
-``host_clk`` path in both builds is the zone-table access, from ``paddr``
-through the address decode and the table arbitration to the copy counter,
-which now meets the clock with ideal clocks.
+Both builds meet 450 MHz by the estimate, so both pass ``make synth``, the
+large build by 9 ps. By the estimate the latest path in both builds runs from
+an engine's merge flag through the adders of its statistics sums. With ideal
+clocks the worst ``clk`` path in both builds is the product of the prediction
+error and a past noise sample in the detector statistics (``err_q`` to
+``cross2_q`` in ``dsg_det_stats``), a 9-bit by 11-bit multiply in one clock.
+In the earlier run of the large build the worst ideal-clock path ran from the
+active zone set through the ten-tap sum of the initial taps in ``dsg_tim``,
+a constant between sectors. The worst ``host_clk`` path is the zone-table
+access from ``paddr``.
 
 Critical paths
 --------------
@@ -497,6 +496,17 @@ not by an exception.
        The run after these changes meets the clock by the estimate (+34 ps,
        -92 ps ideal, from the last engine's sums through the carry of the
        split sums and the shift into the step register).
+   * - ``dsg_det_set``: ``pass_q`` (inverse variances) to the branch
+       metric unit's ``term_q``
+     - fan-out of the one pass-set register to all 16 engines, and the
+       16-bit by 12-bit weighting multiply
+     - missed by 12 ps by the estimate, -101 ps ideal (``dsg_det`` alone,
+       large build, pass set in eighths of a step)
+     - Each engine keeps its own copy of the inverse variances, loaded with
+       its first step. A copy loaded every clock was merged back into one
+       register by synthesis, so the copy is loaded with the engine's own
+       enable. The run after the change gives +42 ps by the estimate and
+       -64 ps ideal, the multiply alone from the engine's copy.
 
 The paths that fail in the unit runs of ``dsg_agc`` and ``dsg_wr`` (from the
 zone set ``set``) and of ``dsg_eq`` (from ``dfe_sample``) start at a port
@@ -505,8 +515,8 @@ the worst paths.
 
 After the changes to ``dsg_tim``, ``dsg_agc``, ``dsg_dfe`` and ``dsg_acq``,
 the five front-end units were synthesized alone again, each as ``make synth``
-runs it (``tools/synth.sh <build> <unit>``). The whole design has not been
-synthesized since. Slacks are in picoseconds.
+runs it (``tools/synth.sh <build> <unit>``). These runs come before the
+last run of the whole design above. Slacks are in picoseconds.
 
 .. list-table::
    :header-rows: 1
