@@ -769,8 +769,9 @@ covered at the top level by ``reset``, ``reset_first_write``,
 level by ``wr`` and ``wr_small``. Row 10 (channel reset in mid-traffic, a
 read gate in the first clock after it and another after the set is reloaded)
 is covered by ``reset`` and ``reset_small``. ``reset_first_write`` and
-``write_dry_overlap`` fail on both builds and are listed in
-``dv/known_issues.list``.
+``write_dry_overlap`` failed on both builds until the write path kept its
+status through the first clocks after a reset and counted pending discards,
+and both pass now.
 
 Design review rows
 ~~~~~~~~~~~~~~~~~~
