@@ -78,10 +78,12 @@ module dsg_det_acs
 
   // Saturate a candidate gap in whole LLR steps
   function automatic logic [REL_W-1:0] gap_steps(input logic [SUM_W-METRIC_FRAC:0] whole);
+    logic [REL_W-1:0] steps;
+    steps = REL_W'(whole);
     if (whole >= (SUM_W - METRIC_FRAC + 1)'(REL_MAX)) begin
-      return REL_W'(REL_MAX);
+      steps = REL_W'(REL_MAX);
     end
-    return REL_W'(whole);
+    return steps;
   endfunction
 
   // Record decisions and reliabilities
