@@ -93,6 +93,10 @@ class Replay:
         return any(s.state == "capture" or (s.state == "det" and s.gi == 0)
                    for s in self.sectors)
 
+    # Clocks of the run that starts now, the same for every run here
+    def run_clocks(self, sector):
+        return self.run
+
     def ready(self, state, clock):
         return [s for s in self.sectors if s.state == state and s.ready <= clock]
 
@@ -132,7 +136,7 @@ class Replay:
                 sector.state = "on_dec"
                 sector.runs.append([clock + 1, None])
                 self.dec = sector
-                self.dec_end = clock + 1 + self.run
+                self.dec_end = clock + 1 + self.run_clocks(sector)
 
     # Pass and run ends
     def complete(self, clock):

@@ -240,12 +240,14 @@ class Read:
 
     Positions of asperities, defects and tones are in bits from the first
     preamble bit. marks_flipped names the sync marks (1, 2) whose bits are
-    inverted in the waveform, data_bits replaces the data field.
+    inverted in the waveform, data_bits replaces the data field, and
+    sector_cut keeps only that many bits of the sector, the gate falling soon
+    after them.
     """
 
     def __init__(self, cfg, zone, glb, zone_index, seed, pw50=2.5, snr_db=SECTOR_SNR_DB,
                  freq_ppm=0.0, asperities=(), asymmetry=0.0, marks_flipped=(), data_bits=None,
-                 burst=None, phase=0, lead_clocks=48):
+                 burst=None, phase=0, lead_clocks=48, sector_cut=None):
         self.cfg, self.zone, self.glb, self.zone_index = cfg, zone, glb, zone_index
         lanes = cfg["lanes"]
         rng = np.random.default_rng(seed)
@@ -260,6 +262,8 @@ class Read:
             sector[where:where + n] ^= 1
         if data_bits is not None:
             sector[self.data_at:self.data_at + len(data_bits)] = data_bits
+        if sector_cut is not None:
+            sector = sector[:sector_cut]
         self.start_bit = 16
         self.lead_bits = self.start_bit + lanes * lead_clocks
         lead = rng.integers(0, 2, self.lead_bits)
@@ -312,6 +316,31 @@ class Plan:
         return self.records
 
 
+def read_capture(plan, read):
+    """The capture requests of one read in the model: its beats and its closes."""
+    span = plan.records[read.gate_rise:read.gate_fall + read.preamble_offset + 40]
+    beats = [dict(r["cap"], clock=r["clock"]) for r in span if r["cap"]["beat"]]
+    closes = [r["cap"] for r in span if r["cap"]["close"]]
+    return beats, closes
+
+
+def beat_samples(beats):
+    """Samples and erasure flags that the beats write into the slot."""
+    lanes_all = np.array([v for c in beats for v in c["cap_sample"]], dtype=np.int64)
+    samples = ((lanes_all & 0x7F) ^ 0x40) - 0x40
+    erasures = (lanes_all >> 7) & 1
+    return samples, erasures.astype(bool)
+
+
+def read_epoch(plan, read):
+    """Epoch of the set that is active when the read plays."""
+    epoch = 1
+    for start, _, _, _, _, commit_epoch in plan.commits:
+        if start < read.play_clock:
+            epoch = commit_epoch
+    return epoch
+
+
 def sector_outcomes(plan):
     """Per read: the model's capture or close, and its expected record."""
     lanes = plan.cfg["lanes"]
@@ -324,28 +353,20 @@ def sector_outcomes(plan):
                    for r in plan.reads)
     chain = backend.Backend(engines) if adaptive else None
     for index, read in enumerate(plan.reads):
-        span = plan.records[read.gate_rise:read.gate_fall + read.preamble_offset + 40]
-        beats = [r["cap"] for r in span if r["cap"]["beat"]]
-        closes = [r["cap"] for r in span if r["cap"]["close"]]
+        beats, closes = read_capture(plan, read)
         firsts = [c for c in beats if c["first"]]
         outcome = {"beats": len(beats), "sm2_framed": 0, "reason": None}
         if closes:
             outcome["reason"] = closes[0]["reason"]
             expected.missed(read.zone_index, closes[0]["reason"])
         elif firsts and beats[-1]["last"]:
-            lanes_all = np.array([v for c in beats for v in c["cap_sample"]], dtype=np.int64)
-            samples = ((lanes_all & 0x7F) ^ 0x40) - 0x40
-            erasures = (lanes_all >> 7) & 1
+            samples, erasures = beat_samples(beats)
             zone, glb = read.zone, read.glb
             if chain is not None:
-                epoch = 1
-                for start, _, _, _, _, commit_epoch in plan.commits:
-                    if start < read.play_clock:
-                        epoch = commit_epoch
-                desc = backend.descriptor(zone, glb, read.zone_index, epoch)
-                result = chain.sector(samples, erasures.astype(bool), desc, index % 3)
+                desc = backend.descriptor(zone, glb, read.zone_index, read_epoch(plan, read))
+                result = chain.sector(samples, erasures, desc, index % 3)
             else:
-                result = backend.run_sector(samples, erasures.astype(bool),
+                result = backend.run_sector(samples, erasures,
                                             (zone["g0"], zone["g1"], zone["g2"]),
                                             glb["sm2"] & 0xF, zone["iter_local"],
                                             zone["iter_global"], zone["ldpc_offset"], engines)
@@ -354,7 +375,8 @@ def sector_outcomes(plan):
                                     sm2_framed=bool(framed))
             outcome.update(sm2_framed=framed, erasures=int(erasures.sum()),
                            decoded=bool(rec.crc_ok and rec.converged),
-                           global_iters=result["global_iters"], reason=0)
+                           global_iters=result["global_iters"], reason=0,
+                           runs=[h["local_iters"] for h in result["history"]])
         else:
             raise VectorError(f"read at clock {read.play_clock} neither closed nor captured")
         outcomes.append(outcome)
@@ -369,6 +391,7 @@ def write_plan_scenario(out, plan, name):
     folder.mkdir(parents=True, exist_ok=True)
     plan.run()
     outcomes, expected = sector_outcomes(plan)
+    plan.expected = expected
     for index, outcome in enumerate(outcomes):
         print(f"top_vectors: {name} {build}: read {index}: {outcome}", flush=True)
 

@@ -45,6 +45,21 @@ def top_zone(lanes, ppm):
     return zone
 
 
+def detector_on(zone):
+    """The zone with prediction and level adaptation on, the levels seeded from its target."""
+    levels = det_model.levels((zone["g0"], zone["g1"], zone["g2"]))
+    return dict(zone, **DETECTOR_ON, det_level=[int(v) for v in levels])
+
+
+def swap_zones(lanes):
+    """Global settings and the two zones of a swap, the asperity detector idle in the first."""
+    glb = top_vectors.default_glb()
+    glb["ta_enable"] = 1
+    first = top_vectors.corner_zone(lanes)
+    first.update(ta_level=255, ta_clip_count=0)
+    return glb, first, top_zone(lanes, TOP[1])
+
+
 def check(outcomes, name, build_name, framing=0):
     for index, outcome in enumerate(outcomes):
         if not outcome.get("decoded") or outcome["sm2_framed"] != framing:
@@ -71,11 +86,7 @@ def build(args):
     lists["middle"] = ["middle"]
 
     # Swap from the default zone to the top zone between two reads
-    glb = top_vectors.default_glb()
-    glb["ta_enable"] = 1
-    first = top_vectors.corner_zone(lanes)
-    first.update(ta_level=255, ta_clip_count=0)
-    second = top_zone(lanes, TOP[1])
+    glb, first, second = swap_zones(lanes)
     plan = top_vectors.Plan(cfg, first, glb, SWAP_FROM)
     plan.read(top_vectors.Read(cfg, first, glb, SWAP_FROM, SEED + 2 + lanes))
     plan.commit(second, glb, TOP[0], epoch=2)
@@ -84,12 +95,8 @@ def build(args):
     lists["swap"] = ["swap"]
 
     # Swap again with the detector's prediction and level adaptation on in both zones
-    first_np = dict(first, **DETECTOR_ON,
-                    det_level=[int(v) for v in det_model.levels((first["g0"], first["g1"],
-                                                                 first["g2"]))])
-    second_np = dict(second, **DETECTOR_ON,
-                     det_level=[int(v) for v in det_model.levels((second["g0"], second["g1"],
-                                                                  second["g2"]))])
+    first_np = detector_on(first)
+    second_np = detector_on(second)
     plan = top_vectors.Plan(cfg, first_np, glb, SWAP_FROM)
     plan.read(top_vectors.Read(cfg, first_np, glb, SWAP_FROM, SEED + 2 + lanes))
     plan.commit(second_np, glb, TOP[0], epoch=2)

@@ -105,6 +105,13 @@ module tb_top;
   string script_path[$];
   logic script_busy;
 
+  // Earliest channel clock of a record's status word
+  int earliest_seq[$];
+  int earliest_clock[$];
+  int unsigned records_timed;
+  longint chan_clock;
+  longint clock_zero;
+
   dsg_top #(
       .CFG(CFG)
   ) u_dut (
@@ -231,6 +238,8 @@ module tb_top;
     int rise;
     int fall;
     int finish;
+    int seq;
+    int earliest;
     play_clock.delete();
     play_wave.delete();
     play_words.delete();
@@ -240,6 +249,8 @@ module tb_top;
     script_clock.delete();
     script_end.delete();
     script_path.delete();
+    earliest_seq.delete();
+    earliest_clock.delete();
     fd = $fopen({dir, "/plan_", BUILD, ".txt"}, "r");
     if (fd == 0) begin
       play_clock.push_back(0);
@@ -269,14 +280,18 @@ module tb_top;
         script_clock.push_back(clock);
         script_end.push_back(finish);
         script_path.push_back({dir, "/", file});
+      end else if (op == "E") begin
+        if ($fscanf(fd, "%d %d", seq, earliest) != 2) fail("bad E line in the plan");
+        earliest_seq.push_back(seq);
+        earliest_clock.push_back(earliest);
       end else begin
         fail({"unknown plan operation ", op});
       end
     end
     $fclose(fd);
     if (play_clock.size() == 0) fail("plan without a play");
-    $display("tb_top: plan of %0d plays, %0d gates and %0d register scripts", play_clock.size(),
-             window_rise.size(), script_clock.size());
+    $display("tb_top: plan of %0d plays, %0d gates, %0d register scripts and %0d record bounds",
+             play_clock.size(), window_rise.size(), script_clock.size(), earliest_seq.size());
   endtask
 
   // Start a play, a register script or a gate in this clock
@@ -399,6 +414,24 @@ module tb_top;
     if (watchdog > 64'd2000000) fail("watchdog");
   end
 
+  // Check each status word against the earliest clock that the plan gives it
+  always @(posedge clk) begin
+    chan_clock++;
+    if (clock_zero >= 0 && records_timed < sink_records) begin
+      foreach (earliest_seq[i]) begin
+        if (earliest_seq[i] == int'(records_timed)) begin
+          $display("tb_top: record %0d out in clock %0d, earliest %0d", records_timed,
+                   chan_clock - clock_zero, earliest_clock[i]);
+          if (chan_clock - clock_zero < longint'(earliest_clock[i])) begin
+            $display("tb_top: record %0d left before its sector can have finished", records_timed);
+            errors++;
+          end
+        end
+      end
+      records_timed++;
+    end
+  end
+
   // Run one scenario from reset
   task automatic run_scenario(input string dir, input int index);
     int lock_clock;
@@ -418,6 +451,8 @@ module tb_top;
     read_meta(dir);
     read_plan(dir);
     if (check_records != 0) u_sink.load({dir, "/records_", BUILD, ".txt"});
+    records_timed = 0;
+    clock_zero = -1;
     loop_fd = $fopen({dir, "/loop_", BUILD, ".txt"}, "r");
     if (loop_fd == 0) fail({"cannot open the loop file in ", dir});
 
@@ -441,6 +476,7 @@ module tb_top;
     for (cycle = 0; cycle < clocks; cycle++) begin
       logic masked;
       @(negedge clk);
+      if (cycle == 0) clock_zero = chan_clock;
       drive_plan(cycle, masked);
       compare_clock(cycle, masked);
       if (lock_clock < 0 && u_dut.loop_ctl.locked) lock_clock = cycle;
@@ -489,6 +525,9 @@ module tb_top;
         errors++;
       end
       errors += sink_errors;
+
+      // Let the status-word check see the last record
+      repeat (2) @(posedge clk);
     end
   endtask
 
@@ -500,6 +539,9 @@ module tb_top;
     errors = 0;
     cycle = 0;
     watchdog = 0;
+    chan_clock = 0;
+    clock_zero = -1;
+    records_timed = 0;
     rst_n = 1'b0;
     host_rst_n = 1'b0;
     read_gate = 1'b0;
