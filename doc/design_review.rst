@@ -83,8 +83,10 @@ run that covers it. A row whose test does not exist yet says so.
        bit against the model); ``top_zone_swap_np`` and
        ``top_zone_swap_np_small`` swap zones between two reads at the top
        level with prediction and level adaptation on, the records against the
-       model's running set. Older sectors still iterating at the swap are
-       not run at the top level
+       model's running set. ``top_zone_swap_busy`` and
+       ``top_zone_swap_busy_small`` commit the new zone while sectors of the
+       old zone still iterate, whose later passes then run on their slot
+       copies after the reload
    * - 9
      - Stream framing is lost after a write underrun or a channel reset
        mid-packet.
@@ -175,7 +177,9 @@ run that covers it. A row whose test does not exist yet says so.
      - The detector's running set is tagged with the epoch and reloaded
        whenever a first pass sees a different epoch.
      - ``det`` and ``det_small`` (run ``zones``: a zone whose first sector
-       never reached the detector); not run at the top level
+       never reached the detector); ``top_zone_swap_busy`` and
+       ``top_zone_swap_busy_small`` at the top level, where the first read
+       of the new zone ends with a sync timeout
    * - 20
      - Updating the selected entry word by word puts half-updated sets into
        use, because every write to it copied it again.

@@ -291,11 +291,12 @@ folder holds:
 
 A scenario of several reads adds ``plan_<build>.txt``, whose lines are
 ``P clock file words phase_offset`` (start the front-end model on that
-waveform), ``G rise fall`` (a read gate) and ``A clock end script`` (run a
-register script from that clock). The codes are not compared from ``clock``
-to ``end`` of a register script, because the commit it carries becomes
-active in a clock that the crossing chooses, and the script must have ended
-by ``end``. The model loads the set in the middle of that window. Between
+waveform), ``G rise fall`` (a read gate), ``A clock end script`` (run a
+register script from that clock) and ``E seq clock`` (the status word of
+record ``seq`` must not leave before that clock). The codes are not
+compared from ``clock`` to ``end`` of a register script, because the commit
+it carries becomes active in a clock that the crossing chooses, and the
+script must have ended by ``end``. The model loads the set in the middle of that window. Between
 reads the front end does not play, so the clock of the load changes nothing
 else. ``+scenarios=NAME`` selects the list ``NAME_<build>.txt`` in place of
 ``scenarios_<build>.txt``.
@@ -639,13 +640,42 @@ one), except ``top_zone_inner``.
        in both zones, the levels seeded from each zone's target. The records
        come from the model's running set carried over both reads, so the
        second read's record shows the set reloaded for zone 31 and epoch 2.
+   * - ``top_zone_swap_busy``
+     - The zones of ``top_zone_swap_np``, with up to six global iterations
+       in zone 3. Three reads of zone 3 come back to back, zone 31 is
+       committed while they still iterate, and then come a read of zone 31
+       with both marks inverted, which ends with a sync timeout and is cut
+       short soon after it, and two reads of zone 31 at 22 dB. The reads of
+       zone 3 run at 21, 20 and 20 dB in the large build and at 22, 22 and
+       20 dB in the small build, because its three slots hold only one hard
+       sector of zone 3 without a reclaim. The writer stops unless a sector of zone 3 iterates across
+       the commit and a later pass of zone 3 starts after the first pass of
+       zone 31 has reloaded the running set.
+
+The writer of ``top_zone_swap_busy`` finds the overlap by replaying the
+buffer's schedule with ``schedule.py`` over the captured sectors. The replay
+takes the first beats from the closed-loop model, a detector pass of
+``ENGINES + SEG + 119`` clocks, and a decoder run of 296 + 590 L clocks for
+the L local iterations that the back-end model gives each run. It prints the
+passes and runs of every sector, the sectors that still iterate over the
+commit window, the read that is not captured and the later passes of zone 3
+that start after the reload. Both overlaps must hold with 500 clocks to
+spare, and the replay must neither reclaim nor refuse a sector. The writer
+then runs the passes on one detector set in the replayed order and checks
+that they give the records of the sector order. It also checks that each of
+two faults would change a record: a running set that is not reloaded for
+zone 31, and later passes of zone 3 that take the running set in place of
+their slot copy. The testbench fails a record whose status word leaves more
+than 500 clocks before its sector ends in the replay. In both builds the
+record of the sector that iterates longest leaves about 3,300 clocks after
+that end, which is the time it takes to stream.
 
 Design review row 3 (the tone guard acts on decision-directed data only) is
 covered at the top level by ``top_corner`` and ``top_corner_small``. The
 runaway freeze of damaged taps and their restore at the gate fall are
 covered by the same two tests, and a restore after a sync timeout by
 ``top_sync`` and ``top_sync_small``.
-=======
+
 Resets and zones at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -779,27 +809,12 @@ Row 11 (acquisition within 200 bits) is covered by ``acquisition`` in CI and
 by the sweep of ``acq_sweep.py`` outside it. The closed-loop tests also
 confirm, clock for clock, the parts of rows 2 and 10 that the front end sees:
 the level-domain sync search frames the data field in every sector, and the
-zone set is loaded from the register script before the first gate. The other
-rows are covered by the unit tests that the design review table names.
-
-Planned tests
-~~~~~~~~~~~~~
-
-These cases are in the plan and have no test yet. Each is also listed in
-``dv/known_issues.list``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Case
-     - What the test must show
-   * - Zone swap and missed sync mark
-     - A zone swap between back-to-back sectors while older sectors still
-       iterate, and a first sector of the new zone that is never captured
-       (sync timeout). The detector must reload its set when the first pass of
-       the next captured sector with a new epoch starts, against the model
-       (design review rows 8 and 19).
+zone set is loaded from the register script before the first gate. Rows 8
+and 19 (the detector's reload on a new epoch) are also run at the top level
+by ``top_zone_swap_busy`` and ``top_zone_swap_busy_small``, with sectors of
+the old zone still iterating and a first read of the new zone that is never
+captured. The other rows are covered by the unit tests that the design review
+table names.
 
 Known issues
 ~~~~~~~~~~~~
