@@ -1,5 +1,5 @@
 Verification
-=====
+============
 
 The block is checked against one reference model written in Python from this
 specification alone. The model lives in ``dv/model`` and uses NumPy and SciPy
@@ -85,7 +85,7 @@ Noise and SNR
 ~~~~~~~~~~~~~
 
 SNR is the peak of the isolated transition response over the RMS of the noise
-in the bit bandwidth (|f| < 1/2T):
+in the bit bandwidth (``|f| < 1/2T``):
 
 .. code-block:: none
 
