@@ -936,11 +936,11 @@ seed 1.
      - Make target
    * - Lines of the RTL
      - 90 %
-     - 3,607 of 3,650 (98.8 %)
+     - 3,603 of 3,646 (98.8 %)
      - ``make coverage``
    * - Branch arms of the RTL
      - 90 %
-     - 1,280 of 1,314 (97.4 %)
+     - 1,277 of 1,311 (97.4 %)
      - ``make coverage``
    * - SVA cover properties of the RTL
      - none named
@@ -962,6 +962,6 @@ are:
 - the commit of ``dsg_regs_host`` waiting for a busy crossing, and an active
   set whose epoch is not the commit's
 
-The lowest files are ``dsg_det_pkg`` (87.5 % of lines and 60.0 % of arms,
+The lowest files are ``dsg_det_pkg`` (88.6 % of lines and 60.0 % of arms,
 both missed arms being ``return`` arms), ``dsg_dfe`` (92.2 % of arms),
 ``dsg_regs_host`` (92.8 %) and ``dsg_tim`` (93.8 %).
