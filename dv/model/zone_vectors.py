@@ -86,23 +86,19 @@ def build(args):
     lists["middle"] = ["middle"]
 
     # Swap from the default zone to the top zone between two reads
+    def swap(name, first, second):
+        plan = top_vectors.Plan(cfg, first, glb, SWAP_FROM)
+        plan.read(top_vectors.Read(cfg, first, glb, SWAP_FROM, SEED + 2 + lanes))
+        plan.commit(second, glb, TOP[0], epoch=2)
+        plan.read(top_vectors.Read(cfg, second, glb, TOP[0], SEED + 3 + lanes, freq_ppm=TOP[1]))
+        check(top_vectors.write_plan_scenario(out, plan, name), name, build_name)
+        lists[name] = [name]
+
     glb, first, second = swap_zones(lanes)
-    plan = top_vectors.Plan(cfg, first, glb, SWAP_FROM)
-    plan.read(top_vectors.Read(cfg, first, glb, SWAP_FROM, SEED + 2 + lanes))
-    plan.commit(second, glb, TOP[0], epoch=2)
-    plan.read(top_vectors.Read(cfg, second, glb, TOP[0], SEED + 3 + lanes, freq_ppm=TOP[1]))
-    check(top_vectors.write_plan_scenario(out, plan, "swap"), "swap", build_name)
-    lists["swap"] = ["swap"]
+    swap("swap", first, second)
 
     # Swap again with the detector's prediction and level adaptation on in both zones
-    first_np = detector_on(first)
-    second_np = detector_on(second)
-    plan = top_vectors.Plan(cfg, first_np, glb, SWAP_FROM)
-    plan.read(top_vectors.Read(cfg, first_np, glb, SWAP_FROM, SEED + 2 + lanes))
-    plan.commit(second_np, glb, TOP[0], epoch=2)
-    plan.read(top_vectors.Read(cfg, second_np, glb, TOP[0], SEED + 3 + lanes, freq_ppm=TOP[1]))
-    check(top_vectors.write_plan_scenario(out, plan, "swap_np"), "swap_np", build_name)
-    lists["swap_np"] = ["swap_np"]
+    swap("swap_np", detector_on(first), detector_on(second))
     return build_name, lists
 
 
