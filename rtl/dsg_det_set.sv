@@ -29,16 +29,14 @@ module dsg_det_set
 
   logic                             first_q;
   logic            [SLOT_IDX_W-1:0] slot_q;
-  // The sequence number, iteration limits and sync tail are not needed here
+  // The sequence number, zone, iteration limits and sync tail are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
   dsg_desc_t                        desc_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                             load_q;
   logic                             copy_q;
 
-  logic                             tag_valid_q;
-  logic            [ZONE_IDX_W-1:0] tag_zone_q;
-  logic            [   EPOCH_W-1:0] tag_epoch_q;
+  logic                             loaded_q;
   logic                             reload;
 
   det_run_t                         run_q;
@@ -109,19 +107,14 @@ module dsg_det_set
     end
   end
 
-  assign reload = first_q &&
-      !(tag_valid_q && tag_zone_q == desc_q.zone_id && tag_epoch_q == desc_q.epoch);
+  // Reload on a marked first pass, and on the first one after reset
+  assign reload = first_q && (desc_q.reload || !loaded_q);
 
-  // Tag the running set with its zone and epoch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_valid_q <= 1'b0;
-      tag_zone_q  <= '0;
-      tag_epoch_q <= '0;
+      loaded_q <= 1'b0;
     end else if (load_q && reload) begin
-      tag_valid_q <= 1'b1;
-      tag_zone_q  <= desc_q.zone_id;
-      tag_epoch_q <= desc_q.epoch;
+      loaded_q <= 1'b1;
     end
   end
 

@@ -222,7 +222,7 @@ package dsg_pkg;
   typedef struct packed {
     logic [SEQ_W-1:0]        seq;
     logic [ZONE_IDX_W-1:0]   zone_id;
-    logic [EPOCH_W-1:0]      epoch;
+    logic                    reload;
     logic signed [TGT_W-1:0] target_g0;
     logic signed [TGT_W-1:0] target_g1;
     logic signed [TGT_W-1:0] target_g2;

@@ -17,6 +17,7 @@ module dsg_sbuf_sched
     input  logic     clk,
     input  logic     rst_n,
     input  dsg_set_t set,
+    input  logic     set_load,
     input  cap_req_t cap_req,
     output cap_rsp_t cap_rsp,
     output det_req_t det_req,
@@ -124,6 +125,10 @@ module dsg_sbuf_sched
   logic         [    QUIET_W-1:0] det_quiet;
   logic                           dec_active;
   dsg_rec_t                       orphan_rec;
+  logic                           reload_pend;
+  logic                           reload_carry;
+  logic                           reload_back;
+  logic                           reload_lost;
 
   // Older of two sequence numbers, modulo the counter
   function automatic logic seq_older(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
@@ -423,7 +428,6 @@ module dsg_sbuf_sched
     dsg_desc_t desc;
     desc = '0;
     desc.zone_id = zone_set.zone_id;
-    desc.epoch = zone_set.epoch;
     desc.target_g0 = zone_set.zone.target_g0;
     desc.target_g1 = zone_set.zone.target_g1;
     desc.target_g2 = zone_set.zone.target_g2;
@@ -483,6 +487,7 @@ module dsg_sbuf_sched
       // Open and accept
       if (cap_req.open) begin
         open_desc <= desc_from_set(set);
+        open_desc.reload <= reload_pend || set_load || reload_back;
       end
       if (accept) begin
         cap_phase <= CAP_OPEN;
@@ -524,6 +529,9 @@ module dsg_sbuf_sched
         det_out.start <= 1'b1;
         det_out.slot <= det_grant_slot;
         det_out.desc <= desc_span[det_grant_slot];
+        if (desc_span[det_grant_slot].global_iter == '0) begin
+          det_out.desc.reload <= desc_span[det_grant_slot].reload || reload_carry;
+        end
       end
       if (det_done) begin
         det_active <= 1'b0;
@@ -617,6 +625,29 @@ module dsg_sbuf_sched
     end
   end
 
+  // Reload marks
+  // A sector dropped before its first pass starts hands its mark on: before it holds a slot to the
+  // next open, and from a reclaimed slot to the next first pass, which is of a younger sector.
+  assign reload_back = (refuse && open_desc.reload) ||
+      ((close_open || (first_now && !alloc_ok)) && cap_desc_now.reload) ||
+      (close_write && desc_span[wr_slot].reload);
+  assign reload_lost = reclaim && !victim_finishing && (state_span[victim] == SLOT_WAIT_DET) &&
+      (desc_span[victim].global_iter == '0) && desc_span[victim].reload;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reload_pend  <= 1'b1;
+      reload_carry <= 1'b0;
+    end else begin
+      reload_pend <= !cap_req.open && (reload_pend || set_load || reload_back);
+      if (reload_lost) begin
+        reload_carry <= 1'b1;
+      end else if (det_grant && desc_span[det_grant_slot].global_iter == '0) begin
+        reload_carry <= 1'b0;
+      end
+    end
+  end
+
   // Capture answers, one clock after the request
   logic alloc_ok_q;
   logic alloc_fail_q;
@@ -688,6 +719,12 @@ module dsg_sbuf_sched
 
   dec_abort_only_cancelled :
   assert property (@(posedge clk) disable iff (!rst_n) dec_done && dec_rsp.aborted |-> dec_orphan);
+
+  // A carried mark goes out with the next first pass
+  carry_with_first_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    det_grant && desc_span[det_grant_slot].global_iter == '0 && reload_carry |=>
+      det_out.desc.reload);
 
   // Reclaim takes the oldest iterating sector of this clock
   victim_current :

@@ -281,6 +281,7 @@ module dsg_top
       .clk          (clk),
       .rst_n        (chan_rst_n),
       .set          (active_set),
+      .set_load     (set_load),
       .cap_req      (cap_req),
       .cap_sample   (cap_sample),
       .cap_rsp      (cap_rsp),

@@ -4,6 +4,7 @@ module sbuf_formal
   import dsg_pkg::*;
 (
     input logic              clk,
+    input logic              load_in,
     input logic              open_in,
     input logic              first_in,
     input logic              close_in,
@@ -82,6 +83,7 @@ module sbuf_formal
       .clk          (clk),
       .rst_n        (rst_n),
       .set          (set),
+      .set_load     (load_in),
       .cap_req      (cap_req),
       .cap_sample   (cap_sample),
       .cap_rsp      (cap_rsp),

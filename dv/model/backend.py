@@ -8,11 +8,15 @@ DETECTOR_FIELDS = ("det_var_init", "det_mu_coef", "det_mu_level", "det_mu_var", 
                    "det_np_enable", "det_level_adapt")
 
 
-def descriptor(zone, glb, zone_id, epoch, global_iter=0):
-    """Descriptor of a sector captured with this zone set, as the buffer samples it."""
+def descriptor(zone, glb, zone_id, reload, global_iter=0):
+    """Descriptor of a sector captured with this zone set, as the buffer samples it.
+
+    reload is the buffer's mark: the sector is the first after a commit to
+    reach a first pass.
+    """
     desc = {
         "zone_id": int(zone_id),
-        "epoch": int(epoch),
+        "reload": int(bool(reload)),
         "target_g0": int(zone["g0"]),
         "target_g1": int(zone["g1"]),
         "target_g2": int(zone["g2"]),

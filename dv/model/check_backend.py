@@ -187,7 +187,7 @@ def scalar_decode(chn, iterations, offset):
 
 
 def zero_desc(target, sm_tail):
-    return {"zone_id": 1, "epoch": 1, "target_g0": target[0], "target_g1": target[1],
+    return {"zone_id": 1, "reload": 0, "target_g0": target[0], "target_g1": target[1],
             "target_g2": target[2], "det_level": [0] * 8, "det_var_init": 0, "det_mu_coef": 0,
             "det_mu_level": 0, "det_mu_var": 0, "det_llr_scale": 0, "det_np_enable": 0,
             "det_level_adapt": 0, "sm_tail": sm_tail, "global_iter": 0}
@@ -293,7 +293,7 @@ def main():
     # Adapt over two sectors, then check a third pass and its update one step at a time
     print("detector set: adapted pass set, engines 0 and 15 and the update against scalar code")
     desc = zero_desc(target, sm_tail)
-    desc.update(zone_id=5, epoch=2, det_np_enable=1, det_level_adapt=1, det_var_init=500,
+    desc.update(zone_id=5, det_np_enable=1, det_level_adapt=1, det_var_init=500,
                 det_mu_coef=1, det_mu_level=4, det_mu_var=10, det_llr_scale=11,
                 det_level=[-30, -8, 2, 28, -28, -2, 6, 30])
     dset = det_model.DetectorSet(16)
@@ -337,16 +337,15 @@ def main():
     expect(not np.array_equal(copy["level"], target_levels),
            "adapted levels differ from the target")
 
-    # A cancelled first pass drops its sums but still reloads on a new tag
+    # A cancelled first pass drops its sums but still reloads on its mark
     _, applied = dset.run_pass(y, er, None, desc, 0, cancel=True)
     expect(not applied and states_equal(after, dset.state(), copies=False),
-           "cancelled first pass with the same tag changes nothing")
-    new_tag = dict(desc, epoch=3)
-    dset.run_pass(y, er, None, new_tag, 0, cancel=True)
+           "cancelled first pass without the mark changes nothing")
+    dset.run_pass(y, er, None, dict(desc, reload=1), 0, cancel=True)
     reloaded = dset.state()
-    expect(reloaded["epoch"] == 3 and reloaded["level"].tolist()
+    expect(reloaded["loads"] == 2 and reloaded["level"].tolist()
            == [v << 8 for v in desc["det_level"]] and not reloaded["coef1"].any()
-           and reloaded["var"].tolist() == [500] * 32, "cancelled first pass reloads a new tag")
+           and reloaded["var"].tolist() == [500] * 32, "cancelled first pass reloads on its mark")
 
     # Round running values near both limits into a slot copy
     print("detector set: pass-set rounding and limits of the running values")
@@ -356,7 +355,7 @@ def main():
     dset.coef1 = edges.copy()
     dset.coef2 = -edges[::-1].copy()
     dset.offset = edges.copy()
-    dset.run_pass(y, er, None, new_tag, 3, cancel=True)
+    dset.run_pass(y, er, None, desc, 3, cancel=True)
     copy = dset.state()["copies"][3]
     want = running_pass_set(dset.state())
     expect(all(np.array_equal(copy[name], want[name]) for name in ("level", "c1", "c2", "bias")),
@@ -367,7 +366,7 @@ def main():
     print(f"detector set: levels {copy['level'].tolist()}, "
           f"coefficients {copy['c1'][:10].tolist()}")
     dset.reset()
-    expect(not dset.state()["valid"], "reset clears the tag")
+    expect(not dset.state()["valid"], "reset leaves the running set unloaded")
 
     # Decoder: two iterations with no early stop, noisy channel LLRs
     print("decoder: scalar layered decoder against the model, two iterations")

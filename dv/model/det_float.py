@@ -119,7 +119,7 @@ class DetectorSet:
         self.reset()
 
     def reset(self):
-        self.tag = None
+        self.valid = False
         self.level = np.zeros(8)
         self.coef1 = np.zeros(PATTERNS)
         self.coef2 = np.zeros(PATTERNS)
@@ -136,7 +136,7 @@ class DetectorSet:
         self.coef2 = np.zeros(PATTERNS)
         self.offset = np.zeros(PATTERNS)
         self.var = np.full(PATTERNS, max(desc["det_var_init"] / 16.0, self.VAR_FLOOR))
-        self.tag = (desc["zone_id"], desc["epoch"])
+        self.valid = True
 
     def source(self, desc):
         # Keep the running set's values unmasked, as a slot copy holds them
@@ -160,12 +160,12 @@ class DetectorSet:
     def run_pass(self, samples, erasures, prior, desc, slot, cancel=False):
         """One pass over a slot; returns the channel LLRs and whether sums were applied.
 
-        A cancelled pass still reloads a stale set, as the detector does in the
-        clock after the start, and returns no LLRs.
+        A cancelled first pass still reloads on its mark, as the detector does
+        in the clock after the start, and returns no LLRs.
         """
         first = desc["global_iter"] == 0
         if first:
-            if self.tag != (desc["zone_id"], desc["epoch"]):
+            if desc["reload"] or not self.valid:
                 self.reload(desc)
             self.copies[slot] = self.source(desc)
         if cancel:

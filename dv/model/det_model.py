@@ -341,17 +341,16 @@ def pass_set(source, desc):
 
 
 class DetectorSet:
-    """Running set of the detector with its tag, and the pass set kept for each slot."""
+    """Running set of the detector, and the pass set kept for each slot."""
 
     def __init__(self, engines):
         self.engines = int(engines)
         self.reset()
 
     def reset(self):
-        """Channel reset: the tag becomes invalid."""
+        """Channel reset: the running set holds no zone until the next first pass loads one."""
         self.valid = False
-        self.zone_id = 0
-        self.epoch = 0
+        self.loads = 0
         self.level = np.zeros(LEVELS, dtype=np.int64)
         self.coef1 = np.zeros(PATTERNS, dtype=np.int64)
         self.coef2 = np.zeros(PATTERNS, dtype=np.int64)
@@ -375,8 +374,7 @@ class DetectorSet:
                            dtype=np.int64)
         self.ivar, self.logvar = inverse_variance(self.var, int(desc["det_llr_scale"]))
         self.valid = True
-        self.zone_id = int(desc["zone_id"])
-        self.epoch = int(desc["epoch"])
+        self.loads += 1
 
     def _source(self):
         # Round the running set to the pass set's steps, before the enables act on it
@@ -403,8 +401,9 @@ class DetectorSet:
     def run_pass(self, samples, erasures, prior, desc, slot, cancel=False):
         """One pass on a slot; returns (channel LLRs, sums_applied).
 
-        A first pass (global_iter 0) reloads the running set when the tag
-        differs, keeps the running set's pass-set values for the slot, and
+        A first pass (global_iter 0) reloads the running set when its
+        descriptor carries the reload mark or nothing has been loaded since
+        reset, keeps the running set's pass-set values for the slot, and
         applies its sums on completion. A later pass takes its values from
         the slot's copy. Either pass masks them with its own enables. A
         cancelled pass
@@ -414,8 +413,7 @@ class DetectorSet:
         desc = _complete(desc)
         first = int(desc["global_iter"]) == 0
         if first:
-            tag = (True, int(desc["zone_id"]), int(desc["epoch"]))
-            if (self.valid, self.zone_id, self.epoch) != tag:
+            if int(desc["reload"]) or not self.valid:
                 self._reload(desc)
             self.copies[slot] = self._source()
         elif slot not in self.copies:
@@ -434,9 +432,9 @@ class DetectorSet:
         return llr.astype(np.int64), bool(gather)
 
     def state(self):
-        """The running set, its tag and the slot copies, for debugging."""
+        """The running set, its load count and the slot copies, for debugging."""
         return {
-            "valid": self.valid, "zone_id": self.zone_id, "epoch": self.epoch,
+            "valid": self.valid, "loads": self.loads,
             "level": self.level.copy(), "coef1": self.coef1.copy(), "coef2": self.coef2.copy(),
             "offset": self.offset.copy(), "var": self.var.copy(), "ivar": self.ivar.copy(),
             "logvar": self.logvar.copy(),

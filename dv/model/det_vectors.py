@@ -114,8 +114,8 @@ def distorted_sector(rng, target, erasures=False):
     return {"cw": cw, "tail": tail, "samples": samples, "er": er}
 
 
-def zone(zone_id, epoch, target, **fields):
-    desc = {"zone_id": zone_id, "epoch": epoch, "target_g0": target[0],
+def zone(zone_id, target, **fields):
+    desc = {"zone_id": zone_id, "target_g0": target[0],
             "target_g1": target[1], "target_g2": target[2],
             "det_level": list(det_model.levels(target)), "det_var_init": 0, "det_mu_coef": 0,
             "det_mu_level": 0, "det_mu_var": 0, "det_llr_scale": 0, "det_np_enable": 0,
@@ -126,14 +126,14 @@ def zone(zone_id, epoch, target, **fields):
 
 def run_plans(rng):
     """Each run as a list of passes (sector, zone, global_iter, cancel_at)."""
-    adapt = zone(3, 1, SYMMETRIC, det_var_init=240, det_mu_coef=3, det_mu_level=5,
+    adapt = zone(3, SYMMETRIC, det_var_init=240, det_mu_coef=3, det_mu_level=5,
                  det_mu_var=11, det_llr_scale=4, det_np_enable=1, det_level_adapt=1)
-    other = zone(7, 2, ASYMMETRIC, det_var_init=400, det_mu_coef=2, det_mu_level=4,
+    other = zone(7, ASYMMETRIC, det_var_init=400, det_mu_coef=2, det_mu_level=4,
                  det_mu_var=10, det_llr_scale=3, det_np_enable=1, det_level_adapt=0)
-    recommit = zone(7, 3, ASYMMETRIC, det_level=[-30, -14, 4, 20, -20, -4, 14, 34],
+    recommit = zone(7, ASYMMETRIC, det_level=[-30, -14, 4, 20, -20, -4, 14, 34],
                     det_var_init=300, det_mu_coef=4, det_mu_level=5, det_mu_var=11,
                     det_llr_scale=5, det_np_enable=0, det_level_adapt=1)
-    skipped = zone(12, 4, SYMMETRIC, det_level=[-36, -18, 2, 20, -20, -2, 18, 38],
+    skipped = zone(12, SYMMETRIC, det_level=[-36, -18, 2, 20, -20, -2, 18, 38],
                    det_var_init=200, det_mu_coef=3, det_mu_level=5, det_mu_var=11,
                    det_llr_scale=4, det_np_enable=1, det_level_adapt=1)
 
@@ -183,8 +183,8 @@ def run_plans(rng):
         ("g2", adapt, 1, 0),
     ]
 
-    # Sixteen commits later the epoch count has wrapped to the running tag, so the
-    # new values of the zone take effect without a reload
+    # A recommit of the zone after sixteen others, which a 4-bit commit count would
+    # not tell apart from the running set: its mark reloads the new values
     wrapped = dict(adapt, det_var_init=600, det_llr_scale=6, det_level_adapt=0,
                    det_level=[-20, -10, 0, 10, -10, 0, 10, 20])
     runs["epoch_wrap"] = [
@@ -195,7 +195,7 @@ def run_plans(rng):
     ]
 
     # Unshifted sums drive every running value to its limits
-    extreme = zone(20, 6, ASYMMETRIC, det_level=[-64, -40, -10, 20, -20, 10, 40, 63],
+    extreme = zone(20, ASYMMETRIC, det_level=[-64, -40, -10, 20, -20, 10, 40, 63],
                    det_var_init=0, det_mu_coef=0, det_mu_level=0, det_mu_var=0,
                    det_llr_scale=15, det_np_enable=1, det_level_adapt=1)
     runs["limits"] = [(new(f"l{n}", ASYMMETRIC), extreme, 0, 0) for n in range(3)]
@@ -231,6 +231,34 @@ def limits_missed(used, running, llr_scale):
     return missed
 
 
+def reload_marks(plan):
+    """The buffer's mark of each pass: the first first pass of each commit."""
+    marks = []
+    loaded = None
+    for _, desc, global_iter, _ in plan:
+        marks.append(global_iter == 0 and desc is not loaded)
+        if global_iter == 0:
+            loaded = desc
+    return marks
+
+
+def first_llrs(engines, slots, plan, sectors, marks):
+    """Channel LLRs of the first passes of a run, with the given marks."""
+    dset = det_model.DetectorSet(engines)
+    slot_of = {}
+    out = []
+    for (name, desc, global_iter, cancel_at), mark in zip(plan, marks):
+        if global_iter:
+            raise ValueError("first_llrs takes first passes only")
+        slot = slot_of.setdefault(name, len(slot_of) % slots)
+        sec = sectors[name]
+        pass_desc = dict(desc, sm_tail=sec["tail"], global_iter=0, reload=int(mark))
+        llr, _ = dset.run_pass(sec["samples"], sec["er"], np.zeros(code.CODE_BITS, np.int64),
+                               pass_desc, slot, cancel=bool(cancel_at))
+        out.append(llr)
+    return out
+
+
 def write_runs(target_dir, engines, slots, runs, sectors):
     names = []
     missed = []
@@ -241,19 +269,21 @@ def write_runs(target_dir, engines, slots, runs, sectors):
         lines = []
         used = []
         running = []
+        marks = reload_marks(plan)
         for n, (name, desc, global_iter, cancel_at) in enumerate(plan):
             sec = sectors[name]
             if global_iter == 0:
                 slot_of[name] = len(slot_of) % slots
                 prior_of[name] = np.zeros(code.CODE_BITS, dtype=np.int64)
             slot = slot_of[name]
-            pass_desc = dict(desc, sm_tail=sec["tail"], global_iter=global_iter)
+            pass_desc = dict(desc, sm_tail=sec["tail"], global_iter=global_iter,
+                             reload=int(marks[n]))
             prior = prior_of[name]
             llr, applied = dset.run_pass(sec["samples"], sec["er"], prior, pass_desc, slot,
                                          cancel=bool(cancel_at))
 
             fields = [slot, cancel_at, desc["target_g0"], desc["target_g1"], desc["target_g2"],
-                      sec["tail"], global_iter, desc["zone_id"], desc["epoch"]]
+                      sec["tail"], global_iter, desc["zone_id"], int(marks[n])]
             fields += list(desc["det_level"])
             fields += [desc[f] for f in ("det_var_init", "det_mu_coef", "det_mu_level",
                                          "det_mu_var", "det_llr_scale", "det_np_enable",
@@ -280,12 +310,24 @@ def write_runs(target_dir, engines, slots, runs, sectors):
             used.append(state["copies"][slot])
             running.append(state)
             print(f"det vectors: {target_dir.name} {run}.{n}: sector {name} slot {slot} "
-                  f"zone {desc['zone_id']} epoch {desc['epoch']} global {global_iter}, "
+                  f"zone {desc['zone_id']} reload {int(marks[n])} global {global_iter}, "
                   f"{wrong} hard-decision errors, mean |LLR| {np.abs(llr).mean():.1f}, "
                   f"sums applied {int(applied)}, levels {(state['level'] >> 8).tolist()}",
                   flush=True)
         vecio.write_lines(target_dir / f"{run}.run", lines)
         names.append(run)
+
+        # Check that the recommit's reload changes what the detector gives
+        if run == "epoch_wrap":
+            dropped = [m and n < 2 for n, m in enumerate(marks)]
+            with_mark = first_llrs(engines, slots, plan, sectors, marks)
+            without = first_llrs(engines, slots, plan, sectors, dropped)
+            moved = [n for n, (a, b) in enumerate(zip(with_mark, without))
+                     if not np.array_equal(a, b)]
+            print(f"det vectors: {target_dir.name} epoch_wrap: without the recommit's reload "
+                  f"the LLRs of passes {moved} would change", flush=True)
+            if not moved:
+                missed.append(f"{target_dir.name} epoch_wrap reload")
 
         # Check that the limits run still drives every value to both ends
         if run == "limits":
@@ -311,7 +353,7 @@ def main():
         missed += write_runs(target_dir, engines, slots, runs, sectors)
     print(f"det vectors: done in {time.time() - start:.0f} s")
     if missed:
-        print(f"det vectors: the limits run misses {', '.join(missed)}")
+        print(f"det vectors: not reached: {', '.join(missed)}")
         return 1
     return 0
 

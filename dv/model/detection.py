@@ -77,7 +77,7 @@ def descriptor(zone, sm_tail, global_iter, prediction=True):
         "det_np_enable": int(prediction),
         "det_level_adapt": int(prediction),
         "zone_id": ZONE_ID,
-        "epoch": 0,
+        "reload": 0,
         "sm_tail": sm_tail,
         "global_iter": global_iter,
     }

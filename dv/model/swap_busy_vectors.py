@@ -41,13 +41,13 @@ MARGIN = 500
 class Sector:
     """A captured read with what the back end needs of it."""
 
-    def __init__(self, index, read, beats, epoch):
+    def __init__(self, index, read, beats, reload):
         self.index = index
         self.read = read
         self.first_beat = beats[0]["clock"]
         self.samples, self.erasures = top_vectors.beat_samples(beats)
         self.sm2_framed = bool(beats[0]["sm2_framed"])
-        self.desc = backend.descriptor(read.zone, read.glb, read.zone_index, epoch)
+        self.desc = backend.descriptor(read.zone, read.glb, read.zone_index, reload)
 
 
 class Timeline(schedule.Replay):
@@ -68,26 +68,28 @@ class Timeline(schedule.Replay):
 def iterate_in_order(timeline, sectors, engines, fault=None):
     """Run the passes in the order the timeline starts them, each with its decoder run.
 
-    fault "no_reload" gives the new zone's sectors the old zone's tag, so the
+    fault "no_reload" drops the reload mark of the new zone's sectors, so the
     running set is never reloaded. fault "running_set" gives every later pass
-    that starts after the reload the running set in place of its slot copy. A
+    that starts after a reload the running set in place of its slot copy. A
     sector that a fault leaves unfinished takes its further passes at the end.
     """
     det = det_model.DetectorSet(engines)
     order = sorted((span[0], replayed.seq, g)
                    for replayed in timeline.sectors for g, span in enumerate(replayed.passes))
     states = [{"prior": np.zeros(code.CODE_BITS, dtype=np.int64), "history": [],
-               "done": False, "sums_applied": False} for _ in sectors]
+               "done": False, "sums_applied": False, "loads": 0} for _ in sectors]
 
     def one_pass(position, g):
         sector, state = sectors[position], states[position]
         slot = timeline.sectors[position].slot
         desc = dict(sector.desc, global_iter=g)
         if fault == "no_reload" and sector.read.zone_index == NEW:
-            desc.update(zone_id=OLD, epoch=1)
-        if fault == "running_set" and g > 0 and det.epoch != desc["epoch"]:
+            desc.update(reload=0)
+        if fault == "running_set" and g > 0 and det.loads != state["loads"]:
             det.copies[slot] = det._source()
         chn, applied = det.run_pass(sector.samples, sector.erasures, state["prior"], desc, slot)
+        if g == 0:
+            state["loads"] = det.loads
         result = ldpc_model.decode(chn.reshape(code.BLOCK_COLS, code.CIRC), desc["iter_local"],
                                    desc["ldpc_offset"])
         if g == 0:
@@ -178,11 +180,13 @@ def build(args):
     # Replay the buffer's schedule over the captured sectors
     sectors = []
     runs = []
+    captures = [top_vectors.read_capture(plan, read) for read in plan.reads]
+    marks = top_vectors.reload_marks(plan, [not closes for _, closes in captures])
     for index, read in enumerate(plan.reads):
-        beats, closes = top_vectors.read_capture(plan, read)
+        beats, closes = captures[index]
         if closes:
             continue
-        sectors.append(Sector(index, read, beats, top_vectors.read_epoch(plan, read)))
+        sectors.append(Sector(index, read, beats, marks[index]))
         runs.append(outcomes[index]["runs"])
     timeline = Timeline(build_name, lanes, engines, sectors, runs).replay()
     for replayed, sector in zip(timeline.sectors, sectors):

@@ -52,7 +52,8 @@ def main():
         # Predict the record from the back-end model on the captured slot
         samples, erasures = slot_samples(scenario.records)
         engines = 16 if cfg["lanes"] == 8 else 8
-        desc = backend.descriptor(scenario.zone, scenario.glb, top_vectors.ZONE_INDEX, epoch=1)
+        desc = backend.descriptor(scenario.zone, scenario.glb, top_vectors.ZONE_INDEX,
+                                    reload=True)
         chain = backend.Backend(engines)
         result = chain.sector(samples, erasures, desc, slot=0)
         expected = records.Scenario()

@@ -332,13 +332,23 @@ def beat_samples(beats):
     return samples, erasures.astype(bool)
 
 
-def read_epoch(plan, read):
-    """Epoch of the set that is active when the read plays."""
-    epoch = 1
-    for start, _, _, _, _, commit_epoch in plan.commits:
-        if start < read.play_clock:
-            epoch = commit_epoch
-    return epoch
+def reload_marks(plan, captured):
+    """The buffer's reload mark of each read, from which reads were captured.
+
+    The mark goes to the first read captured after a commit (or after reset),
+    and a read that is not captured hands it on to the next one.
+    """
+    marks = []
+    pending = True
+    last_play = -1
+    for read, taken in zip(plan.reads, captured):
+        if any(last_play < commit[0] < read.play_clock for commit in plan.commits):
+            pending = True
+        last_play = read.play_clock
+        marks.append(bool(taken and pending))
+        if taken:
+            pending = False
+    return marks
 
 
 def sector_outcomes(plan):
@@ -352,8 +362,10 @@ def sector_outcomes(plan):
     adaptive = any(r.zone.get("det_np_enable", 0) or r.zone.get("det_level_adapt", 0)
                    for r in plan.reads)
     chain = backend.Backend(engines) if adaptive else None
+    captures = [read_capture(plan, read) for read in plan.reads]
+    marks = reload_marks(plan, [not closes for _, closes in captures])
     for index, read in enumerate(plan.reads):
-        beats, closes = read_capture(plan, read)
+        beats, closes = captures[index]
         firsts = [c for c in beats if c["first"]]
         outcome = {"beats": len(beats), "sm2_framed": 0, "reason": None}
         if closes:
@@ -363,7 +375,7 @@ def sector_outcomes(plan):
             samples, erasures = beat_samples(beats)
             zone, glb = read.zone, read.glb
             if chain is not None:
-                desc = backend.descriptor(zone, glb, read.zone_index, read_epoch(plan, read))
+                desc = backend.descriptor(zone, glb, read.zone_index, marks[index])
                 result = chain.sector(samples, erasures, desc, index % 3)
             else:
                 result = backend.run_sector(samples, erasures,

@@ -507,11 +507,11 @@ module tb_det;
 
   // Build the descriptor of an adaptive zone
   function automatic dsg_desc_t adaptive_desc(input int zone, input logic [3:0] tail,
-                                              input int global_iter);
+                                              input int global_iter, input logic reload);
     dsg_desc_t desc;
     desc = '0;
     desc.zone_id = ZONE_IDX_W'(zone);
-    desc.epoch = EPOCH_W'(1);
+    desc.reload = reload;
     desc.target_g0 = 6'sd8;
     desc.target_g1 = 6'sd16;
     desc.target_g2 = 6'sd8;
@@ -543,9 +543,9 @@ module tb_det;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
-    $display("tb_det: adaptive zone, sector A first pass after reset");
+    $display("tb_det: adaptive zone, sector A first pass after reset, unmarked");
     load_sector(0);
-    run_desc(SLOT_IDX_W'(0), adaptive_desc(1, tail[0], 0), 0);
+    run_desc(SLOT_IDX_W'(0), adaptive_desc(1, tail[0], 0, 1'b0), 0);
     check_bits("adaptive sector A");
     check_sums("adaptive sector A", 1'b1);
     keep_words(0);
@@ -563,7 +563,7 @@ module tb_det;
 
     $display("tb_det: sector B first pass on the adapted set");
     load_sector(1);
-    run_desc(SLOT_IDX_W'(1), adaptive_desc(1, tail[1], 0), 0);
+    run_desc(SLOT_IDX_W'(1), adaptive_desc(1, tail[1], 0, 1'b0), 0);
     check_bits("adaptive sector B");
     check_sums("adaptive sector B", 1'b1);
     keep_words(1);
@@ -575,28 +575,29 @@ module tb_det;
 
     $display("tb_det: sector A later pass with zero priors");
     load_sector(0);
-    run_desc(SLOT_IDX_W'(0), adaptive_desc(1, tail[0], 1), 0);
+    run_desc(SLOT_IDX_W'(0), adaptive_desc(1, tail[0], 1, 1'b0), 0);
     check_sums("sector A later pass", 1'b0);
     expect_same("sector A later pass", 0);
     expect_set("sector A later pass", 0);
 
-    $display("tb_det: sector C first pass of another zone");
+    $display("tb_det: sector C first pass of another zone, marked");
     load_sector(2);
-    run_desc(SLOT_IDX_W'(2 % CFG.slots), adaptive_desc(2, tail[2], 0), 0);
+    run_desc(SLOT_IDX_W'(2 % CFG.slots), adaptive_desc(2, tail[2], 0, 1'b1), 0);
     check_bits("adaptive sector C");
     check_sums("adaptive sector C", 1'b1);
 
-    $display("tb_det: sector A first pass again, reloaded from the zone");
+    $display("tb_det: sector A first pass again, marked, reloaded from the zone");
     load_sector(0);
-    run_desc(SLOT_IDX_W'(0), adaptive_desc(1, tail[0], 0), 0);
+    run_desc(SLOT_IDX_W'(0), adaptive_desc(1, tail[0], 0, 1'b1), 0);
     check_sums("sector A reloaded", 1'b1);
     expect_same("sector A after the reload", 0);
     expect_set("sector A after the reload", 0);
 
     $display("tb_det: sector B first pass cancelled, then run whole");
     load_sector(1);
-    run_desc(SLOT_IDX_W'(1), adaptive_desc(1, tail[1], 0), 100 + $urandom_range(PASS_LIMIT - 300));
-    run_desc(SLOT_IDX_W'(1), adaptive_desc(1, tail[1], 0), 0);
+    run_desc(SLOT_IDX_W'(1), adaptive_desc(1, tail[1], 0, 1'b0), 100 + $urandom_range(
+             PASS_LIMIT - 300));
+    run_desc(SLOT_IDX_W'(1), adaptive_desc(1, tail[1], 0, 1'b0), 0);
     check_sums("sector B after the cancel", 1'b1);
     expect_same("sector B after the cancel", 1);
     expect_set("sector B after the cancel", 1);
@@ -658,7 +659,7 @@ module tb_det;
         desc.sm_tail = 4'(f[5]);
         desc.global_iter = ITER_W'(f[6]);
         desc.zone_id = ZONE_IDX_W'(f[7]);
-        desc.epoch = EPOCH_W'(f[8]);
+        desc.reload = 1'(f[8]);
         for (int j = 0; j < 8; j++) begin
           desc.det_level[j] = EQ_W'(f[9+j]);
         end
@@ -672,7 +673,7 @@ module tb_det;
         base = $sformatf("%s/%s.%0d", dir, names[n], pass_count);
         $readmemh({base, ".smp"}, smp_mem);
         $readmemh({base, ".pri"}, pri_mem);
-        $display("tb_det: run %s pass %0d, slot %0d, zone %0d epoch %0d, global iteration %0d%s",
+        $display("tb_det: run %s pass %0d, slot %0d, zone %0d reload %0d, global iteration %0d%s",
                  names[n], pass_count, f[0], f[7], f[8], f[6], (f[1] > 0) ? ", cancelled" : "");
         run_desc(SLOT_IDX_W'(f[0]), desc, f[1]);
         if (f[1] == 0) begin

@@ -43,6 +43,7 @@ module tb_sbuf;
 
   // Unit ports
   dsg_set_t                              set;
+  logic                                  set_load;
   dsg_cap_req_t                          cap_req;
   logic         [     LANES-1:0][EQ_W:0] cap_sample;
   dsg_cap_rsp_t                          cap_rsp;
@@ -76,6 +77,7 @@ module tb_sbuf;
       .clk          (clk),
       .rst_n        (rst_n),
       .set          (set),
+      .set_load     (set_load),
       .cap_req      (cap_req),
       .cap_sample   (cap_sample),
       .cap_rsp      (cap_rsp),
@@ -470,6 +472,8 @@ module tb_sbuf;
     bit       valid;
     int       ready_det;
     int       ready_dec;
+    int       set_id;
+    bit       handed;
     dsg_rec_t outcome;
   } m_sector_t;
 
@@ -485,6 +489,12 @@ module tb_sbuf;
   int        m_det;
   int        m_dec;
   int        m_det_end;
+  int        m_commits = 0;
+  int        m_run_set;
+  int        m_reloads = 0;
+  int        m_handed = 0;
+  int        m_early_reclaims = 0;
+  int        m_open_set = -1;
   bit        exp_accept;
   bit        exp_refuse;
   bit        exp_ok;
@@ -507,6 +517,7 @@ module tb_sbuf;
     m_det = -1;
     m_dec = -1;
     m_det_end = -10;
+    m_run_set = -1;
     for (int k = 0; k < SLOTS; k++) begin
       m_slot_used[k]   = 1'b0;
       m_drain_until[k] = 0;
@@ -661,6 +672,28 @@ module tb_sbuf;
         fail($sformatf("detector granted a later pass of seq %0d while a first pass was pending", s
              ));
       end
+      // Expect a reload when the set differs from the one the detector last loaded
+      if (m_sec[i].gi == 0) begin
+        bit want;
+        want = m_sec[i].set_id != m_run_set;
+        if (det_req.desc.reload != want) begin
+          fail($sformatf(
+               "first pass of seq %0d has reload mark %0b, model %0b (set %0d, running set %0d)",
+               s,
+               det_req.desc.reload,
+               want,
+               m_sec[i].set_id,
+               m_run_set
+               ));
+        end
+        if (want) begin
+          m_run_set = m_sec[i].set_id;
+          m_reloads++;
+          if (m_sec[i].handed) begin
+            m_handed++;
+          end
+        end
+      end
       m_sec[i].state = M_ON_DET;
       m_det = s;
     end
@@ -688,8 +721,16 @@ module tb_sbuf;
       m_dec = s;
     end
 
+    // Commits count toward a sector opened in the same clock
+    if (set_load) begin
+      m_commits++;
+    end
+
     // Open
     if (cap_req.open) begin
+      bit handed;
+      handed = m_commits == m_open_set;
+      m_open_set = m_commits;
       exp_accept = (m_tail - m_head) < RECORDS;
       exp_refuse = !exp_accept;
       if (exp_refuse) begin
@@ -705,6 +746,8 @@ module tb_sbuf;
         m_sec[i].local_iters = 0;
         m_sec[i].gi = 0;
         m_sec[i].valid = 1'b0;
+        m_sec[i].set_id = m_commits;
+        m_sec[i].handed = handed;
         m_cap = m_tail;
         m_tail++;
       end
@@ -802,6 +845,9 @@ module tb_sbuf;
           v = idx(victim);
           slot = m_sec[v].slot;
           m_reclaims++;
+          if (m_sec[v].state == M_WAIT_DET && m_sec[v].gi == 0) begin
+            m_early_reclaims++;
+          end
           if (m_sec[v].state == M_DONE) begin
             // The victim finished in this clock on its own
           end else if (victim_state == M_ON_DEC && m_sec[v].state == M_ON_DEC) begin
@@ -927,6 +973,7 @@ module tb_sbuf;
     set.zone_id <= ZONE_IDX_W'($urandom);
     set.zone.iter_global <= ITER_W'(iter_global);
     set.zone.iter_local <= ITER_W'($urandom_range(1, 8));
+    load_with_open = ($urandom_range(0, 9) == 0);
     tick();
     cap_req.open <= 1'b1;
     tick();
@@ -980,6 +1027,18 @@ module tb_sbuf;
     cap_req = '0;
     set = '0;
     cap_sample = '0;
+  end
+
+  // Commit now and then, sometimes twice between two opens or in the clock of an open
+  bit load_with_open = 1'b0;
+
+  initial begin
+    set_load = 1'b0;
+    forever begin
+      @(posedge clk);
+      set_load <= ($urandom_range(0, 299) == 0) || load_with_open;
+      load_with_open = 1'b0;
+    end
   end
 
   // Traffic of random gates
@@ -1182,6 +1241,9 @@ module tb_sbuf;
 
         $display("tb_sbuf: clock %0d: %0d gates, %0d accepted, %0d records out", cycle, gates,
                  accepted, records_out);
+        $display("tb_sbuf: %0d commits, %0d first passes marked, %0d of them with a mark handed on",
+                 m_commits, m_reloads, m_handed);
+        $display("tb_sbuf: %0d sectors reclaimed before their first pass", m_early_reclaims);
         if (errors == 0) begin
           $display("TEST PASSED");
         end else begin
