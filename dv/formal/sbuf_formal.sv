@@ -353,6 +353,19 @@ module sbuf_formal
     end
   end
 
+  // A mark held from a sector reclaimed before its first pass goes out with the next first pass
+  logic carry_q;
+
+  always_ff @(posedge clk) begin
+    carry_q <= dut.u_sched.reload_carry;
+  end
+
+  always_comb begin
+    if (rst_n && started) begin
+      assert (!(det_req.start && det_req.desc.global_iter == '0 && carry_q) || det_req.desc.reload);
+    end
+  end
+
   // Scenarios the bounded proof must reach
   always_comb begin
     if (rst_n) begin
@@ -367,6 +380,8 @@ module sbuf_formal
       cover (det_started_later);
       cover (dut.u_sched.hold_later && !det_req.start && !det_busy &&
              (dut.u_sched.det_ready != '0) && (dut.u_sched.det_first == '0));
+      cover (dut.u_sched.reload_lost);
+      cover (det_req.start && det_req.desc.global_iter == '0 && carry_q);
     end
   end
 
