@@ -73,8 +73,9 @@ buffer answers exactly one clock later with ``accept``, or with ``refuse`` when
 ``overrun_pulse`` in the same clock as ``refuse``, which the registers count.
 An accepted gate takes the next sequence number (0 after reset, modulo 256),
 and the buffer samples the descriptor from the active zone set in the clock of
-``open``: the zone id and epoch, the target, the detector levels, the local and
-global iteration limits, the decoder offset and the last four bits of SM2.
+``open``: the zone id, the target, the detector levels, the local and global
+iteration limits, the decoder offset and the last four bits of SM2. The
+descriptor also carries the reload mark (see `Reload mark`_).
 
 After ``accept`` the sector ends in one of two ways:
 
@@ -163,6 +164,61 @@ oldest iterating sector finishes on its own in the same clock, it leaves as a
 normal sector and the capture takes its slot. Captures are taken one at a time,
 so a sector that is being captured is never reclaimed.
 
+Reload mark
+-----------
+
+The detector keeps one running set across sectors and reloads it from the
+descriptor of a first pass that carries the reload mark (``desc.reload``).
+The mark therefore decides which sector first uses a committed zone set. The
+buffer keeps a pending flag, which reset and every ``set_load`` set. The next
+``open`` takes the flag into the sector's descriptor and clears it, and a
+``set_load`` in the clock of that ``open`` counts for it, as the descriptor is
+sampled from the new set in that clock. A later pass leaves the mark unused.
+
+A marked sector that never starts its first pass hands its mark on, so that
+the mark of a commit is never lost:
+
+* When the gate is refused, closed before its first beat, or answered with
+  ``alloc_fail``, or when a ``close`` during the beats frees its slot, the
+  pending flag is set again and the next sector opened takes the mark.
+* When the sector is reclaimed while it waits for its first pass, the buffer
+  holds the mark and sets it in the descriptor of the next first pass that it
+  grants. Every sector still waiting then is younger, so that is the next
+  sector in gate order that reaches the detector.
+* A first pass that has started has reloaded the set, because the detector
+  reloads in the clock after the start. When a reclaim cancels that pass, the
+  mark is spent, and the next first pass continues from the reloaded set.
+
+The first sector to use a committed set is then as follows.
+
+.. list-table:: First sector on a committed set
+   :header-rows: 1
+
+   * - Case
+     - Sector that reloads the detector
+   * - A commit of a new zone
+     - the first sector opened after the commit, which also samples the new
+       set
+   * - A commit of the same zone, with or without new values
+     - the same sector. Every commit is marked, whatever its zone id
+   * - Two or more commits between two opens
+     - the next sector opened, with the set of the last commit. The earlier
+       sets are never used
+   * - A commit whose first sector never reaches the detector (refused gate,
+       sync timeout or other close before the beats, no slot, gate drop,
+       reclaim before its first pass)
+     - the next sector opened that reaches a first pass, with its own
+       sampled set
+   * - A commit whose first sector's first pass is cancelled by a reclaim
+     - the cancelled sector. Its statistics are dropped, and the next first
+       pass runs on the reloaded set
+   * - Reset
+     - the first sector that reaches a first pass after reset. The detector
+       also loads on its first first pass after reset without the mark
+
+First passes are granted oldest first (see `Scheduling`_), so every first
+pass after the marked one runs on the new set until the next mark.
+
 Records
 -------
 
@@ -248,7 +304,8 @@ Resets
 ------
 
 A channel reset alone clears the buffer and ``dsg_fmt``'s channel side. Every
-slot, entry and record is dropped, and sequence numbers restart from 0. The
+slot, entry and record is dropped, sequence numbers restart from 0, and the
+pending reload flag is set, so the first sector after the reset is marked. The
 FIFO and both ends of the credit path are held in reset by the crossing resets,
 so no word or credit of the old records survives. The host side is not reset,
 and it behaves as follows while ``host_chan_reset`` is high:
@@ -773,7 +830,11 @@ number and iteration, so the detector, the decoder and the output side each
 check every word they read. A reference model of the rules above predicts every
 ``accept``, ``refuse``, ``alloc_ok``, ``alloc_fail`` and cancel, checks every
 grant against the grant order and the hold of later passes, and predicts every
-record field. The test runs random traffic, one hard sector among 13
+record field. The model also counts every ``set_load``, which the testbench
+drives at random clocks and sometimes in the clock of an ``open``, and checks
+the mark of every first pass: it must be set exactly when the sector's count
+differs from the count of the last set that the detector loaded. The test runs
+random traffic, one hard sector among 13
 back-to-back neighbours, a buffer full of sectors that all exhaust six
 global iterations with captures placed in the decoder's write-back, before the
 first decoder run ends and during detector passes, a full record queue, and a
@@ -809,7 +870,8 @@ a draining decoder run), that the oldest record is offered first, that a
 reclaim takes the oldest iterating sector of its own clock (the victim is
 chosen a clock ahead), and that no sector exceeds its global iteration bound. The harness checks that records are
 taken in sequence order, once each, and never more than four ahead of the
-accepted gates. It also checks every grant at the ``start`` ports: no later
+accepted gates, and that a mark held from a sector reclaimed before its first
+pass goes out with the next first pass. It also checks every grant at the ``start`` ports: no later
 pass or run starts when a first one was ready in the clock of the decision,
 and, with the harness's two slots, no later pass starts when a first pass was
 pending and no pass had ended in the clock before. The same properties run as concurrent assertions in both
@@ -820,7 +882,9 @@ which covers three captures, a reclaim of a sector on the decoder and the
 record that follows. The ``cover`` task shows, within the same depth, a
 detector cancel, a decoder cancel, a partial record, a record with reason
 ``END_RECLAIMED``, a record with full data, an ``alloc_fail``, a refused gate,
-a release, a later pass, and a later pass held back from an idle detector. Reset is applied only in the first clock of the proof, and a
+a release, a later pass, a later pass held back from an idle detector, a
+marked sector reclaimed before its first pass, and the first pass that then
+carries its mark. Reset is applied only in the first clock of the proof, and a
 reset in mid-traffic is covered by the buffer testbench alone. A run of the
 same task at depth 24 also passed, but it takes about 11 minutes on a loaded
 machine, which is past the runner's limit. An unbounded proof with abc pdr

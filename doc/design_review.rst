@@ -76,9 +76,13 @@ run that covers it. A row whose test does not exist yet says so.
      - A zone swap reloads the detector's levels while an older sector of the
        old zone has not had its first pass.
      - serious
-     - Each descriptor carries the zone epoch, and the detector reloads when
-       the first pass of a sector with another epoch starts.
-     - ``det`` and ``det_small`` (runs ``zones`` and ``global``: a zone
+     - The buffer marks the first sector opened after each commit in its
+       descriptor, and the detector reloads when that sector's first pass
+       starts. The descriptors of sectors opened earlier carry no mark, so
+       their first passes keep the running set.
+     - ``sbuf`` and ``sbuf_small`` (every first pass's mark against the
+       reference model's count of commits, with commits at random clocks);
+       ``det`` and ``det_small`` (runs ``zones`` and ``global``: a zone
        change with later passes of the old zone on their slot copies, bit for
        bit against the model); ``top_zone_swap_np`` and
        ``top_zone_swap_np_small`` swap zones between two reads at the top
@@ -174,12 +178,21 @@ run that covers it. A row whose test does not exist yet says so.
      - The detector misses a zone change when the first sector of the new
        zone is never captured.
      - moderate
-     - The detector's running set is tagged with the epoch and reloaded
-       whenever a first pass sees a different epoch.
-     - ``det`` and ``det_small`` (run ``zones``: a zone whose first sector
-       never reached the detector); ``top_zone_swap_busy`` and
-       ``top_zone_swap_busy_small`` at the top level, where the first read
-       of the new zone ends with a sync timeout
+     - A marked sector that is dropped before its first pass starts hands
+       its mark on: to the next sector opened while it has no slot or loses
+       it to a gate drop, and to the next first pass when it is reclaimed
+       while waiting. The mark cannot wrap, so any number of commits between
+       two first passes still reloads.
+     - ``sbuf`` and ``sbuf_small`` (marks of refused, closed and dropped
+       sectors handed on, against the reference model; neither build reaches
+       a reclaim before a first pass); the proof tasks ``sbuf_cover`` (a
+       marked sector reclaimed before its first pass, and the next first
+       pass) and ``sbuf_bmc`` (that pass carries the mark);
+       ``det`` and ``det_small`` (run ``zones``: a zone whose first sector
+       never reached the detector, and run ``epoch_wrap``: a recommit of the
+       running zone with new values that must reload); ``top_zone_swap_busy``
+       and ``top_zone_swap_busy_small`` at the top level, where the first
+       read of the new zone ends with a sync timeout
    * - 20
      - Updating the selected entry word by word puts half-updated sets into
        use, because every write to it copied it again.

@@ -224,9 +224,9 @@ the table and never wraps.
      - through ``ivar[p]`` and ``logvar[p]`` below
 
 The pass-set values are rounded to the nearest step, halves up, and the
-``min`` keeps the largest running values inside the pass set's width. The set
-also carries the tag ``{valid, zone_id, epoch}``, which reset clears
-(``valid`` low). The running ``ivar[p]`` and ``logvar[p]`` are derived from
+``min`` keeps the largest running values inside the pass set's width. A
+``loaded`` flag beside the set is cleared by reset and set by the first
+reload. The running ``ivar[p]`` and ``logvar[p]`` are derived from
 ``var[p]`` and ``desc.det_llr_scale`` whenever ``var[p]`` is loaded or
 updated.
 
@@ -275,26 +275,32 @@ asserts ``rsp.sums_applied``.
 Reload and slot copies
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A first pass compares the tag with ``{1, desc.zone_id, desc.epoch}``. If they
-differ, the running set is reloaded from the descriptor before the pass uses
-it, and the tag takes the new value:
+A first pass reloads the running set from its descriptor before it uses it
+when the descriptor carries the reload mark (``desc.reload`` is 1), or when
+``loaded`` is low after a reset:
 
 * ``level[j] = det_level[j] << 8`` when ``det_level_adapt`` is 1, and
   ``target_level(g0, g1, g2, j) << 8`` otherwise
 * ``coef1[p] = coef2[p] = offset[p] = 0``
 * ``var[p] = max(det_var_init, 16)``
 
-The reload happens in the clock after the start, even when a cancel follows.
-Because every zone commit brings a new epoch, the tag changes whenever the
-zone's values may have changed, and no sector needs to carry a zone-change
-mark.
+A first pass without the mark uses the running set as it stands, whatever its
+zone id, and a later pass ignores the mark. The reload happens in the clock
+after the start, even when a cancel follows, so a marked first pass that is
+cancelled has already reloaded the set and the next first pass continues from
+it.
+
+The buffer sets the mark on the first sector after each commit that starts a
+first pass (see the buffer chapter, section Reload mark). The detector
+therefore loads every zone set that reaches a first pass exactly once, whether
+its commit brought a new zone or the same zone again.
 
 The detector keeps one slot copy per buffer slot. The source set of a first
 pass is the running set after any reload, and the pass stores the source's
 pass-set values (``L``, ``c1``, ``c2``, ``bias``, ``ivar`` and ``logvar`` of
 the table above) in the copy of its slot. The source
 set of a later pass is the copy of its slot, and a later pass gathers no
-statistics and leaves the running set and the tag untouched. A later pass
+statistics and leaves the running set untouched. A later pass
 carries the same descriptor fields as its sector's first pass, so it uses
 exactly the pass set of that first pass. Because first
 passes start in sector order, the running set depends only on the sequence of
@@ -517,7 +523,7 @@ give the most significant digit first.
 ``<run>.run``
    One line per pass, in order, of 25 decimal integers separated by spaces::
 
-      slot cancel_at g0 g1 g2 sm_tail global_iter zone_id epoch
+      slot cancel_at g0 g1 g2 sm_tail global_iter zone_id reload
       l0 l1 l2 l3 l4 l5 l6 l7 var_init mu_coef mu_level mu_var
       llr_scale np_enable level_adapt sums_applied
 
@@ -526,9 +532,10 @@ give the most significant digit first.
    the clock of ``req.start`` to the clock of ``req.cancel`` (1 to 2,000).
    ``g0`` to ``g2`` are the target, ``l0`` to ``l7`` the signed values of
    ``det_level``, and the other fields are the descriptor fields of the same
-   names without their ``det_`` prefix. ``sums_applied`` is the expected
-   value of ``rsp.sums_applied`` with ``rsp.done``, and 0 for a cancelled
-   pass.
+   names without their ``det_`` prefix. ``zone_id`` is only printed, and
+   ``reload`` is the mark that the buffer would set on the pass.
+   ``sums_applied`` is the expected value of ``rsp.sums_applied`` with
+   ``rsp.done``, and 0 for a cancelled pass.
 
 ``<run>.<n>.smp``
    Pass ``n`` (counted from 0 in the run), 1,154 lines, one sample word per
@@ -542,12 +549,16 @@ give the most significant digit first.
    Pass ``n``, 144 lines in the same format as ``.pri``, holding the expected
    channel-LLR words. A cancelled pass has no ``.llr`` file.
 
-The runs cover a run in which the set adapts over several sectors of one
-zone, a change of zone, a zone whose first sector never reaches the detector
-(the next sector of that zone comes first), a first pass cancelled in mid-pass
-(its statistics dropped), and a sector whose later passes use the set of its
-first pass while another sector's first pass changes the running set in
-between. The testbench compares every written word bit for bit and the
+The prep script marks the first first pass of each zone set in a run, as the
+buffer would. The runs cover a run in which the set adapts over several
+sectors of one zone, a change of zone, a recommit of the same zone, a zone
+whose first sector never reaches the detector (the next sector of that zone
+carries the mark), first passes cancelled in mid-pass with and without the
+mark (their statistics dropped), a sector whose later passes use the set of
+its first pass while another sector's first pass changes the running set in
+between, and a recommit of one zone with new values (``epoch_wrap``), which
+must reload although its zone id is that of the running set. The prep script
+fails unless dropping that recommit's mark would change the channel LLRs. The testbench compares every written word bit for bit and the
 ``rsp.sums_applied`` of every pass, checks that a cancelled pass is silent
 from the clock after the cancel, and prints the time of every pass in clocks.
 

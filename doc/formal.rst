@@ -140,7 +140,8 @@ clock and is free afterwards.
 
 The zone set offers a free ``iter_global`` in every clock, and its zone number
 is made equal to that bound. Every descriptor and every record therefore shows
-the bound its sector was opened with. The bound in force is
+the bound its sector was opened with. ``set_load`` is free in every clock in
+both harnesses of the buffer, so the reload marks take any value. The bound in force is
 ``max(iter_global, 1)``, because the first pass and run always take place. The
 proof checks that every detector pass and decoder run starts with a global
 iteration count below the bound, that every descriptor carries the bound of its

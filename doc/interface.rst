@@ -673,7 +673,10 @@ The epoch is a 4-bit count of commits, kept on the host side and carried
 with each set, so ``set.epoch`` and ``ZONE_STATUS.epoch`` show the epoch of
 the commit that is active. The first commit after a host reset has epoch 1.
 A commit that is replaced while pending never becomes active, so the active
-epoch can then step by two or more.
+epoch can then step by two or more. The epoch wraps after 16 commits. The
+registers use it only to match the channel's report to the commit, and the
+detector does not use it, because its reload follows ``set_load`` (see
+`Zone sets`_).
 
 ``ZONE_STATUS.busy`` is set from the start of a commit until the channel
 reports that set as active. It is also set while a resend after a channel
@@ -827,10 +830,15 @@ between sectors, which means both gates low, the read sequencer idle and the
 write path idle. Back-end parameters travel with each sector in its
 descriptor, so sectors of two zones can be in the back end at once. A commit
 reloads the equalizer taps, the gain and the timing frequency from the zone's
-initial values, and the detector reloads its adaptive set when the first pass
-of a sector with a new epoch starts. Within one epoch the loop states carry
-over from sector to sector. Committing the same zone again is how you ask for
-a reload.
+initial values. The detector reloads its adaptive set when the first pass of
+the first sector opened after the ``set_load`` starts. The buffer marks that
+sector, and a marked sector that never reaches its first pass (a sync
+timeout, no slot, a gate drop or a reclaim before the pass) hands the mark to
+the next sector that does, so no commit is missed however many come between
+two first passes. A first pass cancelled by a reclaim after its start has
+already reloaded the set. The buffer chapter, section Reload mark, lists
+every case. Between two commits the loop states carry over from sector to
+sector. Committing the same zone again is how you ask for a reload.
 
 When requests meet
 ------------------

@@ -639,7 +639,8 @@ one), except ``top_zone_inner``.
      - The same swap with the detector's prediction and level adaptation on
        in both zones, the levels seeded from each zone's target. The records
        come from the model's running set carried over both reads, so the
-       second read's record shows the set reloaded for zone 31 and epoch 2.
+       second read's record shows the set reloaded on the mark of the
+       second read, the first after the commit of zone 31.
    * - ``top_zone_swap_busy``
      - The zones of ``top_zone_swap_np``, with up to six global iterations
        in zone 3. Three reads of zone 3 come back to back, zone 31 is
@@ -811,7 +812,7 @@ by the sweep of ``acq_sweep.py`` outside it. The closed-loop tests also
 confirm, clock for clock, the parts of rows 2 and 10 that the front end sees:
 the level-domain sync search frames the data field in every sector, and the
 zone set is loaded from the register script before the first gate. Rows 8
-and 19 (the detector's reload on a new epoch) are also run at the top level
+and 19 (the detector's reload after a commit) are also run at the top level
 by ``top_zone_swap_busy`` and ``top_zone_swap_busy_small``, with sectors of
 the old zone still iterating and a first read of the new zone that is never
 captured. The other rows are covered by the unit tests that the design review

@@ -52,7 +52,7 @@ Models
        detector passes and decoder runs in turn until the sector converges
        or completes its bound on global iterations. ``descriptor`` builds
        the descriptor of a sector from a zone, the global settings, the
-       zone id and the epoch. ``run_sector`` is the older entry point with
+       zone id and the buffer's reload mark. ``run_sector`` is the older entry point with
        every detector field zero.
    * - ``records.py``
      - the status word, expected records for the read-stream sink following
@@ -151,13 +151,14 @@ the build's slot count.
        the third sector with the erasure bursts above
    * - ``zones``
      - two sectors of zone 3, two of zone 7 with prediction only, two of
-       zone 7 committed again (new epoch, level adaptation only, new
+       zone 7 committed again (a new mark, level adaptation only, new
        seeds), and two of zone 12, whose first sector never reached the
        detector
    * - ``cancel``
      - first passes of zone 3 cancelled 1,200 and 2,000 clocks after the
-       start between complete ones, then a first pass of a new tag
-       cancelled one clock after the start and the next sector of that tag
+       start between complete ones, then a marked first pass of zone 7
+       cancelled one clock after the start and the next sector of zone 7,
+       which runs on the set that the cancelled pass loaded
    * - ``global``
      - two sectors whose later passes (global iterations 1 and 2) run after
        other sectors' first passes have moved the set on, one later pass
@@ -165,8 +166,9 @@ the build's slot count.
    * - ``epoch_wrap``
      - two sectors of zone 3, then two more after the zone has been
        committed sixteen times with new values (level adaptation off, a new
-       variance seed and LLR scale), so the tag is unchanged and the set is
-       not reloaded
+       variance seed and LLR scale). The first of them carries the mark and
+       must reload although its zone id is unchanged, and the prep script
+       fails unless dropping that mark would change the channel LLRs
    * - ``limits``
      - three sectors of a zone with every shift 0, a variance seed of 0 and
        LLR scale 15, which drive the levels, coefficients, offsets,

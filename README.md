@@ -65,7 +65,8 @@ the tests that run the feature (see `dv/tests.list`).
 - Sixteen windowed soft-output detector engines with staggered starts,
   data-dependent second-order noise prediction per 5-bit branch pattern and
   eight adaptive reference levels, from a running set that adapts after each
-  sector's first pass, is tagged with its zone and epoch and keeps a copy per
+  sector's first pass, reloads on the first sector after each commit (a mark
+  in the descriptor that a dropped sector hands on) and keeps a copy per
   slot for later passes (`det`, `det_small`, bit for bit against the model;
   `top_loop_21db`, `top_loop_21db_small` decode at 21 dB through `dsg_top`).
 - Layered offset min-sum LDPC decoder over the generated quasi-cyclic code with
