@@ -257,6 +257,18 @@ and compares the same fields in every clock. With ``+debug_from`` and
 Top-level testbench
 -------------------
 
+The four testbenches of ``dsg_top`` (``tb_top``, ``tb_loopback``,
+``tb_corner`` and ``tb_throughput``) reach it through one harness,
+``dv/tb/dsg_top_harness.sv``. The harness instantiates ``dsg_top`` as
+``u_dut``, the front-end models (``FE_MODELS`` of them, the last one started
+driving the ADC port), the read-stream checker and the write-stream source.
+``WRITE_SOURCE`` 0 leaves out the source, and the write stream then comes
+from the testbench's own ports. The seeds and ready and valid rates of the
+stream models are parameters, so every testbench keeps its own stalls. A
+testbench reaches the models by hierarchical name, for example
+``u_harness.g_fe[0].u_fe``, ``u_harness.u_sink`` and
+``u_harness.g_source.u_source``.
+
 ``dv/tb/tb_top.sv`` runs ``dsg_top`` of the build that its file list selects
 (``tb_top_large.f`` or ``tb_top_small.f``) with the front-end model, an APB
 driver, the read-stream checker ``dsg_axis_sink`` and the write-stream source
@@ -304,8 +316,8 @@ else. ``+scenarios=NAME`` selects the list ``NAME_<build>.txt`` in place of
 Each scenario starts from a reset of both domains. After the register script
 the testbench starts the front-end model and, in every clock, drives the read
 gate and compares the codes, the capture requests and the captured samples
-with the model. The capture interface is probed on ``u_dut.cap_req`` and
-``u_dut.cap_sample``, and lock on ``u_dut.loop_ctl``. Lock time is counted
+with the model. The capture interface is probed on ``cap_req`` and
+``cap_sample`` of ``u_harness.u_dut``, and lock on its ``loop_ctl``. Lock time is counted
 in bits from the clock in which the first preamble sample is at the ADC port
 to the first clock with ``locked`` high.
 

@@ -38,17 +38,11 @@ module tb_corner;
   int host_half_ps;
 
   // Front end and gates
-  logic adc_valid;
-  logic [LANES-1:0][ADC_W-1:0] adc_sample;
   logic [PHASE_W-1:0] fe_phase;
-  logic [GAIN_W-1:0] fe_gain;
-  logic [POLE_W-1:0] fe_pole;
   logic read_gate;
   logic write_gate;
   logic fe_start;
   int phase_offset;
-  logic fe_playing;
-  int fe_word;
 
   // Write driver
   logic wd_valid;
@@ -74,9 +68,6 @@ module tb_corner;
   logic m_axis_tlast;
   logic s_axis_tvalid;
   logic s_axis_tready;
-  logic [AXIS_W-1:0] s_axis_tdata;
-  logic s_axis_tlast;
-  logic irq;
 
   // Stream models
   logic sink_stall;
@@ -87,8 +78,6 @@ module tb_corner;
   logic source_hold;
   int unsigned source_sent;
   int unsigned source_dropped;
-  logic source_in_sector;
-  logic source_all_sent;
   int unsigned source_errors;
 
   // Scenario
@@ -128,93 +117,62 @@ module tb_corner;
   int filler_cut;
   logic [AXIS_W-1:0] filler_words[HOST_WORDS];
 
-  dsg_top #(
-      .CFG(CFG)
-  ) u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .adc_valid    (adc_valid),
-      .adc_sample   (adc_sample),
-      .fe_phase     (fe_phase),
-      .fe_gain      (fe_gain),
-      .fe_pole      (fe_pole),
-      .read_gate    (read_gate),
-      .write_gate   (write_gate),
-      .wd_valid     (wd_valid),
-      .wd_nrz       (wd_nrz),
-      .wd_precomp   (wd_precomp),
-      .host_clk     (host_clk),
-      .host_rst_n   (host_rst_n),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .pprot        (pprot),
-      .pready       (pready),
-      .prdata       (prdata),
-      .pslverr      (pslverr),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tlast (m_axis_tlast),
-      .s_axis_tvalid(s_axis_tvalid),
-      .s_axis_tready(s_axis_tready),
-      .s_axis_tdata (s_axis_tdata),
-      .s_axis_tlast (s_axis_tlast),
-      .irq          (irq)
-  );
-
-  dsg_fe_model #(
-      .LANES(LANES)
-  ) u_fe (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (fe_start),
-      .phase_offset(phase_offset),
-      .fe_phase    (fe_phase),
-      .fe_gain     (fe_gain),
-      .fe_pole     (fe_pole),
-      .adc_valid   (adc_valid),
-      .adc_sample  (adc_sample),
-      .playing     (fe_playing),
-      .word        (fe_word)
-  );
-
-  dsg_axis_sink #(
-      .READY_PCT(80),
-      .SEED     (23)
-  ) u_sink (
-      .clk            (host_clk),
-      .rst_n          (host_rst_n),
-      .tvalid         (m_axis_tvalid),
-      .tready         (m_axis_tready),
-      .tdata          (m_axis_tdata),
-      .tlast          (m_axis_tlast),
-      .stall          (sink_stall),
-      .records_checked(sink_records),
-      .errors         (sink_errors),
-      .all_seen       (sink_all_seen)
-  );
-
-  dsg_axis_source #(
-      .VALID_PCT(80),
-      .SEED     (29)
-  ) u_source (
-      .clk            (host_clk),
-      .rst_n          (host_rst_n),
-      .tvalid         (s_axis_tvalid),
-      .tready         (s_axis_tready),
-      .tdata          (s_axis_tdata),
-      .tlast          (s_axis_tlast),
-      .enable         (source_enable),
-      .hold           (source_hold),
-      .sectors_sent   (source_sent),
-      .sectors_dropped(source_dropped),
-      .in_sector      (source_in_sector),
-      .all_sent       (source_all_sent),
-      .errors         (source_errors)
+  dsg_top_harness #(
+      .CFG(CFG),
+      .SINK_SEED(23),
+      .SOURCE_SEED(29)
+  ) u_harness (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .host_clk        (host_clk),
+      .host_rst_n      (host_rst_n),
+      .read_gate       (read_gate),
+      .write_gate      (write_gate),
+      .fe_start        (fe_start),
+      .phase_offset    (phase_offset),
+      .fe_phase        (fe_phase),
+      .fe_gain         (),
+      .fe_pole         (),
+      .fe_playing      (),
+      .fe_word         (),
+      .adc_valid       (),
+      .adc_sample      (),
+      .wd_valid        (wd_valid),
+      .wd_nrz          (wd_nrz),
+      .wd_precomp      (wd_precomp),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .paddr           (paddr),
+      .pwdata          (pwdata),
+      .pstrb           (pstrb),
+      .pprot           (pprot),
+      .pready          (pready),
+      .prdata          (prdata),
+      .pslverr         (pslverr),
+      .m_axis_tvalid   (m_axis_tvalid),
+      .m_axis_tready   (m_axis_tready),
+      .m_axis_tdata    (m_axis_tdata),
+      .m_axis_tlast    (m_axis_tlast),
+      .sink_stall      (sink_stall),
+      .sink_records    (sink_records),
+      .sink_errors     (sink_errors),
+      .sink_all_seen   (sink_all_seen),
+      .s_axis_tvalid   (s_axis_tvalid),
+      .s_axis_tready   (s_axis_tready),
+      .s_axis_tdata    (),
+      .s_axis_tlast    (),
+      .drive_tvalid    (1'b0),
+      .drive_tdata     ('0),
+      .drive_tlast     (1'b0),
+      .source_enable   (source_enable),
+      .source_hold     (source_hold),
+      .source_sent     (source_sent),
+      .source_dropped  (source_dropped),
+      .source_in_sector(),
+      .source_all_sent (),
+      .source_errors   (source_errors),
+      .irq             ()
   );
 
   `include "dsg_tb_host.svh"
@@ -399,8 +357,9 @@ module tb_corner;
 
     // Have the sector's first words in the FIFO before the gate, unless the test runs it dry
     waited = 0;
-    while (!dry_start && (u_source.sector_index < s ||
-                          (u_source.sector_index == s && u_source.word_index < FIRST_WORDS))) begin
+    while (!dry_start && (u_harness.g_source.u_source.sector_index < s ||
+                          (u_harness.g_source.u_source.sector_index == s &&
+                           u_harness.g_source.u_source.word_index < FIRST_WORDS))) begin
       @(posedge host_clk);
       waited++;
       if (waited > BEAT_LIMIT) fail($sformatf("sector %0d never reached the write stream", s));
@@ -479,7 +438,7 @@ module tb_corner;
   // one clock if pulse_cycle is not negative
   task automatic read_sector(input int r, input int pulse_cycle);
     $display("tb_corner: reading waveform %0d, %0d records so far", r, sink_records);
-    u_fe.load($sformatf("%s/wave_%s_%0d.hex", vec, BUILD, r), wave_words[r]);
+    u_harness.g_fe[0].u_fe.load($sformatf("%s/wave_%s_%0d.hex", vec, BUILD, r), wave_words[r]);
     for (int cycle = 0; cycle < read_clocks[r]; cycle++) begin
       @(negedge clk);
       if (cycle == 0) begin
@@ -698,7 +657,7 @@ module tb_corner;
         run_apb_script({vec, "/apb_", BUILD, "_", text, ".txt"});
       end else if (op == "records") begin
         if ($fscanf(fd, "%s", text) != 1) fail("bad records step");
-        u_sink.load({vec, "/records_", BUILD, "_", text, ".txt"});
+        u_harness.u_sink.load({vec, "/records_", BUILD, "_", text, ".txt"});
       end else if (op == "clock") begin
         if ($fscanf(fd, "%d", arg[0]) != 1) fail("bad clock step");
         @(negedge clk);
@@ -813,7 +772,7 @@ module tb_corner;
     if (!$value$plusargs("vec=%s", vec)) fail("no +vec=<dir>");
     $display("tb_corner: clock half periods %0d and %0d ps", clk_half_ps, host_half_ps);
     read_tables();
-    u_source.load({vec, "/source_", BUILD, ".txt"});
+    u_harness.g_source.u_source.load({vec, "/source_", BUILD, ".txt"});
 
     // Release the host first, then the channel
     repeat (10) @(posedge host_clk);

@@ -40,17 +40,12 @@ module tb_loopback;
   int host_half_ps;
 
   // Front end and gates
-  logic adc_valid;
-  logic [LANES-1:0][ADC_W-1:0] adc_sample;
   logic [PHASE_W-1:0] fe_phase;
   logic [GAIN_W-1:0] fe_gain;
-  logic [POLE_W-1:0] fe_pole;
   logic read_gate;
   logic write_gate;
   logic fe_start;
   int phase_offset;
-  logic fe_playing;
-  int fe_word;
 
   // Write driver
   logic wd_valid;
@@ -70,15 +65,10 @@ module tb_loopback;
   logic pslverr;
 
   // Streams
-  logic m_axis_tvalid;
-  logic m_axis_tready;
-  logic [AXIS_W-1:0] m_axis_tdata;
-  logic m_axis_tlast;
   logic s_axis_tvalid;
   logic s_axis_tready;
   logic [AXIS_W-1:0] s_axis_tdata;
   logic s_axis_tlast;
-  logic irq;
 
   logic sink_stall;
   int unsigned sink_records;
@@ -114,74 +104,62 @@ module tb_loopback;
   int source_gap_pct;
   logic [31:0] source_rand = 32'h1234_5678;
 
-  dsg_top #(
-      .CFG(CFG)
-  ) u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .adc_valid    (adc_valid),
-      .adc_sample   (adc_sample),
-      .fe_phase     (fe_phase),
-      .fe_gain      (fe_gain),
-      .fe_pole      (fe_pole),
-      .read_gate    (read_gate),
-      .write_gate   (write_gate),
-      .wd_valid     (wd_valid),
-      .wd_nrz       (wd_nrz),
-      .wd_precomp   (wd_precomp),
-      .host_clk     (host_clk),
-      .host_rst_n   (host_rst_n),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .pprot        (pprot),
-      .pready       (pready),
-      .prdata       (prdata),
-      .pslverr      (pslverr),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tlast (m_axis_tlast),
-      .s_axis_tvalid(s_axis_tvalid),
-      .s_axis_tready(s_axis_tready),
-      .s_axis_tdata (s_axis_tdata),
-      .s_axis_tlast (s_axis_tlast),
-      .irq          (irq)
-  );
-
-  dsg_fe_model #(
-      .LANES(LANES)
-  ) u_fe (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (fe_start),
-      .phase_offset(phase_offset),
-      .fe_phase    (fe_phase),
-      .fe_gain     (fe_gain),
-      .fe_pole     (fe_pole),
-      .adc_valid   (adc_valid),
-      .adc_sample  (adc_sample),
-      .playing     (fe_playing),
-      .word        (fe_word)
-  );
-
-  dsg_axis_sink #(
-      .READY_PCT(80),
-      .SEED     (17)
-  ) u_sink (
-      .clk            (host_clk),
-      .rst_n          (host_rst_n),
-      .tvalid         (m_axis_tvalid),
-      .tready         (m_axis_tready),
-      .tdata          (m_axis_tdata),
-      .tlast          (m_axis_tlast),
-      .stall          (sink_stall),
-      .records_checked(sink_records),
-      .errors         (sink_errors),
-      .all_seen       (sink_all_seen)
+  dsg_top_harness #(
+      .CFG(CFG),
+      .WRITE_SOURCE(1'b0),
+      .SINK_SEED   (17)
+  ) u_harness (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .host_clk        (host_clk),
+      .host_rst_n      (host_rst_n),
+      .read_gate       (read_gate),
+      .write_gate      (write_gate),
+      .fe_start        (fe_start),
+      .phase_offset    (phase_offset),
+      .fe_phase        (fe_phase),
+      .fe_gain         (fe_gain),
+      .fe_pole         (),
+      .fe_playing      (),
+      .fe_word         (),
+      .adc_valid       (),
+      .adc_sample      (),
+      .wd_valid        (wd_valid),
+      .wd_nrz          (wd_nrz),
+      .wd_precomp      (wd_precomp),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .paddr           (paddr),
+      .pwdata          (pwdata),
+      .pstrb           (pstrb),
+      .pprot           (pprot),
+      .pready          (pready),
+      .prdata          (prdata),
+      .pslverr         (pslverr),
+      .m_axis_tvalid   (),
+      .m_axis_tready   (),
+      .m_axis_tdata    (),
+      .m_axis_tlast    (),
+      .sink_stall      (sink_stall),
+      .sink_records    (sink_records),
+      .sink_errors     (sink_errors),
+      .sink_all_seen   (sink_all_seen),
+      .s_axis_tvalid   (),
+      .s_axis_tready   (s_axis_tready),
+      .s_axis_tdata    (),
+      .s_axis_tlast    (),
+      .drive_tvalid    (s_axis_tvalid),
+      .drive_tdata     (s_axis_tdata),
+      .drive_tlast     (s_axis_tlast),
+      .source_enable   (1'b0),
+      .source_hold     (1'b0),
+      .source_sent     (),
+      .source_dropped  (),
+      .source_in_sector(),
+      .source_all_sent (),
+      .source_errors   (),
+      .irq             ()
   );
 
   `include "dsg_tb_host.svh"
@@ -385,7 +363,7 @@ module tb_loopback;
   int start_phase[MAX_SECTORS];
 
   task automatic read_sector(input int s);
-    u_fe.load($sformatf("%s/wave_%s_%0d.hex", vec, BUILD, s), wave_words[s]);
+    u_harness.g_fe[0].u_fe.load($sformatf("%s/wave_%s_%0d.hex", vec, BUILD, s), wave_words[s]);
     for (int cycle = 0; cycle < read_clocks[s]; cycle++) begin
       @(negedge clk);
       if (cycle == 0) begin
@@ -443,7 +421,7 @@ module tb_loopback;
       $readmemh($sformatf("%s/words_%0d.hex", vec, s), host_words, s * int'(HOST_WORDS),
                 (s + 1) * int'(HOST_WORDS) - 1);
     end
-    u_sink.load({vec, "/records_", BUILD, ".txt"});
+    u_harness.u_sink.load({vec, "/records_", BUILD, ".txt"});
 
     // Release the host first, then the channel
     repeat (10) @(posedge host_clk);

@@ -2,4 +2,6 @@
 -F ../../rtl/dsg_small.f
 dsg_fe_model.sv
 dsg_axis_sink.sv
+dsg_axis_source.sv
+dsg_top_harness.sv
 tb_loopback.sv

@@ -32,25 +32,10 @@ module tb_throughput;
   int host_half_ps;
 
   // Front end and gates
-  logic adc_valid;
-  logic [LANES-1:0][ADC_W-1:0] adc_sample;
-  logic [PHASE_W-1:0] fe_phase;
-  logic [GAIN_W-1:0] fe_gain;
-  logic [POLE_W-1:0] fe_pole;
   logic read_gate;
   logic write_gate;
   logic [POOL-1:0] fe_start;
-  logic [POOL-1:0] fe_valid;
-  logic [LANES-1:0][ADC_W-1:0] fe_sample[POOL];
-  logic [POOL-1:0] fe_playing;
-  int fe_word[POOL];
   int phase_offset;
-  int selected;
-
-  // Write driver
-  logic wd_valid;
-  logic [LANES-1:0] wd_nrz;
-  logic [LANES-1:0][PRECOMP_W-1:0] wd_precomp;
 
   // APB
   logic psel;
@@ -69,11 +54,6 @@ module tb_throughput;
   logic m_axis_tready;
   logic [AXIS_W-1:0] m_axis_tdata;
   logic m_axis_tlast;
-  logic s_axis_tvalid;
-  logic s_axis_tready;
-  logic [AXIS_W-1:0] s_axis_tdata;
-  logic s_axis_tlast;
-  logic irq;
 
   logic sink_stall;
   int unsigned sink_records;
@@ -81,10 +61,6 @@ module tb_throughput;
   logic sink_all_seen;
   logic source_enable;
   logic source_hold;
-  int unsigned source_sent;
-  int unsigned source_dropped;
-  logic source_in_sector;
-  logic source_all_sent;
   int unsigned source_errors;
 
   // Scenario
@@ -125,109 +101,64 @@ module tb_throughput;
   int data_words;
   logic monitor_on;
 
-  dsg_top #(
-      .CFG(CFG)
-  ) u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .adc_valid    (adc_valid),
-      .adc_sample   (adc_sample),
-      .fe_phase     (fe_phase),
-      .fe_gain      (fe_gain),
-      .fe_pole      (fe_pole),
-      .read_gate    (read_gate),
-      .write_gate   (write_gate),
-      .wd_valid     (wd_valid),
-      .wd_nrz       (wd_nrz),
-      .wd_precomp   (wd_precomp),
-      .host_clk     (host_clk),
-      .host_rst_n   (host_rst_n),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .pprot        (pprot),
-      .pready       (pready),
-      .prdata       (prdata),
-      .pslverr      (pslverr),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tlast (m_axis_tlast),
-      .s_axis_tvalid(s_axis_tvalid),
-      .s_axis_tready(s_axis_tready),
-      .s_axis_tdata (s_axis_tdata),
-      .s_axis_tlast (s_axis_tlast),
-      .irq          (irq)
-  );
-
-  // One front-end model per sector waveform of the scenario, each at its default depth,
-  // because a smaller depth than the default cut the waveform at 2^22 words in the simulator
-  for (genvar k = 0; k < POOL; k++) begin : g_fe
-    dsg_fe_model #(
-        .LANES(LANES)
-    ) u_fe (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .start       (fe_start[k]),
-        .phase_offset(phase_offset),
-        .fe_phase    (fe_phase),
-        .fe_gain     (fe_gain),
-        .fe_pole     (fe_pole),
-        .adc_valid   (fe_valid[k]),
-        .adc_sample  (fe_sample[k]),
-        .playing     (fe_playing[k]),
-        .word        (fe_word[k])
-    );
-  end
-
-  // Follow the model that was started last
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      selected <= 0;
-    end else begin
-      for (int k = 0; k < POOL; k++) if (fe_start[k]) selected <= k;
-    end
-  end
-
-  assign adc_valid  = fe_valid[selected];
-  assign adc_sample = fe_sample[selected];
-
-  dsg_axis_sink #(
-      .READY_PCT(100),
-      .SEED     (17)
-  ) u_sink (
-      .clk            (host_clk),
-      .rst_n          (host_rst_n),
-      .tvalid         (m_axis_tvalid),
-      .tready         (m_axis_tready),
-      .tdata          (m_axis_tdata),
-      .tlast          (m_axis_tlast),
-      .stall          (sink_stall),
-      .records_checked(sink_records),
-      .errors         (sink_errors),
-      .all_seen       (sink_all_seen)
-  );
-
-  dsg_axis_source #(
-      .VALID_PCT(80),
-      .SEED     (13)
-  ) u_source (
-      .clk            (host_clk),
-      .rst_n          (host_rst_n),
-      .tvalid         (s_axis_tvalid),
-      .tready         (s_axis_tready),
-      .tdata          (s_axis_tdata),
-      .tlast          (s_axis_tlast),
-      .enable         (source_enable),
-      .hold           (source_hold),
-      .sectors_sent   (source_sent),
-      .sectors_dropped(source_dropped),
-      .in_sector      (source_in_sector),
-      .all_sent       (source_all_sent),
-      .errors         (source_errors)
+  dsg_top_harness #(
+      .CFG           (CFG),
+      .FE_MODELS     (POOL),
+      .SINK_READY_PCT(100),
+      .SINK_SEED     (17),
+      .SOURCE_SEED   (13)
+  ) u_harness (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .host_clk        (host_clk),
+      .host_rst_n      (host_rst_n),
+      .read_gate       (read_gate),
+      .write_gate      (write_gate),
+      .fe_start        (fe_start),
+      .phase_offset    (phase_offset),
+      .fe_phase        (),
+      .fe_gain         (),
+      .fe_pole         (),
+      .fe_playing      (),
+      .fe_word         (),
+      .adc_valid       (),
+      .adc_sample      (),
+      .wd_valid        (),
+      .wd_nrz          (),
+      .wd_precomp      (),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .paddr           (paddr),
+      .pwdata          (pwdata),
+      .pstrb           (pstrb),
+      .pprot           (pprot),
+      .pready          (pready),
+      .prdata          (prdata),
+      .pslverr         (pslverr),
+      .m_axis_tvalid   (m_axis_tvalid),
+      .m_axis_tready   (m_axis_tready),
+      .m_axis_tdata    (m_axis_tdata),
+      .m_axis_tlast    (m_axis_tlast),
+      .sink_stall      (sink_stall),
+      .sink_records    (sink_records),
+      .sink_errors     (sink_errors),
+      .sink_all_seen   (sink_all_seen),
+      .s_axis_tvalid   (),
+      .s_axis_tready   (),
+      .s_axis_tdata    (),
+      .s_axis_tlast    (),
+      .drive_tvalid    (1'b0),
+      .drive_tdata     ('0),
+      .drive_tlast     (1'b0),
+      .source_enable   (source_enable),
+      .source_hold     (source_hold),
+      .source_sent     (),
+      .source_dropped  (),
+      .source_in_sector(),
+      .source_all_sent (),
+      .source_errors   (source_errors),
+      .irq             ()
   );
 
   `include "dsg_tb_host.svh"
@@ -255,12 +186,12 @@ module tb_throughput;
     for (int k = 0; k < pool_count; k++) begin
       if ($fscanf(fd, "%s %d", name, words) != 2) fail("bad waveform line in the meta file");
       case (k)
-        0: g_fe[0].u_fe.load({dir, "/", name}, words);
-        1: g_fe[1].u_fe.load({dir, "/", name}, words);
-        2: g_fe[2].u_fe.load({dir, "/", name}, words);
-        3: g_fe[3].u_fe.load({dir, "/", name}, words);
-        4: g_fe[4].u_fe.load({dir, "/", name}, words);
-        default: g_fe[5].u_fe.load({dir, "/", name}, words);
+        0: u_harness.g_fe[0].u_fe.load({dir, "/", name}, words);
+        1: u_harness.g_fe[1].u_fe.load({dir, "/", name}, words);
+        2: u_harness.g_fe[2].u_fe.load({dir, "/", name}, words);
+        3: u_harness.g_fe[3].u_fe.load({dir, "/", name}, words);
+        4: u_harness.g_fe[4].u_fe.load({dir, "/", name}, words);
+        default: u_harness.g_fe[5].u_fe.load({dir, "/", name}, words);
       endcase
     end
     $fclose(fd);
@@ -455,7 +386,7 @@ module tb_throughput;
 
     read_scenario(dir);
     read_checks(dir);
-    u_sink.load({dir, "/records_", BUILD, ".txt"});
+    u_harness.u_sink.load({dir, "/records_", BUILD, ".txt"});
     watchdog = 0;
     watchdog_limit = longint'(clocks) + longint'(drain_clocks) + WATCHDOG_MARGIN;
     monitor_records = 0;

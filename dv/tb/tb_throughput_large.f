@@ -3,4 +3,5 @@
 dsg_fe_model.sv
 dsg_axis_sink.sv
 dsg_axis_source.sv
+dsg_top_harness.sv
 tb_throughput.sv

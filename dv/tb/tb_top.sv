@@ -23,8 +23,6 @@ module tb_top;
   int host_half_ps;
 
   // Front end and gates
-  logic adc_valid;
-  logic [LANES-1:0][ADC_W-1:0] adc_sample;
   logic [PHASE_W-1:0] fe_phase;
   logic [GAIN_W-1:0] fe_gain;
   logic [POLE_W-1:0] fe_pole;
@@ -52,17 +50,8 @@ module tb_top;
   logic [31:0] prdata;
   logic pslverr;
 
-  // Streams
-  logic m_axis_tvalid;
-  logic m_axis_tready;
-  logic [AXIS_W-1:0] m_axis_tdata;
-  logic m_axis_tlast;
-  logic s_axis_tvalid;
-  logic s_axis_tready;
-  logic [AXIS_W-1:0] s_axis_tdata;
-  logic s_axis_tlast;
+  // Stream models and interrupt
   logic irq;
-
   logic sink_stall;
   int unsigned sink_records;
   int unsigned sink_errors;
@@ -112,93 +101,62 @@ module tb_top;
   longint chan_clock;
   longint clock_zero;
 
-  dsg_top #(
-      .CFG(CFG)
-  ) u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .adc_valid    (adc_valid),
-      .adc_sample   (adc_sample),
-      .fe_phase     (fe_phase),
-      .fe_gain      (fe_gain),
-      .fe_pole      (fe_pole),
-      .read_gate    (read_gate),
-      .write_gate   (write_gate),
-      .wd_valid     (wd_valid),
-      .wd_nrz       (wd_nrz),
-      .wd_precomp   (wd_precomp),
-      .host_clk     (host_clk),
-      .host_rst_n   (host_rst_n),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .pprot        (pprot),
-      .pready       (pready),
-      .prdata       (prdata),
-      .pslverr      (pslverr),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tlast (m_axis_tlast),
-      .s_axis_tvalid(s_axis_tvalid),
-      .s_axis_tready(s_axis_tready),
-      .s_axis_tdata (s_axis_tdata),
-      .s_axis_tlast (s_axis_tlast),
-      .irq          (irq)
-  );
-
-  dsg_fe_model #(
-      .LANES(LANES)
-  ) u_fe (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (fe_start),
-      .phase_offset(phase_offset),
-      .fe_phase    (fe_phase),
-      .fe_gain     (fe_gain),
-      .fe_pole     (fe_pole),
-      .adc_valid   (adc_valid),
-      .adc_sample  (adc_sample),
-      .playing     (fe_playing),
-      .word        (fe_word)
-  );
-
-  dsg_axis_sink #(
-      .READY_PCT(80),
-      .SEED     (11)
-  ) u_sink (
-      .clk            (host_clk),
-      .rst_n          (host_rst_n),
-      .tvalid         (m_axis_tvalid),
-      .tready         (m_axis_tready),
-      .tdata          (m_axis_tdata),
-      .tlast          (m_axis_tlast),
-      .stall          (sink_stall),
-      .records_checked(sink_records),
-      .errors         (sink_errors),
-      .all_seen       (sink_all_seen)
-  );
-
-  dsg_axis_source #(
-      .VALID_PCT(80),
-      .SEED     (13)
-  ) u_source (
-      .clk            (host_clk),
-      .rst_n          (host_rst_n),
-      .tvalid         (s_axis_tvalid),
-      .tready         (s_axis_tready),
-      .tdata          (s_axis_tdata),
-      .tlast          (s_axis_tlast),
-      .enable         (source_enable),
-      .hold           (source_hold),
-      .sectors_sent   (source_sent),
-      .sectors_dropped(source_dropped),
-      .in_sector      (source_in_sector),
-      .all_sent       (source_all_sent),
-      .errors         (source_errors)
+  dsg_top_harness #(
+      .CFG(CFG),
+      .SINK_SEED(11),
+      .SOURCE_SEED(13)
+  ) u_harness (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .host_clk        (host_clk),
+      .host_rst_n      (host_rst_n),
+      .read_gate       (read_gate),
+      .write_gate      (write_gate),
+      .fe_start        (fe_start),
+      .phase_offset    (phase_offset),
+      .fe_phase        (fe_phase),
+      .fe_gain         (fe_gain),
+      .fe_pole         (fe_pole),
+      .fe_playing      (fe_playing),
+      .fe_word         (fe_word),
+      .adc_valid       (),
+      .adc_sample      (),
+      .wd_valid        (wd_valid),
+      .wd_nrz          (wd_nrz),
+      .wd_precomp      (wd_precomp),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .paddr           (paddr),
+      .pwdata          (pwdata),
+      .pstrb           (pstrb),
+      .pprot           (pprot),
+      .pready          (pready),
+      .prdata          (prdata),
+      .pslverr         (pslverr),
+      .m_axis_tvalid   (),
+      .m_axis_tready   (),
+      .m_axis_tdata    (),
+      .m_axis_tlast    (),
+      .sink_stall      (sink_stall),
+      .sink_records    (sink_records),
+      .sink_errors     (sink_errors),
+      .sink_all_seen   (sink_all_seen),
+      .s_axis_tvalid   (),
+      .s_axis_tready   (),
+      .s_axis_tdata    (),
+      .s_axis_tlast    (),
+      .drive_tvalid    (1'b0),
+      .drive_tdata     ('0),
+      .drive_tlast     (1'b0),
+      .source_enable   (source_enable),
+      .source_hold     (source_hold),
+      .source_sent     (source_sent),
+      .source_dropped  (source_dropped),
+      .source_in_sector(source_in_sector),
+      .source_all_sent (source_all_sent),
+      .source_errors   (source_errors),
+      .irq             (irq)
   );
 
   `include "dsg_tb_host.svh"
@@ -302,7 +260,7 @@ module tb_top;
     foreach (play_clock[i]) begin
       if (play_clock[i] == t) begin
         if (fe_playing) fail($sformatf("play %0d starts in clock %0d while one plays", i, t));
-        u_fe.load(play_wave[i], play_words[i]);
+        u_harness.g_fe[0].u_fe.load(play_wave[i], play_words[i]);
         phase_offset = play_offset[i];
         start = 1'b1;
       end
@@ -366,26 +324,28 @@ module tb_top;
     got[0] = int'(fe_phase);
     got[1] = int'(fe_gain);
     got[2] = int'(fe_pole);
-    got[3] = int'(u_dut.cap_req.open);
-    got[4] = int'(u_dut.cap_req.beat);
-    got[5] = int'(u_dut.cap_req.first);
-    got[6] = int'(u_dut.cap_req.last);
-    got[7] = int'(u_dut.cap_req.close);
+    got[3] = int'(u_harness.u_dut.cap_req.open);
+    got[4] = int'(u_harness.u_dut.cap_req.beat);
+    got[5] = int'(u_harness.u_dut.cap_req.first);
+    got[6] = int'(u_harness.u_dut.cap_req.last);
+    got[7] = int'(u_harness.u_dut.cap_req.close);
     // Leave the codes alone while a commit lands at a clock of the crossing's choosing
     if (masked) for (int i = 0; i < 3; i++) got[i] = expected[i];
-    got[8]  = u_dut.cap_req.close ? int'(u_dut.cap_req.reason) : expected[8];
-    got[9]  = u_dut.cap_req.first ? int'(u_dut.cap_req.sm2_framed) : expected[9];
-    got[10] = int'(u_dut.loop_ctl.locked);
-    got[11] = int'(u_dut.loop_ctl.gate);
-    got[12] = int'(u_dut.loop_ctl.start);
-    got[13] = int'(u_dut.loop_ctl.data_field);
-    got[14] = int'(u_dut.loop_ctl.restore);
-    got[15] = int'(u_dut.ref_valid);
-    for (int l = 0; l < LANES; l++)
-      got[LOOP_FIELDS+l] = u_dut.cap_req.beat ? int'(u_dut.cap_sample[l]) : expected[LOOP_FIELDS+l];
+    got[8] = u_harness.u_dut.cap_req.close ? int'(u_harness.u_dut.cap_req.reason) : expected[8];
+    got[9] = u_harness.u_dut.cap_req.first ? int'(u_harness.u_dut.cap_req.sm2_framed) : expected[9];
+    got[10] = int'(u_harness.u_dut.loop_ctl.locked);
+    got[11] = int'(u_harness.u_dut.loop_ctl.gate);
+    got[12] = int'(u_harness.u_dut.loop_ctl.start);
+    got[13] = int'(u_harness.u_dut.loop_ctl.data_field);
+    got[14] = int'(u_harness.u_dut.loop_ctl.restore);
+    got[15] = int'(u_harness.u_dut.ref_valid);
+    for (int l = 0; l < LANES; l++) begin
+      got[LOOP_FIELDS+l] = u_harness.u_dut.cap_req.beat ? int'(u_harness.u_dut.cap_sample[l])
+          : expected[LOOP_FIELDS+l];
+    end
     bad = 0;
     for (int i = 0; i < LOOP_FIELDS + LANES; i++) if (got[i] != expected[i]) bad = 1;
-    if (u_dut.cap_req.beat) beats_seen++;
+    if (u_harness.u_dut.cap_req.beat) beats_seen++;
     compared++;
     if (bad != 0) begin
       errors++;
@@ -450,7 +410,7 @@ module tb_top;
 
     read_meta(dir);
     read_plan(dir);
-    if (check_records != 0) u_sink.load({dir, "/records_", BUILD, ".txt"});
+    if (check_records != 0) u_harness.u_sink.load({dir, "/records_", BUILD, ".txt"});
     records_timed = 0;
     clock_zero = -1;
     loop_fd = $fopen({dir, "/loop_", BUILD, ".txt"}, "r");
@@ -479,10 +439,10 @@ module tb_top;
       if (cycle == 0) clock_zero = chan_clock;
       drive_plan(cycle, masked);
       compare_clock(cycle, masked);
-      if (lock_clock < 0 && u_dut.loop_ctl.locked) lock_clock = cycle;
-      if (first_clock < 0 && u_dut.cap_req.first) begin
+      if (lock_clock < 0 && u_harness.u_dut.loop_ctl.locked) lock_clock = cycle;
+      if (first_clock < 0 && u_harness.u_dut.cap_req.first) begin
         first_clock = cycle;
-        first_sm2   = int'(u_dut.cap_req.sm2_framed);
+        first_sm2   = int'(u_harness.u_dut.cap_req.sm2_framed);
       end
       if (cycle % 1000 == 0) begin
         $display("tb_top: clock %0d, word %0d, fe_phase %0d fe_gain %0d, %0d beats, %0d mismatches",
