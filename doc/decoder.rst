@@ -215,8 +215,12 @@ Hardware
    * - Module
      - Contents
    * - ``dsg_ldpc``
-     - run control, load, issue and stall logic, write-side sequencing,
-       memories
+     - run control, load, read-side and write-side sequencing, memories
+   * - ``dsg_ldpc_issue``
+     - issue in schedule order, column scoreboard and stall
+   * - ``dsg_ldpc_pkg``
+     - widths, run states, control words and the schedule lookup shared by
+       the two above
    * - ``dsg_ldpc_qcalc``
      - read side: rotation, old message, Q value, magnitude clip
    * - ``dsg_ldpc_cnu``

@@ -31,6 +31,7 @@ dsg_det_update.sv
 dsg_det_set.sv
 dsg_det_engine.sv
 dsg_det.sv
+dsg_ldpc_pkg.sv
 dsg_ldpc_rotate.sv
 dsg_ldpc_bank_ram.sv
 dsg_ldpc_msg.sv
@@ -38,6 +39,7 @@ dsg_ldpc_cnu.sv
 dsg_ldpc_qcalc.sv
 dsg_ldpc_update.sv
 dsg_ldpc_wb.sv
+dsg_ldpc_issue.sv
 dsg_ldpc.sv
 dsg_fmt_chan.sv
 dsg_fmt_host.sv

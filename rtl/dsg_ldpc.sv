@@ -3,6 +3,7 @@
 module dsg_ldpc
   import dsg_pkg::*;
   import dsg_code_pkg::*;
+  import dsg_ldpc_pkg::*;
 #(
     parameter dsg_cfg_t CFG = DSG_LARGE,
     parameter type req_t = dsg_dec_req_t,
@@ -19,65 +20,15 @@ module dsg_ldpc
 );
 
   localparam int unsigned MIN_W = MSG_W - 1;
-  localparam int unsigned IDX_W = 6;
   localparam int unsigned CMP_W = 1 + IDX_W + 2 * MIN_W;
-  localparam int unsigned ROT_W = $clog2(CIRC);
-  localparam int unsigned EDGE_W = $clog2(CODE_EDGES + 1);
-  localparam int unsigned LAYER_W = $clog2(CODE_ROWS);
   localparam int unsigned APP_WORD_W = CIRC * APP_W;
   localparam int unsigned Q_WORD_W = CIRC * (APP_W + 1);
-  localparam int unsigned Q_BANKS = 3;
-  localparam int unsigned Q_BANK_W = 2;
-  localparam int unsigned COL_SPAN = 1 << COL_IDX_W;
   localparam int unsigned Q_ADDR_W = $clog2(CODE_LAYER_MAX);
   localparam int unsigned CMP_BANKS = 2;
   localparam int unsigned CMP_DEPTH = CODE_ROWS / CMP_BANKS;
   localparam int unsigned CMP_ADDR_W = $clog2(CMP_DEPTH);
-  localparam int unsigned APP_BANK_W = $clog2(APP_BANKS);
-  localparam int unsigned APP_ADDR_W = $clog2(APP_BANK_DEPTH);
   localparam int unsigned SIGN_BANK_W = $clog2(SIGN_BANKS);
   localparam int unsigned SIGN_ADDR_W = $clog2(SIGN_BANK_DEPTH);
-
-  typedef enum logic [2:0] {
-    ST_IDLE,
-    ST_LOAD,
-    ST_ITER,
-    ST_WB,
-    ST_DONE
-  } state_e;
-
-  // Control of one circulant on the read side
-  typedef struct packed {
-    logic                 valid;
-    logic [COL_IDX_W-1:0] col;
-    logic [ROT_W-1:0]     shift;
-    logic [LAYER_W-1:0]   layer;
-    logic [IDX_W-1:0]     pos;
-    logic                 last;
-    logic [EDGE_W-1:0]    edge_index;
-    logic [Q_BANK_W-1:0]  qbank;
-    logic                 zero;
-  } rd_ctl_t;
-
-  // Control of one circulant on the write side
-  typedef struct packed {
-    logic                  valid;
-    logic [COL_IDX_W-1:0]  col;
-    logic [ROT_W-1:0]      back_shift;
-    logic [APP_BANK_W-1:0] bank;
-    logic [APP_ADDR_W-1:0] addr;
-    logic [LAYER_W-1:0]    layer;
-    logic [IDX_W-1:0]      pos;
-    logic                  last;
-  } wr_ctl_t;
-
-  // One circulant of the schedule
-  typedef struct packed {
-    logic [COL_IDX_W-1:0]  col;
-    logic [ROT_W-1:0]      shift;
-    logic [APP_BANK_W-1:0] bank;
-    logic [APP_ADDR_W-1:0] addr;
-  } sched_t;
 
   typedef logic [CIRC-1:0][APP_W-1:0] app_word_t;
   typedef logic [CIRC-1:0][CMP_W-1:0] cmp_word_t;
@@ -108,19 +59,13 @@ module dsg_ldpc
 
   // Issue
   logic      [     EDGE_W-1:0]            issue_edge;
-  logic      [     EDGE_W-1:0]            look_edge;
   sched_t                                 cand;
-  sched_t                                 cand_next;
   logic      [    LAYER_W-1:0]            issue_layer;
   logic      [      IDX_W-1:0]            issue_pos;
   logic      [   Q_BANK_W-1:0]            issue_qbank;
   logic                                   cand_last;
-  logic                                   issue_more;
-  logic                                   stall;
   logic                                   issue;
   logic      [  CODE_COLS-1:0]            pending;
-  logic      [   COL_SPAN-1:0]            pending_span;
-  logic      [           15:0]            stall_clocks;
 
   // Read side
   rd_ctl_t                                rd1;
@@ -297,89 +242,25 @@ module dsg_ldpc
     end
   end
 
-  // Column index bounded to the tables, which have CODE_COLS entries
-  function automatic logic [COL_IDX_W-1:0] table_col(input logic [COL_IDX_W-1:0] col);
-    return (32'(col) < CODE_COLS) ? col : '0;
-  endfunction
-
-  function automatic sched_t sched_entry(input logic [EDGE_W-1:0] index);
-    logic [EDGE_W-1:0] n;
-    n = (32'(index) < CODE_EDGES) ? index : '0;
-    sched_entry.col = COL_IDX_W'(SCHED_COL[n]);
-    sched_entry.shift = ROT_W'(SCHED_SHIFT[n]);
-    sched_entry.bank = APP_BANK_W'(SCHED_BANK[n]);
-    sched_entry.addr = APP_ADDR_W'(SCHED_ADDR[n]);
-  endfunction
-
-  // Hold the next two circulants of the schedule in registers
-  // The table lookup stays off the stall path, which decides the issue, the RAM enables and the
-  // scoreboard update in one clock.
-  assign cand_last = (32'(issue_pos) == LAYER_LEN[issue_layer] - 1);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cand      <= sched_entry('0);
-      cand_next <= sched_entry(EDGE_W'(1));
-      look_edge <= EDGE_W'(2);
-    end else if (flush || iter_end) begin
-      cand      <= sched_entry('0);
-      cand_next <= sched_entry(EDGE_W'(1));
-      look_edge <= EDGE_W'(2);
-    end else if (issue) begin
-      cand      <= cand_next;
-      cand_next <= sched_entry(look_edge);
-      look_edge <= look_edge + 1'b1;
-    end
-  end
-
-  // Issue unless the column awaits its write or its bank is being written
-  assign issue_more = (state == ST_ITER) && (32'(issue_edge) < CODE_EDGES);
-  assign pending_span = COL_SPAN'(pending);
-  assign stall = pending_span[cand.col] || (wr4.valid && (wr4.bank == cand.bank));
-  assign issue = issue_more && !stall;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      issue_edge   <= '0;
-      issue_layer  <= '0;
-      issue_pos    <= '0;
-      issue_qbank  <= '0;
-      pending      <= '0;
-      stall_clocks <= '0;
-    end else if (flush) begin
-      issue_edge   <= '0;
-      issue_layer  <= '0;
-      issue_pos    <= '0;
-      issue_qbank  <= '0;
-      pending      <= '0;
-      stall_clocks <= '0;
-    end else begin
-      if (iter_end) begin
-        issue_edge  <= '0;
-        issue_layer <= '0;
-        issue_pos   <= '0;
-      end else if (issue) begin
-        issue_edge <= issue_edge + 1'b1;
-        if (cand_last) begin
-          issue_layer <= issue_layer + 1'b1;
-          issue_pos   <= '0;
-          issue_qbank <= (32'(issue_qbank) == Q_BANKS - 1) ? '0 : issue_qbank + 1'b1;
-        end else begin
-          issue_pos <= issue_pos + 1'b1;
-        end
-      end
-      if (issue_more && stall) begin
-        stall_clocks <= stall_clocks + 1'b1;
-      end
-      for (int c = 0; c < CODE_COLS; c++) begin
-        if (issue && (32'(cand.col) == c)) begin
-          pending[c] <= 1'b1;
-        end else if (wr4.valid && (32'(wr4.col) == c)) begin
-          pending[c] <= 1'b0;
-        end
-      end
-    end
-  end
+  // Issue order and scoreboard
+  dsg_ldpc_issue u_issue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .state      (state),
+      .flush      (flush),
+      .iter_end   (iter_end),
+      .wr_valid   (wr4.valid),
+      .wr_col     (wr4.col),
+      .wr_bank    (wr4.bank),
+      .cand       (cand),
+      .cand_last  (cand_last),
+      .issue      (issue),
+      .issue_edge (issue_edge),
+      .issue_layer(issue_layer),
+      .issue_pos  (issue_pos),
+      .issue_qbank(issue_qbank),
+      .pending    (pending)
+  );
 
   // Read-side pipeline control
   always_ff @(posedge clk or negedge rst_n) begin
@@ -774,10 +655,6 @@ module dsg_ldpc
     abort |=> !(chn_rd.valid || ext_wr.valid || res_wr.valid));
   finished_layer_taken :
   assert property (@(posedge clk) disable iff (!rst_n) fin_valid |-> !fin_held);
-  issue_only_when_free :
-  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !pending[cand.col]);
-  write_clears_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) wr4.valid |-> pending[wr4.col]);
   writeback_after_drain :
   assert property (@(posedge clk) disable iff (!rst_n) (state == ST_WB) |-> (pending == '0));
   load_and_iterate_apart :

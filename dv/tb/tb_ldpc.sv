@@ -437,7 +437,7 @@ module tb_ldpc;
     $display("tb_ldpc: case %s limit %0d offset %0d: %0d iterations, converged %0d", name,
              iter_local, offset, done_iters, done_converged);
     $display("tb_ldpc: case %s run %0d clocks (budget %0d), %0d stall clocks, %0d errors", name,
-             run_clocks, RUN_BASE + ITER_BUDGET * 32'(done_iters), u_dut.stall_clocks,
+             run_clocks, RUN_BASE + ITER_BUDGET * 32'(done_iters), u_dut.u_issue.stall_clocks,
              errors - errors_at_start);
     if (iter_ends > 0) begin
       $display("tb_ldpc: case %s first iteration %0d clocks (budget %0d), load %0d, write-back %0d",
