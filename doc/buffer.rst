@@ -122,7 +122,11 @@ clock of a ``first``, so that a slot that is reclaimed in that clock is never
 granted.
 
 A pass or run that has started is not interrupted, except by reclaim. The
-detector is idle when the buffer has no pass outstanding and ``busy`` is low.
+detector is idle when the buffer has no pass outstanding and ``busy`` is low,
+and the decoder is idle when the buffer has no run outstanding and ``busy`` is
+low. A pass or run is outstanding up to and including the clock of its
+``done``, so neither unit is granted a sector in that clock. A cancelled
+decoder run stays outstanding until its ``done`` with ``aborted`` set.
 After a detector cancel the buffer waits three clocks and for ``busy`` to fall
 before the next grant. A ``done`` that the detector raises in the clock of its
 cancel is ignored.
@@ -362,72 +366,72 @@ grants.
      - 9,973
    * - 2
      - 9,216
-     - 13,826-16,296, 20,906-23,376, 26,689-29,159, 34,730-37,200,
-       41,144-43,614, 48,560-51,030
-     - 16,298-19,188, 23,797-26,687, 29,579-32,469, 38,252-41,142,
-       44,034-46,924, 52,707-55,597
-     - 55,598
-     - 46,382 (10.07 T)
+     - 13,826-16,296, 20,906-23,376, 26,690-29,160, 34,730-37,200,
+       41,150-43,620, 48,566-51,036
+     - 16,298-19,188, 23,798-26,688, 29,582-32,472, 38,258-41,148,
+       44,042-46,932, 52,718-55,608
+     - 55,609
+     - 46,393 (10.07 T)
    * - 3
      - 13,824
      - 18,434-20,904
      - 20,906-23,796
-     - 56,622
-     - 42,798
+     - 56,633
+     - 42,809
    * - 4
      - 18,432
      - 23,378-25,848
-     - 26,688-29,578
-     - 57,646
-     - 39,214
+     - 26,690-29,580
+     - 57,657
+     - 39,225
    * - 5
      - 23,040
-     - 29,161-31,631
-     - 32,470-35,360
-     - 58,670
-     - 35,630
+     - 29,162-31,632
+     - 32,474-35,364
+     - 58,681
+     - 35,641
    * - 6
      - 27,648
      - 32,258-34,728
-     - 35,361-38,251
-     - 59,694
-     - 32,046
+     - 35,366-38,256
+     - 59,705
+     - 32,057
    * - 7
      - 32,256
      - 37,202-39,672
-     - 41,143-44,033
-     - 60,718
-     - 28,462
+     - 41,150-44,040
+     - 60,729
+     - 28,473
    * - 8
      - 36,864
-     - 43,616-46,086
-     - 46,925-49,815
-     - 61,742
-     - 24,878
+     - 43,622-46,092
+     - 46,934-49,824
+     - 61,753
+     - 24,889
    * - 9
      - 41,472
-     - 46,088-48,558
-     - 49,816-52,706
-     - 62,766
-     - 21,294
+     - 46,094-48,564
+     - 49,826-52,716
+     - 62,777
+     - 21,305
    * - 10
      - 46,080
-     - 51,032-53,502
-     - 55,598-58,488
-     - 63,790
-     - 17,710
+     - 51,038-53,508
+     - 55,610-58,500
+     - 63,801
+     - 17,721
    * - 11
      - 50,688
      - 55,298-57,768
-     - 58,489-61,379
-     - 64,814
-     - 14,126
+     - 58,502-61,392
+     - 64,825
+     - 14,137
    * - 12
      - 55,296
      - 59,906-62,376
      - 62,378-65,268
-     - 65,838
-     - 10,542
+     - 65,849
+     - 10,553
 
 With its three slots and six entries, the small build lets the hard sector take
 four global iterations without a neighbour being reclaimed or refused. A fifth
@@ -523,87 +527,87 @@ where its write-back has started and it finishes.
    * - 0
      - 0
      - 4,610-7,080, 11,690-14,160
-     - 7,082-9,972, 14,581-17,471
+     - 7,082-9,972, 14,582-17,472
      - reclaimed at 18,432, 2 global
      - 18,433
      - 18,433
    * - 1
      - 4,608
      - 9,218-11,688, 16,634-19,104
-     - 11,690-14,580, 20,363-23,042
+     - 11,690-14,580, 20,366-23,042
      - reclaimed at 23,042, 1 global
      - 23,043
      - 18,435
    * - 2
      - 9,216
      - 14,162-16,632, 21,578-24,048
-     - 17,472-20,362, 25,933-27,650
+     - 17,474-20,364, 25,936-27,650
      - reclaimed at 27,650, 1 global
      - 27,651
      - 18,435
    * - 3
      - 13,824
      - 19,106-21,576, 26,522-28,992
-     - 23,042-25,932, 30,541-32,258
+     - 23,044-25,934, 30,544-32,258
      - reclaimed at 32,258, 1 global
      - 32,259
      - 18,435
    * - 4
      - 18,432
      - 24,050-26,520, 31,466-33,936
-     - 27,650-30,540, 35,149-36,866
+     - 27,652-30,542, 35,152-36,866
      - reclaimed at 36,866, 1 global
      - 36,867
      - 18,435
    * - 5
      - 23,040
      - 28,994-31,464, 36,410-38,880
-     - 32,258-35,148, 39,757-41,474
+     - 32,260-35,150, 39,760-41,474
      - reclaimed at 41,474, 1 global
      - 41,475
      - 18,435
    * - 6
      - 27,648
      - 33,938-36,408, 41,354-43,824
-     - 36,866-39,756, 44,365-46,082
+     - 36,868-39,758, 44,368-46,082
      - reclaimed at 46,082, 1 global
      - 46,083
      - 18,435
    * - 7
      - 32,256
      - 38,882-41,352, 48,770-50,689
-     - 41,474-44,364
+     - 41,476-44,366
      - reclaimed at 50,688, 1 global
      - 50,689
      - 18,433
    * - 8
      - 36,864
      - 43,826-46,296, 53,165-55,635, 60,581-63,051, 67,997-70,467, 75,413-77,883, 82,829-85,299
-     - 46,298-49,188, 56,056-58,946, 64,729-67,619, 70,511-73,401, 79,184-82,074, 87,857-90,747
-     - done at 90,747, 6 global
-     - 90,748
-     - 53,884
+     - 46,298-49,188, 56,057-58,947, 64,733-67,623, 70,517-73,407, 79,193-82,083, 87,869-90,759
+     - done at 90,759, 6 global
+     - 90,760
+     - 53,896
    * - 9
      - 41,472
-     - 46,298-48,768, 58,109-60,579, 65,525-67,995, 77,885-80,355, 85,301-87,771, 93,640-96,110
-     - 49,189-52,079, 61,838-64,728, 73,402-76,292, 82,075-84,965, 90,748-93,638, 96,530-99,420
-     - done at 99,420, 6 global
-     - 99,421
-     - 57,949
+     - 46,298-48,768, 58,109-60,579, 65,525-67,995, 77,885-80,355, 85,301-87,771, 93,653-96,123
+     - 49,190-52,080, 61,841-64,731, 73,409-76,299, 82,085-84,975, 90,761-93,651, 96,545-99,435
+     - done at 99,435, 6 global
+     - 99,436
+     - 57,964
    * - 10
      - 46,080
-     - 50,693-53,163, 63,053-65,523, 72,941-75,411, 80,357-82,827, 87,858-90,328, 96,531-99,001
-     - 53,165-56,055, 67,620-70,510, 76,293-79,183, 84,966-87,856, 93,639-96,529, 99,421-102,311
-     - done at 102,311, 6 global
-     - 102,312
-     - 56,232
+     - 50,693-53,163, 63,053-65,523, 72,941-75,411, 80,357-82,827, 87,869-90,339, 96,545-99,015
+     - 53,165-56,055, 67,625-70,515, 76,301-79,191, 84,977-87,867, 93,653-96,543, 99,437-102,327
+     - done at 102,327, 6 global
+     - 102,328
+     - 56,248
    * - 11
      - 50,688
-     - 55,637-58,107, 70,469-72,939, 105,204-107,674, 110,568-113,038, 115,932-118,402, 121,296-123,766
-     - 58,947-61,837, 102,312-105,202, 107,676-110,566, 113,040-115,930, 118,404-121,294, 123,768-126,658
-     - done at 126,658, 6 global
-     - 126,659
-     - 75,971
+     - 55,637-58,107, 70,469-72,939, 105,221-107,691, 110,585-113,055, 115,949-118,419, 121,313-123,783
+     - 58,949-61,839, 102,329-105,219, 107,693-110,583, 113,057-115,947, 118,421-121,311, 123,785-126,675
+     - done at 126,675, 6 global
+     - 126,676
+     - 75,988
 
 .. list-table:: Every sector exhausts its iterations, small build
    :header-rows: 1
@@ -713,12 +717,12 @@ where its write-back has started and it finishes.
      - 9,973 clocks, no reclaim
    * - Large
      - Hard sector, six iterations
-     - 46,382 clocks (10.07 T), no reclaim
-     - 46,382 clocks (10.07 T), no reclaim
+     - 46,393 clocks (10.07 T), no reclaim
+     - 46,393 clocks (10.07 T), no reclaim
    * - Large
      - Every sector exhausts
-     - 80,756 clocks (17.53 T), 12 reclaims, none without data
-     - 75,971 clocks (16.49 T), 12 reclaims, none without data
+     - 80,773 clocks (17.53 T), 12 reclaims, none without data
+     - 75,988 clocks (16.49 T), 12 reclaims, none without data
    * - Small
      - Back-to-back
      - 16,885 clocks, no reclaim

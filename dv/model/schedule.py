@@ -72,8 +72,10 @@ class Replay:
         self.det = None
         self.det_end = 0
         self.det_free = 0
+        self.det_done_next = -1
         self.dec = None
         self.dec_end = 0
+        self.dec_free = 0
         self.reclaims = 0
         self.dropped = 0
         self.out_next = 0
@@ -86,9 +88,10 @@ class Replay:
             return (sector.gi != 0, sector.seq)
         return (sector.seq,)
 
-    # With fewer than four slots, later passes wait while a first pass is pending
+    # With fewer than four slots, later passes wait while a first pass is pending, except in the
+    # clock after a pass ended with done (not after a cancel)
     def holds_later(self, clock):
-        if self.policy != "lend" or len(self.slots) >= 4 or clock == self.det_free:
+        if self.policy != "lend" or len(self.slots) >= 4 or clock == self.det_done_next:
             return False
         return any(s.state == "capture" or (s.state == "det" and s.gi == 0)
                    for s in self.sectors)
@@ -129,7 +132,7 @@ class Replay:
                 sector.passes.append([clock + 1, None])
                 self.det = sector
                 self.det_end = clock + 1 + self.det_pass
-        if first is None and self.dec is None:
+        if first is None and self.dec is None and clock >= self.dec_free:
             ready = self.ready("dec", clock)
             if ready:
                 sector = min(ready, key=self.key)
@@ -147,12 +150,14 @@ class Replay:
             sector.ready = clock + 1
             self.det = None
             self.det_free = clock + 1
+            self.det_done_next = clock + 1
         if self.dec is not None and clock == self.dec_end:
             sector = self.dec
             sector.runs[-1][1] = clock
             sector.gi += 1
             sector.valid = True
             self.dec = None
+            self.dec_free = clock + 1
             if sector.state == "orphan":
                 self.finish(sector, clock, "partial")
             elif sector.gi >= sector.needs or sector.gi >= ITER_GLOBAL:
@@ -204,6 +209,7 @@ class Replay:
             if self.dec_end - clock > WRITEBACK:
                 victim.runs[-1][1] = clock + 2
                 self.dec = None
+                self.dec_free = clock + 3
                 self.finish(victim, clock + 2, "partial" if victim.valid else "no data")
             return
         self.finish(victim, clock, "partial" if victim.valid else "no data")
@@ -244,6 +250,25 @@ class Replay:
             elif s.runs and s.runs[0][0] > s.passes[0][1] + 2:
                 late.append(s.seq)
         return late
+
+
+class Listed(Replay):
+    """Sectors with first beats of their own and runs as long as their local iterations.
+
+    locals_ holds, for each sector, the local iterations of each decoder run; the
+    sector converges after its last run.
+    """
+
+    def __init__(self, build, firsts, capture, locals_, host_mhz=CHANNEL_MHZ, det_pass=None,
+                 run_base=RUN_BASE, run_iter=RUN_ITER):
+        super().__init__(build, "lend", [len(runs) for runs in locals_], host_mhz,
+                         det_pass=det_pass, capture=capture)
+        for sector, first in zip(self.sectors, firsts):
+            sector.capture = first
+        self.lengths = [[run_base + run_iter * local for local in runs] for runs in locals_]
+
+    def run_clocks(self, sector):
+        return self.lengths[sector.seq][len(sector.runs) - 1]
 
 
 def case_needs(case, count, hard_at, hard_iters=ITER_GLOBAL):
@@ -376,6 +401,14 @@ def main():
             limit = hard_limit(build, policy, args.sectors, args.hard_at)
             print(f"schedule: {build} build, policy {policy}: the hard sector takes "
                   f"{limit} global iterations with every neighbour kept")
+            lost = []
+            for iters in range(1, ITER_GLOBAL + 1):
+                needs = case_needs("hard", args.sectors, args.hard_at, iters)
+                replay = Replay(build, policy, needs, args.host_mhz).replay()
+                lost.append(sum(1 for s in replay.sectors if s.outcome == "no slot"))
+            print(f"schedule: {build} build, policy {policy}: neighbours without a slot for a "
+                  f"hard sector of 1 to {ITER_GLOBAL} global iterations: "
+                  f"{', '.join(map(str, lost))}")
     for failure in failures:
         print("schedule: FAIL", failure)
     print(f"schedule: {len(failures)} failures")
