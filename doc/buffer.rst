@@ -440,7 +440,32 @@ that follows finds no free entry and fails with ``END_NO_SLOT``. Under
 oldest-first grants the small build allows only two. There the hard sector's
 third pass starts at clock 35,318, before sector 3 is ready at 36,866, sector 3
 holds its slot until 47,760, and the capture of sector 5 at 46,080 reclaims the
-hard sector.
+hard sector. A sixth iteration holds the entries for one more sector time, so
+two neighbours end with ``END_NO_SLOT``.
+
+The top-level throughput tests show the same outcome. Their scenario writer
+replays each case in this model with the first beats of the captured sectors,
+the pass budget, and a run budget of 290 + 650 L clocks for the L local
+iterations that the back-end model gives each run. A neighbour that converges
+in one pass then takes a run of 940 clocks, not the 2,890 of the tables
+above. The test expects the model's outcome for every sector. With ten
+sectors and a 180 MHz host clock in the small build, a hard sector of four
+global iterations keeps every neighbour, five loses sector 8, and six loses
+sectors 8 and 9, in the model and in the RTL (``make test``, tests
+``throughput_iter_small`` and ``throughput_small``). Given the RTL's own pass
+and run lengths, the model starts every pass and run of these three cases in
+the same clock as the RTL.
+
+The model follows the rules of the Scheduling section. An earlier version
+gave every run the four-iteration budget, granted the decoder in the clock of
+a ``done``, and released the hold of later passes after a detector cancel. It
+predicted a worse end at five iterations under oldest-first grants than the
+RTL showed, which kept every neighbour. With each run as long as its local
+iterations, the model under oldest-first grants also keeps every neighbour at
+five iterations and loses one at six, so the run lengths explain that
+difference. The RTL follows the rules where the model departed from them, and
+correcting the model moved the large-build figures of this section by up to
+17 clocks.
 
 .. list-table:: One hard sector with four global iterations, small build
    :header-rows: 1

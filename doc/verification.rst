@@ -323,7 +323,8 @@ writer ``dv/model/throughput_vectors.py`` runs the closed-loop model over the
 whole schedule, then the back-end model over every captured sector, and keeps
 the decisions, counts and CRC result of every global iteration. It picks the
 build from the test's name (``throughput_small`` gives the small build), and
-``--full`` gives the full-length cases.
+``--full`` gives the full-length cases. It builds the cases side by side in
+processes of their own (``--jobs``, 3 by default).
 
 The read stream is checked twice. ``dsg_axis_sink`` compares every record whose
 content is fixed with the model, word for word. A monitor in the testbench
@@ -372,9 +373,15 @@ never corrects in eight global iterations.
        converge in one pass. In the large build it gets all six and its
        record shows them, no neighbour is dropped or reclaimed, and every
        record is exact. The latency of the following records shows the
-       backlog and its drain. In the small build the case is measured, and
-       the monitor accepts any legal end for the hard sector and the sectors
-       after it.
+       backlog and its drain. In the small build the CI form expects the
+       schedule model's outcome (below): exact records for the sectors it
+       keeps and ``END_NO_SLOT`` for those it loses. The full form of the
+       small build accepts any legal end from the hard sector on, and
+       ``make throughput`` compares the sectors that end without a slot with
+       the model.
+   * - ``hard4``, ``hard5``
+     - 10, 16 (small build only)
+     - The same with a hard sector of four and of five global iterations.
    * - ``exhaust``
      - 6, 8
      - Every sector exhausts ``iter_global`` 8. Each capture with the slots
@@ -391,13 +398,28 @@ never corrects in eight global iterations.
        of 24 clocks that falls before the sync mark (its record has no data
        and reason ``END_GATE_DROP``) and a last sector follow.
 
-The tests ``throughput`` and ``throughput_small`` run the CI forms of all
-four cases at a 180 MHz host clock under both simulators. ``make throughput``
+The tests ``throughput`` and ``throughput_small`` run the CI forms of the
+first four cases at a 180 MHz host clock under both simulators, and
+``throughput_iter_small`` runs ``hard4`` and ``hard5``. ``make throughput``
 runs the full forms of every case at a 450 MHz host clock and ``stream`` and
 ``hard`` again at 125 MHz, and prints each figure against its requirement.
-For the small build it adds the cases ``hard4`` and ``hard5`` (below). It
-runs the simulator unless ``THROUGHPUT_SIM=verilator`` is given, and its logs
-and vectors are in ``build/throughput``.
+For the small build it adds the cases ``hard4`` and ``hard5``. It runs the
+simulator unless ``THROUGHPUT_SIM=verilator`` is given, and its logs and
+vectors are in ``build/throughput``.
+
+The expected end of every sector in ``hard``, ``hard4`` and ``hard5`` comes
+from the schedule model of the buffer chapter, replayed over the scenario.
+Each sector has the first beat that the closed-loop model gives it, each
+detector pass the budget, and each decoder run the budget for the local
+iterations that the back-end model gives that run. A record takes 1,024
+words at the test's host clock. The writer replays each case a second time
+with the pass and run lengths measured by ``det_small``, ``det`` and
+``ldpc`` and stops if a sector's end changes, so that no expected end rests
+on a few clocks. It also stops if the model reclaims a sector in these
+cases, or drops a neighbour in the large build. The testbench prints every
+allocation and every start and ``done`` of the detector and the decoder with
+the sector's sequence number and the channel clock, so that a run can be
+compared with the model grant by grant.
 
 Measured throughput
 ~~~~~~~~~~~~~~~~~~~
@@ -479,10 +501,33 @@ global iterations among 15 neighbours at a 450 MHz host clock. Four keeps
 every neighbour, with the hard record 4.5 T after the sector's last sample,
 and five loses one, so four global iterations is the most that the small
 build gives one sector at its top zone without losing a neighbour, as the
-interface chapter states. These two cases were not run at 125 MHz. With the
-oldest-first grants of an earlier design the same cases kept every
-neighbour at five iterations, and the difference is listed in
-``dv/known_issues.list``.
+interface chapter states. These two cases were not run at 125 MHz. The
+figures of this table were measured before ``make throughput`` compared the
+lost sectors with the schedule model, and that comparison has not been run
+at full length.
+
+The CI forms of the small build, ten sectors at a 180 MHz host clock, end as
+the schedule model predicts in both simulators:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hard sector
+     - Test
+     - Sectors ending with ``END_NO_SLOT``
+   * - four global iterations
+     - ``throughput_iter_small`` (``hard4``)
+     - none
+   * - five global iterations
+     - ``throughput_iter_small`` (``hard5``)
+     - sector 8
+   * - six global iterations
+     - ``throughput_small`` (``hard``)
+     - sectors 8 and 9
+
+Given the pass and run lengths of the RTL in place of the budgets, the
+schedule model starts every detector pass and decoder run of these three
+runs in the same clock as the RTL.
 
 In ``exhaust`` the full case reclaimed four sectors in the large build and
 five in the small build, each with a partial record after one or two complete

@@ -147,6 +147,21 @@ def report_hard(build, host_mhz, rows, schedule, figures):
         verdict = "measured"
     figure("records with data, no slot, reclaimed", f"{with_data}, {no_slot}, {reclaimed}",
            f"{len(schedule)}, 0, 0", verdict)
+
+    # Compare the sectors that ended without a slot with the schedule model's replay
+    lost_seqs = {r["seq"] for r in rows if not r["data"] and r["reason"] == 5}
+    lost = [i for i, s in enumerate(schedule) if s["seq"] in lost_seqs]
+    model_mask = figures.get(f"lost_mask_{host_mhz}")
+    if model_mask is None:
+        figure("sectors without a slot, against the model", "no model figure", "", "MISSED")
+        agrees = False
+    else:
+        model = [i for i in range(len(schedule)) if model_mask >> i & 1]
+        agrees = lost == model
+        figure("sectors without a slot, against the model",
+               ", ".join(map(str, lost)) or "none", "model: " + (", ".join(map(str, model))
+                                                          or "none"),
+               "met" if agrees else "MISSED")
     if caught is None:
         figure("backlog drain after the hard record", "not drained", "", "MISSED")
         return False
@@ -155,7 +170,9 @@ def report_hard(build, host_mhz, rows, schedule, figures):
            f"about {DRAIN_REFERENCE[host_mhz]} T", "")
     figure("worst latency of any record", f"{max(r['latency'] for r in rows) / period:.1f} T",
            "", "")
-    return with_data == len(schedule) and hard["global"] == needed
+    if build == "small":
+        return agrees and hard["global"] == needed
+    return agrees and with_data == len(schedule) and hard["global"] == needed
 
 
 def report_counts(name, rows):
@@ -223,9 +240,7 @@ def main():
             if case == "stream":
                 ok &= report_stream(build, mhz, rows, schedule)
             elif case.startswith("hard"):
-                met = report_hard(build, mhz, rows, schedule, read_figures(vec, case, build))
-                # The small build's hard case is a measurement of what its slots allow
-                ok &= met or build == "small"
+                ok &= report_hard(build, mhz, rows, schedule, read_figures(vec, case, build))
             else:
                 report_counts(case, rows)
         missing = [c for c in ("stream", "hard") if c not in cases]

@@ -2,6 +2,7 @@
 """Multi-sector throughput scenarios for both builds."""
 
 import argparse
+import concurrent.futures
 import pathlib
 import sys
 import time
@@ -10,7 +11,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 from model import code, det_model, eq_model, fe_model, frontend, ldpc_model  # noqa: E402
-from model import records, regmap, top_vectors, waveform  # noqa: E402
+from model import records, regmap, schedule, top_vectors, waveform  # noqa: E402
 
 SEED = 6400
 ZONE_INDEX = 5
@@ -38,8 +39,16 @@ HARD_BURSTS = {
     "small": (778, 776, 779, 774, 781, 773, 783),
 }
 HARD_LEAD = 2
-# Hard sectors that need four or five global iterations, measured in the small build
+# Hard sectors that need four or five global iterations
 FEWER_BURSTS = {4: (760, 750, 765, 755, 745), 5: (775, 773, 771, 769, 767)}
+
+# Host clocks of the runs: the testbench's default in the CI, and those of make throughput
+CI_HOST_MHZ = 180
+FULL_HOST_MHZ = (450, 125)
+# Detector pass and decoder run lengths measured by det_small, det and ldpc, with which the
+# schedule model's outcome must be the same as at the budgets
+MEASURED_PASS = {"large": 2439, "small": 4735}
+MEASURED_RUN = (296, 590)
 
 # Sectors that exhaust their iterations carry a stretch the decoder never corrects
 EXHAUST_BURST = 3000
@@ -63,9 +72,13 @@ SIZES = {
     "full": {"stream": 16, "hard": {"large": 56, "small": 30}, "exhaust": 8,
              "backpressure": 20, "hard4": 16, "hard5": 16},
     "short": {"stream": 6, "hard": {"large": 12, "small": 10}, "exhaust": 6,
-              "backpressure": 20},
+              "backpressure": 20, "hard4": 10, "hard5": 10},
 }
 CASES = ("stream", "hard", "exhaust", "backpressure")
+# Hard sectors of four and five global iterations, run in the small build only
+SMALL_CASES = ("hard4", "hard5")
+# Cases built at the same time, each in a process of its own
+CASE_JOBS = 3
 
 BUILDS = (("large", eq_model.LARGE), ("small", eq_model.SMALL))
 
@@ -188,6 +201,7 @@ class Plan:
             sector = self.sectors[index]
             if cap["first"]:
                 sector["firsts"] += 1
+                sector["first_clock"] = t
                 sector["sm2_framed"] = cap["sm2_framed"]
             if cap["beat"]:
                 sector["beats"].append(list(cap["cap_sample"]))
@@ -263,9 +277,10 @@ class Case:
     def easy_pool(self, rng):
         return [self.plan.waveform(Sector(rng, self.zone, self.glb)) for _ in range(EASY_WAVES)]
 
-    def decoded(self, sector, mode=MODE_EXACT):
+    def decoded(self, sector, mode=MODE_EXACT, history=None):
         """Expect a record of the sector's decisions after its last global iteration."""
-        history = iterate(sector, self.zone, self.glb, self.engines)
+        if history is None:
+            history = iterate(sector, self.zone, self.glb, self.engines)
         last = history[-1]
         result = {"info": last["info"], "converged": last["converged"],
                   "global_iters": last["global_iters"], "local_iters": last["local_iters"]}
@@ -357,56 +372,90 @@ def build_stream(build, cfg, size):
     return case
 
 
-def find_hard(build, cfg, name, needed, bursts):
-    """Pick the burst with which the model needs exactly the given global iterations."""
+def replay_schedule(case, histories, host_mhz, measured=False):
+    """Outcome of each sector in the schedule model, at the budgets or the measured lengths."""
+    firsts = [sector["first_clock"] for sector in case.plan.sectors]
+    capture = (code.CODE_BITS + code.POST_BITS) // case.lanes
+    locals_ = [[h["local_iters"] for h in history] for history in histories]
+    timing = {}
+    if measured:
+        timing = {"det_pass": MEASURED_PASS[case.build], "run_base": MEASURED_RUN[0],
+                  "run_iter": MEASURED_RUN[1]}
+    replay = schedule.Listed(case.build, firsts, capture, locals_, host_mhz, **timing).replay()
+    return [sector.outcome for sector in replay.sectors]
+
+
+def predict(case, histories, host_mhz):
+    """Neighbours kept or lost, the same at the budgets and at the measured lengths."""
+    outcomes = replay_schedule(case, histories, host_mhz)
+    if replay_schedule(case, histories, host_mhz, measured=True) != outcomes:
+        sys.exit(f"throughput_vectors: {case.name} {case.build}: the schedule model's outcome "
+                 f"at {host_mhz} MHz changes between the budgets and the measured lengths")
+    if any(outcome not in ("ok", "no slot") for outcome in outcomes):
+        sys.exit(f"throughput_vectors: {case.name} {case.build}: the schedule model reclaims a "
+                 f"sector: {outcomes}")
+    lost = [i for i, outcome in enumerate(outcomes) if outcome == "no slot"]
+    log(f"{case.name} {case.build}: schedule model at a {host_mhz} MHz host clock: "
+        f"{len(outcomes) - len(lost)} kept, lost " + (", ".join(map(str, lost)) or "none"))
+    # The large build must keep every neighbour, whatever the model says
+    if case.build == "large" and lost:
+        sys.exit(f"throughput_vectors: {case.name} large: the schedule model drops a neighbour")
+    return lost
+
+
+def build_hard(build, cfg, size, name="hard", needed=HARD_GLOBAL, full=False):
+    """The hard sector among one-pass neighbours, with the first burst that needs exactly
+    the given global iterations in the model."""
+    bursts = HARD_BURSTS[build] if needed == HARD_GLOBAL else FEWER_BURSTS[needed]
     for burst in bursts:
         case = Case(name, build, cfg, HARD_GLOBAL)
         rng = np.random.default_rng(SEED)
         pool = case.easy_pool(rng)
         hard = case.plan.waveform(Sector(np.random.default_rng(SEED + burst), case.zone,
-                                         case.glb, burst=(HARD_BURST_START, burst), name="hard"))
-        for i in range(HARD_LEAD):
-            case.plan.add(pool[i % EASY_WAVES])
-        case.plan.add(hard)
+                                         case.glb, burst=(HARD_BURST_START, burst),
+                                         name="hard"))
+        for i in range(size):
+            if i == HARD_LEAD:
+                case.plan.add(hard)
+            else:
+                case.plan.add(pool[i % EASY_WAVES])
         case.plan.finish()
         case.plan.run_front_end()
-        check_captured(case, range(HARD_LEAD + 1))
-        history = iterate(case.plan.sectors[HARD_LEAD], case.zone, case.glb, case.engines,
-                          bound=needed + 2)
-        steps = [(h["local_iters"], int(h["converged"])) for h in history]
-        log(f"{name} {build}: burst of {burst} bits needs {len(history)} global iterations "
-            f"(local, converged) {steps}")
-        if len(history) == needed and history[-1]["converged"]:
-            return burst
-    sys.exit(f"throughput_vectors: no burst gives {needed} global iterations in {build}")
+        check_captured(case, range(size))
+        hard_history = iterate(case.plan.sectors[HARD_LEAD], case.zone, case.glb, case.engines,
+                               bound=needed + 2)
+        steps = [(h["local_iters"], int(h["converged"])) for h in hard_history]
+        log(f"{name} {build}: burst of {burst} bits needs {len(hard_history)} global "
+            f"iterations (local, converged) {steps}")
+        if len(hard_history) == needed and hard_history[-1]["converged"]:
+            break
+    else:
+        sys.exit(f"throughput_vectors: no burst gives {needed} global iterations in {build}")
+    histories = [hard_history if i == HARD_LEAD else
+                 iterate(sector, case.zone, case.glb, case.engines)
+                 for i, sector in enumerate(case.plan.sectors)]
 
-
-def build_hard(build, cfg, size, name="hard", needed=HARD_GLOBAL):
-    bursts = HARD_BURSTS[build] if needed == HARD_GLOBAL else FEWER_BURSTS[needed]
-    burst = find_hard(build, cfg, name, needed, bursts)
-    case = Case(name, build, cfg, HARD_GLOBAL)
-    rng = np.random.default_rng(SEED)
-    pool = case.easy_pool(rng)
-    hard = case.plan.waveform(Sector(np.random.default_rng(SEED + burst), case.zone, case.glb,
-                                     burst=(HARD_BURST_START, burst), name="hard"))
-    for i in range(size):
-        if i == HARD_LEAD:
-            case.plan.add(hard)
+    # The schedule model decides which neighbours end without a result entry. The CI form
+    # expects exactly that. The full form runs at two host clocks, so in the small build it
+    # accepts any legal end from the hard sector on and make throughput compares the ends
+    # with the model.
+    measured = full and build == "small"
+    if full:
+        for host_mhz in FULL_HOST_MHZ:
+            lost = predict(case, histories, host_mhz)
+            case.figures[f"lost_{host_mhz}"] = len(lost)
+            case.figures[f"lost_mask_{host_mhz}"] = sum(1 << i for i in lost)
+        lost = []
+    else:
+        lost = predict(case, histories, CI_HOST_MHZ)
+        case.figures[f"lost_{CI_HOST_MHZ}"] = len(lost)
+        case.figures[f"lost_mask_{CI_HOST_MHZ}"] = sum(1 << i for i in lost)
+    for i, (sector, history) in enumerate(zip(case.plan.sectors, histories)):
+        if i in lost:
+            case.no_data(sector, records.END_NO_SLOT)
         else:
-            case.plan.add(pool[i % EASY_WAVES])
-    case.plan.finish()
-    case.plan.run_front_end()
-    check_captured(case, range(size))
-
-    # The small build is measured, not judged: from the hard sector on, records may
-    # legally lose data to a full set of entries
-    measured = build == "small"
-    for i, sector in enumerate(case.plan.sectors):
-        mode = MODE_ANY if measured and i >= HARD_LEAD else MODE_EXACT
-        history = case.decoded(sector, mode)
-        if i == HARD_LEAD and (len(history) != needed or not history[-1]["converged"]):
-            sys.exit(f"throughput_vectors: {name} {build}: the full run needs "
-                     f"{len(history)} global iterations")
+            mode = MODE_ANY if measured and i >= HARD_LEAD else MODE_EXACT
+            case.decoded(sector, mode, history)
     case.figures["hard_seq"] = case.plan.sectors[HARD_LEAD]["seq"]
     case.figures["burst"] = burst
     case.figures["needed"] = needed
@@ -415,12 +464,12 @@ def build_hard(build, cfg, size, name="hard", needed=HARD_GLOBAL):
     return case
 
 
-def build_hard_four(build, cfg, size):
-    return build_hard(build, cfg, size, "hard4", 4)
+def build_hard_four(build, cfg, size, full=False):
+    return build_hard(build, cfg, size, "hard4", 4, full)
 
 
-def build_hard_five(build, cfg, size):
-    return build_hard(build, cfg, size, "hard5", 5)
+def build_hard_five(build, cfg, size, full=False):
+    return build_hard(build, cfg, size, "hard5", 5, full)
 
 
 def build_exhaust(build, cfg, size):
@@ -487,12 +536,31 @@ BUILDERS = {"stream": build_stream, "hard": build_hard, "exhaust": build_exhaust
             "hard5": build_hard_five}
 
 
+def build_case(job):
+    """Build and write one case; run in a worker process of its own."""
+    out, name, build, cfg, size, full = job
+    log(f"{name} {build}: {size} sectors")
+    started = time.time()
+    if name.startswith("hard"):
+        case = BUILDERS[name](build, cfg, size, full=full)
+    else:
+        case = BUILDERS[name](build, cfg, size)
+    case.write(out)
+    with open(out / name / f"figures_{build}.txt", "w") as handle:
+        for key, value in case.figures.items():
+            handle.write(f"{key} {value}\n")
+    log(f"{name} {build}: done in {time.time() - started:.0f} s")
+    return name
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("out")
     parser.add_argument("--full", action="store_true", help="full-length cases")
     parser.add_argument("--builds", nargs="*", default=None)
     parser.add_argument("--cases", nargs="*", default=None)
+    parser.add_argument("--jobs", type=int, default=CASE_JOBS,
+                        help="cases built at the same time")
     args = parser.parse_args()
     out = pathlib.Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
@@ -505,24 +573,24 @@ def main():
     for build, cfg in BUILDS:
         if build not in builds:
             continue
-        # The full small build also measures hard sectors of four and five iterations
+        # The test throughput_iter_small runs the hard sectors of four and five global
+        # iterations, and the full form of the small build adds them to the other cases
         cases = args.cases
-        if cases is None:
-            cases = list(CASES) + (["hard4", "hard5"] if args.full and build == "small" else [])
-        names = []
+        if cases is None and out.parent.name.startswith("throughput_iter"):
+            cases = list(SMALL_CASES)
+        elif cases is None:
+            cases = list(CASES) + (list(SMALL_CASES) if args.full and build == "small" else [])
+        jobs = []
         for name in cases:
             size = sizes[name]
             if isinstance(size, dict):
                 size = size[build]
-            log(f"{name} {build}: {size} sectors")
-            started = time.time()
-            case = BUILDERS[name](build, cfg, size)
-            case.write(out)
-            with open(out / name / f"figures_{build}.txt", "w") as handle:
-                for key, value in case.figures.items():
-                    handle.write(f"{key} {value}\n")
-            log(f"{name} {build}: done in {time.time() - started:.0f} s")
-            names.append(name)
+            jobs.append((out, name, build, cfg, size, args.full))
+
+        # Build the cases side by side, since each takes minutes of model time
+        with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+            names = list(pool.map(build_case, jobs))
+
         # Keep the cases that an earlier run with other --cases listed
         listing = out / f"scenarios_{build}.txt"
         if args.cases is not None and listing.exists():

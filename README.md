@@ -82,7 +82,10 @@ the tests that run the feature (see `dv/tests.list`).
 - Throughput at the top zone through `dsg_top`: back-to-back sectors, one
   sector of six global iterations among easy neighbours, a buffer full of
   sectors that exhaust their iterations, and read-stream backpressure
-  (`throughput`, `throughput_small`, and `make throughput` in full).
+  (`throughput`, `throughput_small`, and `make throughput` in full), and in
+  the small build hard sectors of four and five global iterations
+  (`throughput_iter_small`), each sector's end checked against the schedule
+  model.
 - The requirement's corner cases through `dsg_top` in closed loop: the three
   thermal asperities, one on SM1 (`top_asperity`), the 0.125, 0.375 and 0.25
   tone sequence and a runaway defect (`top_corner`), a missed SM1, a sync
@@ -110,7 +113,7 @@ from the `dsg_top` step of `make synth`.
 | Decoder run of 4 iterations | at most 2,890 clocks | 2,656 clocks | `make test` (`ldpc`) |
 | Back-to-back sectors at the top zone, large build, host 450 and 125 MHz | never stall | gate period 4,679 clocks, records every 4,679 (4,676 to 4,681 at 125 MHz), worst latency 4,377 and 7,048 clocks, none dropped | `make throughput` |
 | One sector of six global iterations among one-pass neighbours, large build | no neighbour dropped | 6 iterations, 56 of 56 records with data, record 7.3 T (7.9 T at 125 MHz) after its last sample, backlog drained in 1.8 T (24.1 T) | `make throughput` |
-| The same in the small build (three slots, six entries) | not stated | 4 iterations keep every neighbour; with 5 one neighbour and with 6 two end without a slot | `make throughput` |
+| The same in the small build (three slots, six entries), hard sector of 4, 5 and 6 iterations among 9 neighbours, host 180 MHz | not stated | 4 keep every neighbour, with 5 one neighbour and with 6 two end without a slot, each as the schedule model predicts (`make throughput` measured the same at 450 MHz) | `make test` (`throughput_iter_small`, `throughput_small`) |
 | Failed sectors of 200, fixed point with prediction, PW50/T 2.5, 18 dB, jitter | no more than twice floating point (8) | 4 (met) | `make detection` |
 | Failed sectors of the same 200, floating point | reference | 4 | `make detection-float` |
 | Failed sectors of the same 200, fixed point without prediction | none stated | 200 | `make detection-noprediction` |
