@@ -257,9 +257,18 @@ of clock s-1, and both steps come from that value.
      -
      - ``fe_gain`` moves
 
-The target and tap vectors pass through the same two registers from the
-active set, and phi_ref is registered once more, so it follows a change of
-the set three clocks later.
+The target vector (XT, YT) and the tap vector (XH, YH) are registered from
+the active set, then pass through the same two registers, and phi_ref is
+registered once more, so it follows a change of the set four clocks later.
+A start in clock s uses phi_ref of clock s+1, so a start must come at least
+three clocks after ``set_load``. ``dsg_tim`` asserts this.
+
+The sequencer keeps that distance for every read gate. A set is loaded only
+after a clock in which ``dsg_acq`` was idle with its synchronized
+``read_gate`` low, so the first gate after a load reaches ``dsg_acq`` in the
+clock of ``set_load`` at the earliest. It then passes OPEN, ANSWER and TONE,
+and ``start`` follows at least four clocks after the gate. The first read
+gate may therefore come in the clock of ``set_load`` or any clock after it.
 
 Timing loop
 -----------
@@ -710,7 +719,8 @@ Each unit carries concurrent assertions that are checked in simulation:
 
 * ``dsg_tim``: ``fe_phase`` never moves by 64 codes or more in one clock,
   ``corr.tone`` implies ``corr.valid``, the frequency register never
-  wraps, and the zone set never changes without ``set_load``.
+  wraps, the zone set never changes without ``set_load``, and no start
+  comes in the clock of ``set_load`` or in the two clocks after it.
 * ``dsg_agc``: the gain accumulator never moves against the sign of an
   update (it saturates and never wraps), it holds in every clock without
   an update, a step, a restore or a set load, and the zone set never
@@ -741,4 +751,5 @@ Unit tests
    * - ``tim_agc``
      - ``dsg_tim`` and ``dsg_agc`` alone with a driven input: the 63-code
        limit, both gain rails, the gearshift at the zone's count, restore and
-       ``set_load``, and both steps against a model of this chapter
+       ``set_load``, and both steps against a model of this chapter. Every
+       start comes at least three clocks after ``set_load``

@@ -664,6 +664,12 @@ These two properties are asserted in the RTL. While ``zone_busy`` is high the
 read sequencer and the write path refuse any gate with an error status and
 capture or write nothing.
 
+The first read gate after a load may reach the read sequencer in the clock of
+``set_load`` or any later clock. The timing loop takes the phase reference of
+the new set four clocks after ``set_load``, and a start follows the gate by at
+least four clocks, so a start never sees the old reference (see
+:doc:`acquisition`, section Timing of both steps).
+
 A ``ZONE_SEL`` write takes about 20 host clocks for the copy plus a round
 trip through the crossing. If a commit is already pending and the channel is
 still busy, a second commit replaces the pending set, so only the newer set

@@ -234,46 +234,58 @@ module dsg_tim
     end
   end
 
-  // Phase step, fold stage
+  // Phase step, zone vectors
   logic signed [TGT_W+2:0] target_x;
   logic signed [TGT_W+2:0] target_y;
-  fold_t                   meas_fold;
-  fold_t                   target_fold;
-
-  assign target_x = (TGT_W + 3)'($signed(
-      set.zone.target_g0
-  )) - (TGT_W + 3)'($signed(
-      set.zone.target_g1
-  )) - (TGT_W + 3)'($signed(
-      set.zone.target_g2
-  ));
-  assign target_y = (TGT_W + 3)'($signed(
-      set.zone.target_g2
-  )) - (TGT_W + 3)'($signed(
-      set.zone.target_g0
-  )) - (TGT_W + 3)'($signed(
-      set.zone.target_g1
-  ));
-
-  // Tone response of the initial taps
   logic signed [FIR_SUM_W-1:0] fir_x;
   logic signed [FIR_SUM_W-1:0] fir_y;
-  fold_t                       fir_fold;
 
-  always_comb begin
-    fir_x = '0;
-    fir_y = '0;
-    for (int n = 0; n < CFG.taps; n++) begin
-      logic signed [FIR_SUM_W-1:0] tap;
-      tap = FIR_SUM_W'($signed(set.zone.tap_init[n]));
-      case (n % 4)
-        0: fir_x = fir_x + tap;
-        1: fir_y = fir_y - tap;
-        2: fir_x = fir_x - tap;
-        default: fir_y = fir_y + tap;
-      endcase
+  // Register the target and tap vectors, which change only with set_load. A start must
+  // therefore come at least three clocks after set_load.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_x <= '0;
+      target_y <= '0;
+      fir_x    <= '0;
+      fir_y    <= '0;
+    end else begin
+      logic signed [FIR_SUM_W-1:0] sum_x;
+      logic signed [FIR_SUM_W-1:0] sum_y;
+      sum_x = '0;
+      sum_y = '0;
+      for (int n = 0; n < CFG.taps; n++) begin
+        logic signed [FIR_SUM_W-1:0] tap;
+        tap = FIR_SUM_W'($signed(set.zone.tap_init[n]));
+        case (n % 4)
+          0: sum_x = sum_x + tap;
+          1: sum_y = sum_y - tap;
+          2: sum_x = sum_x - tap;
+          default: sum_y = sum_y + tap;
+        endcase
+      end
+      target_x <= (TGT_W + 3)'($signed(
+          set.zone.target_g0
+      )) - (TGT_W + 3)'($signed(
+          set.zone.target_g1
+      )) - (TGT_W + 3)'($signed(
+          set.zone.target_g2
+      ));
+      target_y <= (TGT_W + 3)'($signed(
+          set.zone.target_g2
+      )) - (TGT_W + 3)'($signed(
+          set.zone.target_g0
+      )) - (TGT_W + 3)'($signed(
+          set.zone.target_g1
+      ));
+      fir_x <= sum_x;
+      fir_y <= sum_y;
     end
   end
+
+  // Phase step, fold stage
+  fold_t meas_fold;
+  fold_t target_fold;
+  fold_t fir_fold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -466,16 +478,17 @@ module dsg_tim
   logic        [  ACC_W-1:0] load_target;
   logic signed [  ACC_W-1:0] load_diff;
   logic        [  ACC_W-1:0] load_next;
-  logic signed [DELTA_W-1:0] move;
-  logic        [  ACC_W-1:0] run_free;
-  logic        [  ACC_W-1:0] run_next;
+  logic signed [DELTA_W-1:0] move_idle;
+  logic signed [DELTA_W-1:0] move_run;
+  logic        [  ACC_W-1:0] free_idle;
+  logic        [  ACC_W-1:0] free_run;
+  logic        [  ACC_W-1:0] next_idle;
+  logic        [  ACC_W-1:0] next_run;
   logic        [  ACC_W-1:0] phase_next;
-  logic signed [DELTA_W-1:0] freq_term;
   logic signed [DELTA_W-1:0] step_term;
   logic                      run;
 
   assign run = loop_ctl.gate && started;
-  assign freq_term = run ? DELTA_W'(freq) : '0;
   assign step_term = start_q ? DELTA_W'($signed({phase_step, {FRAC_W{1'b0}}})) : '0;
 
   // Move the phase by at most MAX_MOVE, from the sum and the wrapped phase it gives
@@ -490,18 +503,29 @@ module dsg_tim
     return wrapped;
   endfunction
 
-  // Add the terms to the phase beside their clamp tests, for a load and for a running
-  // loop alike, and pick the result at the end
+  // Add the terms to the phase beside their clamp tests, for a load and for the loop
+  // with and without the frequency. The loop controls and set_load come from other
+  // units, so they only pick the result at the end.
   always_comb begin
     load_target = set_load ? '0 : saved_phase;
     load_diff = $signed(load_target - phase_acc);
     load_next = clamp_move(phase_acc, DELTA_W'(load_diff), load_target);
 
-    move = freq_term + DELTA_W'(prop_term) + step_term;
-    run_free = phase_acc + ACC_W'(freq_term) + ACC_W'(prop_term) + ACC_W'(step_term);
-    run_next = clamp_move(phase_acc, move, run_free);
+    move_idle = DELTA_W'(prop_term) + step_term;
+    free_idle = phase_acc + ACC_W'(prop_term) + ACC_W'(step_term);
+    next_idle = clamp_move(phase_acc, move_idle, free_idle);
 
-    phase_next = flush ? load_next : run_next;
+    move_run = DELTA_W'(freq) + DELTA_W'(prop_term) + step_term;
+    free_run = phase_acc + ACC_W'(DELTA_W'(freq)) + ACC_W'(prop_term) + ACC_W'(step_term);
+    next_run = clamp_move(phase_acc, move_run, free_run);
+
+    if (flush) begin
+      phase_next = load_next;
+    end else if (run) begin
+      phase_next = next_run;
+    end else begin
+      phase_next = next_idle;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -543,6 +567,12 @@ module dsg_tim
   a_set_with_load :
   assert property (@(posedge clk) disable iff (!rst_n) !set_load |-> $stable(set))
   else $error("zone set changed without set_load");
+
+  // The zone vectors reach phi_ref four clocks after set_load
+  a_start_after_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    set_load |-> !loop_ctl.start ##1 !loop_ctl.start ##1 !loop_ctl.start)
+  else $error("start within three clocks of set_load");
 
   // Front end follows the short way round
   a_phase_move :

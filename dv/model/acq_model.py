@@ -124,7 +124,7 @@ class Tim:
         self.taps = cfg["taps"]
         self.ctl = LoopControl()
         self.correlator = Correlator(self.lanes)
-        self.ref_hist = [0, 0, 0]
+        self.ref_hist = [0, 0, 0, 0]
         self.phase_acc = 0
         self.freq = 0
         self.saved_phase = 0
@@ -152,7 +152,7 @@ class Tim:
         step = 0
         if self.phi_q is not None:
             phi_meas = self.phi_q
-            phi_target = self.ref_hist[2]
+            phi_target = self.ref_hist[3]
             d = ((phi_target - phi_meas) % 128)
             d = d - 128 if d >= 64 else d
             step = max(d, -63)
@@ -218,11 +218,11 @@ class Tim:
             stage0 = ([0] * (self.lanes + 1), [0] * (self.lanes + 1), 0, gear, t)
         self.ted_pipe = [stage0, stage1, stage2]
 
-        # Step pipeline: logs from corr, then phi_meas; the reference three clocks behind the set
+        # Step pipeline: logs from corr, then phi_meas; the reference four clocks behind the set
         if self.uv_q is not None:
             self.phi_q = phi(*self.uv_q)
         self.uv_q = (corr["in_phase"], corr["quadrature"])
-        self.ref_hist = [phase_reference(zone, self.taps)] + self.ref_hist[:2]
+        self.ref_hist = [phase_reference(zone, self.taps)] + self.ref_hist[:3]
         self.start_q = ctl.start
 
         self.correlator.step(adc_valid, adc_sample)

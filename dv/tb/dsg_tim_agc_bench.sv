@@ -137,6 +137,10 @@ module dsg_tim_agc_bench
   bit m_corr_t;
   int m_corr_i;
   int m_corr_q;
+  int m_zone_tgt_x;
+  int m_zone_tgt_y;
+  int m_zone_fir_x;
+  int m_zone_fir_y;
   int m_fold_meas_x;
   int m_fold_meas_y;
   int m_fold_tgt_x;
@@ -210,6 +214,10 @@ module dsg_tim_agc_bench
     m_phi_tgt = 0;
     m_fold_fir_x = 0;
     m_fold_fir_y = 0;
+    m_zone_tgt_x = 0;
+    m_zone_tgt_y = 0;
+    m_zone_fir_x = 0;
+    m_zone_fir_y = 0;
     m_phi_fir = 0;
     m_phi_ref = 0;
     m_start_q = 0;
@@ -427,20 +435,24 @@ module dsg_tim_agc_bench
       m_phi_tgt = phi(m_fold_tgt_x, m_fold_tgt_y);
       m_fold_meas_x = m_corr_i;
       m_fold_meas_y = m_corr_q;
+      m_fold_tgt_x = m_zone_tgt_x;
+      m_fold_tgt_y = m_zone_tgt_y;
+      m_fold_fir_x = m_zone_fir_x;
+      m_fold_fir_y = m_zone_fir_y;
       t_x = $signed(set.zone.target_g0) - $signed(set.zone.target_g1) - $signed(set.zone.target_g2);
       t_y = $signed(set.zone.target_g2) - $signed(set.zone.target_g0) - $signed(set.zone.target_g1);
-      m_fold_tgt_x = t_x;
-      m_fold_tgt_y = t_y;
-      m_fold_fir_x = 0;
-      m_fold_fir_y = 0;
+      m_zone_tgt_x = t_x;
+      m_zone_tgt_y = t_y;
+      m_zone_fir_x = 0;
+      m_zone_fir_y = 0;
       for (int n = 0; n < CFG.taps; n++) begin
         int tap;
         tap = $signed(set.zone.tap_init[n]);
         case (n % 4)
-          0: m_fold_fir_x += tap;
-          1: m_fold_fir_y -= tap;
-          2: m_fold_fir_x -= tap;
-          default: m_fold_fir_y += tap;
+          0: m_zone_fir_x += tap;
+          1: m_zone_fir_y -= tap;
+          2: m_zone_fir_x -= tap;
+          default: m_zone_fir_y += tap;
         endcase
       end
       m_start_q = loop_ctl.start;
@@ -708,7 +720,7 @@ module dsg_tim_agc_bench
       gap = pick(2, 8);
       lead = pick(1, 6);
       len = pick(20, 160);
-      for (int t = 0; t < gap; t++) drive_clock(1'b0, 1'b0, 1'b0, load && t == 1);
+      for (int t = 0; t < gap; t++) drive_clock(1'b0, 1'b0, 1'b0, load && t == 0);
       for (int t = 0; t < lead; t++) drive_clock(1'b1, 1'b0, 1'b0, 1'b0);
       drive_clock(1'b1, 1'b1, 1'b0, 1'b0);
       for (int t = 0; t < len; t++) drive_clock(1'b1, 1'b0, 1'b0, 1'b0);
