@@ -96,33 +96,44 @@ module dsg_acq
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // Masked marks, registered a clock ahead of their levels. The set changes only
-  // between sectors, so the two clocks of delay are never seen.
+  // Mark length and gap positions, then the masked marks, registered ahead of
+  // their levels. The set changes only between sectors, so the three clocks of
+  // delay are never seen.
   logic [MARK_IDX_W-1:0] mark_len;
+  logic [           6:0] gap_newer;
+  logic [           6:0] gap_older;
   logic [  MARK_MAX+1:0] mark_ext1;
   logic [  MARK_MAX+1:0] mark_ext2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mark_len  <= '0;
+      gap_newer <= '0;
+      gap_older <= '0;
+    end else begin
+      mark_len <= (set.glb.sm_len > MARK_IDX_W'(MARK_MAX)) ? MARK_IDX_W'(MARK_MAX) : set.glb.sm_len;
+      gap_newer <= 7'(mod127(INDEX_W'(gap_len) - INDEX_W'(1)));
+      gap_older <= 7'(mod127(INDEX_W'(gap_len) - INDEX_W'(2)));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       mark_ext1 <= '0;
       mark_ext2 <= '0;
     end else begin
-      logic [MARK_IDX_W-1:0] len;
-      logic                  gap_newer;
-      logic                  gap_older;
-      len = (set.glb.sm_len > MARK_IDX_W'(MARK_MAX)) ? MARK_IDX_W'(MARK_MAX) : set.glb.sm_len;
-      gap_newer = prbs_period[7'(mod127(INDEX_W'(gap_len)-INDEX_W'(1)))];
-      gap_older = prbs_period[7'(mod127(INDEX_W'(gap_len)-INDEX_W'(2)))];
-      mark_len <= len;
-      mark_ext1 <= (MARK_MAX + 2)'(set.glb.sm1) & (((MARK_MAX + 2)'(1) << len) - 1'b1);
-      mark_ext2 <= ((MARK_MAX + 2)'(set.glb.sm2) & (((MARK_MAX + 2)'(1) << len) - 1'b1))
-                 | ((MARK_MAX + 2)'({gap_older, gap_newer}) << len);
+      logic [MARK_MAX+1:0] mask;
+      logic [         1:0] gap_bits;
+      mask = ((MARK_MAX + 2)'(1) << mark_len) - 1'b1;
+      gap_bits = {prbs_period[gap_older], prbs_period[gap_newer]};
+      mark_ext1 <= (MARK_MAX + 2)'(set.glb.sm1) & mask;
+      mark_ext2 <= ((MARK_MAX + 2)'(set.glb.sm2) & mask) | ((MARK_MAX + 2)'(gap_bits) << mark_len);
     end
   end
 
   // Zone constants, registered
   logic [         3:0][EQ_W-1:0] pre_level;
+  logic [         7:0][EQ_W-1:0] bit_level;
   logic [    EQ_W-1:0]           mark_level [2][MARK_MAX];
   logic [MARK_MAX-1:0]           mark_mask;
   logic [ INDEX_W-1:0]           known_end;
@@ -141,6 +152,7 @@ module dsg_acq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pre_level  <= '0;
+      bit_level  <= '0;
       mark_level <= '{default: '0};
       mark_mask  <= '0;
       known_end  <= '0;
@@ -151,6 +163,9 @@ module dsg_acq
         mark_level[MARK_SM1][j] <= level_of({mark_ext1[j], mark_ext1[j+1], mark_ext1[j+2]});
         mark_level[MARK_SM2][j] <= level_of({mark_ext2[j], mark_ext2[j+1], mark_ext2[j+2]});
         mark_mask[j]            <= j < int'(mark_len);
+      end
+      for (int b = 0; b < 8; b++) begin
+        bit_level[b] <= level_of(3'(b));
       end
       pre_level[0] <= level_of(3'b100);
       pre_level[1] <= level_of(3'b110);
@@ -386,7 +401,7 @@ module dsg_acq
     end
     for (int l = 0; l < LANES; l++) begin
       gap_valid[l] = gap_refs && ((gap_base + INDEX_W'(l)) < known_end);
-      gap_level[l] = level_of({bits[l+2], bits[l+1], bits[l]});
+      gap_level[l] = bit_level[{bits[l+2], bits[l+1], bits[l]}];
     end
   end
 
