@@ -230,28 +230,30 @@ module dsg_eq
       logic [MAG_W-1:0] m0;
       logic [MAG_W-1:0] m1;
       logic [MAG_W-1:0] m2;
-      logic [MAG_W-1:0] swap;
+      logic             above_10;
+      logic             above_21;
+      logic             above_20;
       m0 = set.zone.target_g0[TGT_W-1] ? MAG_W'(-set.zone.target_g0) : MAG_W'(set.zone.target_g0);
       m1 = set.zone.target_g1[TGT_W-1] ? MAG_W'(-set.zone.target_g1) : MAG_W'(set.zone.target_g1);
       m2 = set.zone.target_g2[TGT_W-1] ? MAG_W'(-set.zone.target_g2) : MAG_W'(set.zone.target_g2);
-      if (m1 > m0) begin
-        swap = m0;
-        m0   = m1;
-        m1   = swap;
+
+      // Compare every pair at once and select, giving the order of three swaps in turn
+      above_10 = m1 > m0;
+      above_21 = m2 > m1;
+      above_20 = m2 > m0;
+      if (above_20 && above_21) begin
+        mag_p <= m2;
+        mag_q <= above_10 ? m1 : m0;
+        mag_r <= above_10 ? m0 : m1;
+      end else if (above_10) begin
+        mag_p <= m1;
+        mag_q <= above_20 ? m2 : m0;
+        mag_r <= above_20 ? m0 : m2;
+      end else begin
+        mag_p <= m0;
+        mag_q <= above_21 ? m2 : m1;
+        mag_r <= above_21 ? m1 : m2;
       end
-      if (m2 > m1) begin
-        swap = m1;
-        m1   = m2;
-        m2   = swap;
-      end
-      if (m1 > m0) begin
-        swap = m0;
-        m0   = m1;
-        m1   = swap;
-      end
-      mag_p <= m0;
-      mag_q <= m1;
-      mag_r <= m2;
     end
   end
 
@@ -461,13 +463,25 @@ module dsg_eq
     end
   end
 
-  // Scale by the step size and form the leakage
-  logic                       lms_live_4;
-  update_t [        TAPS-1:0] update;
-  acc_t    [        TAPS-1:0] leak;
-  logic    [LEAK_SHIFT_W-1:0] leak_shift;
+  // Register the leakage shift, which changes only with set_load. Every update in
+  // flight is dropped on set_load, so no update sees the old shift.
+  logic                    leak_on;
+  logic [LEAK_SHIFT_W-1:0] leak_shift;
 
-  assign leak_shift = LEAK_SHIFT_W'(set.zone.eq_leak) + LEAK_SHIFT_W'(LEAK_BASE);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leak_on    <= 1'b0;
+      leak_shift <= '0;
+    end else begin
+      leak_on    <= set.zone.eq_leak != '0;
+      leak_shift <= LEAK_SHIFT_W'(set.zone.eq_leak) + LEAK_SHIFT_W'(LEAK_BASE);
+    end
+  end
+
+  // Scale by the step size and form the leakage
+  logic               lms_live_4;
+  update_t [TAPS-1:0] update;
+  acc_t    [TAPS-1:0] leak;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -483,10 +497,10 @@ module dsg_eq
           sum = sum + GRAD_SUM_W'(lane_group[i][group]);
         end
         update[i] <= (UPDATE_W'(sum) <<< MU_BASE) >>> lms_mu_3;
-        if (set.zone.eq_leak == '0) begin
-          leak[i] <= '0;
-        end else begin
+        if (leak_on) begin
           leak[i] <= acc[i] >>> leak_shift;
+        end else begin
+          leak[i] <= '0;
         end
       end
     end
