@@ -4,4 +4,5 @@
 ../../rtl/dsg_cdc_fifo.sv
 ../../rtl/dsg_cdc_bundle.sv
 ../../rtl/dsg_reset_bridge.sv
+dsg_cover_fifo.sv
 tb_cdc.sv

@@ -8,4 +8,5 @@
 ../../rtl/dsg_det_set.sv
 ../../rtl/dsg_det_engine.sv
 ../../rtl/dsg_det.sv
+dsg_cover_det.sv
 tb_det.sv

@@ -2,4 +2,5 @@
 ../../rtl/dsg_loop_track.sv
 ../../rtl/dsg_eq_guard.sv
 ../../rtl/dsg_eq.sv
+dsg_cover_guard.sv
 tb_eq.sv

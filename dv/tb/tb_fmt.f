@@ -4,4 +4,6 @@
 ../../rtl/dsg_fmt_chan.sv
 ../../rtl/dsg_fmt_host.sv
 ../../rtl/dsg_fmt.sv
+dsg_cover_fifo.sv
+dsg_cover_fmt.sv
 tb_fmt.sv

@@ -9,4 +9,5 @@
 ../../rtl/dsg_ldpc_update.sv
 ../../rtl/dsg_ldpc_wb.sv
 ../../rtl/dsg_ldpc.sv
+dsg_cover_ldpc.sv
 tb_ldpc.sv

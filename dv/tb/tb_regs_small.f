@@ -8,4 +8,5 @@
 ../../rtl/dsg_regs_host.sv
 ../../rtl/dsg_regs_chan.sv
 ../../rtl/dsg_regs.sv
+dsg_cover_regs.sv
 tb_regs.sv

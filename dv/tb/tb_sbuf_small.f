@@ -7,4 +7,5 @@
 ../../rtl/dsg_sbuf_sched.sv
 ../../rtl/dsg_sbuf_mem.sv
 ../../rtl/dsg_sbuf.sv
+dsg_cover_sbuf.sv
 tb_sbuf.sv

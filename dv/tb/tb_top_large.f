@@ -1,5 +1,6 @@
 +incdir+.
 -F ../../rtl/dsg_large.f
+-F dsg_cover.f
 dsg_fe_model.sv
 dsg_axis_sink.sv
 dsg_axis_source.sv

@@ -5,4 +5,6 @@
 ../../rtl/dsg_wr_enc.sv
 ../../rtl/dsg_wr_frame.sv
 ../../rtl/dsg_wr.sv
+dsg_cover_fifo.sv
+dsg_cover_wr.sv
 tb_wr.sv

@@ -1,0 +1,267 @@
+// Block-level cover points
+
+module dsg_cover_top
+  import dsg_pkg::*;
+(
+    input logic          clk,
+    input logic          rst_n,
+    input logic          host_clk,
+    input logic          host_rst_n,
+    input logic          read_gate,
+    input logic          write_gate,
+    input logic          psel,
+    input logic          m_axis_tvalid,
+    input logic          m_axis_tready,
+    input logic          m_axis_tlast,
+    input logic          s_axis_tvalid,
+    input logic          s_axis_tready,
+    input logic          s_axis_tlast,
+    input logic          chan_rst_n,
+    input dsg_set_t      active_set,
+    input logic          set_load,
+    input logic          zone_busy,
+    input logic          read_gate_sync,
+    input logic          write_gate_sync,
+    input logic          ta_active,
+    input dsg_loop_ctl_t loop_ctl,
+    input dsg_cap_req_t  cap_req,
+    input dsg_cap_rsp_t  cap_rsp,
+    input dsg_det_req_t  det_req
+);
+
+  localparam int unsigned EPOCHS = 2 ** EPOCH_W;
+
+  // Resets and traffic seen from the channel clock
+  logic chan_rst_q;
+  logic host_rst_chan_q;
+  logic chan_alone;
+  logic host_alone_chan;
+  logic gate_q;
+  logic chan_first;
+  logic host_first_chan;
+
+  always_ff @(posedge clk) begin
+    chan_rst_q      <= rst_n;
+    host_rst_chan_q <= host_rst_n;
+    gate_q          <= read_gate || write_gate;
+    if (!rst_n) begin
+      chan_alone <= (chan_rst_q ? 1'b1 : chan_alone) && host_rst_n;
+    end
+    if (!host_rst_n) begin
+      host_alone_chan <= (host_rst_chan_q ? 1'b1 : host_alone_chan) && rst_n;
+    end
+  end
+
+  assign chan_first      = rst_n && !chan_rst_q && chan_alone && host_rst_n;
+  assign host_first_chan = host_rst_n && !host_rst_chan_q && host_alone_chan && rst_n;
+
+  // Resets and traffic seen from the host clock
+  logic chan_rst_host_q;
+  logic host_rst_q;
+  logic chan_alone_host;
+  logic host_alone;
+  logic read_open;
+  logic write_open;
+  logic chan_first_host;
+  logic host_first;
+
+  always_ff @(posedge host_clk) begin
+    chan_rst_host_q <= rst_n;
+    host_rst_q      <= host_rst_n;
+    if (!rst_n) begin
+      chan_alone_host <= (chan_rst_host_q ? 1'b1 : chan_alone_host) && host_rst_n;
+    end
+    if (!host_rst_n) begin
+      host_alone <= (host_rst_q ? 1'b1 : host_alone) && rst_n;
+    end
+    if (!host_rst_n) begin
+      read_open  <= 1'b0;
+      write_open <= 1'b0;
+    end else begin
+      if (m_axis_tvalid && m_axis_tready) begin
+        read_open <= !m_axis_tlast;
+      end
+      if (s_axis_tvalid && s_axis_tready) begin
+        write_open <= !s_axis_tlast;
+      end
+    end
+  end
+
+  assign chan_first_host = rst_n && !chan_rst_host_q && chan_alone_host && host_rst_n;
+  assign host_first      = host_rst_n && !host_rst_q && host_alone && rst_n;
+
+  // Each reset alone in mid-traffic of each domain
+  chan_reset_gate :
+  cover property (@(posedge clk) !rst_n && chan_rst_q && host_rst_n && gate_q);
+  chan_reset_stream :
+  cover property (@(posedge host_clk) !rst_n && chan_rst_host_q && host_rst_n &&
+                  (read_open || write_open));
+  host_reset_gate :
+  cover property (@(posedge clk) !host_rst_n && host_rst_chan_q && rst_n && gate_q);
+  host_reset_stream :
+  cover property (@(posedge host_clk) !host_rst_n && host_rst_q && rst_n &&
+                  (read_open || write_open));
+
+  // First access after each reset
+  chan_first_apb :
+  cover property (@(posedge host_clk) chan_first_host && psel);
+  chan_first_write_beat :
+  cover property (@(posedge host_clk) chan_first_host && s_axis_tvalid);
+  chan_first_read_gate :
+  cover property (@(posedge clk) chan_first && read_gate);
+  chan_first_write_gate :
+  cover property (@(posedge clk) chan_first && write_gate);
+  host_first_apb :
+  cover property (@(posedge host_clk) host_first && psel);
+  host_first_write_beat :
+  cover property (@(posedge host_clk) host_first && s_axis_tvalid);
+  host_first_read_gate :
+  cover property (@(posedge clk) host_first_chan && read_gate);
+  host_first_write_gate :
+  cover property (@(posedge clk) host_first_chan && write_gate);
+
+  // Zones of consecutive gates
+  logic                  read_gate_q;
+  logic                  write_gate_q;
+  logic                  read_taken;
+  logic                  write_taken;
+  logic                  last_read_valid;
+  logic                  last_write_valid;
+  logic [ZONE_IDX_W-1:0] last_read_zone;
+  logic [ZONE_IDX_W-1:0] last_write_zone;
+
+  assign read_taken  = read_gate_sync && !read_gate_q && active_set.valid && !zone_busy;
+  assign write_taken = write_gate_sync && !write_gate_q && active_set.valid && !zone_busy;
+
+  always_ff @(posedge clk or negedge chan_rst_n) begin
+    if (!chan_rst_n) begin
+      read_gate_q      <= 1'b1;
+      write_gate_q     <= 1'b1;
+      last_read_valid  <= 1'b0;
+      last_write_valid <= 1'b0;
+      last_read_zone   <= '0;
+      last_write_zone  <= '0;
+    end else begin
+      read_gate_q  <= read_gate_sync;
+      write_gate_q <= write_gate_sync;
+      if (read_taken) begin
+        last_read_valid <= 1'b1;
+        last_read_zone  <= active_set.zone_id;
+      end
+      if (write_taken) begin
+        last_write_valid <= 1'b1;
+        last_write_zone  <= active_set.zone_id;
+      end
+    end
+  end
+
+  zone_swap_reads :
+  cover property (@(posedge clk) chan_rst_n && read_taken && last_read_valid &&
+                  active_set.zone_id != last_read_zone);
+  zone_swap_writes :
+  cover property (@(posedge clk) chan_rst_n && write_taken && last_write_valid &&
+                  active_set.zone_id != last_write_zone);
+
+  // Asperity before lock, between lock and the data field, and in the data field
+  logic asperity_marks;
+
+  always_ff @(posedge clk or negedge chan_rst_n) begin
+    if (!chan_rst_n) begin
+      asperity_marks <= 1'b0;
+    end else if (!loop_ctl.gate) begin
+      asperity_marks <= 1'b0;
+    end else if (ta_active && loop_ctl.locked && !loop_ctl.data_field) begin
+      asperity_marks <= 1'b1;
+    end
+  end
+
+  asperity_preamble :
+  cover property (@(posedge clk) chan_rst_n && ta_active && loop_ctl.gate && !loop_ctl.locked);
+  asperity_sm1 :
+  cover property (@(posedge clk) chan_rst_n && asperity_marks && cap_req.beat && cap_req.first &&
+                  cap_req.sm2_framed);
+  asperity_data :
+  cover property (@(posedge clk) chan_rst_n && ta_active && loop_ctl.data_field);
+
+  // Detector reload for a set whose first sector never reached the detector
+  logic [     SEQ_W-1:0] next_seq;
+  logic [   EPOCH_W-1:0] open_epoch;
+  logic                  open_pending;
+  logic [    EPOCHS-1:0] first_valid;
+  logic [     SEQ_W-1:0] first_seq    [EPOCHS];
+  logic                  tag_valid;
+  logic [ZONE_IDX_W-1:0] tag_zone;
+  logic [   EPOCH_W-1:0] tag_epoch;
+  logic                  first_pass;
+
+  assign first_pass = det_req.start && !det_req.cancel && det_req.desc.global_iter == '0;
+
+  always_ff @(posedge clk or negedge chan_rst_n) begin
+    if (!chan_rst_n) begin
+      next_seq     <= '0;
+      open_epoch   <= '0;
+      open_pending <= 1'b0;
+      first_valid  <= '0;
+      tag_valid    <= 1'b0;
+      tag_zone     <= '0;
+      tag_epoch    <= '0;
+      for (int e = 0; e < EPOCHS; e++) begin
+        first_seq[e] <= '0;
+      end
+    end else begin
+      if (set_load) begin
+        first_valid[active_set.epoch] <= 1'b0;
+      end
+      open_pending <= cap_req.open;
+      if (cap_req.open) begin
+        open_epoch <= active_set.epoch;
+      end
+      if (open_pending && cap_rsp.accept) begin
+        next_seq <= next_seq + 1'b1;
+        if (!first_valid[open_epoch]) begin
+          first_valid[open_epoch] <= 1'b1;
+          first_seq[open_epoch]   <= next_seq;
+        end
+      end
+      if (first_pass) begin
+        tag_valid <= 1'b1;
+        tag_zone  <= det_req.desc.zone_id;
+        tag_epoch <= det_req.desc.epoch;
+      end
+    end
+  end
+
+  det_reload_unreached :
+  cover property (@(posedge clk) chan_rst_n && first_pass && tag_valid &&
+                  (det_req.desc.zone_id != tag_zone || det_req.desc.epoch != tag_epoch) &&
+                  first_valid[det_req.desc.epoch] &&
+                  det_req.desc.seq != first_seq[det_req.desc.epoch]);
+
+endmodule
+
+bind dsg_top dsg_cover_top u_cover_top (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .host_clk       (host_clk),
+    .host_rst_n     (host_rst_n),
+    .read_gate      (read_gate),
+    .write_gate     (write_gate),
+    .psel           (psel),
+    .m_axis_tvalid  (m_axis_tvalid),
+    .m_axis_tready  (m_axis_tready),
+    .m_axis_tlast   (m_axis_tlast),
+    .s_axis_tvalid  (s_axis_tvalid),
+    .s_axis_tready  (s_axis_tready),
+    .s_axis_tlast   (s_axis_tlast),
+    .chan_rst_n     (chan_rst_n),
+    .active_set     (active_set),
+    .set_load       (set_load),
+    .zone_busy      (zone_busy),
+    .read_gate_sync (read_gate_sync),
+    .write_gate_sync(write_gate_sync),
+    .ta_active      (ta_active),
+    .loop_ctl       (loop_ctl),
+    .cap_req        (cap_req),
+    .cap_rsp        (cap_rsp),
+    .det_req        (det_req)
+);
