@@ -410,7 +410,8 @@ significant digit first, readable by ``$readmemh``:
 The cases cover a clean codeword, a noisy codeword that needs several
 iterations, a codeword whose last wrong bit flips in the last allowed
 iteration (converged, with ``LOCAL_ITERS`` equal to the limit), a word that
-does not converge, and the two kinds of cancel.
+does not converge, the two kinds of cancel, and two codewords that stop
+early after exactly two and three iterations under a limit of eight.
 
 You run the test with ``python3 dv/run_tests.py --only ldpc``, which writes
 the vectors and runs the testbench in the simulator and in Verilator. Besides

@@ -37,6 +37,17 @@ def find_last_flip(rng):
     raise SystemExit("no last-flip sector found")
 
 
+def find_early_stop(rng, iterations, limit):
+    # Search for a sector that converges and stops after exactly this many iterations
+    for ebn0_db in (6.0, 5.5, 5.0, 4.7, 4.4):
+        for _ in range(SEARCH_TRIES // 4):
+            cw, chn = channel(rng, ebn0_db, 2.0)
+            result = ldpc_model.decode(chn, limit, 1)
+            if result["converged"] and result["local_iters"] == iterations:
+                return cw, chn
+    raise SystemExit(f"no sector found that stops after {iterations} iterations")
+
+
 def main():
     out = pathlib.Path(sys.argv[1])
     out.mkdir(parents=True, exist_ok=True)
@@ -97,6 +108,12 @@ def main():
     add("cancel_load", chn, 8, 1, cancel_mode=1, cancel_at=60)
     add("cancel_iter", chn, 8, 1, cancel_mode=1, cancel_at=700)
     add("cancel_writeback", chn, 8, 1, cancel_mode=2, cancel_at=5)
+
+    # Early termination after two and after three iterations
+    for iterations in (2, 3):
+        cw, chn = find_early_stop(rng, iterations, 8)
+        add(f"stop{iterations}", chn, 8, 1, cw=cw,
+            want={"local_iters": iterations, "converged": True})
 
     vecio.write_lines(out / "cases.txt", cases)
     print(f"ldpc vectors: {len(cases)} cases written")
