@@ -817,6 +817,174 @@ the old zone still iterating and a first read of the new zone that is never
 captured. The other rows are covered by the unit tests that the design review
 table names.
 
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are ``cover property`` statements in
+modules of their own (``dv/tb/dsg_cover_*.sv``), which ``bind`` places in the
+units that they watch. They read only unit ports and the nets between the
+units in ``dsg_top``, never a unit's internal state, and no point lives in
+the RTL. Every testbench file list carries the modules of the units that it
+elaborates, so each point is counted wherever its unit runs, in the
+simulator and in Verilator alike. ``make coverage`` sums each point over its
+instances, both builds and every test (see `Coverage`_).
+
+A record ends when the buffer hands it to the output (``rec_valid`` with
+``rec_take``). The points of the detector and the decoder watch their request
+and response ports, and the detector's tag is rebuilt from the descriptors of
+the first passes, as the detector chapter defines it. The sync points compare
+the ``eq_level`` history of ``dsg_acq`` with the expected SM1 levels of the
+acquisition chapter on their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Point
+     - Reached when
+     - Test
+   * - ``record_end_ok``
+     - a record leaves the buffer with ``END_OK``
+     - ``top_loop``
+   * - ``record_end_no_tone``
+     - a record leaves with ``END_NO_TONE``
+     - TBD
+   * - ``record_end_sync_timeout``
+     - a record leaves with ``END_SYNC_TIMEOUT``
+     - ``top_sync``
+   * - ``record_end_gate_drop``
+     - a record leaves with ``END_GATE_DROP``
+     - ``throughput``
+   * - ``record_end_no_zone``
+     - a record leaves with ``END_NO_ZONE``
+     - ``reset``
+   * - ``record_end_no_slot``
+     - a record leaves with ``END_NO_SLOT``
+     - ``throughput``
+   * - ``record_end_reclaimed``
+     - a record leaves with ``END_RECLAIMED``
+     - ``sbuf``
+   * - ``record_end_both_gates``
+     - a record leaves with ``END_ABORTED`` (both gates high)
+     - TBD
+   * - ``record_filled``
+     - the read stream's status word carries ``aborted`` after a channel
+       reset
+     - ``reset``
+   * - ``reclaim_partial``
+     - a reclaimed record leaves with ``partial`` set
+     - ``throughput``
+   * - ``global_iters_1``, ``global_iters_2``, ``global_iters_3``,
+       ``global_iters_4``, ``global_iters_5``, ``global_iters_6``
+     - a record with data leaves after 1, 2, 3, 4, 5 or 6 global
+       iterations, large build only
+     - ``throughput``
+   * - ``early_stop_1``, ``early_stop_2``, ``early_stop_3``
+     - a decoder run converges and stops after 1, 2 or 3 local iterations,
+       below its limit
+     - ``ldpc``
+   * - ``early_stop_4_or_more``
+     - the same after 4 or more local iterations, below the limit
+     - ``ldpc``
+   * - ``grant_first_pass``, ``grant_later_pass``
+     - the buffer starts a detector pass with ``desc.global_iter`` 0, or
+       above 0
+     - ``sbuf``
+   * - ``grant_first_run``, ``grant_later_run``
+     - the buffer starts a decoder run with ``desc.global_iter`` 0, or
+       above 0
+     - ``sbuf``
+   * - ``later_pass_held``
+     - a later pass starts after it waited on an idle detector while a first
+       pass was granted ahead of it (small build only)
+     - ``sbuf_small``
+   * - ``read_stream_backpressure``, ``write_stream_backpressure``
+     - ``TVALID`` is high and ``TREADY`` low on the read stream, or on the
+       write stream once it has opened after a reset
+     - ``throughput``, ``loopback``
+   * - ``read_fifo_full``, ``write_fifo_full``
+     - the stream FIFO (16 words for the read stream, 32 for the write
+       stream) refuses a word once its crossing has opened
+     - ``throughput``, ``loopback``
+   * - ``read_fifo_empty``, ``write_fifo_empty``
+     - the FIFO has held a word and its read side sees none
+     - ``top_loop``
+   * - ``sync_sm1_found``
+     - the first beat of a sector is framed by SM1
+     - ``top_loop``
+   * - ``sync_sm2_found``
+     - the first beat carries ``sm2_framed``
+     - ``top_sync``
+   * - ``sync_timeout``
+     - the sequencer closes a sector with ``END_SYNC_TIMEOUT``
+     - ``top_sync``
+   * - ``sync_sm1_at_tolerance``
+     - SM1 frames the sector and its first hit had exactly ``sync_tol``
+       wrong levels, with ``sync_tol`` above 0
+     - ``acq_sync``
+   * - ``asperity_preamble``
+     - ``ta_active`` is high under the gate before lock
+     - ``top_asperity``
+   * - ``asperity_sm1``
+     - ``ta_active`` was high between lock and the data field, and SM2
+       frames the sector
+     - ``top_asperity``
+   * - ``asperity_data``
+     - ``ta_active`` is high in the data field
+     - ``top_asperity``
+   * - ``tone_hold``, ``tone_release``
+     - the tone guard's ``tone`` rises, or falls inside the data field
+     - ``top_corner``
+   * - ``runaway_restore``
+     - the gate falls while ``runaway`` is set
+     - ``top_corner``
+   * - ``zone_swap_reads``, ``zone_swap_writes``
+     - a read gate, or a write gate, is taken in another zone than the one
+       before it, with no reset between
+     - ``top_zone_swap``, ``zone_swap``
+   * - ``read_gate_busy``, ``write_gate_busy``
+     - a read gate, or a write gate, rises while ``zone_busy`` is high
+     - ``acq_sync``, ``wr``
+   * - ``pslverr_unaligned``, ``pslverr_unlisted``, ``pslverr_sm_len``
+     - an APB transfer ends with ``PSLVERR`` at an address that is not a
+       multiple of 4, at an unlisted address, or on a bad ``SM_LEN`` write
+     - ``regs``
+   * - ``det_reload_zone``, ``det_reload_same_zone``
+     - a first pass starts with another zone than the tag, or with the
+       tag's zone and another epoch
+     - ``det``
+   * - ``det_reload_unreached``
+     - a first pass reloads for a zone set whose first sector never reached
+       the detector
+     - ``top_zone_swap_busy``
+   * - ``det_reload_cancelled``
+     - a first pass starts with the tag left by a reloading first pass that
+       was cancelled
+     - TBD
+   * - ``chan_reset_gate``, ``chan_reset_stream``
+     - the channel reset alone is asserted with a gate high in the clock
+       before, or with a packet open on either stream
+     - ``reset``
+   * - ``host_reset_gate``, ``host_reset_stream``
+     - the same for the host reset alone
+     - ``reset``
+   * - ``chan_first_apb``, ``chan_first_write_beat``
+     - ``PSEL``, or ``s_axis_tvalid``, in the first host clock after the
+       channel reset alone
+     - ``reset``
+   * - ``chan_first_read_gate``, ``chan_first_write_gate``
+     - a read gate, or a write gate, in the first channel clock after the
+       channel reset alone
+     - ``reset``, ``reset_first_write``
+   * - ``host_first_apb``, ``host_first_write_beat``
+     - ``PSEL``, or ``s_axis_tvalid``, in the first host clock after the
+       host reset alone
+     - ``reset``
+   * - ``host_first_read_gate``, ``host_first_write_gate``
+     - a read gate, or a write gate, in the first channel clock after the
+       host reset alone
+     - ``reset``, ``reset_first_write``
+
 Known issues
 ~~~~~~~~~~~~
 
@@ -875,18 +1043,31 @@ their models, the RAM macro models in ``rtl/asap7`` and the formal harnesses
 are not. Code that no build elaborates carries no point and counts neither
 way. The target is 90 % for each of the two totals.
 
-The test plan in this chapter names no cover points, and the RTL holds no
-SVA cover property, so ``make coverage`` reports that it has none to count.
-The ``cover`` statements in ``dv/formal`` belong to the proofs
+Each testbench is also built with ``--coverage-user``, so the cover points
+of the test plan (`Cover points`_) are counted from the same files. Verilator
+5.052 ignores covergroups, so the points are ``cover property`` statements,
+and ``make coverage`` reads their counts from the merged data by the label of
+each statement. It reads the point names from the table of that section,
+prints the count of each point and writes them to
+``build/coverage/cover_points.txt``. The RTL holds no SVA cover property of
+its own, and the ``cover`` statements in ``dv/formal`` belong to the proofs
 (``doc/formal.rst``).
 
-``make coverage`` fails when either total is under 90 %, when a Verilator
-test has no ``coverage.dat`` or one older than the RTL, when
-``verilator_coverage`` is missing or fails, when a line of a coverage file
-cannot be read, and when an exclusion has no reason or holds no point. A
-test listed in ``dv/known_issues.list`` that writes no file is reported as
-KNOWN and left out. A missed target is reported as KNOWN, with its figures,
-only while ``coverage`` is listed there.
+``make coverage`` fails when either total is under 90 %, when a point of the
+test plan is never reached and not excluded, when no run carries a point that
+the plan names, when a run carries a point that the plan does not name, when
+a Verilator test has no ``coverage.dat`` or one older than the RTL or the
+cover modules, when ``verilator_coverage`` is missing or fails, when a line
+of a coverage file cannot be read, and when an exclusion has no reason or
+holds no point. A test listed in ``dv/known_issues.list`` that writes no
+file is reported as KNOWN and left out. A missed line or branch target is
+reported as KNOWN, with its figures, only while ``coverage`` is listed there.
+
+To look at the runs of a few tests only, you run
+``python3 dv/coverage/report.py --only NAME ...`` after running them with
+``--coverage``. It checks and merges only those tests' files, prints the same
+figures and the points those runs did not reach, and ends with ``PARTIAL``
+instead of a verdict, so it never stands in for ``make coverage``.
 
 Verilator 5.052 never counts an ``if`` arm or a ``case`` item whose body is
 a ``return`` statement, although the function runs, as a small module
@@ -902,7 +1083,9 @@ A point is excluded when the line it starts on lies in a range, and so is
 every line of the range. Only code that can never run in a build, or that
 exists only for the simulation checks, may be excluded. A range must be
 moved whenever its file is edited, because a range that holds no point fails
-the check.
+the check. A cover point of the test plan is excluded by a row
+``cover NAME REASON``, which must name a point of the plan. An excluded point
+that no test reaches is reported with its reason and does not fail the check.
 
 .. list-table::
    :header-rows: 1

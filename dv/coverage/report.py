@@ -5,6 +5,7 @@ import argparse
 import collections
 import os
 import pathlib
+import re
 import subprocess
 import sys
 
@@ -13,6 +14,9 @@ sys.path.insert(0, str(ROOT / "dv"))
 from run_tests import KNOWN, TESTS, read_known, read_list  # noqa: E402
 
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions"
+PLAN = ROOT / "doc" / "verification.rst"
+PLAN_SECTION = "Cover points"
+COVER_FILES = "dsg_cover_*.sv"
 TARGET = 90
 ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 
@@ -22,14 +26,20 @@ class CoverageError(Exception):
 
 
 def read_exclusions(path):
-    # Take FILE FIRST-LAST REASON rows and refuse any without a reason
+    # Take FILE FIRST-LAST REASON and cover NAME REASON rows, and refuse any without a reason
     exclusions = []
+    covers = {}
     for number, text in enumerate(path.read_text().splitlines(), 1):
         text = text.strip()
         if not text or text.startswith("#"):
             continue
         words = text.split(None, 2)
         where = f"{os.path.relpath(path, ROOT)} line {number}"
+        if words[0] == "cover":
+            if len(words) < 3:
+                raise CoverageError(f"{where}: a cover point and a reason are needed")
+            covers[words[1]] = words[2]
+            continue
         if len(words) < 3:
             raise CoverageError(f"{where}: a file, a line range and a reason are needed")
         name, span, reason = words
@@ -46,15 +56,53 @@ def read_exclusions(path):
                                 f"({length} lines)")
         exclusions.append({"file": name, "first": first, "last": last, "reason": reason,
                            "points": 0})
-    return exclusions
+    return exclusions, covers
 
 
-def dat_files(build, known):
-    # Find the coverage.dat of every Verilator run in the test list
+def read_plan(path):
+    # Take the point names of the test plan's cover point table
+    lines = path.read_text().splitlines()
+    names = []
+    for number, text in enumerate(lines):
+        if text.strip() == PLAN_SECTION and number + 1 < len(lines) \
+                and set(lines[number + 1].strip()) == {"~"}:
+            break
+    else:
+        raise CoverageError(f"{os.path.relpath(path, ROOT)} has no section '{PLAN_SECTION}'")
+    # Read the names in the first cell of each row, which may run over several lines
+    cell = None
+    for text in lines[number + 2:]:
+        stripped = text.strip()
+        if stripped and len(set(stripped)) == 1 and stripped[0] in "=-~^":
+            break
+        if stripped.startswith("* - "):
+            cell = stripped[4:]
+        elif cell is not None and stripped.startswith("- "):
+            names += [name for name in re.findall(r"``(\w+)``", cell) if name != "Point"]
+            cell = None
+        elif cell is not None:
+            cell += " " + stripped
+    if not names:
+        raise CoverageError(f"the section '{PLAN_SECTION}' names no cover point")
+    if len(set(names)) != len(names):
+        raise CoverageError(f"the section '{PLAN_SECTION}' names a cover point twice")
+    return names
+
+
+def dat_files(build, known, only=None):
+    # Find the coverage.dat of every Verilator run in the test list, or of the named tests
     files = []
     missing = []
-    for row in read_list(TESTS):
+    rows = read_list(TESTS)
+    if only:
+        unknown = sorted(set(only) - {row[0] for row in rows})
+        if unknown:
+            raise CoverageError(f"unknown tests: {', '.join(unknown)}")
+        rows = [row for row in rows if row[0] in only]
+    for row in rows:
         if len(row) > 1 and row[1] == "script":
+            if only:
+                raise CoverageError(f"{row[0]} is a script test and carries no coverage")
             continue
         dat = build / row[0] / "verilator" / "coverage.dat"
         if dat.is_file():
@@ -68,8 +116,9 @@ def dat_files(build, known):
         raise CoverageError(f"no coverage.dat for {', '.join(missing)} "
                             "(run make test with COVERAGE=1 first)")
 
-    # Refuse data older than the RTL, which would mix in the lines of an earlier design
-    newest = max((ROOT / "rtl").glob("*.sv"), key=lambda path: path.stat().st_mtime)
+    # Refuse data older than the RTL or the cover points, which would mix in an earlier design
+    sources = list((ROOT / "rtl").glob("*.sv")) + list((ROOT / "dv" / "tb").glob(COVER_FILES))
+    newest = max(sources, key=lambda path: path.stat().st_mtime)
     stale = [dat.parent.parent.name for dat in files
              if dat.stat().st_mtime < newest.stat().st_mtime]
     if stale:
@@ -130,6 +179,7 @@ def source_lines(span):
 def read_points(merged):
     # Sum every RTL point over instances, builds and tests
     points = collections.defaultdict(int)
+    plan_points = collections.defaultdict(int)
     spans = {}
     check_dat(merged)
     for number, line in enumerate(merged.read_text(encoding="latin-1").splitlines()[1:], 2):
@@ -140,6 +190,13 @@ def read_points(merged):
             raise CoverageError(f"{merged.name} line {number}: unexpected point type {page}")
         # Keep the design's own files, leaving out the RAM macro models in rtl/asap7
         name = os.path.relpath(os.path.realpath(fields["f"]), ROOT)
+        if kind == "user" and os.path.dirname(name) == "dv/tb" \
+                and pathlib.PurePath(name).match(COVER_FILES):
+            # Sum each test plan point by its label over instances, builds and tests
+            if not fields.get("o"):
+                raise CoverageError(f"{merged.name} line {number}: cover point without a label")
+            plan_points[fields["o"]] += count
+            continue
         if os.path.dirname(name) != "rtl":
             continue
         comment = fields.get("o", "")
@@ -148,7 +205,7 @@ def read_points(merged):
         ident = (name, int(fields["l"]), fields.get("n", ""), comment, kind)
         points[ident] += count
         spans.setdefault(ident, set()).update(source_lines(fields.get("S") or ""))
-    return points, spans
+    return points, plan_points, spans
 
 
 def excluded_by(exclusions, name, line):
@@ -193,6 +250,9 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "test"),
                         help="folder of the make test run")
     parser.add_argument("--out", default=str(ROOT / "build" / "coverage"))
+    parser.add_argument("--only", nargs="+", metavar="TEST",
+                        help="judge only these tests' runs; the result is partial and never "
+                             "passes or fails the targets")
     args = parser.parse_args()
     build = pathlib.Path(args.build).resolve()
     out = pathlib.Path(args.out).resolve()
@@ -200,8 +260,13 @@ def main():
 
     try:
         known = read_known()
-        exclusions = read_exclusions(EXCLUSIONS)
-        files = dat_files(build, known)
+        exclusions, cover_exclusions = read_exclusions(EXCLUSIONS)
+        plan = read_plan(PLAN)
+        unplanned = sorted(set(cover_exclusions) - set(plan))
+        if unplanned:
+            raise CoverageError(f"the exclusions name cover points that the test plan does not: "
+                                f"{', '.join(unplanned)}")
+        files = dat_files(build, known, args.only)
 
         # Check and merge the runs
         print(f"coverage: checking {len(files)} coverage.dat files", flush=True)
@@ -221,9 +286,12 @@ def main():
         run_tool(["verilator_coverage", "--annotate", str(out / "annotated"),
                   "--annotate-min", "1", str(merged)], out / "annotate.log")
 
-        points, spans = read_points(merged)
+        points, plan_points, spans = read_points(merged)
         if not points:
             raise CoverageError("the merged data holds no point of an RTL file")
+        unnamed = sorted(set(plan_points) - set(plan))
+        if unnamed:
+            raise CoverageError(f"cover points missing from the test plan: {', '.join(unnamed)}")
     except CoverageError as error:
         print(f"coverage: FAIL, {error}")
         return 1
@@ -258,6 +326,32 @@ def main():
     print(f"coverage: {len(missed)} points never reached are listed in "
           f"{os.path.relpath(out / 'missed.txt', ROOT)}")
 
+    # Count the test plan's cover points
+    absent = [name for name in plan if name not in plan_points]
+    reached = [name for name in plan if plan_points.get(name, 0) > 0]
+    unreached = [name for name in plan if name in plan_points and plan_points[name] == 0]
+    waived = [name for name in unreached if name in cover_exclusions]
+    open_points = [name for name in unreached if name not in cover_exclusions]
+    for name in plan:
+        count = plan_points.get(name)
+        state = "absent" if count is None else f"{count:9d}"
+        note = f"  excluded: {cover_exclusions[name]}" if name in cover_exclusions else ""
+        print(f"cover {name:30s} {state}{note}")
+    print(f"coverage: test plan cover points, {len(reached)} of {len(plan)} reached, "
+          f"{len(waived)} unreached and excluded")
+    (out / "cover_points.txt").write_text("".join(
+        f"{name} {plan_points.get(name, 'absent')}\n" for name in plan))
+    for name in sorted(set(cover_exclusions) & set(reached)):
+        print(f"coverage: note, {name} is excluded but was reached")
+
+    # A partial run only reports
+    if args.only:
+        for name in open_points + absent:
+            print(f"coverage: not reached by the tests judged: {name}")
+        print(f"coverage: PARTIAL, {len(files)} runs of {len(args.only)} tests judged, which is "
+              "not the full check of make coverage")
+        return 0
+
     if stale:
         for exclusion in stale:
             print(f"coverage: FAIL, the exclusion of {exclusion['file']} "
@@ -266,11 +360,18 @@ def main():
     if line_total == 0 or branch_total == 0:
         print("coverage: FAIL, no line or no branch was counted")
         return 1
+    if absent:
+        print(f"coverage: FAIL, no run carries the cover points {', '.join(absent)}")
+        return 1
+    if open_points:
+        print(f"coverage: FAIL, cover points never reached: {', '.join(open_points)}")
+        return 1
 
     # Judge the totals against the target
     met = line_hit * 100 >= TARGET * line_total and branch_hit * 100 >= TARGET * branch_total
     figure = (f"lines {percent(line_hit, line_total).strip()}, "
-              f"branches {percent(branch_hit, branch_total).strip()}, target {TARGET} %")
+              f"branches {percent(branch_hit, branch_total).strip()}, target {TARGET} %, "
+              f"cover points {len(reached)} of {len(plan)}")
     if met:
         print(f"coverage: PASS, {figure}")
         return 0
@@ -280,7 +381,6 @@ def main():
         return 0
     print(f"coverage: FAIL, missed {figure}")
     return 1
-
 
 if __name__ == "__main__":
     sys.exit(main())
