@@ -3,4 +3,6 @@
 -F dsg_cover.f
 dsg_fe_model.sv
 dsg_axis_sink.sv
+dsg_axis_source.sv
+dsg_top_harness.sv
 tb_loopback.sv
