@@ -624,7 +624,7 @@ module dsg_eq
   for (genvar i = 0; i < TAPS; i++) begin : g_tap_checks
     // Taps saturate and never wrap
     assert_tap_no_wrap :
-    assert property (@(posedge clk)
+    assert property (@(posedge clk) disable iff (!rst_n)
       !(applied_q[i] && ((rising_q[i] && (acc[i] < acc_q[i])) ||
         (falling_q[i] && (acc[i] > acc_q[i])))));
 

@@ -420,6 +420,7 @@ module dsg_ldpc
       .IDX_W(IDX_W)
   ) u_qcalc (
       .clk            (clk),
+      .rst_n          (rst_n),
       .stage1_valid   (rd1.valid),
       .stage1_first   (rd1.pos == '0),
       .stage1_shift   (rd1.shift),
@@ -571,6 +572,7 @@ module dsg_ldpc
       .IDX_W(IDX_W)
   ) u_update (
       .clk              (clk),
+      .rst_n            (rst_n),
       .load_msg         (wr_busy && (wr_pos == '0)),
       .fin              (fin_off),
       .stage1_q_word    (q_rd_data),

@@ -41,6 +41,7 @@ module dsg_ldpc_bank_ram #(
         .DEPTH(DEPTH)
     ) u_ram (
         .clk  (clk),
+        .rst_n(rst_n),
         .en   (bank_rd || bank_wr),
         .we   (bank_wr),
         .addr (bank_wr ? wr_addr : rd_addr),

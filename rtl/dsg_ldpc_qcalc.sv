@@ -9,6 +9,7 @@ module dsg_ldpc_qcalc
     localparam int unsigned ROT_W = $clog2(CIRC)
 ) (
     input  logic                        clk,
+    input  logic                        rst_n,
     input  logic                        stage1_valid,
     input  logic                        stage1_first,
     input  logic [ROT_W-1:0]            stage1_shift,
@@ -111,7 +112,7 @@ module dsg_ldpc_qcalc
   end
 
   q_within_app_range :
-  assert property (@(posedge clk) stage3_valid |-> !(|q_overflow));
+  assert property (@(posedge clk) disable iff (!rst_n) stage3_valid |-> !(|q_overflow));
 `endif
 
 endmodule

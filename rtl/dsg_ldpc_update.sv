@@ -10,6 +10,7 @@ module dsg_ldpc_update
     localparam int unsigned Q_WORD_W = CIRC * (APP_W + 1)
 ) (
     input  logic                           clk,
+    input  logic                           rst_n,
     input  logic                           load_msg,
     input  logic [    CIRC-1:0][CMP_W-1:0] fin,
     input  logic [Q_WORD_W-1:0]            stage1_q_word,
@@ -108,7 +109,7 @@ module dsg_ldpc_update
   end
 
   app_within_range :
-  assert property (@(posedge clk) stage2_valid |-> !(|app_overflow));
+  assert property (@(posedge clk) disable iff (!rst_n) stage2_valid |-> !(|app_overflow));
 `endif
 
 endmodule

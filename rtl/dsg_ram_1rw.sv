@@ -6,6 +6,7 @@ module dsg_ram_1rw #(
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
+    input  logic              rst_n,
     input  logic              en,
     input  logic              we,
     input  logic [ADDR_W-1:0] addr,
@@ -201,7 +202,7 @@ module dsg_ram_1rw #(
 
 `ifndef SYNTHESIS
   addr_in_range :
-  assert property (@(posedge clk) en |-> (32'(addr) < DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) en |-> (32'(addr) < DEPTH));
 `endif
 
 endmodule

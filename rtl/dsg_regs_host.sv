@@ -432,6 +432,7 @@ module dsg_regs_host
       .DEPTH(TABLE_DEPTH)
   ) u_table (
       .clk  (host_clk),
+      .rst_n(host_rst_n),
       .en   (table_en),
       .we   (table_we),
       .addr (table_addr),

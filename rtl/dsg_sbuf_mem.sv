@@ -172,6 +172,7 @@ module dsg_sbuf_mem
         .DEPTH(SMP_DEPTH)
     ) u_samples (
         .clk  (clk),
+        .rst_n(rst_n),
         .en   (smp_write || smp_read),
         .we   (smp_write),
         .addr (smp_write ? SMP_RAM_ADDR_W'(pend_addr) : SMP_RAM_ADDR_W'(det_smp_rd.addr)),
@@ -184,6 +185,7 @@ module dsg_sbuf_mem
         .DEPTH(LLR_DEPTH)
     ) u_channel (
         .clk  (clk),
+        .rst_n(rst_n),
         .en   (chn_write || chn_read),
         .we   (chn_write),
         .addr (chn_write ? LLR_RAM_ADDR_W'(det_chn_wr.col) : LLR_RAM_ADDR_W'(dec_chn_rd.col)),
@@ -196,6 +198,7 @@ module dsg_sbuf_mem
         .DEPTH(LLR_DEPTH)
     ) u_extrinsic (
         .clk  (clk),
+        .rst_n(rst_n),
         .en   (ext_write || ext_read),
         .we   (ext_write),
         .addr (ext_write ? LLR_RAM_ADDR_W'(dec_ext_wr.col) : LLR_RAM_ADDR_W'(det_ext_rd.col)),
@@ -228,6 +231,7 @@ module dsg_sbuf_mem
         .DEPTH(RES_DEPTH)
     ) u_result (
         .clk  (clk),
+        .rst_n(rst_n),
         .en   (res_write || res_read),
         .we   (res_write),
         .addr (res_write ? RES_RAM_ADDR_W'(dec_res_wr.addr) : RES_RAM_ADDR_W'(res_rd.addr)),

@@ -7,6 +7,7 @@ module dsg_ram_1rw #(
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
+    input  logic              rst_n,
     input  logic              en,
     input  logic              we,
     input  logic [ADDR_W-1:0] addr,

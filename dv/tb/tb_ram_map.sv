@@ -53,6 +53,7 @@ module tb_ram_map;
         .DEPTH(D)
     ) u_ram (
         .clk  (clk),
+        .rst_n(1'b1),
         .en   (en),
         .we   (we),
         .addr (addr),
