@@ -239,9 +239,13 @@ module tb_corner;
     host_rst_n_before = host_rst_n;
   end
 
-  // The testbench moves rst_n only between a falling edge and the next rising edge
+  // The testbench moves rst_n only between a falling edge and the next rising edge. Skip the
+  // first clock of the run, because a reset net that starts low from a random start has no
+  // falling edge and clears its flops only at that clock.
+  bit chan_clocked = 1'b0;
   always @(posedge clk) begin
-    if (!rst_n && wd_valid) flag("wd_valid high while rst_n is low");
+    if (!rst_n && chan_clocked && wd_valid) flag("wd_valid high while rst_n is low");
+    chan_clocked = 1'b1;
   end
 
   // Check the host reset from the first host clock after it falls
@@ -786,6 +790,11 @@ module tb_corner;
   initial begin
     errors = 0;
     watchdog = 0;
+    // Enter both resets by a falling edge, so that a random start is cleared before the first
+    // clock
+    rst_n = 1'b1;
+    host_rst_n = 1'b1;
+    #1ps;
     rst_n = 1'b0;
     host_rst_n = 1'b0;
     host_rst_n_before = 1'b0;

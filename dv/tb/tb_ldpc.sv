@@ -281,6 +281,9 @@ module tb_ldpc;
   end
 
   task automatic reset_dut();
+    // Enter reset by a falling edge, so that a random start is cleared before the first clock
+    rst_n = 1'b1;
+    #1ps;
     rst_n     = 1'b0;
     req.start = 1'b0;
     repeat (4) @(negedge clk);

@@ -417,6 +417,11 @@ module tb_loopback;
     logic [31:0] data;
     errors = 0;
     watchdog = 0;
+    // Enter both resets by a falling edge, so that a random start is cleared before the first
+    // clock
+    rst_n = 1'b1;
+    host_rst_n = 1'b1;
+    #1ps;
     rst_n = 1'b0;
     host_rst_n = 1'b0;
     read_gate = 1'b0;

@@ -542,6 +542,11 @@ module tb_top;
     chan_clock = 0;
     clock_zero = -1;
     records_timed = 0;
+    // Enter both resets by a falling edge, so that a random start is cleared before the first
+    // clock
+    rst_n = 1'b1;
+    host_rst_n = 1'b1;
+    #1ps;
     rst_n = 1'b0;
     host_rst_n = 1'b0;
     read_gate = 1'b0;
