@@ -803,6 +803,77 @@ is covered by ``reset`` and ``reset_small``. ``reset_first_write`` and
 status through the first clocks after a reset and counted pending discards,
 and both pass now.
 
+Random start state
+~~~~~~~~~~~~~~~~~~
+
+Seven tests run a second time with every flop and memory word of the design
+under test started from a random value. Each one reads the same vectors and
+makes the same checks as the test it repeats.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 20 20
+
+   * - Test
+     - Repeats
+     - Random module
+     - Seed
+   * - ``top_loop_random``
+     - ``top_loop``
+     - ``dsg_top``
+     - 101
+   * - ``top_loop_small_random``
+     - ``top_loop_small``
+     - ``dsg_top``
+     - 102
+   * - ``loopback_random``
+     - ``loopback``
+     - ``dsg_top``
+     - 103
+   * - ``reset_random``
+     - ``reset``
+     - ``dsg_top``
+     - 104
+   * - ``sbuf_random``
+     - ``sbuf``
+     - ``dsg_sbuf``
+     - 105
+   * - ``det_random``
+     - ``det``
+     - ``dsg_det``
+     - 106
+   * - ``ldpc_random``
+     - ``ldpc``
+     - ``dsg_ldpc``
+     - 107
+
+A row of ``dv/tests.list`` asks for a random start with ``random=MODULE`` and
+fixes its own seed with ``seed=N``, which the runner's ``--seed`` does not
+change. The simulator then runs every instance of the named module, with all
+that lies below it, in two states from a random value drawn from that seed,
+and leaves the testbench in four states. Verilator is built with
+``--x-initial unique`` and ``--x-assign unique`` for every test, and a
+random-start row runs it with ``+verilator+rand+reset+2`` and
+``+verilator+seed+N``. Verilator randomizes the testbench's variables that
+have no initial value as well.
+
+Control state is reset, so these tests must pass with no allowance for the
+start. One effect of the simulation must be known, though. An asynchronous
+reset is modelled by its falling edge, and a reset net that a flop drives
+(the outputs of the reset bridge) can start low, so it never falls. The
+flops behind it then clear at the first clock edge of the reset, whereas
+silicon clears them as soon as the reset is low. Any check that samples that
+first edge sees the random state. For this reason the testbenches enter
+reset by a falling edge 1 ps after time zero, which reaches the reset
+bridge's own flops at once, and the ``wd_valid`` check of ``tb_corner``
+skips the first channel clock. The concurrent assertions that checked
+without regard to reset (the tap check of ``dsg_eq``, the two range checks
+of the decoder's datapath and the address check of the single-port RAM
+wrapper) passed in four states only because their antecedent was unknown in
+that clock. They are now disabled while their reset is low, for which the
+RAM wrapper and the two decoder stages have a reset input that only the
+checks read.
+
 Design review rows
 ~~~~~~~~~~~~~~~~~~
 

@@ -110,15 +110,21 @@ def run_one(name, row, sims, build, seed, timeout, coverage):
                 results.append((name, sim, False, secs, f"prep exit {code}", log))
             return results
 
-    # Take an explicit top or file list given as top=NAME or list=FILE
+    # Take an explicit top or file list given as top=NAME or list=FILE, and a random
+    # start of the design's flops given as random=MODULE with its own seed=N
     top = f"tb_{name}"
     filelist = ROOT / "dv" / "tb" / f"tb_{name}.f"
     plusargs = [f"+vec={vec}"]
+    random_module = None
     for word in row[1:]:
         if word.startswith("top="):
             top = word[4:]
         elif word.startswith("list="):
             filelist = ROOT / "dv" / "tb" / word[5:]
+        elif word.startswith("random="):
+            random_module = word[7:]
+        elif word.startswith("seed="):
+            seed = int(word[5:])
         else:
             plusargs.append(word)
     for sim in sims:
@@ -130,6 +136,8 @@ def run_one(name, row, sims, build, seed, timeout, coverage):
         cmd = ["bash", str(SIMULATORS[sim]), str(test_dir / sim), top, str(seed),
                str(filelist)] + plusargs
         env = None
+        if random_module and sim == "sim":
+            env = dict(os.environ, RANDOM_STATE_MODULE=random_module)
         if sim == "verilator":
             start = time.time()
             # Remove the coverage of an earlier run, so a run that ends early leaves none
@@ -139,7 +147,8 @@ def run_one(name, row, sims, build, seed, timeout, coverage):
                 pathlib.Path(log).write_text(f"runner: the Verilator build failed, see {build_log}\n")
                 results.append((name, sim, False, time.time() - start, "build failed", log))
                 continue
-            env = dict(os.environ, VERILATOR_OBJ=str(obj), VERILATOR_STEP="run")
+            env = dict(os.environ, VERILATOR_OBJ=str(obj), VERILATOR_STEP="run",
+                       RANDOM_STATE="1" if random_module else "0")
         code, secs = run(cmd, log, timeout, env=env)
         ok, why = judge_sim(log)
         if code != 0:

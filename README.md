@@ -92,6 +92,12 @@ the tests that run the feature (see `dv/tests.list`).
 - Each reset alone in mid-traffic on both streams, with an access in the first
   cycle after each (`reset`, `reset_small`, `write_dry`, `reset_first_write`,
   `write_dry_overlap`).
+- Start from a random state: every flop and memory word of `dsg_top`,
+  `dsg_sbuf`, `dsg_det` or `dsg_ldpc` starts from a random value on a fixed
+  seed under both simulators, with the vectors and checks of the original test
+  (`top_loop_random`, `top_loop_small_random`, `loopback_random`,
+  `reset_random`, `sbuf_random`, `det_random`, `ldpc_random`; section Random
+  start state of the verification chapter).
 - Proofs with SymbiYosys (`make formal`, chapter `doc/formal.rst`) and a
   mutant table of deliberate test bugs (`make mutants`, `dv/mutants/`). A
   mutant that changes no output of its unit is proved equal to the original
