@@ -31,6 +31,7 @@ UNIT_TESTS = [
     ("dsg_fmt", "fmt"),
     ("dsg_det", "det"),
     ("dsg_ldpc", "ldpc"),
+    ("dsg_loop_track", "eq"),
 ]
 
 # Fixed list of one-line operators, tried in this order
@@ -63,10 +64,12 @@ def unit_test(path):
     return None
 
 
-def candidate_lines():
+def candidate_lines(files=None):
     # Collect every mutable line of the units' logic, outside assertions and comments
     rows = []
     for path in sorted((ROOT / "rtl").glob("dsg_*.sv")):
+        if files and path.relative_to(ROOT).as_posix() not in files:
+            continue
         test = unit_test(path)
         if test is None:
             continue
@@ -113,11 +116,21 @@ def shuf(items, count):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--files", nargs="*", default=None,
+                        help="draw only from these files, named as rtl/<file>.sv")
     args = parser.parse_args()
+
+    # Refuse a named file that holds no unit with a test
+    if args.files:
+        unknown = [f for f in args.files
+                   if not (ROOT / f).is_file() or unit_test(ROOT / f) is None]
+        if unknown:
+            print("draw: no unit file with a test:", " ".join(unknown))
+            return 2
 
     existing = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
     taken = {(r.split("\t")[1], r.split("\t")[2]) for r in existing}
-    pool = [c for c in candidate_lines() if (c[0], str(c[1])) not in taken]
+    pool = [c for c in candidate_lines(args.files) if (c[0], str(c[1])) not in taken]
     control = [c for c in pool if c[2] == "control"]
     datapath = [c for c in pool if c[2] == "datapath"]
     half = args.count // 2
