@@ -120,10 +120,14 @@
 #define DSG_Z0_TARGET_G1_SHIFT     8
 #define DSG_Z0_TARGET_G2_SHIFT     16
 #define DSG_Z0_TARGET_WIDTH        6
+#define DSG_Z0_TA_RELEASE_SHIFT    24
+#define DSG_Z0_TA_RELEASE_WIDTH    8
 
 /* Zone word 1 */
 #define DSG_Z1_PREAMBLE_LEN_SHIFT  0
 #define DSG_Z1_PREAMBLE_LEN_WIDTH  10
+#define DSG_Z1_TA_HOLD_SHIFT       10
+#define DSG_Z1_TA_HOLD_WIDTH       6
 #define DSG_Z1_GAP_LEN_SHIFT       16
 #define DSG_Z1_GAP_LEN_WIDTH       11
 

@@ -144,9 +144,13 @@ Thermal asperities
 
 A thermal asperity offsets the head's output by about 2 to 8 times the signal
 range, and the ADC then clips (*LMS Filter Adaptation in PRML Channels*,
-section 2.2). The detector watches the raw port samples over a window of four
-clocks (32 samples in the large build, 16 in the small one) and runs only while
-``glb.ta_enable`` is set.
+section 2.2). The offset then decays slowly as the read stripe cools. The
+detector watches the raw port samples over a window of four clocks (32 samples
+in the large build, 16 in the small one) and runs only while
+``glb.ta_enable`` is set. It raises ``ta_active`` when the window crosses
+``ta_level`` and lowers it only after the window has stayed at or below a lower
+release level for a hold time, so that the noise and the residual offset of
+the decay do not toggle the pole code.
 
 For the port register of clock c, the clock sum is the sum of the lane values
 x and the clock clip count is the number of lanes at -32 or +31, both taken as
@@ -156,12 +160,50 @@ zero when v is low. The window of clock c covers clocks c-3 to c, and
 
    detect = ta_enable and (|window_sum| > ta_level * 4 L
             or (ta_clip_count != 0 and window_clips >= ta_clip_count))
-   hang   = detect ? 4 : max(hang - 1, 0)
-   ta_active = (hang != 0)
+   quiet  = not detect and |window_sum| <= R * 4 L
+   R      = ta_release if ta_release != 0, else ta_level
+   H      = 64 * ta_hold / L
 
-``ta_level`` is therefore the mean offset in ADC steps. The window is summed
-over pipeline stages, so a detecting window of clock c holds ``ta_active``
-high in clocks c+4 to c+7. For a sample at the ADC port in clock n that is
+``ta_level`` and ``ta_release`` are therefore mean offsets in ADC steps, and
+``ta_hold`` counts units of 64 samples (H is in clocks, 8 per unit in the
+large build and 16 in the small one). ``ta_active`` and a count q of quiet
+windows are registers that each window updates as follows:
+
+.. list-table:: Asperity state update
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Window
+     - Next ``ta_active``
+     - Next q
+   * - ``ta_enable`` low
+     - 0
+     - 0
+   * - detect
+     - 1
+     - 0
+   * - ``ta_active`` high, not quiet
+     - 1
+     - 0
+   * - ``ta_active`` high, quiet, q < H
+     - 1
+     - q + 1
+   * - ``ta_active`` high, quiet, q >= H
+     - 0
+     - 0
+   * - ``ta_active`` low, no detect
+     - 0
+     - 0
+
+The detector therefore releases on the first quiet window that follows H
+quiet windows in a row, and any window above the release level starts the
+count again. A ``ta_release`` of 0 sets the release level to ``ta_level``, so
+that a window at or below the detection level counts as quiet. A ``ta_hold``
+of 0 releases at the first quiet window. With both at 0 the detector has no
+hysteresis. Clearing ``ta_enable`` releases in the next clock.
+
+The window is summed over pipeline stages, so the window of clock c updates
+``ta_active`` in clock c+4. For a sample at the ADC port in clock n that is
 clock n+5 onward.
 
 While ``ta_active`` is high, ``fe_pole`` carries the zone's ``pole_ta`` in
@@ -178,7 +220,14 @@ the detector's delay:
 clock. ``fe_pole`` is registered from the next value of ``ta_active``, so it
 changes in the same clock as ``ta_active``, and otherwise follows the set with
 one clock of delay. The pole code therefore rises in clock c+4 after the first
-detecting window c of an asperity and falls in clock c+8 after the last one.
+detecting window c of an asperity and falls in clock c+4 after the releasing
+window c.
+
+The hold must outlast the part of the decay that the highpass at
+``pole_code`` would pass as an offset above ``ta_level`` after the release,
+because the detector would otherwise fire again. Every sample of the hold is
+erased, so the hold also takes from the code's margin. A slow decay is
+followed more closely by a higher ``pole_code``.
 
 Equalizer
 ---------

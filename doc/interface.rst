@@ -579,9 +579,9 @@ Bits outside the fields are not stored and read as 0.
      - Fields
    * - 0
      - [5:0] ``target_g0``, [13:8] ``target_g1``, [21:16] ``target_g2``
-       (signed)
+       (signed), [31:24] ``ta_release``
    * - 1
-     - [9:0] ``preamble_len``, [26:16] ``gap_len``
+     - [9:0] ``preamble_len``, [15:10] ``ta_hold``, [26:16] ``gap_len``
    * - 2
      - [3:0] ``sync_tol``, [7:4] ``det_mu_coef``, [11:8] ``det_mu_level``,
        [15:12] ``det_mu_var``, [31:16] ``sync_timeout``
@@ -622,8 +622,10 @@ Bits outside the fields are not stored and read as 0.
    * - 15
      - ``precomp[k]`` at [4k+3:4k] for k = 0 to 7
 
-The detector fields are described in the Detector chapter, section Zone
-fields. ``det_np_enable`` turns on the detector's noise predictor and its
+The asperity fields (``ta_level``, ``ta_clip_count``, ``ta_release``,
+``ta_hold``, ``pole_code`` and ``pole_ta``) are described in the Equalizer
+chapter, section Thermal asperities. The detector fields are described in the
+Detector chapter, section Zone fields. ``det_np_enable`` turns on the detector's noise predictor and its
 adaptive variances. ``det_level_adapt`` seeds the reference levels from
 ``det_level`` and lets them adapt. ``det_level[j]`` is the signed initial
 reference level ``j`` in sample steps, used only when ``det_level_adapt`` is

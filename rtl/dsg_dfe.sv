@@ -45,14 +45,16 @@ module dsg_dfe
   // Asperity detector
   localparam int unsigned TA_CLOCKS = 4;
   localparam int unsigned TA_CLOCKS_LOG2 = 2;
-  localparam int unsigned TA_HANG = 4;
-  localparam int unsigned TA_HANG_W = 3;
+  localparam int unsigned TA_HOLD_W = 6;
+  localparam int unsigned TA_HOLD_UNIT_LOG2 = 6;
+  localparam int unsigned TA_QUIET_W = TA_HOLD_W + TA_HOLD_UNIT_LOG2 - LANE_LOG2;
   localparam int unsigned TA_GROUP_W = ADC_W + 2;
   localparam int unsigned TA_SUM_W = ADC_W + 3;
   localparam int unsigned TA_CLIP_W = 4;
   localparam int unsigned TA_WINDOW_W = TA_SUM_W + TA_CLOCKS_LOG2;
   localparam int unsigned TA_WINDOW_CLIP_W = TA_CLIP_W + TA_CLOCKS_LOG2;
-  localparam int unsigned TA_LIMIT_W = 8 + TA_CLOCKS_LOG2 + 3;
+  localparam int unsigned TA_LEVEL_W = 8;
+  localparam int unsigned TA_LIMIT_W = TA_LEVEL_W + TA_CLOCKS_LOG2 + 3;
   localparam logic [ADC_W-1:0] ADC_MAX = {1'b0, {(ADC_W - 1) {1'b1}}};
   localparam logic [ADC_W-1:0] ADC_MIN = {1'b1, {(ADC_W - 1) {1'b0}}};
 
@@ -202,30 +204,56 @@ module dsg_dfe
     end
   end
 
-  // Compare against the zone thresholds and hold for the hang time
+  // Compare against the detection and release levels
   logic [TA_LIMIT_W-1:0] ta_magnitude;
   logic [TA_LIMIT_W-1:0] ta_limit;
+  logic [TA_LEVEL_W-1:0] ta_release_level;
+  logic [TA_LIMIT_W-1:0] ta_release_limit;
   logic                  ta_detect;
-  logic [ TA_HANG_W-1:0] ta_hang;
-  logic [ TA_HANG_W-1:0] ta_hang_next;
-  logic                  ta_active_next;
+  logic                  ta_quiet;
 
   assign ta_magnitude = ta_window_sum[TA_WINDOW_W-1] ? TA_LIMIT_W'(-ta_window_sum) : TA_LIMIT_W'(ta_window_sum);
   assign ta_limit = TA_LIMIT_W'(set.zone.ta_level) << (TA_CLOCKS_LOG2 + LANE_LOG2);
+  assign ta_release_level = (set.zone.ta_release != '0) ? set.zone.ta_release : set.zone.ta_level;
+  assign ta_release_limit = TA_LIMIT_W'(ta_release_level) << (TA_CLOCKS_LOG2 + LANE_LOG2);
   assign ta_detect = set.glb.ta_enable &&
       ((ta_magnitude > ta_limit) ||
        ((set.zone.ta_clip_count != '0) &&
         (TA_WINDOW_CLIP_W'(set.zone.ta_clip_count) <= ta_window_clips)));
-  assign ta_hang_next = ta_detect ? TA_HANG_W'(TA_HANG) : ((ta_hang != '0) ? ta_hang - TA_HANG_W'(1) : '0);
-  assign ta_active_next = (ta_hang_next != '0);
+  assign ta_quiet = !ta_detect && (ta_magnitude <= ta_release_limit);
+
+  // Release after the hold of quiet windows
+  logic [TA_QUIET_W-1:0] ta_hold_clocks;
+  logic [TA_QUIET_W-1:0] ta_quiet_count;
+  logic [TA_QUIET_W-1:0] ta_quiet_next;
+  logic                  ta_held;
+  logic                  ta_active_next;
+
+  assign ta_hold_clocks = TA_QUIET_W'(set.zone.ta_hold) << (TA_HOLD_UNIT_LOG2 - LANE_LOG2);
+  assign ta_held = (ta_quiet_count >= ta_hold_clocks);
+
+  always_comb begin
+    ta_active_next = 1'b0;
+    ta_quiet_next  = '0;
+    if (ta_detect) begin
+      ta_active_next = 1'b1;
+    end else if (set.glb.ta_enable && ta_active) begin
+      if (!ta_quiet) begin
+        ta_active_next = 1'b1;
+      end else if (!ta_held) begin
+        ta_active_next = 1'b1;
+        ta_quiet_next  = ta_quiet_count + TA_QUIET_W'(1);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ta_hang   <= '0;
-      ta_active <= 1'b0;
+      ta_quiet_count <= '0;
+      ta_active      <= 1'b0;
     end else begin
-      ta_hang   <= ta_hang_next;
-      ta_active <= ta_active_next;
+      ta_quiet_count <= ta_quiet_next;
+      ta_active      <= ta_active_next;
     end
   end
 
@@ -369,6 +397,9 @@ module dsg_dfe
   logic                       ta_enable_q;
   logic                       ta_active_q;
   logic        [  POLE_W-1:0] pole_ta_q;
+  logic                       ta_detect_q;
+  logic                       ta_quiet_q;
+  logic                       ta_held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -378,6 +409,9 @@ module dsg_dfe
       ta_enable_q  <= 1'b0;
       ta_active_q  <= 1'b0;
       pole_ta_q    <= '0;
+      ta_detect_q  <= 1'b0;
+      ta_quiet_q   <= 1'b0;
+      ta_held_q    <= 1'b0;
     end else begin
       valid_line   <= {valid_line[0], adc_valid};
       settle       <= (settle == '1) ? settle : settle + 2'd1;
@@ -385,6 +419,9 @@ module dsg_dfe
       ta_enable_q  <= set.glb.ta_enable;
       ta_active_q  <= ta_active;
       pole_ta_q    <= set.zone.pole_ta;
+      ta_detect_q  <= ta_detect;
+      ta_quiet_q   <= ta_quiet;
+      ta_held_q    <= ta_held;
     end
   end
 
@@ -410,6 +447,16 @@ module dsg_dfe
 
   assert_asperity_pole :
   assert property (@(posedge clk) disable iff (!rst_n) ta_active |-> (fe_pole == pole_ta_q));
+
+  assert_asperity_rises_on_detect :
+  assert property (@(posedge clk) disable iff (!rst_n) (ta_active && !ta_active_q) |-> ta_detect_q);
+
+  assert_asperity_releases_after_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!ta_active && ta_active_q && ta_enable_q) |-> (ta_quiet_q && ta_held_q));
+
+  assert_asperity_quiet_count_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !ta_active |-> (ta_quiet_count == '0));
 
   assert_asperity_erases :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -137,6 +137,8 @@ package dsg_pkg;
     logic signed [7:0]              asym_a;
     logic [7:0]                     ta_level;
     logic [7:0]                     ta_clip_count;
+    logic [7:0]                     ta_release;
+    logic [5:0]                     ta_hold;
     logic [POLE_W-1:0]              pole_code;
     logic [POLE_W-1:0]              pole_ta;
     logic [7:0]                     tone_window;

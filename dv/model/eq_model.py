@@ -15,7 +15,8 @@ TAP_LATENCY = 4
 OFFSET_LATENCY = 3
 RUNAWAY_LATENCY = 2
 TA_WINDOW = 4
-TA_HANG = 4
+TA_LATENCY = 3
+TA_HOLD_UNIT = 64
 ADC_MIN = -32
 ADC_MAX = 31
 
@@ -121,9 +122,12 @@ class Dfe:
         self.offset_q = 0
         self.pole = 0
         self.out_erasure = [0] * self.lanes
-        # Asperity detector: (clock sum, clip count) of the last port registers, detect clocks
+        # Asperity detector: (clock sum, clip count) of the last port registers, the windows
+        # on their way to the compare, the state and its quiet-sample count
         self.ta_sums = [(0, 0)] * TA_WINDOW
-        self.ta_detects = []
+        self.ta_windows = [(0, 0)] * TA_LATENCY
+        self.ta_state = 0
+        self.ta_quiet = 0
         # Error pipeline: (registered errors, en, shift, error clock)
         self.err_q = None
         self.group_q = None
@@ -131,14 +135,32 @@ class Dfe:
         self.events = []
         self.clock = 0
 
-    def ta_active(self, t):
-        """A detecting window of clock c holds ta_active high in clocks c+4 to c+7."""
-        return int(any(t - TA_WINDOW - TA_HANG + 1 <= c <= t - TA_HANG for c in self.ta_detects))
+    def ta_compare(self, zone, ta_enable, window):
+        """Next state and quiet count from the window of clock t-3, compared in clock t."""
+        window_sum, window_clips = window
+        scale = TA_WINDOW * self.lanes
+        release = zone.get("ta_release", 0) or zone["ta_level"]
+        hold = zone.get("ta_hold", 0) * TA_HOLD_UNIT
+        detect = ta_enable and (
+            abs(window_sum) > zone["ta_level"] * scale
+            or (zone["ta_clip_count"] != 0 and window_clips >= zone["ta_clip_count"]))
+        quiet = not detect and abs(window_sum) <= release * scale
+        if not ta_enable:
+            return 0, 0
+        if detect:
+            return 1, 0
+        if not self.ta_state:
+            return 0, 0
+        if not quiet:
+            return 1, 0
+        if self.ta_quiet >= hold:
+            return 0, 0
+        return 1, self.ta_quiet + self.lanes
 
     def outputs(self):
         return {"dfe_valid": self.out_valid, "dfe_sample": list(self.out_sample),
                 "dfe_erasure": list(self.out_erasure), "fe_pole": self.pole,
-                "ta_active": self.ta_active(self.clock)}
+                "ta_active": self.ta_state}
 
     def step(self, zone, set_load, ctl, adc_valid, adc_sample, eq_valid, eq_err, glb=None):
         """Advance one clock with the inputs of this clock."""
@@ -151,16 +173,10 @@ class Dfe:
         clock_sum = sum(self.port_x) if self.port_v else 0
         clips = sum(int(x in (ADC_MIN, ADC_MAX)) for x in self.port_x) if self.port_v else 0
         self.ta_sums = self.ta_sums[1:] + [(clock_sum, clips)]
-        window_sum = sum(v[0] for v in self.ta_sums)
-        window_clips = sum(v[1] for v in self.ta_sums)
-        detect = ta_enable and (
-            abs(window_sum) > zone["ta_level"] * TA_WINDOW * self.lanes
-            or (zone["ta_clip_count"] != 0 and window_clips >= zone["ta_clip_count"]))
-        if detect:
-            self.ta_detects.append(t)
-        self.ta_detects = [c for c in self.ta_detects if c > t - TA_WINDOW - TA_HANG]
-        ta_now = self.ta_active(t)
-        ta_next = self.ta_active(t + 1)
+        window = (sum(v[0] for v in self.ta_sums), sum(v[1] for v in self.ta_sums))
+        ta_now = self.ta_state
+        ta_next, quiet_next = self.ta_compare(zone, ta_enable, self.ta_windows[0])
+        self.ta_windows = self.ta_windows[1:] + [window]
         new_erasure = [int(bool(ta_enable and (ta_now or x in (ADC_MIN, ADC_MAX))))
                        for x in self.port_x]
 
@@ -216,6 +232,7 @@ class Dfe:
         self.port_v = adc_valid
         self.out_erasure = new_erasure
         self.pole = zone["pole_ta"] if ta_next else zone["pole_code"]
+        self.ta_state, self.ta_quiet = ta_next, quiet_next
         self.ctl.advance(ctl)
         self.events = [e for e in self.events if e > t - 8]
         self.clock += 1

@@ -27,8 +27,10 @@ def zone_words(zone):
     taps = list(zone["tap_init"]) + [0] * (10 - len(zone["tap_init"]))
     levels = zone["det_level"]
     words = [
-        field(zone["g0"], 6, 0) | field(zone["g1"], 6, 8) | field(zone["g2"], 6, 16),
-        field(zone["preamble_len"], 10, 0) | field(zone["gap_len"], 11, 16),
+        field(zone["g0"], 6, 0) | field(zone["g1"], 6, 8) | field(zone["g2"], 6, 16)
+        | field(zone.get("ta_release", 0), 8, 24),
+        field(zone["preamble_len"], 10, 0) | field(zone.get("ta_hold", 0), 6, 10)
+        | field(zone["gap_len"], 11, 16),
         field(zone["sync_tol"], 4, 0) | field(zone.get("det_mu_coef", 0), 4, 4)
         | field(zone.get("det_mu_level", 0), 4, 8) | field(zone.get("det_mu_var", 0), 4, 12)
         | field(zone["sync_timeout"], 16, 16),

@@ -349,13 +349,16 @@ module tb_dfe;
   endtask
 
 
-  // Asperity: moving average and clip count against the zone thresholds
-  task automatic check_asperity(input int b, input bit enable);
+  // Asperity: moving average and clip count against the zone thresholds, release after the hold
+  task automatic check_asperity(input int b, input bit enable, input int ta_release,
+                                input int ta_hold);
     int unsigned lanes;
     int clock_sums[$];
     int clock_clips[$];
     int lane_clipped[$];
-    int hang[$];
+    int state[$];
+    int quiet_count;
+    int release_level;
     int clip_limit;
     int pole_code;
     int pole_ta;
@@ -365,12 +368,17 @@ module tb_dfe;
     clip_limit = 3 * int'(lanes) / 2;
     pole_code = 3;
     pole_ta = 12;
-    $display("tb_dfe: asperity check, %0d lanes, detection %s", lanes, enable ? "on" : "off");
+    quiet_count = 0;
+    release_level = (ta_release != 0) ? ta_release : 12;
+    $display("tb_dfe: asperity check, %0d lanes, detection %s, release %0d, hold %0d", lanes,
+             enable ? "on" : "off", ta_release, ta_hold);
     idle(b);
     load_zone(b, 0, 4, 8, 100);
     set_in[b].glb.ta_enable = enable;
     set_in[b].zone.ta_level = 8'd12;
     set_in[b].zone.ta_clip_count = 8'(clip_limit);
+    set_in[b].zone.ta_release = 8'(ta_release);
+    set_in[b].zone.ta_hold = 6'(ta_hold);
     set_in[b].zone.pole_code = POLE_W'(pole_code);
     set_in[b].zone.pole_ta = POLE_W'(pole_ta);
     for (int clock = 0; clock < 700; clock++) begin
@@ -378,6 +386,8 @@ module tb_dfe;
       int sum;
       int clips;
       int detect;
+      int quiet;
+      int held;
       int active;
       int window_sum;
       int window_clips;
@@ -417,14 +427,23 @@ module tb_dfe;
       end
       if (window_sum < 0) window_sum = -window_sum;
       detect = enable && ((window_sum > 12 * 4 * int'(lanes)) || (window_clips >= clip_limit));
-      if (detect) hang.push_back(4);
-      else if (clock > 0 && hang[clock-1] > 0) hang.push_back(hang[clock-1] - 1);
-      else hang.push_back(0);
+      quiet  = !detect && (window_sum <= release_level * 4 * int'(lanes));
+      held   = (quiet_count * int'(lanes) >= 64 * ta_hold);
+      if (detect) begin
+        state.push_back(1);
+        quiet_count = 0;
+      end else if (clock > 0 && state[clock-1] != 0 && !(quiet && held)) begin
+        state.push_back(1);
+        quiet_count = quiet ? quiet_count + 1 : 0;
+      end else begin
+        state.push_back(0);
+        quiet_count = 0;
+      end
       #1;
 
       // Compare after the history has been flushed
       if (clock >= 20) begin
-        active = (hang[clock-5] != 0);
+        active = state[clock-5];
         if (int'(ta_active[b]) != active) begin
           fail($sformatf("ta_active in clock %0d is %0d, expected %0d", clock, ta_active[b], active
                ));
@@ -436,7 +455,7 @@ module tb_dfe;
           int expected;
           int index;
           index = (clock - 2) * int'(lanes) + lane;
-          expected = enable && ((hang[clock-6] != 0) || (lane_clipped[index] != 0));
+          expected = enable && ((state[clock-6] != 0) || (lane_clipped[index] != 0));
           if (int'(dfe_erasure[b][lane]) != expected) begin
             fail($sformatf(
                  "erasure lane %0d in clock %0d is %0d, expected %0d",
@@ -498,8 +517,9 @@ module tb_dfe;
       check_transfer(b, -101);
       check_loop_latency(b);
       check_dc_step(b);
-      check_asperity(b, 1'b1);
-      check_asperity(b, 1'b0);
+      check_asperity(b, 1'b1, 8, 2);
+      check_asperity(b, 1'b1, 0, 0);
+      check_asperity(b, 1'b0, 8, 2);
       check_gate_after_reset(b);
     end
 

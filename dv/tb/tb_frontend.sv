@@ -263,6 +263,8 @@ module tb_frontend;
         "asym_a": active_set.zone.asym_a = value[7:0];
         "ta_level": active_set.zone.ta_level = value[7:0];
         "ta_clip_count": active_set.zone.ta_clip_count = value[7:0];
+        "ta_release": active_set.zone.ta_release = value[7:0];
+        "ta_hold": active_set.zone.ta_hold = value[5:0];
         "pole_code": active_set.zone.pole_code = value[POLE_W-1:0];
         "pole_ta": active_set.zone.pole_ta = value[POLE_W-1:0];
         "tone_window": active_set.zone.tone_window = value[7:0];

@@ -27,12 +27,14 @@ module tb_regs;
   localparam logic [11:0] A_TABLE = 12'h800;
 
   // Zone entry fields as {word, lowest bit, width}
-  localparam int unsigned FIELDS = 62;
+  localparam int unsigned FIELDS = 64;
   localparam int FIELD_LIST[FIELDS][3] = '{
       '{0, 0, 6},
       '{0, 8, 6},
       '{0, 16, 6},
+      '{0, 24, 8},
       '{1, 0, 10},
+      '{1, 10, 6},
       '{1, 16, 11},
       '{2, 0, 4},
       '{2, 4, 4},
@@ -218,6 +220,8 @@ module tb_regs;
     z.target_g2 = TGT_W'(field_bits(w[0], 16, 6));
     z.preamble_len = 10'(field_bits(w[1], 0, 10));
     z.gap_len = 11'(field_bits(w[1], 16, 11));
+    z.ta_release = 8'(field_bits(w[0], 24, 8));
+    z.ta_hold = 6'(field_bits(w[1], 10, 6));
     z.sync_tol = 4'(field_bits(w[2], 0, 4));
     z.sync_timeout = 16'(field_bits(w[2], 16, 16));
     z.iter_local = 4'(field_bits(w[3], 0, 4));
@@ -312,6 +316,7 @@ module tb_regs;
         set.zone.asym_a !== z.asym_a)
       fail($sformatf("%s: front-end fields differ", label));
     if (set.zone.ta_level !== z.ta_level || set.zone.ta_clip_count !== z.ta_clip_count ||
+        set.zone.ta_release !== z.ta_release || set.zone.ta_hold !== z.ta_hold ||
         set.zone.pole_code !== z.pole_code || set.zone.pole_ta !== z.pole_ta ||
         set.zone.tone_window !== z.tone_window)
       fail($sformatf("%s: asperity fields differ", label));
