@@ -914,22 +914,22 @@ random-start row runs it with ``+verilator+rand+reset+2`` and
 ``+verilator+seed+N``. Verilator randomizes the testbench's variables that
 have no initial value as well.
 
-Control state is reset, so these tests must pass with no allowance for the
-start. One effect of the simulation must be known, though. An asynchronous
-reset is modelled by its falling edge, and a reset net that a flop drives
-(the outputs of the reset bridge) can start low, so it never falls. The
-flops behind it then clear at the first clock edge of the reset, whereas
-silicon clears them as soon as the reset is low. Any check that samples that
-first edge sees the random state. For this reason the testbenches enter
-reset by a falling edge 1 ps after time zero, which reaches the reset
-bridge's own flops at once, and the ``wd_valid`` check of ``tb_corner``
-skips the first channel clock. The concurrent assertions that checked
-without regard to reset (the tap check of ``dsg_eq``, the two range checks
-of the decoder's datapath and the address check of the single-port RAM
+Control state is reset, so the design needs no allowance for the start,
+but one effect of the simulation must be known. An asynchronous reset is
+modelled by its falling edge, and a reset net that a flop drives (the
+outputs of the reset bridge) can start low and then never falls. The flops
+behind it clear at the first clock edge of the reset, whereas silicon clears
+them as soon as the reset is low, so a check that samples that first edge
+sees the random state. The testbenches therefore enter reset by a falling
+edge 1 ps after time zero, which reaches the reset bridge's own flops at
+once, and the ``wd_valid`` check of ``tb_corner`` and the ``TVALID`` check
+of the read-stream sink skip the first clock of the run. Four concurrent
+assertions of the RTL (the tap check of ``dsg_eq``, the two range checks of
+the decoder's datapath and the address check of the single-port RAM
 wrapper) passed in four states only because their antecedent was unknown in
-that clock. They are now disabled while their reset is low, for which the
-RAM wrapper and the two decoder stages have a reset input that only the
-checks read.
+that clock. They are now disabled while their reset is low, and the RAM
+wrapper and the two decoder stages have a reset input that only these checks
+read.
 
 Design review rows
 ~~~~~~~~~~~~~~~~~~
