@@ -402,9 +402,9 @@ Engine ``e`` presents block column ``c`` for writing in clock
 ``t0 + e + i + 16``, where ``i`` is the step index of the column's last bit
 plus 48. Requests of one kind from different engines therefore fall in clocks
 whose offsets modulo 32 (samples) or 256 (LLRs) differ, so no two meet, and an
-assertion checks this. The clock of ``rsp.done`` comes ``ENGINES + SEG + 119``
-clocks after the clock of ``req.start``, which is 2,439 clocks in the large
-build and 4,735 in the small build.
+assertion checks this. The clock of ``rsp.done`` comes ``ENGINES + SEG + 120``
+clocks after the clock of ``req.start``, which is 2,440 clocks in the large
+build and 4,736 in the small build.
 
 Pipeline
 --------
@@ -419,7 +419,9 @@ Clock  Work
 1      request register towards the slot memories
 2      sample and prior taken from the returned word or the shift register
 3-9    branch metric unit: noise, predictor product, rounding and bias,
-       clipping, square, inverse variance, variance and prior terms
+       clipping, square, the products of the square with the low and high
+       halves of the inverse variance, and their sum with the variance and
+       prior terms
 10     add, compare, select and normalization
 11     history exchange, best state of each group of four
 12     best state, oldest history entries registered
@@ -427,18 +429,20 @@ Clock  Work
 14     assembly register, statistics pattern and noise samples
 15     complete word offered to the write port register, predictor products
 16     channel-LLR write at the port, prediction error
-17     statistics products, pattern decode
-18     statistics sums
-19     sums of the engine before added in (last step only)
+17     statistics products of the low and high halves of the noise samples
+       and of the error
+18     statistics products, pattern decode
+19     statistics sums
+20     sums of the engine before added in (last step only)
 =====  ====================================================================
 
 The prior and the sample of a bit are held in 58-stage delay lines from clock
 3 of their own step to clock 13 of the step 48 later. The sums of the last
-engine are complete in clock 20 of its last step. They are shifted in clock
-20, added to the running values and clipped in clock 21, and the new
-variances are normalized in clock 22. In clock 23 the inverse variances and
+engine are complete in clock 21 of its last step. They are shifted in clock
+21, added to the running values and clipped in clock 22, and the new
+variances are normalized in clock 23. In clock 24 the inverse variances and
 log-variances are formed and the running set is written, so ``rsp.done``
-follows in clock 24.
+follows in clock 25.
 
 The pass set is formed from the running set or the slot copy in the second
 clock after the start, and the slot copy is written in the same clock. Engine
@@ -472,7 +476,7 @@ ideal-clock slack times the netlist as written.
 ==============================  ==============  ==============
 Figure                          Large build     Small build
 ==============================  ==============  ==============
-Pass, ``req.start`` to done     2,439 clocks    4,735 clocks
+Pass, ``req.start`` to done     2,440 clocks    4,736 clocks
 Budget                          2,470 clocks
 Cells                           1,826,936       941,337
 Registers                       325,350         169,908

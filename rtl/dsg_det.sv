@@ -23,7 +23,7 @@ module dsg_det
 
   localparam int unsigned ENGINES = CFG.engines;
   localparam int unsigned WR_COUNT_W = $clog2(BLOCK_COLS + 1);
-  localparam int unsigned FINISH_STAGES = 8;
+  localparam int unsigned FINISH_STAGES = 9;
 
   logic                          busy_q;
   logic                          done_q;

@@ -28,6 +28,9 @@ module dsg_det_bmu
   localparam int unsigned RAW_W = NOISE_W + 2;
   localparam int unsigned SQ_W = 2 * (PERR_W - 1);
   localparam int unsigned TERM_W = SQ_W + IVAR_W;
+  localparam int unsigned IVAR_LOW_W = IVAR_W / 2;
+  localparam int unsigned PART_W = SQ_W + IVAR_W - IVAR_LOW_W;
+  localparam int unsigned TOTAL_W = TERM_W + 2;
   localparam int unsigned TAG_STAGES = 6;
 
   typedef logic signed [NOISE_W-1:0] noise_t;
@@ -39,19 +42,20 @@ module dsg_det_bmu
     logic                    post_bit;
   } tag_t;
 
-  noise_t                              noise0_q  [    LEVELS];
-  noise_t                              masked0_q [    LEVELS];
-  noise_t                              noise1_q  [    LEVELS];
-  noise_t                              noise2_q  [    LEVELS];
-  noise_t                              noise0_d_q[    LEVELS];
-  logic signed [           PROD_W-1:0] prod1_q   [  PATTERNS];
-  logic signed [           PROD_W-1:0] prod2_q   [  PATTERNS];
-  logic signed [ PSUM_W-COEF_FRAC-1:0] pred_q    [  PATTERNS];
-  logic signed [            RAW_W-1:0] base_q    [  PATTERNS];
-  logic signed [           PERR_W-1:0] perr_q    [  PATTERNS];
-  logic        [             SQ_W-1:0] square_q  [  PATTERNS];
-  logic        [TERM_W-TERM_SHIFT-1:0] term_q    [  PATTERNS];
-  tag_t                                tag_q     [TAG_STAGES];
+  noise_t                             noise0_q     [    LEVELS];
+  noise_t                             masked0_q    [    LEVELS];
+  noise_t                             noise1_q     [    LEVELS];
+  noise_t                             noise2_q     [    LEVELS];
+  noise_t                             noise0_d_q   [    LEVELS];
+  logic signed [          PROD_W-1:0] prod1_q      [  PATTERNS];
+  logic signed [          PROD_W-1:0] prod2_q      [  PATTERNS];
+  logic signed [PSUM_W-COEF_FRAC-1:0] pred_q       [  PATTERNS];
+  logic signed [           RAW_W-1:0] base_q       [  PATTERNS];
+  logic signed [          PERR_W-1:0] perr_q       [  PATTERNS];
+  logic        [            SQ_W-1:0] square_q     [  PATTERNS];
+  logic        [          PART_W-1:0] weight_low_q [  PATTERNS];
+  logic        [          PART_W-1:0] weight_high_q[  PATTERNS];
+  tag_t                               tag_q        [TAG_STAGES];
 
   // Form noise samples for every level
   always_ff @(posedge clk) begin
@@ -108,31 +112,32 @@ module dsg_det_bmu
     end
   end
 
-  // Weight by the inverse variance
+  // Weight by the low and high parts of the inverse variance
   always_ff @(posedge clk) begin
     for (int p = 0; p < PATTERNS; p++) begin
-      logic [TERM_W-1:0] weighted;
-      weighted = TERM_W'(square_q[p]) * TERM_W'(ivar[p]);
-      term_q[p] <= (TERM_W - TERM_SHIFT)'(weighted >> TERM_SHIFT);
+      weight_low_q[p]  <= PART_W'(square_q[p]) * PART_W'(ivar[p][IVAR_LOW_W-1:0]);
+      weight_high_q[p] <= PART_W'(square_q[p]) * PART_W'(ivar[p][IVAR_W-1:IVAR_LOW_W]);
     end
   end
 
-  // Add the variance and prior terms
+  // Add both parts and the variance and prior terms at the scale of the product, so that
+  // the shift after the one sum floors the weighted square alone
   always_ff @(posedge clk) begin
     for (int p = 0; p < PATTERNS; p++) begin
-      logic [BM_W:0] sample_term;
-      logic [BM_W:0] prior_term;
+      logic [TOTAL_W-1:0] sample_term;
+      logic [TOTAL_W-1:0] prior_term;
       logic [BM_W:0] total;
       sample_term = tag_q[TAG_STAGES-1].erased ? '0 :
-          (BM_W + 1)'(term_q[p]) + (BM_W + 1)'(logvar[p]);
+          (TOTAL_W'(weight_high_q[p]) << IVAR_LOW_W) + TOTAL_W'(weight_low_q[p])
+          + (TOTAL_W'(logvar[p]) << TERM_SHIFT);
       if (p[4]) begin
         prior_term = (tag_q[TAG_STAGES-1].prior > 0) ?
-            (BM_W + 1)'(tag_q[TAG_STAGES-1].prior) << METRIC_FRAC : '0;
+            TOTAL_W'(tag_q[TAG_STAGES-1].prior) << (METRIC_FRAC + TERM_SHIFT) : '0;
       end else begin
         prior_term = (tag_q[TAG_STAGES-1].prior < 0) ?
-            (BM_W + 1)'(-(LLR_W + 1)'(tag_q[TAG_STAGES-1].prior)) << METRIC_FRAC : '0;
+            TOTAL_W'(-(LLR_W + 1)'(tag_q[TAG_STAGES-1].prior)) << (METRIC_FRAC + TERM_SHIFT) : '0;
       end
-      total = sample_term + prior_term;
+      total = (BM_W + 1)'((sample_term + prior_term) >> TERM_SHIFT);
       if (tag_q[TAG_STAGES-1].post && (p[4] != tag_q[TAG_STAGES-1].post_bit)) begin
         bm[p] <= BM_W'(BM_MAX);
       end else if (total > (BM_W + 1)'(BM_MAX)) begin

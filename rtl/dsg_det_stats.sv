@@ -30,55 +30,71 @@ module dsg_det_stats
   localparam int unsigned RAW_W = NOISE_W + 2;
   localparam int unsigned CROSS_W = PERR_W + NOISE_W;
   localparam int unsigned DEV_W = VAR_W + 2 * STEP_FRAC - VAR_FRAC + 1;
-  localparam int unsigned LAST_STAGES = 5;
+  localparam int unsigned NOISE_LOW_W = NOISE_W / 2;
+  localparam int unsigned ERR_LOW_W = PERR_W / 2;
+  localparam int unsigned CROSS_PART_W = PERR_W + NOISE_W - NOISE_LOW_W;
+  localparam int unsigned SQUARE_PART_W = 2 * PERR_W - ERR_LOW_W;
+  localparam int unsigned LAST_STAGES = 6;
 
   typedef logic signed [NOISE_W-1:0] noise_t;
 
-  logic        [            4:0] hist_q;
-  logic signed [       EQ_W-1:0] smp_q         [3];
-  logic        [            2:0] erased_q;
-  logic                          take_q;
-  logic        [LAST_STAGES-1:0] last_q;
+  logic        [              4:0] hist_q;
+  logic signed [         EQ_W-1:0] smp_q         [3];
+  logic        [              2:0] erased_q;
+  logic                            take_q;
+  logic        [  LAST_STAGES-1:0] last_q;
 
-  logic                          noise_valid_q;
-  logic        [            4:0] noise_pat_q;
-  noise_t                        n0_q;
-  noise_t                        n1_q;
-  noise_t                        n2_q;
-  logic signed [     COEF_W-1:0] coef1_q;
-  logic signed [     COEF_W-1:0] coef2_q;
-  logic signed [     BIAS_W-1:0] bias_q;
-  logic        [      VAR_W-1:0] var_q;
+  logic                            noise_valid_q;
+  logic        [              4:0] noise_pat_q;
+  noise_t                          n0_q;
+  noise_t                          n1_q;
+  noise_t                          n2_q;
+  logic signed [       COEF_W-1:0] coef1_q;
+  logic signed [       COEF_W-1:0] coef2_q;
+  logic signed [       BIAS_W-1:0] bias_q;
+  logic        [        VAR_W-1:0] var_q;
 
-  logic                          prod_valid_q;
-  logic        [            4:0] prod_pat_q;
-  noise_t                        prod_n0_q;
-  noise_t                        prod_n1_q;
-  noise_t                        prod_n2_q;
-  logic signed [     PROD_W-1:0] prod1_q;
-  logic signed [     PROD_W-1:0] prod2_q;
-  logic signed [     BIAS_W-1:0] prod_bias_q;
-  logic        [      VAR_W-1:0] prod_var_q;
+  logic                            prod_valid_q;
+  logic        [              4:0] prod_pat_q;
+  noise_t                          prod_n0_q;
+  noise_t                          prod_n1_q;
+  noise_t                          prod_n2_q;
+  logic signed [       PROD_W-1:0] prod1_q;
+  logic signed [       PROD_W-1:0] prod2_q;
+  logic signed [       BIAS_W-1:0] prod_bias_q;
+  logic        [        VAR_W-1:0] prod_var_q;
 
-  logic                          err_valid_q;
-  logic        [            4:0] err_pat_q;
-  noise_t                        err_n0_q;
-  noise_t                        err_n1_q;
-  noise_t                        err_n2_q;
-  logic signed [     PERR_W-1:0] err_q;
-  logic        [      VAR_W-1:0] err_var_q;
+  logic                            err_valid_q;
+  logic        [              4:0] err_pat_q;
+  noise_t                          err_n0_q;
+  noise_t                          err_n1_q;
+  noise_t                          err_n2_q;
+  logic signed [       PERR_W-1:0] err_q;
+  logic        [        VAR_W-1:0] err_var_q;
 
-  logic        [   PATTERNS-1:0] hit_q;
-  logic        [     LEVELS-1:0] level_hit_q;
-  logic        [   PATTERNS-1:0] merge_q;
-  logic        [     LEVELS-1:0] level_merge_q;
-  noise_t                        term_n0_q;
-  logic signed [    CROSS_W-1:0] cross1_q;
-  logic signed [    CROSS_W-1:0] cross2_q;
-  logic signed [     PERR_W-1:0] term_err_q;
-  logic signed [      DEV_W-1:0] dev_q;
+  logic                            part_valid_q;
+  logic        [              4:0] part_pat_q;
+  noise_t                          part_n0_q;
+  logic signed [       PERR_W-1:0] part_err_q;
+  logic signed [ CROSS_PART_W-1:0] cross1_low_q;
+  logic signed [ CROSS_PART_W-1:0] cross1_high_q;
+  logic signed [ CROSS_PART_W-1:0] cross2_low_q;
+  logic signed [ CROSS_PART_W-1:0] cross2_high_q;
+  logic signed [SQUARE_PART_W-1:0] square_low_q;
+  logic signed [SQUARE_PART_W-1:0] square_high_q;
+  logic        [        VAR_W-1:0] part_var_q;
 
-  det_sums_t                     sums_q;
+  logic        [     PATTERNS-1:0] hit_q;
+  logic        [       LEVELS-1:0] level_hit_q;
+  logic        [     PATTERNS-1:0] merge_q;
+  logic        [       LEVELS-1:0] level_merge_q;
+  noise_t                          term_n0_q;
+  logic signed [      CROSS_W-1:0] cross1_q;
+  logic signed [      CROSS_W-1:0] cross2_q;
+  logic signed [       PERR_W-1:0] term_err_q;
+  logic signed [        DEV_W-1:0] dev_q;
+
+  det_sums_t                       sums_q;
 
   // Shift in the decided bit, its sample and erasure
   always_ff @(posedge clk) begin
@@ -96,6 +112,7 @@ module dsg_det_stats
       noise_valid_q <= 1'b0;
       prod_valid_q  <= 1'b0;
       err_valid_q   <= 1'b0;
+      part_valid_q  <= 1'b0;
       hit_q         <= '0;
       level_hit_q   <= '0;
       merge_q       <= '0;
@@ -106,6 +123,7 @@ module dsg_det_stats
       noise_valid_q <= 1'b0;
       prod_valid_q  <= 1'b0;
       err_valid_q   <= 1'b0;
+      part_valid_q  <= 1'b0;
       hit_q         <= '0;
       level_hit_q   <= '0;
       merge_q       <= '0;
@@ -116,12 +134,13 @@ module dsg_det_stats
       noise_valid_q <= take_q & ~(|erased_q);
       prod_valid_q  <= noise_valid_q;
       err_valid_q   <= prod_valid_q;
+      part_valid_q  <= err_valid_q;
       for (int p = 0; p < int'(PATTERNS); p++) begin
-        hit_q[p]   <= err_valid_q && (err_pat_q == 5'(p));
+        hit_q[p]   <= part_valid_q && (part_pat_q == 5'(p));
         merge_q[p] <= last_q[LAST_STAGES-1];
       end
       for (int j = 0; j < int'(LEVELS); j++) begin
-        level_hit_q[j]   <= err_valid_q && (err_pat_q[4:2] == 3'(j));
+        level_hit_q[j]   <= part_valid_q && (part_pat_q[4:2] == 3'(j));
         level_merge_q[j] <= last_q[LAST_STAGES-1];
       end
     end
@@ -171,13 +190,28 @@ module dsg_det_stats
     err_var_q <= prod_var_q;
   end
 
-  // Correlate the error with past noise and measure its power
+  // Multiply the error by the low and high parts of past noise and of itself
   always_ff @(posedge clk) begin
-    term_n0_q  <= err_n0_q;
-    term_err_q <= err_q;
-    cross1_q   <= CROSS_W'(err_q * err_n1_q);
-    cross2_q   <= CROSS_W'(err_q * err_n2_q);
-    dev_q      <= DEV_W'(err_q * err_q) - DEV_W'({err_var_q, (2 * STEP_FRAC - VAR_FRAC)'(0)});
+    part_pat_q    <= err_pat_q;
+    part_n0_q     <= err_n0_q;
+    part_err_q    <= err_q;
+    cross1_low_q  <= CROSS_PART_W'(err_q * $signed({1'b0, err_n1_q[NOISE_LOW_W-1:0]}));
+    cross1_high_q <= CROSS_PART_W'(err_q * $signed(err_n1_q[NOISE_W-1:NOISE_LOW_W]));
+    cross2_low_q  <= CROSS_PART_W'(err_q * $signed({1'b0, err_n2_q[NOISE_LOW_W-1:0]}));
+    cross2_high_q <= CROSS_PART_W'(err_q * $signed(err_n2_q[NOISE_W-1:NOISE_LOW_W]));
+    square_low_q  <= SQUARE_PART_W'(err_q * $signed({1'b0, err_q[ERR_LOW_W-1:0]}));
+    square_high_q <= SQUARE_PART_W'(err_q * $signed(err_q[PERR_W-1:ERR_LOW_W]));
+    part_var_q    <= err_var_q;
+  end
+
+  // Add the parts, correlating the error with past noise and measuring its power
+  always_ff @(posedge clk) begin
+    term_n0_q <= part_n0_q;
+    term_err_q <= part_err_q;
+    cross1_q <= (CROSS_W'(cross1_high_q) <<< NOISE_LOW_W) + CROSS_W'(cross1_low_q);
+    cross2_q <= (CROSS_W'(cross2_high_q) <<< NOISE_LOW_W) + CROSS_W'(cross2_low_q);
+    dev_q      <= (DEV_W'(square_high_q) <<< ERR_LOW_W) + DEV_W'(square_low_q)
+                  - DEV_W'({part_var_q, (2 * STEP_FRAC - VAR_FRAC)'(0)});
   end
 
   // Add a term to a split sum, or merge the sum of the engine before
