@@ -791,6 +791,29 @@ host rate less one sector a T:
 These figures are computed from the budgets. The schedule is replayed at the
 top level by the throughput test, which is where it is measured.
 
+Hardware
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``dsg_sbuf``
+     - the buffer's ports, memory requests checked against their owners,
+       and the ownership and order invariants
+   * - ``dsg_sbuf_sched``
+     - capture control, slot and entry owners, descriptors, global
+       iteration, reclaim and the records finished in each clock
+   * - ``dsg_sbuf_order``
+     - grant order and hold of later passes, lowest free slot and the
+       reclaim victim chosen a clock ahead
+   * - ``dsg_sbuf_recq``
+     - record queue: sequence numbers, finished records, take and release
+   * - ``dsg_sbuf_mem``
+     - sample, LLR and result memories, one macro per slot or entry, and the
+       sample writer
+
 Verification
 ------------
 

@@ -95,7 +95,6 @@ module dsg_sbuf_sched
   localparam int unsigned FIN_DEC = 1;
   localparam int unsigned FIN_RECLAIM = 2;
   localparam int unsigned QUIET_W = 2;
-  localparam bit HOLD_LATER = SLOTS < 4;
 
   // Record of the sector held by the writer or a slot
   typedef struct packed {
@@ -129,39 +128,6 @@ module dsg_sbuf_sched
   logic                           reload_carry;
   logic                           reload_back;
   logic                           reload_lost;
-
-  // Older of two sequence numbers, modulo the counter
-  function automatic logic seq_older(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
-    logic [SEQ_W-1:0] diff;
-    diff = b - a;
-    return !diff[SEQ_W-1] && (diff != '0);
-  endfunction
-
-  // Oldest slot of a mask
-  function automatic logic [SLOTS-1:0] pick_oldest(input logic [SLOTS-1:0] mask,
-                                                   input logic [SLOTS-1:0][SEQ_W-1:0] seqs);
-    logic [SLOTS-1:0] pick;
-    for (int i = 0; i < SLOTS; i++) begin
-      pick[i] = mask[i];
-      for (int j = 0; j < SLOTS; j++) begin
-        if (j != i && mask[j] && !seq_older(seqs[i], seqs[j])) begin
-          pick[i] = 1'b0;
-        end
-      end
-    end
-    return pick;
-  endfunction
-
-  function automatic logic [SLOT_IDX_W-1:0] slot_index(input logic [SLOTS-1:0] onehot);
-    logic [SLOT_IDX_W-1:0] index;
-    index = '0;
-    for (int i = 0; i < SLOTS; i++) begin
-      if (onehot[i]) begin
-        index = SLOT_IDX_W'(i);
-      end
-    end
-    return index;
-  endfunction
 
   // Per-slot views
   for (genvar k = 0; k < SLOTS; k++) begin : g_slot_view
@@ -231,9 +197,7 @@ module dsg_sbuf_sched
 
   // Allocation at the first beat
   logic         [      SLOTS-1:0] free_mask;
-  logic         [      SLOTS-1:0] free_pick;
   logic         [      SLOTS-1:0] victim_mask;
-  logic         [      SLOTS-1:0] victim_pick;
   logic                           slot_any;
   logic                           victim_any;
   logic                           entry_any;
@@ -241,6 +205,7 @@ module dsg_sbuf_sched
   logic                           alloc_ok;
   logic                           reclaim;
   logic         [ SLOT_IDX_W-1:0] alloc_slot;
+  logic         [ SLOT_IDX_W-1:0] free_slot;
   logic         [ SLOT_IDX_W-1:0] victim;
   logic         [ SLOT_IDX_W-1:0] victim_next;
   logic                           victim_finishing;
@@ -255,13 +220,6 @@ module dsg_sbuf_sched
       free_mask[k] = slot_state[k] == SLOT_EMPTY;
       victim_mask[k] = slot_state[k] inside {SLOT_WAIT_DET, SLOT_ON_DET, SLOT_WAIT_DEC, SLOT_ON_DEC};
     end
-    free_pick = '0;
-    for (int k = SLOTS - 1; k >= 0; k--) begin
-      if (free_mask[k]) begin
-        free_pick = '0;
-        free_pick[k] = 1'b1;
-      end
-    end
     entry_pick = '0;
     entry_any  = 1'b0;
     for (int e = RESULTS - 1; e >= 0; e--) begin
@@ -272,26 +230,10 @@ module dsg_sbuf_sched
     end
   end
 
-  assign victim_pick = pick_oldest(victim_mask, slot_seq);
-  assign victim_next = slot_index(victim_pick);
   assign slot_any = |free_mask;
   assign alloc_ok = first_now && entry_any && (slot_any || victim_any);
   assign reclaim = alloc_ok && !slot_any;
-  assign alloc_slot = slot_any ? slot_index(free_pick) : victim;
-
-  // Choose the victim a clock ahead, so that a reclaim reads its slot from flops.
-  // The choice goes stale only when a sector starts or stops iterating. One that stops leaves a
-  // free slot, and one that starts is younger than every other, so a reclaim, which needs every
-  // slot busy, never takes a stale victim. The assertion victim_current checks this.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      victim     <= '0;
-      victim_any <= 1'b0;
-    end else begin
-      victim     <= victim_next;
-      victim_any <= |victim_mask;
-    end
-  end
+  assign alloc_slot = slot_any ? free_slot : victim;
 
   // Victim seen after this clock's completions
   assign victim_finishing = dec_finish && (dec_slot == victim);
@@ -372,13 +314,7 @@ module dsg_sbuf_sched
   logic [     SLOTS-1:0] dec_ready;
   logic [     SLOTS-1:0] det_first;
   logic [     SLOTS-1:0] dec_first;
-  logic [     SLOTS-1:0] det_choice;
-  logic [     SLOTS-1:0] dec_choice;
-  logic [     SLOTS-1:0] det_pick;
-  logic [     SLOTS-1:0] dec_pick;
   logic                  first_pending;
-  logic                  det_ended;
-  logic                  hold_later;
   logic                  det_grant;
   logic                  dec_grant;
   logic [SLOT_IDX_W-1:0] det_grant_slot;
@@ -396,31 +332,33 @@ module dsg_sbuf_sched
     end
   end
 
-  // With fewer than four slots, a neighbour must free its slot within one sector time of its
-  // first pass becoming ready, and a later pass started just before that would prevent it. Hold
-  // later passes while a first pass is pending, except in the clock after a pass ends.
-  assign hold_later = HOLD_LATER && first_pending && !det_ended;
-
-  // First passes and runs go ahead of later ones, each kind oldest first
-  assign det_choice = (|det_first) ? det_first : (hold_later ? '0 : det_ready);
-  assign dec_choice = (|dec_first) ? dec_first : dec_ready;
-  assign det_pick = pick_oldest(det_choice, slot_seq);
-  assign dec_pick = pick_oldest(dec_choice, slot_seq);
-  assign det_grant_slot = slot_index(det_pick);
-  assign dec_grant_slot = slot_index(dec_pick);
-
-  // Hold grants in the clock of an allocation, so that a reclaimed slot is never granted
-  assign det_grant = (|det_choice) && !det_active && !det_rsp.busy && (det_quiet == '0) &&
-      !cap_req.first;
-  assign dec_grant = (|dec_choice) && !dec_active && !dec_rsp.busy && !cap_req.first;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      det_ended <= 1'b0;
-    end else begin
-      det_ended <= det_done;
-    end
-  end
+  // Free slot, reclaim victim and grants
+  dsg_sbuf_order #(
+      .SLOTS(SLOTS)
+  ) u_order (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_seq      (slot_seq),
+      .free_mask     (free_mask),
+      .victim_mask   (victim_mask),
+      .det_ready     (det_ready),
+      .dec_ready     (dec_ready),
+      .det_first     (det_first),
+      .dec_first     (dec_first),
+      .first_pending (first_pending),
+      .det_idle      (!det_active && !det_rsp.busy && (det_quiet == '0)),
+      .dec_idle      (!dec_active && !dec_rsp.busy),
+      .det_done      (det_done),
+      .alloc_now     (cap_req.first),
+      .free_slot     (free_slot),
+      .victim        (victim),
+      .victim_any    (victim_any),
+      .victim_next   (victim_next),
+      .det_grant     (det_grant),
+      .det_grant_slot(det_grant_slot),
+      .dec_grant     (dec_grant),
+      .dec_grant_slot(dec_grant_slot)
+  );
 
   // Descriptor sampled at open, which reads only the back-end fields of the set
   // verilator lint_off UNUSEDSIGNAL

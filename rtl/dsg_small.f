@@ -21,6 +21,7 @@ dsg_tim.sv
 dsg_agc.sv
 dsg_acq.sv
 dsg_sbuf_recq.sv
+dsg_sbuf_order.sv
 dsg_sbuf_sched.sv
 dsg_sbuf_mem.sv
 dsg_sbuf.sv

@@ -339,7 +339,7 @@ module sbuf_formal
   always_ff @(posedge clk) begin
     det_first_q <= dut.u_sched.det_first;
     dec_first_q <= dut.u_sched.dec_first;
-    hold_q      <= dut.u_sched.first_pending && !dut.u_sched.det_ended;
+    hold_q      <= dut.u_sched.first_pending && !dut.u_sched.u_order.det_ended;
   end
 
   assign det_started_later = det_req.start && (det_req.desc.global_iter != '0);
@@ -365,7 +365,7 @@ module sbuf_formal
       cover (cap_rsp.refuse);
       cover (rec_release);
       cover (det_started_later);
-      cover (dut.u_sched.hold_later && !det_req.start && !det_busy &&
+      cover (dut.u_sched.u_order.hold_later && !det_req.start && !det_busy &&
              (dut.u_sched.det_ready != '0) && (dut.u_sched.det_first == '0));
     end
   end

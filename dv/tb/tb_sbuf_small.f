@@ -4,6 +4,7 @@
 ../../rtl/dsg_ram_1r1w.sv
 ../../rtl/dsg_sync.sv
 ../../rtl/dsg_sbuf_recq.sv
+../../rtl/dsg_sbuf_order.sv
 ../../rtl/dsg_sbuf_sched.sv
 ../../rtl/dsg_sbuf_mem.sv
 ../../rtl/dsg_sbuf.sv
