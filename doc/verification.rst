@@ -324,7 +324,7 @@ whole schedule, then the back-end model over every captured sector, and keeps
 the decisions, counts and CRC result of every global iteration. It picks the
 build from the test's name (``throughput_small`` gives the small build), and
 ``--full`` gives the full-length cases. It builds the cases side by side in
-processes of their own (``--jobs``, 3 by default).
+processes of their own (``--jobs``, 2 by default).
 
 The read stream is checked twice. ``dsg_axis_sink`` compares every record whose
 content is fixed with the model, word for word. A monitor in the testbench

@@ -78,7 +78,7 @@ CASES = ("stream", "hard", "exhaust", "backpressure")
 # Hard sectors of four and five global iterations, run in the small build only
 SMALL_CASES = ("hard4", "hard5")
 # Cases built at the same time, each in a process of its own
-CASE_JOBS = 3
+CASE_JOBS = 2
 
 BUILDS = (("large", eq_model.LARGE), ("small", eq_model.SMALL))
 
