@@ -447,8 +447,8 @@ The top-level throughput tests show the same outcome. Their scenario writer
 replays each case in this model with the first beats of the captured sectors,
 the pass budget, and a run budget of 290 + 650 L clocks for the L local
 iterations that the back-end model gives each run. A neighbour that converges
-in one pass then takes a run of 940 clocks, not the 2,890 of the tables
-above. The test expects the model's outcome for every sector. With ten
+in one local iteration then takes a run of 940 clocks, not the 2,890 of the
+tables above. The test expects the model's outcome for every sector. With ten
 sectors and a 180 MHz host clock in the small build, a hard sector of four
 global iterations keeps every neighbour, five loses sector 8, and six loses
 sectors 8 and 9, in the model and in the RTL (``make test``, tests

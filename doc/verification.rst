@@ -323,8 +323,10 @@ writer ``dv/model/throughput_vectors.py`` runs the closed-loop model over the
 whole schedule, then the back-end model over every captured sector, and keeps
 the decisions, counts and CRC result of every global iteration. It picks the
 build from the test's name (``throughput_small`` gives the small build), and
-``--full`` gives the full-length cases. It builds the cases side by side in
-processes of their own (``--jobs``, 2 by default).
+``--full`` gives the full-length cases. ``--jobs N`` builds N cases side by
+side in processes of their own, each of over a gigabyte. The tests build one
+case after another, because the runner's time-out ends only the writer's own
+process.
 
 The read stream is checked twice. ``dsg_axis_sink`` compares every record whose
 content is fixed with the model, word for word. A monitor in the testbench

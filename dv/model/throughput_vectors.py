@@ -77,8 +77,8 @@ SIZES = {
 CASES = ("stream", "hard", "exhaust", "backpressure")
 # Hard sectors of four and five global iterations, run in the small build only
 SMALL_CASES = ("hard4", "hard5")
-# Cases built at the same time, each in a process of its own
-CASE_JOBS = 2
+# Cases built at the same time, each in a process of its own of over a gigabyte
+CASE_JOBS = 1
 
 BUILDS = (("large", eq_model.LARGE), ("small", eq_model.SMALL))
 
@@ -537,7 +537,7 @@ BUILDERS = {"stream": build_stream, "hard": build_hard, "exhaust": build_exhaust
 
 
 def build_case(job):
-    """Build and write one case; run in a worker process of its own."""
+    """Build and write one case."""
     out, name, build, cfg, size, full = job
     log(f"{name} {build}: {size} sectors")
     started = time.time()
@@ -587,9 +587,13 @@ def main():
                 size = size[build]
             jobs.append((out, name, build, cfg, size, args.full))
 
-        # Build the cases side by side, since each takes minutes of model time
-        with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            names = list(pool.map(build_case, jobs))
+        # Build the cases one after another in this process, or side by side when asked. The
+        # runner's time-out ends only this process, so the tests keep the default of one.
+        if args.jobs <= 1:
+            names = [build_case(job) for job in jobs]
+        else:
+            with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
+                names = list(pool.map(build_case, jobs))
 
         # Keep the cases that an earlier run with other --cases listed
         listing = out / f"scenarios_{build}.txt"
