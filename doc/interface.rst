@@ -579,9 +579,9 @@ Bits outside the fields are not stored and read as 0.
      - Fields
    * - 0
      - [5:0] ``target_g0``, [13:8] ``target_g1``, [21:16] ``target_g2``
-       (signed)
+       (signed), [31:24] ``ta_release``
    * - 1
-     - [9:0] ``preamble_len``, [26:16] ``gap_len``
+     - [9:0] ``preamble_len``, [15:10] ``ta_hold``, [26:16] ``gap_len``
    * - 2
      - [3:0] ``sync_tol``, [7:4] ``det_mu_coef``, [11:8] ``det_mu_level``,
        [15:12] ``det_mu_var``, [31:16] ``sync_timeout``
@@ -622,8 +622,10 @@ Bits outside the fields are not stored and read as 0.
    * - 15
      - ``precomp[k]`` at [4k+3:4k] for k = 0 to 7
 
-The detector fields are described in the Detector chapter, section Zone
-fields. ``det_np_enable`` turns on the detector's noise predictor and its
+The asperity fields (``ta_level``, ``ta_clip_count``, ``ta_release``,
+``ta_hold``, ``pole_code`` and ``pole_ta``) are described in the Equalizer
+chapter, section Thermal asperities. The detector fields are described in the
+Detector chapter, section Zone fields. ``det_np_enable`` turns on the detector's noise predictor and its
 adaptive variances. ``det_level_adapt`` seeds the reference levels from
 ``det_level`` and lets them adapt. ``det_level[j]`` is the signed initial
 reference level ``j`` in sample steps, used only when ``det_level_adapt`` is
@@ -664,6 +666,12 @@ These two properties are asserted in the RTL. While ``zone_busy`` is high the
 read sequencer and the write path refuse any gate with an error status and
 capture or write nothing.
 
+The first read gate after a load may reach the read sequencer in the clock of
+``set_load`` or any later clock. The timing loop takes the phase reference of
+the new set four clocks after ``set_load``, and a start follows the gate by at
+least four clocks, so a start never sees the old reference (see
+:doc:`acquisition`, section Timing of both steps).
+
 A ``ZONE_SEL`` write takes about 20 host clocks for the copy plus a round
 trip through the crossing. If a commit is already pending and the channel is
 still busy, a second commit replaces the pending set, so only the newer set
@@ -673,7 +681,10 @@ The epoch is a 4-bit count of commits, kept on the host side and carried
 with each set, so ``set.epoch`` and ``ZONE_STATUS.epoch`` show the epoch of
 the commit that is active. The first commit after a host reset has epoch 1.
 A commit that is replaced while pending never becomes active, so the active
-epoch can then step by two or more.
+epoch can then step by two or more. The epoch wraps after 16 commits. The
+registers use it only to match the channel's report to the commit, and the
+detector does not use it, because its reload follows ``set_load`` (see
+`Zone sets`_).
 
 ``ZONE_STATUS.busy`` is set from the start of a commit until the channel
 reports that set as active. It is also set while a resend after a channel
@@ -827,10 +838,15 @@ between sectors, which means both gates low, the read sequencer idle and the
 write path idle. Back-end parameters travel with each sector in its
 descriptor, so sectors of two zones can be in the back end at once. A commit
 reloads the equalizer taps, the gain and the timing frequency from the zone's
-initial values, and the detector reloads its adaptive set when the first pass
-of a sector with a new epoch starts. Within one epoch the loop states carry
-over from sector to sector. Committing the same zone again is how you ask for
-a reload.
+initial values. The detector reloads its adaptive set when the first pass of
+the first sector opened after the ``set_load`` starts. The buffer marks that
+sector, and a marked sector that never reaches its first pass (a sync
+timeout, no slot, a gate drop or a reclaim before the pass) hands the mark to
+the next sector that does, so no commit is missed however many come between
+two first passes. A first pass cancelled by a reclaim after its start has
+already reloaded the set. The buffer chapter, section Reload mark, lists
+every case. Between two commits the loop states carry over from sector to
+sector. Committing the same zone again is how you ask for a reload.
 
 When requests meet
 ------------------

@@ -257,6 +257,18 @@ and compares the same fields in every clock. With ``+debug_from`` and
 Top-level testbench
 -------------------
 
+The four testbenches of ``dsg_top`` (``tb_top``, ``tb_loopback``,
+``tb_corner`` and ``tb_throughput``) reach it through one harness,
+``dv/tb/dsg_top_harness.sv``. The harness instantiates ``dsg_top`` as
+``u_dut``, the front-end models (``FE_MODELS`` of them, the last one started
+driving the ADC port), the read-stream checker and the write-stream source.
+``WRITE_SOURCE`` 0 leaves out the source, and the write stream then comes
+from the testbench's own ports. The seeds and ready and valid rates of the
+stream models are parameters, so every testbench keeps its own stalls. A
+testbench reaches the models by hierarchical name, for example
+``u_harness.g_fe[0].u_fe``, ``u_harness.u_sink`` and
+``u_harness.g_source.u_source``.
+
 ``dv/tb/tb_top.sv`` runs ``dsg_top`` of the build that its file list selects
 (``tb_top_large.f`` or ``tb_top_small.f``) with the front-end model, an APB
 driver, the read-stream checker ``dsg_axis_sink`` and the write-stream source
@@ -304,8 +316,8 @@ else. ``+scenarios=NAME`` selects the list ``NAME_<build>.txt`` in place of
 Each scenario starts from a reset of both domains. After the register script
 the testbench starts the front-end model and, in every clock, drives the read
 gate and compares the codes, the capture requests and the captured samples
-with the model. The capture interface is probed on ``u_dut.cap_req`` and
-``u_dut.cap_sample``, and lock on ``u_dut.loop_ctl``. Lock time is counted
+with the model. The capture interface is probed on ``cap_req`` and
+``cap_sample`` of ``u_harness.u_dut``, and lock on its ``loop_ctl``. Lock time is counted
 in bits from the clock in which the first preamble sample is at the ADC port
 to the first clock with ``locked`` high.
 
@@ -488,7 +500,7 @@ and buffer chapters, where they are computed from the budgets.
      - about 3 T (450 MHz) and 40 T (125 MHz)
 
 The hard sector is done sooner than the budgets predict, because a detector
-pass and a decoder run of four local iterations take 2,439 and 2,656 clocks
+pass and a decoder run of four local iterations take 2,440 and 2,656 clocks
 in the unit testbenches against budgets of 2,470 and 2,890, and its
 neighbours converge in one local iteration. Its backlog is therefore about
 seven records instead of ten, and it drains at the rate the buffer chapter
@@ -686,7 +698,8 @@ one), except ``top_zone_inner``.
      - The same swap with the detector's prediction and level adaptation on
        in both zones, the levels seeded from each zone's target. The records
        come from the model's running set carried over both reads, so the
-       second read's record shows the set reloaded for zone 31 and epoch 2.
+       second read's record shows the set reloaded on the mark of the
+       second read, the first after the commit of zone 31.
    * - ``top_zone_swap_busy``
      - The zones of ``top_zone_swap_np``, with up to six global iterations
        in zone 3. Three reads of zone 3 come back to back, zone 31 is
@@ -850,6 +863,77 @@ is covered by ``reset`` and ``reset_small``. ``reset_first_write`` and
 status through the first clocks after a reset and counted pending discards,
 and both pass now.
 
+Random start state
+~~~~~~~~~~~~~~~~~~
+
+Seven tests run a second time with every flop and memory word of the design
+under test started from a random value. Each one reads the same vectors and
+makes the same checks as the test it repeats.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 20 20
+
+   * - Test
+     - Repeats
+     - Random module
+     - Seed
+   * - ``top_loop_random``
+     - ``top_loop``
+     - ``dsg_top``
+     - 101
+   * - ``top_loop_small_random``
+     - ``top_loop_small``
+     - ``dsg_top``
+     - 102
+   * - ``loopback_random``
+     - ``loopback``
+     - ``dsg_top``
+     - 103
+   * - ``reset_random``
+     - ``reset``
+     - ``dsg_top``
+     - 104
+   * - ``sbuf_random``
+     - ``sbuf``
+     - ``dsg_sbuf``
+     - 105
+   * - ``det_random``
+     - ``det``
+     - ``dsg_det``
+     - 106
+   * - ``ldpc_random``
+     - ``ldpc``
+     - ``dsg_ldpc``
+     - 107
+
+A row of ``dv/tests.list`` asks for a random start with ``random=MODULE`` and
+fixes its own seed with ``seed=N``, which the runner's ``--seed`` does not
+change. The simulator then runs every instance of the named module, with all
+that lies below it, in two states from a random value drawn from that seed,
+and leaves the testbench in four states. Verilator is built with
+``--x-initial unique`` and ``--x-assign unique`` for every test, and a
+random-start row runs it with ``+verilator+rand+reset+2`` and
+``+verilator+seed+N``. Verilator randomizes the testbench's variables that
+have no initial value as well.
+
+Control state is reset, so the design needs no allowance for the start,
+but one effect of the simulation must be known. An asynchronous reset is
+modelled by its falling edge, and a reset net that a flop drives (the
+outputs of the reset bridge) can start low and then never falls. The flops
+behind it clear at the first clock edge of the reset, whereas silicon clears
+them as soon as the reset is low, so a check that samples that first edge
+sees the random state. The testbenches therefore enter reset by a falling
+edge 1 ps after time zero, which reaches the reset bridge's own flops at
+once, and the ``wd_valid`` check of ``tb_corner`` and the ``TVALID`` check
+of the read-stream sink skip the first clock of the run. Four concurrent
+assertions of the RTL (the tap check of ``dsg_eq``, the two range checks of
+the decoder's datapath and the address check of the single-port RAM
+wrapper) passed in four states only because their antecedent was unknown in
+that clock. They are now disabled while their reset is low, and the RAM
+wrapper and the two decoder stages have a reset input that only these checks
+read.
+
 Design review rows
 ~~~~~~~~~~~~~~~~~~
 
@@ -858,11 +942,179 @@ by the sweep of ``acq_sweep.py`` outside it. The closed-loop tests also
 confirm, clock for clock, the parts of rows 2 and 10 that the front end sees:
 the level-domain sync search frames the data field in every sector, and the
 zone set is loaded from the register script before the first gate. Rows 8
-and 19 (the detector's reload on a new epoch) are also run at the top level
+and 19 (the detector's reload after a commit) are also run at the top level
 by ``top_zone_swap_busy`` and ``top_zone_swap_busy_small``, with sectors of
 the old zone still iterating and a first read of the new zone that is never
 captured. The other rows are covered by the unit tests that the design review
 table names.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are ``cover property`` statements in
+modules of their own (``dv/tb/dsg_cover_*.sv``), which ``bind`` places in the
+units that they watch. They read only unit ports and the nets between the
+units in ``dsg_top``, never a unit's internal state, and no point lives in
+the RTL. Every testbench file list carries the modules of the units that it
+elaborates, so each point is counted wherever its unit runs, in the
+simulator and in Verilator alike. ``make coverage`` sums each point over its
+instances, both builds and every test (see `Coverage`_).
+
+A record ends when the buffer hands it to the output (``rec_valid`` with
+``rec_take``). The points of the detector and the decoder watch their request
+and response ports, and the detector's tag is rebuilt from the descriptors of
+the first passes, as the detector chapter defines it. The sync points compare
+the ``eq_level`` history of ``dsg_acq`` with the expected SM1 levels of the
+acquisition chapter on their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Point
+     - Reached when
+     - Test
+   * - ``record_end_ok``
+     - a record leaves the buffer with ``END_OK``
+     - ``top_loop``
+   * - ``record_end_no_tone``
+     - a record leaves with ``END_NO_TONE``
+     - TBD
+   * - ``record_end_sync_timeout``
+     - a record leaves with ``END_SYNC_TIMEOUT``
+     - ``top_sync``
+   * - ``record_end_gate_drop``
+     - a record leaves with ``END_GATE_DROP``
+     - ``throughput``
+   * - ``record_end_no_zone``
+     - a record leaves with ``END_NO_ZONE``
+     - ``reset``
+   * - ``record_end_no_slot``
+     - a record leaves with ``END_NO_SLOT``
+     - ``throughput``
+   * - ``record_end_reclaimed``
+     - a record leaves with ``END_RECLAIMED``
+     - ``sbuf``
+   * - ``record_end_both_gates``
+     - a record leaves with ``END_ABORTED`` (both gates high)
+     - TBD
+   * - ``record_filled``
+     - the read stream's status word carries ``aborted`` after a channel
+       reset
+     - ``reset``
+   * - ``reclaim_partial``
+     - a reclaimed record leaves with ``partial`` set
+     - ``throughput``
+   * - ``global_iters_1``, ``global_iters_2``, ``global_iters_3``,
+       ``global_iters_4``, ``global_iters_5``, ``global_iters_6``
+     - a record with data leaves after 1, 2, 3, 4, 5 or 6 global
+       iterations, large build only
+     - ``throughput``
+   * - ``early_stop_1``, ``early_stop_2``, ``early_stop_3``
+     - a decoder run converges and stops after 1, 2 or 3 local iterations,
+       below its limit
+     - ``ldpc``
+   * - ``early_stop_4_or_more``
+     - the same after 4 or more local iterations, below the limit
+     - ``ldpc``
+   * - ``grant_first_pass``, ``grant_later_pass``
+     - the buffer starts a detector pass with ``desc.global_iter`` 0, or
+       above 0
+     - ``sbuf``
+   * - ``grant_first_run``, ``grant_later_run``
+     - the buffer starts a decoder run with ``desc.global_iter`` 0, or
+       above 0
+     - ``sbuf``
+   * - ``later_pass_held``
+     - a later pass starts after it waited on an idle detector while a first
+       pass was granted ahead of it (small build only)
+     - ``sbuf_small``
+   * - ``read_stream_backpressure``, ``write_stream_backpressure``
+     - ``TVALID`` is high and ``TREADY`` low on the read stream, or on the
+       write stream once it has opened after a reset
+     - ``throughput``, ``loopback``
+   * - ``read_fifo_full``, ``write_fifo_full``
+     - the stream FIFO (16 words for the read stream, 32 for the write
+       stream) refuses a word once its crossing has opened
+     - ``throughput``, ``loopback``
+   * - ``read_fifo_empty``, ``write_fifo_empty``
+     - the FIFO has held a word and its read side sees none
+     - ``top_loop``
+   * - ``sync_sm1_found``
+     - the first beat of a sector is framed by SM1
+     - ``top_loop``
+   * - ``sync_sm2_found``
+     - the first beat carries ``sm2_framed``
+     - ``top_sync``
+   * - ``sync_timeout``
+     - the sequencer closes a sector with ``END_SYNC_TIMEOUT``
+     - ``top_sync``
+   * - ``sync_sm1_at_tolerance``
+     - SM1 frames the sector and its first hit had exactly ``sync_tol``
+       wrong levels, with ``sync_tol`` above 0
+     - ``acq_sync``
+   * - ``asperity_preamble``
+     - ``ta_active`` is high under the gate before lock
+     - ``top_asperity``
+   * - ``asperity_sm1``
+     - ``ta_active`` was high between lock and the data field, and SM2
+       frames the sector
+     - ``top_asperity``
+   * - ``asperity_data``
+     - ``ta_active`` is high in the data field
+     - ``top_asperity``
+   * - ``tone_hold``, ``tone_release``
+     - the tone guard's ``tone`` rises, or falls inside the data field
+     - ``top_corner``
+   * - ``runaway_restore``
+     - the gate falls while ``runaway`` is set
+     - ``top_corner``
+   * - ``zone_swap_reads``, ``zone_swap_writes``
+     - a read gate, or a write gate, is taken in another zone than the one
+       before it, with no reset between
+     - ``top_zone_swap``, ``zone_swap``
+   * - ``read_gate_busy``, ``write_gate_busy``
+     - a read gate, or a write gate, rises while ``zone_busy`` is high
+     - ``acq_sync``, ``wr``
+   * - ``pslverr_unaligned``, ``pslverr_unlisted``, ``pslverr_sm_len``
+     - an APB transfer ends with ``PSLVERR`` at an address that is not a
+       multiple of 4, at an unlisted address, or on a bad ``SM_LEN`` write
+     - ``regs``
+   * - ``det_reload_zone``, ``det_reload_same_zone``
+     - a first pass starts with another zone than the tag, or with the
+       tag's zone and another epoch
+     - ``det``
+   * - ``det_reload_unreached``
+     - a first pass reloads for a zone set whose first sector never reached
+       the detector
+     - ``top_zone_swap_busy``
+   * - ``det_reload_cancelled``
+     - a first pass starts with the tag left by a reloading first pass that
+       was cancelled
+     - TBD
+   * - ``chan_reset_gate``, ``chan_reset_stream``
+     - the channel reset alone is asserted with a gate high in the clock
+       before, or with a packet open on either stream
+     - ``reset``
+   * - ``host_reset_gate``, ``host_reset_stream``
+     - the same for the host reset alone
+     - ``reset``
+   * - ``chan_first_apb``, ``chan_first_write_beat``
+     - ``PSEL``, or ``s_axis_tvalid``, in the first host clock after the
+       channel reset alone
+     - ``reset``
+   * - ``chan_first_read_gate``, ``chan_first_write_gate``
+     - a read gate, or a write gate, in the first channel clock after the
+       channel reset alone
+     - ``reset``, ``reset_first_write``
+   * - ``host_first_apb``, ``host_first_write_beat``
+     - ``PSEL``, or ``s_axis_tvalid``, in the first host clock after the
+       host reset alone
+     - ``reset``
+   * - ``host_first_read_gate``, ``host_first_write_gate``
+     - a read gate, or a write gate, in the first channel clock after the
+       host reset alone
+     - ``reset``, ``reset_first_write``
 
 Known issues
 ~~~~~~~~~~~~
@@ -922,18 +1174,31 @@ their models, the RAM macro models in ``rtl/asap7`` and the formal harnesses
 are not. Code that no build elaborates carries no point and counts neither
 way. The target is 90 % for each of the two totals.
 
-The test plan in this chapter names no cover points, and the RTL holds no
-SVA cover property, so ``make coverage`` reports that it has none to count.
-The ``cover`` statements in ``dv/formal`` belong to the proofs
+Each testbench is also built with ``--coverage-user``, so the cover points
+of the test plan (`Cover points`_) are counted from the same files. Verilator
+5.052 ignores covergroups, so the points are ``cover property`` statements,
+and ``make coverage`` reads their counts from the merged data by the label of
+each statement. It reads the point names from the table of that section,
+prints the count of each point and writes them to
+``build/coverage/cover_points.txt``. The RTL holds no SVA cover property of
+its own, and the ``cover`` statements in ``dv/formal`` belong to the proofs
 (``doc/formal.rst``).
 
-``make coverage`` fails when either total is under 90 %, when a Verilator
-test has no ``coverage.dat`` or one older than the RTL, when
-``verilator_coverage`` is missing or fails, when a line of a coverage file
-cannot be read, and when an exclusion has no reason or holds no point. A
-test listed in ``dv/known_issues.list`` that writes no file is reported as
-KNOWN and left out. A missed target is reported as KNOWN, with its figures,
-only while ``coverage`` is listed there.
+``make coverage`` fails when either total is under 90 %, when a point of the
+test plan is never reached and not excluded, when no run carries a point that
+the plan names, when a run carries a point that the plan does not name, when
+a Verilator test has no ``coverage.dat`` or one older than the RTL or the
+cover modules, when ``verilator_coverage`` is missing or fails, when a line
+of a coverage file cannot be read, and when an exclusion has no reason or
+holds no point. A test listed in ``dv/known_issues.list`` that writes no
+file is reported as KNOWN and left out. A missed line or branch target is
+reported as KNOWN, with its figures, only while ``coverage`` is listed there.
+
+To look at the runs of a few tests only, you run
+``python3 dv/coverage/report.py --only NAME ...`` after running them with
+``--coverage``. It checks and merges only those tests' files, prints the same
+figures and the points those runs did not reach, and ends with ``PARTIAL``
+instead of a verdict, so it never stands in for ``make coverage``.
 
 Verilator 5.052 never counts an ``if`` arm or a ``case`` item whose body is
 a ``return`` statement, although the function runs, as a small module
@@ -949,7 +1214,9 @@ A point is excluded when the line it starts on lies in a range, and so is
 every line of the range. Only code that can never run in a build, or that
 exists only for the simulation checks, may be excluded. A range must be
 moved whenever its file is edited, because a range that holds no point fails
-the check.
+the check. A cover point of the test plan is excluded by a row
+``cover NAME REASON``, which must name a point of the plan. An excluded point
+that no test reaches is reported with its reason and does not fail the check.
 
 .. list-table::
    :header-rows: 1

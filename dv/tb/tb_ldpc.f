@@ -11,4 +11,5 @@
 ../../rtl/dsg_ldpc_wb.sv
 ../../rtl/dsg_ldpc_issue.sv
 ../../rtl/dsg_ldpc.sv
+dsg_cover_ldpc.sv
 tb_ldpc.sv

@@ -65,7 +65,8 @@ the tests that run the feature (see `dv/tests.list`).
 - Sixteen windowed soft-output detector engines with staggered starts,
   data-dependent second-order noise prediction per 5-bit branch pattern and
   eight adaptive reference levels, from a running set that adapts after each
-  sector's first pass, is tagged with its zone and epoch and keeps a copy per
+  sector's first pass, reloads on the first sector after each commit (a mark
+  in the descriptor that a dropped sector hands on) and keeps a copy per
   slot for later passes (`det`, `det_small`, bit for bit against the model;
   `top_loop_21db`, `top_loop_21db_small` decode at 21 dB through `dsg_top`).
 - Layered offset min-sum LDPC decoder over the generated quasi-cyclic code with
@@ -95,6 +96,12 @@ the tests that run the feature (see `dv/tests.list`).
 - Each reset alone in mid-traffic on both streams, with an access in the first
   cycle after each (`reset`, `reset_small`, `write_dry`, `reset_first_write`,
   `write_dry_overlap`).
+- Start from a random state: every flop and memory word of `dsg_top`,
+  `dsg_sbuf`, `dsg_det` or `dsg_ldpc` starts from a random value on a fixed
+  seed under both simulators, with the vectors and checks of the original test
+  (`top_loop_random`, `top_loop_small_random`, `loopback_random`,
+  `reset_random`, `sbuf_random`, `det_random`, `ldpc_random`; section Random
+  start state of the verification chapter).
 - Proofs with SymbiYosys (`make formal`, chapter `doc/formal.rst`) and a
   mutant table of deliberate test bugs (`make mutants`, `dv/mutants/`). A
   mutant that changes no output of its unit is proved equal to the original
@@ -107,8 +114,8 @@ from the `dsg_top` step of `make synth`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Detector pass, large build | at most 2,470 clocks | 2,439 clocks | `make test` (`det`) |
-| Detector pass, small build | not stated separately | 4,735 clocks | `make test` (`det_small`) |
+| Detector pass, large build | at most 2,470 clocks | 2,440 clocks | `make test` (`det`) |
+| Detector pass, small build | not stated separately | 4,736 clocks | `make test` (`det_small`) |
 | Decoder iteration | at most 650 clocks | 590 clocks (one bank stall) | `make test` (`ldpc`) |
 | Decoder run of 4 iterations | at most 2,890 clocks | 2,656 clocks | `make test` (`ldpc`) |
 | Back-to-back sectors at the top zone, large build, host 450 and 125 MHz | never stall | gate period 4,679 clocks, records every 4,679 (4,676 to 4,681 at 125 MHz), worst latency 4,377 and 7,048 clocks, none dropped | `make throughput` |
