@@ -504,8 +504,8 @@ The top-level throughput tests show the same outcome. Their scenario writer
 replays each case in this model with the first beats of the captured sectors,
 the pass budget, and a run budget of 290 + 650 L clocks for the L local
 iterations that the back-end model gives each run. A neighbour that converges
-in one pass then takes a run of 940 clocks, not the 2,890 of the tables
-above. The test expects the model's outcome for every sector. With ten
+in one local iteration then takes a run of 940 clocks, not the 2,890 of the
+tables above. The test expects the model's outcome for every sector. With ten
 sectors and a 180 MHz host clock in the small build, a hard sector of four
 global iterations keeps every neighbour, five loses sector 8, and six loses
 sectors 8 and 9, in the model and in the RTL (``make test``, tests
@@ -847,6 +847,29 @@ host rate less one sector a T:
 
 These figures are computed from the budgets. The schedule is replayed at the
 top level by the throughput test, which is where it is measured.
+
+Hardware
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``dsg_sbuf``
+     - the buffer's ports, memory requests checked against their owners,
+       and the ownership and order invariants
+   * - ``dsg_sbuf_sched``
+     - capture control, slot and entry owners, descriptors, global
+       iteration, reclaim and the records finished in each clock
+   * - ``dsg_sbuf_order``
+     - grant order and hold of later passes, lowest free slot and the
+       reclaim victim chosen a clock ahead
+   * - ``dsg_sbuf_recq``
+     - record queue: sequence numbers, finished records, take and release
+   * - ``dsg_sbuf_mem``
+     - sample, LLR and result memories, one macro per slot or entry, and the
+       sample writer
 
 Verification
 ------------
