@@ -497,6 +497,11 @@ apply clock now only multiplies it by ``det_llr_scale``. The earlier run at
 whole-step values gave 1,635,179 cells and 303,338 registers in the large
 build and 851,192 cells and 158,081 registers in the small build.
 
+The cell, register and slack rows come from the run before the statistics
+products and the weighting multiply were split into partial products, which
+added a clock to the pass. ``dsg_det`` was not synthesized again after that
+change.
+
 Each wide sum of an engine (``S1``, ``S2`` and ``SV``, 35 bits each) is held
 as a 15-bit high part, a 20-bit low part and a pending carry of -1 to +1 into
 the high part, so that no adder spans a whole sum. The shifted sums are

@@ -162,52 +162,52 @@ Large build:
      - +804
      - +56
    * - ``dsg_dfe``
-     - 2,995
-     - 419
-     - 462
+     - 3,136
+     - 491
+     - 496
      - 0
-     - +3
-     - -105
+     - +6
+     - -133
      - -
    * - ``dsg_eq``
-     - 31,990
-     - 5,032
-     - 5,176
+     - 32,358
+     - 5,101
+     - 5,250
      - 0
-     - +1
-     - -134
+     - +7
+     - -100
      - -
    * - ``dsg_tim``
-     - 6,815
-     - 824
-     - 977
+     - 6,604
+     - 823
+     - 963
      - 0
-     - +11
-     - -160
+     - +36
+     - +101
      - -
    * - ``dsg_agc``
-     - 1,216
-     - 206
-     - 185
+     - 1,235
+     - 209
+     - 186
      - 0
-     - +3
-     - -119
+     - +299
+     - +255
      - -
    * - ``dsg_acq``
-     - 13,979
-     - 1,926
-     - 2,084
+     - 13,985
+     - 2,036
+     - 2,109
      - 0
-     - +30
-     - -151
+     - +95
+     - -6
      - -
    * - ``dsg_sbuf``
-     - 19,851
-     - 2,056
-     - 226,431
+     - 20,769
+     - 2,299
+     - 226,581
      - 92
-     - +17
-     - -394
+     - +1
+     - -208
      - -
    * - ``dsg_det``
      - 1,826,936
@@ -280,52 +280,52 @@ Small build:
      - +767
      - -26
    * - ``dsg_dfe``
-     - 1,828
-     - 296
-     - 285
+     - 1,894
+     - 332
+     - 302
      - 0
-     - +17
-     - -92
+     - +4
+     - -118
      - -
    * - ``dsg_eq``
-     - 10,963
-     - 2,089
-     - 1,823
+     - 11,486
+     - 2,140
+     - 1,892
      - 0
-     - +0
-     - -102
+     - +1
+     - -136
      - -
    * - ``dsg_tim``
-     - 5,358
-     - 687
-     - 756
+     - 5,347
+     - 744
+     - 776
      - 0
-     - +35
-     - -148
+     - +80
+     - +46
      - -
    * - ``dsg_agc``
-     - 1,012
-     - 169
+     - 1,013
+     - 172
      - 151
      - 0
-     - +2
-     - -103
+     - +272
+     - +201
      - -
    * - ``dsg_acq``
-     - 9,673
-     - 1,368
-     - 1,442
+     - 9,639
+     - 1,478
+     - 1,468
      - 0
-     - +38
-     - -130
+     - +99
+     - +65
      - -
    * - ``dsg_sbuf``
-     - 13,573
-     - 1,913
-     - 160,689
+     - 14,392
+     - 2,127
+     - 160,821
      - 63
-     - +3
-     - -317
+     - +61
+     - -133
      - -
    * - ``dsg_det``
      - 941,337
@@ -360,7 +360,12 @@ Small build:
      - -24
      - +356
 
-The ``dsg_det`` rows come from a later run of ``dsg_det`` alone
+The rows of ``dsg_dfe``, ``dsg_eq``, ``dsg_tim``, ``dsg_agc``, ``dsg_acq`` and
+``dsg_sbuf`` were run again unit by unit (``bash tools/synth.sh <build>
+<unit>``) after the retiming described under Critical paths, which changed
+``dsg_tim``, ``dsg_acq`` and ``dsg_eq``. The rows of ``dsg_reset_bridge``,
+``dsg_regs``, ``dsg_ldpc``, ``dsg_fmt`` and ``dsg_wr`` are older. The
+``dsg_det`` rows come from a later run of ``dsg_det`` alone
 (``bash tools/synth.sh <build> dsg_det``, the unit step of ``make synth``)
 with the detector's pass set in eighths of a step. The ``dsg_top`` rows of
 this table were not run again and still hold the fixed detector.
@@ -507,9 +512,62 @@ not by an exception.
        register by synthesis, so the copy is loaded with the engine's own
        enable. The run after the change gives +42 ps by the estimate and
        -64 ps ideal, the multiply alone from the engine's copy.
+   * - ``dsg_tim``: zone set to ``fir_fold`` and ``target_fold``
+     - ten-tap sum of the initial taps (three-term sum of the target), then
+       the quadrant fold and both logarithms in one clock
+     - -192 ps ideal (``dsg_tim`` alone, large build), -175 ps small
+     - Changed. The tap and target vectors are registered from the set, so
+       the fold starts at a register. phi_ref now follows the set four
+       clocks after ``set_load``, and a start must come at least three
+       clocks after ``set_load``, which an assertion checks. The sequencer
+       gives at least four.
+   * - ``dsg_tim``: ``loop_ctl`` to ``phase_acc``
+     - gate and start flag select the frequency term ahead of the three-term
+       sum, the clamp and the accumulator add
+     - -89 ps ideal (``dsg_tim`` alone, large build), -79 ps small
+     - Changed. The sum and clamp are formed with and without the frequency
+       term, and ``loop_ctl`` and ``set_load`` only pick the result.
+   * - ``dsg_acq``: zone set to ``mark_ext2``
+     - sync-mark length, gap position modulo 127, the gap PRBS lookup and
+       the shift by the mark length in one clock
+     - -80 ps ideal (``dsg_acq`` alone, large build), -122 ps small
+     - Changed. The mark length and both gap positions are registered a
+       clock ahead, so the marks reach their levels three clocks after the
+       set, still long before the first sync search.
+   * - ``dsg_acq``: ``gap_base`` to ``ref_level``
+     - gap index, PRBS or SM2 bit select and the sum of three target taps
+       for each known gap level
+     - -14 ps ideal in an intermediate run (``dsg_acq`` alone, large
+       build), +79 ps before it
+     - Changed. The eight levels of a 3-bit pattern are registered from the
+       set, and each gap level is selected from them.
+   * - ``dsg_eq``: zone set to ``mag_p``, ``mag_q`` and to ``leak``
+     - absolute values and three compare-and-swap steps in turn, and the
+       leakage shift from ``eq_leak``
+     - -100 ps and -38 ps ideal (``dsg_eq`` alone, large build)
+     - Changed. The three pairs are compared at once and the order is
+       selected. The leakage shift and its enable are registered, which no
+       update sees, because every update in flight is dropped on
+       ``set_load``.
+   * - ``dsg_det_stats``: ``err_q`` to ``cross1_q``, ``cross2_q``
+     - 9-bit by 11-bit product of the prediction error and a past noise
+       sample, and the square of the error
+     - -67 ps ideal (``dsg_det`` alone, small build)
+     - Changed. Each product is formed as two registered partial products
+       of the low and high halves of its second operand, which the next
+       clock adds. The pass takes one clock more (2,440 clocks in the large
+       build).
+   * - ``dsg_det_bmu``: ``ivar_q`` to ``term_q``
+     - 16-bit by 12-bit weighting multiply
+     - -64 ps ideal (``dsg_det`` alone, large build)
+     - Changed. The weighting clock registers the products of the square
+       with the low and high halves of the inverse variance, and the last
+       clock adds both with the variance and prior terms at the scale of
+       the product before the one shift. The branch metric latency did not
+       change.
 
-The paths that fail in the unit runs of ``dsg_agc`` and ``dsg_wr`` (from the
-zone set ``set``) and of ``dsg_eq`` (from ``dfe_sample``) start at a port
+The paths that fail in the unit runs of ``dsg_wr`` (from the zone set
+``set``) and of ``dsg_eq`` (from ``dfe_sample``) start at a port
 with the full input budget. At the top level they start at a register and do not appear among
 the worst paths.
 
@@ -565,6 +623,125 @@ accumulator path at a register and has over 200 ps to spare. Because
 synthesis spends any time it does not need on area, the unit estimates stay
 small and say little about the margin of a single path. The top-level run
 decides.
+
+After the retiming of the zone vectors, marks, gap levels, leakage and
+target sort, and of the detector products, the changed units were synthesized
+alone again with ``bash tools/synth.sh <build> <unit>``, one run at a time.
+The rows marked "before" are runs of the same script on the RTL just ahead of
+these changes, and they match the table above. ``dsg_agc`` and ``dsg_sbuf``
+were run before and not changed. Slacks are in picoseconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit, build
+     - Cells
+     - Estimate
+     - ``clk``, ideal
+     - Worst path with ideal clocks
+   * - ``dsg_tim``, large, before
+     - 6,688
+     - +7
+     - -192
+     - ``set`` to ``fir_fold``
+   * - ``dsg_tim``, large, after
+     - 6,604
+     - +36
+     - +101
+     - ``int_shift`` to ``freq``
+   * - ``dsg_tim``, small, before
+     - 5,272
+     - +4
+     - -175
+     - ``set`` to ``target_fold``
+   * - ``dsg_tim``, small, after
+     - 5,347
+     - +80
+     - +46
+     - ``fir_fold`` to ``phi_fir``
+   * - ``dsg_acq``, large, before
+     - 13,816
+     - +4
+     - -80
+     - ``set`` to ``mark_ext2``
+   * - ``dsg_acq``, large, after
+     - 13,985
+     - +95
+     - -6
+     - ``set`` to ``ref_level`` (gap levels)
+   * - ``dsg_acq``, small, before
+     - 9,624
+     - +16
+     - -122
+     - ``set`` to ``mark_ext2``
+   * - ``dsg_acq``, small, after
+     - 9,639
+     - +99
+     - +65
+     - ``set`` to ``ref_level`` (gap levels)
+   * - ``dsg_eq``, large, before
+     - 32,002
+     - +9
+     - -149
+     - ``dfe_sample`` to ``product``
+   * - ``dsg_eq``, large, after
+     - 32,358
+     - +7
+     - -100
+     - ``dfe_sample`` to ``product``
+   * - ``dsg_eq``, small, before
+     - 10,971
+     - +0
+     - -126
+     - ``dfe_sample`` to ``product``
+   * - ``dsg_eq``, small, after
+     - 11,486
+     - +1
+     - -136
+     - ``dfe_sample`` to ``product``
+   * - ``dsg_agc``, large, not changed
+     - 1,235
+     - +299
+     - +255
+     - ``gain_shift`` to ``gain_acc``
+   * - ``dsg_agc``, small, not changed
+     - 1,013
+     - +272
+     - +201
+     - ``gain_shift`` to ``gain_acc``
+   * - ``dsg_sbuf``, large, not changed
+     - 20,769
+     - +1
+     - -208
+     - ``cap_req`` to the record queue ``store``
+   * - ``dsg_sbuf``, small, not changed
+     - 14,392
+     - +61
+     - -133
+     - ``cap_req`` to the scheduler's ``slot_state``
+
+In ``dsg_tim`` every path from a port now has room, and the worst paths start
+at registers. The worst path of ``dsg_eq`` in both builds runs from the
+``dfe_sample`` port with its full input budget through the newest lanes'
+tap products. Those samples have no register of their own in ``dsg_eq``,
+and adding one would move the equalizer's loop latency, so it is left to
+the top level, where ``dfe_sample`` is a register of ``dsg_dfe``. The small
+build's figure moved by 10 ps on an unchanged path. The worst paths of
+``dsg_sbuf`` start at the ``cap_req`` port and run through the finish logic
+of the scheduler into the record queue and the slot states. They were not
+changed.
+
+``dsg_det_stats`` and ``dsg_det_bmu`` were also synthesized alone under the
+unit constraints, before and after the split of their products. Their worst
+paths start at the ports that the engine drives from registers (the merge
+input of the statistics sums and the inverse variances), so the unit slack
+says little. Between registers the statistics product stage went from
++171 ps (``err_q`` to ``cross1_q``) to +848 ps (``err_q`` to the partial
+products), and the stage that adds the parts is not among the 80 worst
+groups of endpoints. In the branch metric unit the stage from ``square_q``
+changed from +575 ps to +555 ps with ideal clocks, and the last stage kept
+over 1 ns. Synthesis spends any time it does not need on area, so this unit
+run does not show the shorter multiply.
 
 The zone-table read of ``dsg_regs`` was not changed. In these runs its worst
 path, from ``paddr`` through the address decode and the table arbitration to
