@@ -215,8 +215,12 @@ Hardware
    * - Module
      - Contents
    * - ``dsg_ldpc``
-     - run control, load, issue and stall logic, write-side sequencing,
-       memories
+     - run control, load, read-side and write-side sequencing, memories
+   * - ``dsg_ldpc_issue``
+     - issue in schedule order, column scoreboard and stall
+   * - ``dsg_ldpc_pkg``
+     - widths, run states, control words and the schedule lookup shared by
+       the two above
    * - ``dsg_ldpc_qcalc``
      - read side: rotation, old message, Q value, magnitude clip
    * - ``dsg_ldpc_cnu``
@@ -410,7 +414,8 @@ significant digit first, readable by ``$readmemh``:
 The cases cover a clean codeword, a noisy codeword that needs several
 iterations, a codeword whose last wrong bit flips in the last allowed
 iteration (converged, with ``LOCAL_ITERS`` equal to the limit), a word that
-does not converge, and the two kinds of cancel.
+does not converge, the two kinds of cancel, and two codewords that stop
+early after exactly two and three iterations under a limit of eight.
 
 You run the test with ``python3 dv/run_tests.py --only ldpc``, which writes
 the vectors and runs the testbench in the simulator and in Verilator. Besides

@@ -281,6 +281,9 @@ module tb_ldpc;
   end
 
   task automatic reset_dut();
+    // Enter reset by a falling edge, so that a random start is cleared before the first clock
+    rst_n = 1'b1;
+    #1ps;
     rst_n     = 1'b0;
     req.start = 1'b0;
     repeat (4) @(negedge clk);
@@ -437,7 +440,7 @@ module tb_ldpc;
     $display("tb_ldpc: case %s limit %0d offset %0d: %0d iterations, converged %0d", name,
              iter_local, offset, done_iters, done_converged);
     $display("tb_ldpc: case %s run %0d clocks (budget %0d), %0d stall clocks, %0d errors", name,
-             run_clocks, RUN_BASE + ITER_BUDGET * 32'(done_iters), u_dut.stall_clocks,
+             run_clocks, RUN_BASE + ITER_BUDGET * 32'(done_iters), u_dut.u_issue.stall_clocks,
              errors - errors_at_start);
     if (iter_ends > 0) begin
       $display("tb_ldpc: case %s first iteration %0d clocks (budget %0d), load %0d, write-back %0d",
