@@ -126,6 +126,8 @@
 #define DSG_Z1_PREAMBLE_LEN_WIDTH  10
 #define DSG_Z1_GAP_LEN_SHIFT       16
 #define DSG_Z1_GAP_LEN_WIDTH       11
+#define DSG_Z1_TONE_HYST_SHIFT     27
+#define DSG_Z1_TONE_HYST_WIDTH     5
 
 /* Zone word 2 */
 #define DSG_Z2_SYNC_TOL_SHIFT      0
@@ -146,6 +148,8 @@
 #define DSG_TAP_WIDTH              10
 
 /* Zone word 7 */
+#define DSG_Z7_TONE_MISS_SHIFT     10
+#define DSG_Z7_TONE_MISS_WIDTH     6
 #define DSG_Z7_EQ_MU_ACQ_SHIFT     16
 #define DSG_Z7_EQ_MU_TRK_SHIFT     20
 #define DSG_Z7_EQ_LEAK_SHIFT       24

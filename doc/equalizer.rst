@@ -375,23 +375,93 @@ gain and timing loops keep the values they reached.
 
 The tone guard freezes decision-directed adaptation while the decided levels
 repeat, because a single-frequency pattern drives LMS toward a bandpass
-response (*LMS Filter Adaptation in PRML Channels*, section 2.1). A clock
-matches when ``eq_valid`` is high and every lane's ``eq_level`` equals the
-level 8 samples earlier. Periods 1, 2, 4 and 8 all divide 8, so one compare
-covers them. The level history shifts only in valid clocks.
+response (*LMS Filter Adaptation in PRML Channels*, section 2.1). At the
+operating SNR of 21 dB the slicer decides a few percent of the samples of a
+tone wrongly, so the guard does not ask for every decision to repeat. It
+counts, over a window of ``tone_window`` valid clocks of the data field, the
+lane decisions that differ from the decision 8 samples earlier (a miss), and
+judges each full window against two thresholds in units of 1/64 of the
+window's ``tone_window`` x L decisions:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Use
+   * - ``tone_window``
+     - Window length in valid clocks of the data field (1 to 255). 0 turns
+       the guard off.
+   * - ``tone_miss``
+     - The guard holds after a window whose misses are at most
+       ``tone_miss``/64 of its decisions. 0 holds only after a window in
+       which every decision repeats.
+   * - ``tone_hyst``
+     - The guard releases after a window whose misses exceed
+       (``tone_miss`` + ``tone_hyst``)/64 of its decisions. A window between
+       the two thresholds keeps the guard as it is. 0 gives no hysteresis, so
+       the guard releases after the first window that would not hold it.
+
+Periods 1, 2, 4 and 8 all divide 8, so one compare covers them, while a
+tone whose period does not divide 8 (1/3 of the bit rate, say) is not held.
+Random data on a three-level target repeats a decision 8 samples later with
+probability 3/8, so it misses about 40/64 of its decisions, while a tone
+misses only where the slicer decides wrongly. You should therefore set
+``tone_miss`` well below 40 and ``tone_miss`` + ``tone_hyst`` above the miss
+rate of the tones you expect. ``tone_window`` 32, ``tone_miss`` 20 and
+``tone_hyst`` 12 are the recommended values, and the testbenches use them
+wherever a zone does not set the thresholds.
+
+The guard is a pipeline of five stages. The level history shifts and the
+window counts only in valid clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Step
+   * - t
+     - ``miss_l = eq_valid and (eq_level_l != level 8 samples earlier)``,
+       registered with ``data_field`` and ``eq_valid``
+   * - t+1
+     - misses of each group of four lanes, registered
+   * - t+2
+     - ``n`` = misses of the clock, registered
+   * - t+3
+     - window position and count, below
+   * - t+4
+     - decision, below
 
 ::
 
-   match, data_field and eq_valid of clock t are registered, and from them
-   tone_count (8 bits) is written at the end of clock t+1:
-     if not data_field:  0
-     else if eq_valid:   match ? min(tone_count + 1, 255) : 0
-     else:               unchanged
-   tone = loop_ctl.data_field and tone_window != 0
-          and tone_count >= tone_window     (in the current clock)
+   t+3: if not data_field or tone_window == 0:  pos = 0, count = 0
+        else if valid:
+          next  = (pos == 0 ? 0 : count) + n
+          count = next
+          if pos == win_last:  pos = 0, window_misses = next, done = 1
+          else:                pos = pos + 1
+   t+4: if not data_field or tone_window == 0:  held = 0
+        else if done:
+          if 64 window_misses <= hold_lim L:     held = 1
+          else if 64 window_misses > rel_lim L:  held = 0
+   tone = loop_ctl.data_field and tone_window != 0 and held
+                                                (in the current clock)
+
+``done`` is high for one clock after the last clock of a window, and
+``data_field`` and ``valid`` are the values of clock t delayed alongside.
+The limits are registered from the active set: ``win_last = tone_window - 1``
+(8 bits) and ``hold_lim = tone_miss * tone_window`` one clock late, and
+``rel_lim = (tone_miss + tone_hyst) * tone_window`` two clocks late, because
+the sum and the product take a clock each. So ``tone`` rises or falls in
+clock t+5 for a window whose last decision leaves the eq in clock t. Counting
+the first data clock as 0, a tone that starts with the data field is held
+from clock ``tone_window`` + 4, or from clock 2 ``tone_window`` + 4 if its
+first window falls short. A tone that starts later is held no more than
+2 ``tone_window`` + 4 clocks after its start, and release takes as long after
+random data return.
 
 The guard never acts on the preamble or the gap, because it needs the data
-field, and ``tone_window`` of 0 turns it off.
+field. On random data at 21 dB it must never hold.
 
 Tap carry-over
 ~~~~~~~~~~~~~~
@@ -554,7 +624,7 @@ and fields are separated by single spaces.
 ::
 
    g0 g1 g2 eq_mu_acq eq_mu_trk eq_leak eq_gear eq_err_thresh eq_err_limit
-   tone_window eq_freeze tap_init[0] ... tap_init[9]
+   tone_window tone_miss tone_hyst eq_freeze tap_init[0] ... tap_init[9]
 
 ``stim_large.txt`` and ``stim_small.txt`` hold one line per clock from the
 first clock after reset, with L lanes:
@@ -570,14 +640,15 @@ first clock after reset, with L lanes:
 ::
 
    eq_valid erasure[0..L-1] eq_sample[0..L-1] eq_level[0..L-1]
-   eq_err[0..L-1] acc[0..T-1]
+   eq_err[0..L-1] acc[0..T-1] tone runaway
 
-The testbench drives each stimulus line in its clock, compares ``eq_valid``
-and every ``acc[i]`` in every clock, and compares the sample fields only where
+The testbench drives each stimulus line in its clock, compares ``eq_valid``,
+every ``acc[i]`` and the two guard flags in every clock, and compares the sample fields only where
 ``eq_valid`` is 1. ``eq_err`` is compared in the same clock, after the
 stimulus of that clock is applied. The vectors should cover both LMS modes,
 saturation at both rails, the constrained taps, leakage, the gearshift, every
-freeze, restore, the runaway revert and ``set_load``.
+freeze, the tone guard's hold and release, restore, the runaway revert and
+``set_load``.
 
 Directed checks
 ---------------

@@ -581,7 +581,7 @@ Bits outside the fields are not stored and read as 0.
      - [5:0] ``target_g0``, [13:8] ``target_g1``, [21:16] ``target_g2``
        (signed)
    * - 1
-     - [9:0] ``preamble_len``, [26:16] ``gap_len``
+     - [9:0] ``preamble_len``, [26:16] ``gap_len``, [31:27] ``tone_hyst``
    * - 2
      - [3:0] ``sync_tol``, [7:4] ``det_mu_coef``, [11:8] ``det_mu_level``,
        [15:12] ``det_mu_var``, [31:16] ``sync_timeout``
@@ -597,8 +597,8 @@ Bits outside the fields are not stored and read as 0.
    * - 6
      - ``tap_init[6]`` to ``tap_init[8]``, placed as in word 4
    * - 7
-     - [9:0] ``tap_init[9]``, [19:16] ``eq_mu_acq``, [23:20] ``eq_mu_trk``,
-       [27:24] ``eq_leak``
+     - [9:0] ``tap_init[9]``, [15:10] ``tone_miss``, [19:16] ``eq_mu_acq``,
+       [23:20] ``eq_mu_trk``, [27:24] ``eq_leak``
    * - 8
      - [15:0] ``eq_gear``, [23:16] ``eq_err_thresh``, [31:24]
        ``eq_err_limit``
@@ -621,6 +621,10 @@ Bits outside the fields are not stored and read as 0.
      - ``det_level[4]`` to ``det_level[7]``, placed as in word 13
    * - 15
      - ``precomp[k]`` at [4k+3:4k] for k = 0 to 7
+
+``tone_window``, ``tone_miss`` and ``tone_hyst`` set the tone guard, which
+the Offset correction and equalizer chapter describes in section Freezes
+together with what a value of 0 does in each.
 
 The detector fields are described in the Detector chapter, section Zone
 fields. ``det_np_enable`` turns on the detector's noise predictor and its

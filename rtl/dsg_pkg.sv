@@ -140,6 +140,8 @@ package dsg_pkg;
     logic [POLE_W-1:0]              pole_code;
     logic [POLE_W-1:0]              pole_ta;
     logic [7:0]                     tone_window;
+    logic [5:0]                     tone_miss;
+    logic [4:0]                     tone_hyst;
     logic [7:0][EQ_W-1:0]           det_level;
     logic [DET_VAR_W-1:0]           det_var_init;
     logic [SHIFT_W-1:0]             det_mu_coef;

@@ -90,11 +90,11 @@ module dsg_regs_host
   function automatic logic [31:0] word_mask(input logic [WORD_IDX_W-1:0] word);
     case (word)
       4'd0: return 32'h003F_3F3F;
-      4'd1: return 32'h07FF_03FF;
+      4'd1: return 32'hFFFF_03FF;
       4'd2: return 32'hFFFF_FFFF;
       4'd3: return 32'hFFF7_3FFF;
       4'd4, 4'd5, 4'd6: return 32'h3FFF_FFFF;
-      4'd7: return 32'h0FFF_03FF;
+      4'd7: return 32'h0FFF_FFFF;
       4'd13, 4'd14: return 32'h7F7F_7F7F;
       default: return 32'hFFFF_FFFF;
     endcase
@@ -114,6 +114,7 @@ module dsg_regs_host
       4'd1: begin
         next.preamble_len = data[9:0];
         next.gap_len = data[26:16];
+        next.tone_hyst = data[31:27];
       end
       4'd2: begin
         next.sync_tol = data[3:0];
@@ -148,6 +149,7 @@ module dsg_regs_host
       end
       4'd7: begin
         next.tap_init[9] = data[9:0];
+        next.tone_miss = data[15:10];
         next.eq_mu_acq = data[19:16];
         next.eq_mu_trk = data[23:20];
         next.eq_leak = data[27:24];

@@ -9,7 +9,12 @@ ACC_W = 24
 ACC_FRAC = 14
 OFFSET_W = 24
 GEAR_MAX = 65535
-TONE_MAX = 255
+TONE_PERIOD = 8
+TONE_FRAC = 64
+# Clocks from the last decision of a window to the tone flag it sets
+TONE_LATENCY = 5
+# Values of the tone guard's thresholds that a zone dict without them gets
+TONE_DEFAULTS = {"tone_miss": 20, "tone_hyst": 12}
 RUNAWAY_WINDOW = 64
 TAP_LATENCY = 4
 OFFSET_LATENCY = 3
@@ -20,9 +25,17 @@ ADC_MIN = -32
 ADC_MAX = 31
 
 SET_FIELDS = ("g0", "g1", "g2", "eq_mu_acq", "eq_mu_trk", "eq_leak", "eq_gear",
-              "eq_err_thresh", "eq_err_limit", "tone_window", "eq_freeze")
+              "eq_err_thresh", "eq_err_limit", "tone_window", "tone_miss", "tone_hyst",
+              "eq_freeze")
 
 CTL_FIELDS = ("gate", "start", "locked", "data_field", "hold", "restore")
+
+
+def zone_field(zone, name):
+    """A zone field, with the default of a tone threshold that the dict does not hold."""
+    if name in TONE_DEFAULTS:
+        return zone.get(name, TONE_DEFAULTS[name])
+    return zone[name]
 
 
 def sat(value, width):
@@ -250,10 +263,14 @@ class Eq:
         self.run_window = 0
         self.run_count = 0
         self.runaway = 0
-        # Tone guard
-        self.level_history = [[0] * self.lanes for _ in range(8 // self.lanes)]
-        self.tone_q = None
-        self.tone_count = 0
+        # Tone guard: limits, compare, group and clock stages, window and decision
+        self.level_history = [[0] * self.lanes for _ in range(TONE_PERIOD // self.lanes)]
+        self.tone_limits = (0, 0, 0, 0)
+        self.tone_pipe = [None, None, None]
+        self.tone_pos = 0
+        self.tone_acc = 0
+        self.tone_window_q = (0, 0, 0)
+        self.tone_held = 0
         self.clock = 0
 
     def taps_now(self):
@@ -301,8 +318,7 @@ class Eq:
         self.fir = [stage0, self.fir[0], self.fir[1]]
 
         # Error clock t: register errors, enable and step
-        tone = int(bool(ctl.data_field and zone["tone_window"] != 0
-                        and self.tone_count >= zone["tone_window"]))
+        tone = int(bool(ctl.data_field and zone["tone_window"] != 0 and self.tone_held))
         en = int(bool(out["eq_valid"] and ctl.gate and self.ctl.started and not ctl.hold
                       and not glb["eq_freeze"] and not ta_active and not self.runaway
                       and not tone))
@@ -392,17 +408,57 @@ class Eq:
                  for lane in range(self.lanes)]
         self.run_flags_q = (flags, ctl.data_field, out["eq_valid"])
 
-        # Tone guard
-        if self.tone_q is not None:
-            match_q, data_field_q, valid_q = self.tone_q
-            if not data_field_q:
-                self.tone_count = 0
-            elif valid_q:
-                self.tone_count = min(self.tone_count + 1, TONE_MAX) if match_q else 0
-        match = int(bool(out["eq_valid"] and out["eq_level"] == self.level_history[0]))
-        self.tone_q = (match, ctl.data_field, out["eq_valid"])
+        # Tone guard: decision from the window count of the last clock
+        tone_on = zone["tone_window"] != 0
+        _, hold_lim, rel_lim, win_last = self.tone_limits
+        win_miss, win_done, field4 = self.tone_window_q
+        if not field4 or not tone_on:
+            self.tone_held = 0
+        elif win_done:
+            if win_miss * TONE_FRAC <= hold_lim * self.lanes:
+                self.tone_held = 1
+            elif win_miss * TONE_FRAC > rel_lim * self.lanes:
+                self.tone_held = 0
+
+        # Window position and count from the clock stage
+        new_window_q = (win_miss, 0, 0)
+        if self.tone_pipe[2] is not None:
+            n3, field3, valid3 = self.tone_pipe[2]
+            new_window_q = (win_miss, 0, field3)
+            if not field3 or not tone_on:
+                self.tone_pos = 0
+                self.tone_acc = 0
+            elif valid3:
+                following = (0 if self.tone_pos == 0 else self.tone_acc) + n3
+                last = self.tone_pos == win_last
+                self.tone_acc = following
+                self.tone_pos = 0 if last else (self.tone_pos + 1) & 0xFF
+                if last:
+                    new_window_q = (following, 1, field3)
+        self.tone_window_q = new_window_q
+
+        # Group and clock sums, and this clock's compare
+        stage2 = None
+        if self.tone_pipe[0] is not None:
+            misses, field1, valid1 = self.tone_pipe[0]
+            groups = [sum(misses[g:g + 4]) for g in range(0, self.lanes, 4)]
+            stage2 = (groups, field1, valid1)
+        stage3 = None
+        if self.tone_pipe[1] is not None:
+            groups, field2, valid2 = self.tone_pipe[1]
+            stage3 = (sum(groups), field2, valid2)
+        misses = [int(bool(out["eq_valid"] and level != earlier))
+                  for level, earlier in zip(out["eq_level"], self.level_history[0])]
+        self.tone_pipe = [(misses, ctl.data_field, out["eq_valid"]), stage2, stage3]
         if out["eq_valid"]:
             self.level_history = self.level_history[1:] + [list(out["eq_level"])]
+
+        # Limits of the window, registered over two clocks
+        lim_sum = self.tone_limits[0]
+        tone_miss = zone_field(zone, "tone_miss")
+        self.tone_limits = (tone_miss + zone_field(zone, "tone_hyst"),
+                            tone_miss * zone["tone_window"], lim_sum * zone["tone_window"],
+                            (zone["tone_window"] - 1) & 0xFF)
 
         # Output registers
         if new_out is not None:

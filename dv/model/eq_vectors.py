@@ -16,25 +16,28 @@ PIPELINE = 4
 CURSOR = 4
 
 
-def make_set(g, mu_acq, mu_trk, leak, gear, thresh, limit, tone_window, freeze, center_gain):
+def make_set(g, mu_acq, mu_trk, leak, gear, thresh, limit, tone_window, freeze, center_gain,
+             tone_miss=eq_model.TONE_DEFAULTS["tone_miss"],
+             tone_hyst=eq_model.TONE_DEFAULTS["tone_hyst"]):
     taps = [0] * 10
     taps[CURSOR] = center_gain
     taps[CURSOR + 1] = -20
     taps[CURSOR - 2] = 12
     return {"g0": g[0], "g1": g[1], "g2": g[2], "eq_mu_acq": mu_acq, "eq_mu_trk": mu_trk,
             "eq_leak": leak, "eq_gear": gear, "eq_err_thresh": thresh, "eq_err_limit": limit,
-            "tone_window": tone_window, "eq_freeze": freeze, "tap_init": taps}
+            "tone_window": tone_window, "tone_miss": tone_miss, "tone_hyst": tone_hyst,
+            "eq_freeze": freeze, "tap_init": taps}
 
 
 SETS = [
     # Full adaptation, moderate steps
     make_set((8, 16, 8), 8, 11, 0, 300, 12, 200, 0, 0, 128),
     # Large steps to reach the rails, leakage, tone and runaway guards
-    make_set((6, 16, 10), 0, 1, 2, 50, 4, 60, 24, 0, 128),
+    make_set((6, 16, 10), 0, 1, 2, 50, 4, 60, 24, 0, 128, tone_miss=16, tone_hyst=16),
     # Frozen by the global bit
     make_set((8, 16, 8), 3, 3, 0, 100, 12, 255, 0, 1, 64),
     # Small steps with strong leakage and a late gearshift
-    make_set((-8, 20, 4), 9, 12, 1, 100, 20, 255, 8, 0, 128),
+    make_set((-8, 20, 4), 9, 12, 1, 100, 20, 255, 8, 0, 128, tone_miss=0, tone_hyst=0),
     # Largest steps, never shifting, to drive sign-sign taps to both rails
     make_set((8, 16, 8), 0, 0, 0, 65535, 255, 255, 0, 0, 64),
 ]
@@ -223,7 +226,8 @@ def write_build(out, name, cfg, rng):
         for e in records:
             handle.write(" ".join([str(e["eq_valid"]), fmt(e["eq_erasure"]),
                                    signed(e["eq_sample"]), signed(e["eq_level"]),
-                                   signed(e["eq_err"]), signed(e["acc"])]) + "\n")
+                                   signed(e["eq_err"]), signed(e["acc"]),
+                                   fmt([e["tone"], e["runaway"]])]) + "\n")
 
     # Report what the vectors reach
     accs = np.array([e["acc"] for e in records])
@@ -251,7 +255,7 @@ def main():
             head = [z["g0"], z["g1"], z["g2"]]
             rest = [z[name] for name in ("eq_mu_acq", "eq_mu_trk", "eq_leak", "eq_gear",
                                          "eq_err_thresh", "eq_err_limit", "tone_window",
-                                         "eq_freeze")]
+                                         "tone_miss", "tone_hyst", "eq_freeze")]
             handle.write(" ".join([signed(head), fmt(rest), signed(z["tap_init"])]) + "\n")
     write_build(out, "large", eq_model.LARGE, np.random.default_rng(SEED))
     write_build(out, "small", eq_model.SMALL, np.random.default_rng(SEED + 1))

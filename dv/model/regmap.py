@@ -1,5 +1,7 @@
 """Register map of the interface chapter, as register-script lines for the testbench."""
 
+from .eq_model import TONE_DEFAULTS
+
 ID = 0x000
 BUILD = 0x004
 CTRL = 0x008
@@ -28,7 +30,8 @@ def zone_words(zone):
     levels = zone["det_level"]
     words = [
         field(zone["g0"], 6, 0) | field(zone["g1"], 6, 8) | field(zone["g2"], 6, 16),
-        field(zone["preamble_len"], 10, 0) | field(zone["gap_len"], 11, 16),
+        field(zone["preamble_len"], 10, 0) | field(zone["gap_len"], 11, 16)
+        | field(zone.get("tone_hyst", TONE_DEFAULTS["tone_hyst"]), 5, 27),
         field(zone["sync_tol"], 4, 0) | field(zone.get("det_mu_coef", 0), 4, 4)
         | field(zone.get("det_mu_level", 0), 4, 8) | field(zone.get("det_mu_var", 0), 4, 12)
         | field(zone["sync_timeout"], 16, 16),
@@ -41,7 +44,8 @@ def zone_words(zone):
         words.append(field(taps[first], 10, 0) | field(taps[first + 1], 10, 10)
                      | field(taps[first + 2], 10, 20))
     words += [
-        field(taps[9], 10, 0) | field(zone["eq_mu_acq"], 4, 16) | field(zone["eq_mu_trk"], 4, 20)
+        field(taps[9], 10, 0) | field(zone.get("tone_miss", TONE_DEFAULTS["tone_miss"]), 6, 10)
+        | field(zone["eq_mu_acq"], 4, 16) | field(zone["eq_mu_trk"], 4, 20)
         | field(zone["eq_leak"], 4, 24),
         field(zone["eq_gear"], 16, 0) | field(zone["eq_err_thresh"], 8, 16)
         | field(zone["eq_err_limit"], 8, 24),

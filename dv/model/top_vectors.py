@@ -36,7 +36,7 @@ def default_zone(lanes, preamble_len=200):
         "tim_kp_acq": 6, "tim_kp_trk": 8, "tim_ki_acq": 12, "tim_ki_trk": 14, "tim_gear": 200,
         "tim_freq": 0, "dfe_acq": 6, "dfe_trk": 9, "asym_a": 0,
         "ta_level": 255, "ta_clip_count": 255, "pole_code": 4, "pole_ta": 12,
-        "tone_window": 0,
+        "tone_window": 0, **eq_model.TONE_DEFAULTS,
         "det_level": [eq_model.target_level(8, 0, -8, (b & 1, (b >> 1) & 1, (b >> 2) & 1))
                       for b in range(8)],
         "precomp": [0] * 8,
@@ -89,7 +89,7 @@ ZONE_FIELDS = ("g0", "g1", "g2", "preamble_len", "gap_len", "sync_tol", "sync_ti
                "eq_gear", "eq_err_thresh", "eq_err_limit", "gain_init", "agc_acq", "agc_trk",
                "agc_gear", "tim_kp_acq", "tim_kp_trk", "tim_ki_acq", "tim_ki_trk", "tim_gear",
                "tim_freq", "dfe_acq", "dfe_trk", "asym_a", "ta_level", "ta_clip_count",
-               "pole_code", "pole_ta", "tone_window")
+               "pole_code", "pole_ta", "tone_window", "tone_miss", "tone_hyst")
 GLB_FIELDS = ("sm1", "sm2", "sm_len", "eq_freeze", "loop_freeze", "ta_enable")
 
 
@@ -97,7 +97,7 @@ def write_zone(path, zone, glb):
     """The zone set as name-value lines, for a testbench that drives the set directly."""
     with open(path, "w") as handle:
         for name in ZONE_FIELDS:
-            handle.write(f"{name} {zone[name]}\n")
+            handle.write(f"{name} {eq_model.zone_field(zone, name)}\n")
         for i, value in enumerate(zone["tap_init"]):
             handle.write(f"tap_init{i} {value}\n")
         for i, value in enumerate(zone["det_level"]):

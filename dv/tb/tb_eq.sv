@@ -46,6 +46,8 @@ module tb_eq;
   logic          [MAX_LANES-1:0][ERR_W-1:0] eq_err     [BUILDS];
   logic          [MAX_LANES-1:0]            eq_erasure [BUILDS];
   logic          [ MAX_TAPS-1:0][ACC_W-1:0] acc        [BUILDS];
+  logic                                     tone       [BUILDS];
+  logic                                     runaway    [BUILDS];
   int unsigned                              lanes_of   [BUILDS];
   int unsigned                              taps_of    [BUILDS];
 
@@ -96,7 +98,12 @@ module tb_eq;
       .eq_erasure (eq_erasure[SMALL][DSG_SMALL.lanes-1:0])
   );
 
-  // Tap accumulators seen from outside
+  // Guard flags and tap accumulators seen from outside
+  assign tone[LARGE]    = u_large.tone;
+  assign tone[SMALL]    = u_small.tone;
+  assign runaway[LARGE] = u_large.runaway;
+  assign runaway[SMALL] = u_small.runaway;
+
   for (genvar i = 0; i < MAX_TAPS; i++) begin : g_acc
     if (i < DSG_LARGE.taps) begin : g_large
       assign acc[LARGE][i] = u_large.acc[i];
@@ -332,6 +339,8 @@ module tb_eq;
       set_value.zone.eq_err_thresh = 8'(read_int(sets_fd, "eq_err_thresh"));
       set_value.zone.eq_err_limit = 8'(read_int(sets_fd, "eq_err_limit"));
       set_value.zone.tone_window = 8'(read_int(sets_fd, "tone_window"));
+      set_value.zone.tone_miss = 6'(read_int(sets_fd, "tone_miss"));
+      set_value.zone.tone_hyst = 5'(read_int(sets_fd, "tone_hyst"));
       set_value.glb.eq_freeze = 1'(read_int(sets_fd, "eq_freeze"));
       for (int i = 0; i < int'(MAX_TAPS); i++) begin
         set_value.zone.tap_init[i] = TAP_W'(read_int(sets_fd, "tap_init"));
@@ -452,6 +461,23 @@ module tb_eq;
                      acc[b][i]
                  ),
                  expected
+                 ));
+          end
+        end
+        begin
+          int expected_tone;
+          int expected_runaway;
+          expected_tone = read_int(exp_fd, "tone");
+          expected_runaway = read_int(exp_fd, "runaway");
+          if (int'(tone[b]) != expected_tone || int'(runaway[b]) != expected_runaway) begin
+            fail($sformatf(
+                 "%s line %0d tone %0d runaway %0d expected %0d %0d",
+                 name,
+                 line,
+                 tone[b],
+                 runaway[b],
+                 expected_tone,
+                 expected_runaway
                  ));
           end
         end

@@ -266,6 +266,8 @@ module tb_frontend;
         "pole_code": active_set.zone.pole_code = value[POLE_W-1:0];
         "pole_ta": active_set.zone.pole_ta = value[POLE_W-1:0];
         "tone_window": active_set.zone.tone_window = value[7:0];
+        "tone_miss": active_set.zone.tone_miss = value[5:0];
+        "tone_hyst": active_set.zone.tone_hyst = value[4:0];
         "sm1": active_set.glb.sm1 = value;
         "sm2": active_set.glb.sm2 = value;
         "sm_len": active_set.glb.sm_len = value[5:0];

@@ -27,13 +27,14 @@ module tb_regs;
   localparam logic [11:0] A_TABLE = 12'h800;
 
   // Zone entry fields as {word, lowest bit, width}
-  localparam int unsigned FIELDS = 62;
+  localparam int unsigned FIELDS = 64;
   localparam int FIELD_LIST[FIELDS][3] = '{
       '{0, 0, 6},
       '{0, 8, 6},
       '{0, 16, 6},
       '{1, 0, 10},
       '{1, 16, 11},
+      '{1, 27, 5},
       '{2, 0, 4},
       '{2, 4, 4},
       '{2, 8, 4},
@@ -56,6 +57,7 @@ module tb_regs;
       '{6, 10, 10},
       '{6, 20, 10},
       '{7, 0, 10},
+      '{7, 10, 6},
       '{7, 16, 4},
       '{7, 20, 4},
       '{7, 24, 4},
@@ -258,6 +260,8 @@ module tb_regs;
     z.pole_code = 4'(field_bits(w[12], 16, 4));
     z.pole_ta = 4'(field_bits(w[12], 20, 4));
     z.tone_window = 8'(field_bits(w[12], 24, 8));
+    z.tone_miss = 6'(field_bits(w[7], 10, 6));
+    z.tone_hyst = 5'(field_bits(w[1], 27, 5));
     for (int k = 0; k < 8; k++) begin
       z.det_level[k] = EQ_W'(field_bits(w[13+k/4], 8 * (k % 4), 7));
       z.precomp[k]   = 4'(field_bits(w[15], 4 * k, 4));
@@ -315,6 +319,8 @@ module tb_regs;
         set.zone.pole_code !== z.pole_code || set.zone.pole_ta !== z.pole_ta ||
         set.zone.tone_window !== z.tone_window)
       fail($sformatf("%s: asperity fields differ", label));
+    if (set.zone.tone_miss !== z.tone_miss || set.zone.tone_hyst !== z.tone_hyst)
+      fail($sformatf("%s: tone guard fields differ", label));
     if (set.zone.det_level !== z.det_level) fail($sformatf("%s: det_level differs", label));
     if (set.zone.det_var_init !== z.det_var_init || set.zone.det_mu_coef !== z.det_mu_coef ||
         set.zone.det_mu_level !== z.det_mu_level || set.zone.det_mu_var !== z.det_mu_var ||
