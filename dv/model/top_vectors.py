@@ -358,8 +358,10 @@ def sector_outcomes(plan):
         firsts = [c for c in beats if c["first"]]
         outcome = {"beats": len(beats), "sm2_framed": 0, "reason": None}
         if closes:
-            outcome["reason"] = closes[0]["reason"]
-            expected.missed(read.zone_index, closes[0]["reason"])
+            # A read framed by SM2 keeps the flag when it closes before the capture ends
+            framed = firsts[0]["sm2_framed"] if firsts else 0
+            outcome.update(reason=closes[0]["reason"], sm2_framed=framed)
+            expected.missed(read.zone_index, closes[0]["reason"], sm2_framed=bool(framed))
         elif firsts and beats[-1]["last"]:
             samples, erasures = beat_samples(beats)
             zone, glb = read.zone, read.glb

@@ -39,7 +39,8 @@ def top_zone(lanes, ppm):
         "gain_init": 136, "agc_acq": 5, "agc_trk": 8, "agc_gear": 240,
         "tim_kp_acq": 5, "tim_kp_trk": 7, "tim_ki_acq": 11, "tim_ki_trk": 13, "tim_gear": 240,
         "tim_freq": top_vectors.freq_code(ppm, lanes), "dfe_acq": 5, "dfe_trk": 8,
-        "ta_level": 20, "ta_clip_count": 16, "pole_code": 5, "pole_ta": 11,
+        "ta_level": 20, "ta_clip_count": 16, "ta_release": 12, "ta_hold": 6,
+        "pole_code": 5, "pole_ta": 11,
         "iter_local": 5, "iter_global": 3,
     })
     return zone
