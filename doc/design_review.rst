@@ -5,7 +5,8 @@ The architecture was reviewed before any design work by reviewers who had
 only the requirements and the plan, and it was read again later for cases
 where requests meet, resets and error paths. Each row gives a failing case
 found on the plan, its severity, the fix now in the design, and the test or
-run that covers it. A row whose test does not exist yet says so.
+run that covers it. A row whose test does not exist yet says so. Row 21
+was found by a top-level test and not on the plan.
 
 .. list-table::
    :header-rows: 1
@@ -186,3 +187,16 @@ run that covers it. A row whose test does not exist yet says so.
      - serious
      - Table writes never copy. Only a ``ZONE_SEL`` write commits.
      - ``regs``
+   * - 21
+     - The asperity detector releases a few clocks after its window falls
+       below ``ta_level``. On a slow decay the residual offset that the
+       highpass passes after the release crosses ``ta_level`` again, so the
+       pole code toggles and the samples between the toggles are not erased.
+     - moderate
+     - A lower release level and a hold of quiet windows in the zone
+       (``ta_release``, ``ta_hold``), described in the Offset correction and
+       equalizer chapter, section Thermal asperities.
+     - ``top_asperity`` and ``top_asperity_small`` at 30 dB,
+       ``top_asperity_21db`` and ``top_asperity_21db_small`` at 21 dB (one
+       rise and one fall of the pole code for each of five asperities);
+       ``dfe`` (the release against the testbench's own detector)

@@ -117,7 +117,9 @@ its height H and then decays as H exp(-t/tau). H is given as a multiple of the
 signal range, taken as twice the isolated peak. The three asperities of *LMS
 Filter Adaptation in PRML Channels*, section 2.2, are a fast one of moderate
 height, one of the same rates and twice the height, and one of the first
-height whose rise is half as fast and whose decay is ten times slower.
+height whose rise is half as fast and whose decay is ten times slower. The
+tests add a fourth at the fast rates and 2 signal ranges, the low end of the
+2 to 8 times the signal range that the same section gives.
 
 Asymmetry and defects
 ~~~~~~~~~~~~~~~~~~~~~
@@ -577,7 +579,8 @@ Front-end corner cases
 ~~~~~~~~~~~~~~~~~~~~~~
 
 These tests run the corner cases of the read front end through ``dsg_top``
-in closed loop, at PW50/T 2.5 and 30 dB, with several reads in one scenario.
+in closed loop, at PW50/T 2.5 and 30 dB (``top_asperity_21db`` at 21 dB),
+with several reads in one scenario.
 Every clock is compared as in ``top_loop``: the three codes (so the pole code
 rises and falls, and the gain and timing loops hold, exactly as the model
 says), ``loop_ctl``, ``ref_valid``, the capture requests and every captured
@@ -595,15 +598,29 @@ one), except ``top_zone_inner``.
    * - Test
      - Reads and what the writer checks in the model
    * - ``top_asperity``
-     - Four reads with ``ta_enable`` set, ``ta_level`` 6 and
-       ``ta_clip_count`` 8: the slow asperity (4 signal ranges, rise 40 bits,
-       decay 2,000 bits) in the data field, the fast one (4 ranges, 20 and
-       200 bits) in the gap, the tall one (8 ranges, 20 and 200 bits) from
-       8 bits before SM1, and the fast one again from bit 48 of the preamble,
-       with a 512-bit gap. The pole code moves to
-       ``pole_ta``, no error clock with ``ta_active`` moves the taps or the
-       gain, erasures reach the capture, and the read with the asperity on
-       SM1 is framed by SM2 and decodes.
+     - Five reads with ``ta_enable`` set, ``ta_level`` 16, ``ta_clip_count``
+       8, ``ta_release`` 8, ``ta_hold`` 4, ``pole_code`` 10 and ``pole_ta``
+       12: the slow asperity (4 signal ranges, rise 40 bits, decay 2,000
+       bits) from bit 12,000 of the data field, the fast one (4 ranges, 20
+       and 200 bits) in the gap, the tall one (8 ranges, 20 and 200 bits)
+       from 8 bits before SM1, the fast one again from bit 48 of the
+       preamble, and the low one (2 ranges, 20 and 200 bits) from bit 4,000
+       of the data field, with a 512-bit gap. In each read the pole code
+       rises to ``pole_ta`` once and falls back once, ``ta_active`` is high
+       in one run of clocks, every sample from the detection to the release
+       is erased, no error clock with ``ta_active`` moves the taps or the
+       gain, every sector decodes, and the read with the asperity on SM1 is
+       framed by SM2.
+   * - ``top_asperity_21db``
+     - The reads of ``top_asperity`` at 21 dB, with the detector's
+       prediction and level adaptation on as in ``top_loop_21db`` and the
+       levels seeded from the target, and the same checks. Each read is
+       followed by 16,000 idle clocks, so that every sector finishes its
+       global iterations before the next capture and is never reclaimed.
+       The records come from the model's running set carried over the five
+       reads. In the
+       large build the fifth read is framed late at 21 dB, with or without
+       its asperity, so that row is a known issue.
    * - ``top_corner``
      - The data field of one read carries the 0.125, 0.375 and 0.25 tones
        (a third of the field each), with ``tone_window`` 32, a 512-bit
@@ -671,7 +688,9 @@ record of the sector that iterates longest leaves about 3,300 clocks after
 that end, which is the time it takes to stream.
 
 Design review row 3 (the tone guard acts on decision-directed data only) is
-covered at the top level by ``top_corner`` and ``top_corner_small``. The
+covered at the top level by ``top_corner`` and ``top_corner_small``, and
+row 21 (the release of the asperity detector) by ``top_asperity``,
+``top_asperity_21db`` and their small-build rows. The
 runaway freeze of damaged taps and their restore at the gate fall are
 covered by the same two tests, and a restore after a sync timeout by
 ``top_sync`` and ``top_sync_small``.

@@ -84,8 +84,11 @@ the tests that run the feature (see `dv/tests.list`).
   sectors that exhaust their iterations, and read-stream backpressure
   (`throughput`, `throughput_small`, and `make throughput` in full).
 - The requirement's corner cases through `dsg_top` in closed loop: the three
-  thermal asperities, one on SM1 (`top_asperity`), the 0.125, 0.375 and 0.25
-  tone sequence and a runaway defect (`top_corner`), a missed SM1, a sync
+  thermal asperities of the reference and one of 2 signal ranges, one on SM1,
+  each with one rise and one fall of the pole code, at 30 dB (`top_asperity`)
+  and at 21 dB (`top_asperity_21db`, whose large-build row is a known issue),
+  the 0.125, 0.375 and 0.25 tone sequence and a runaway defect
+  (`top_corner`), a missed SM1, a sync
   timeout and MR asymmetry (`top_sync`), a zone swap between back-to-back
   reads and writes (`top_zone_swap`, `zone_swap`) and the zone range
   (`top_zone_inner`, `top_zone_middle`), each on both builds where it applies.
