@@ -224,9 +224,9 @@ the table and never wraps.
      - through ``ivar[p]`` and ``logvar[p]`` below
 
 The pass-set values are rounded to the nearest step, halves up, and the
-``min`` keeps the largest running values inside the pass set's width. The set
-also carries the tag ``{valid, zone_id, epoch}``, which reset clears
-(``valid`` low). The running ``ivar[p]`` and ``logvar[p]`` are derived from
+``min`` keeps the largest running values inside the pass set's width. A
+``loaded`` flag beside the set is cleared by reset and set by the first
+reload. The running ``ivar[p]`` and ``logvar[p]`` are derived from
 ``var[p]`` and ``desc.det_llr_scale`` whenever ``var[p]`` is loaded or
 updated.
 
@@ -275,26 +275,32 @@ asserts ``rsp.sums_applied``.
 Reload and slot copies
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A first pass compares the tag with ``{1, desc.zone_id, desc.epoch}``. If they
-differ, the running set is reloaded from the descriptor before the pass uses
-it, and the tag takes the new value:
+A first pass reloads the running set from its descriptor before it uses it
+when the descriptor carries the reload mark (``desc.reload`` is 1), or when
+``loaded`` is low after a reset:
 
 * ``level[j] = det_level[j] << 8`` when ``det_level_adapt`` is 1, and
   ``target_level(g0, g1, g2, j) << 8`` otherwise
 * ``coef1[p] = coef2[p] = offset[p] = 0``
 * ``var[p] = max(det_var_init, 16)``
 
-The reload happens in the clock after the start, even when a cancel follows.
-Because every zone commit brings a new epoch, the tag changes whenever the
-zone's values may have changed, and no sector needs to carry a zone-change
-mark.
+A first pass without the mark uses the running set as it stands, whatever its
+zone id, and a later pass ignores the mark. The reload happens in the clock
+after the start, even when a cancel follows, so a marked first pass that is
+cancelled has already reloaded the set and the next first pass continues from
+it.
+
+The buffer sets the mark on the first sector after each commit that starts a
+first pass (see the buffer chapter, section Reload mark). The detector
+therefore loads every zone set that reaches a first pass exactly once, whether
+its commit brought a new zone or the same zone again.
 
 The detector keeps one slot copy per buffer slot. The source set of a first
 pass is the running set after any reload, and the pass stores the source's
 pass-set values (``L``, ``c1``, ``c2``, ``bias``, ``ivar`` and ``logvar`` of
 the table above) in the copy of its slot. The source
 set of a later pass is the copy of its slot, and a later pass gathers no
-statistics and leaves the running set and the tag untouched. A later pass
+statistics and leaves the running set untouched. A later pass
 carries the same descriptor fields as its sector's first pass, so it uses
 exactly the pass set of that first pass. Because first
 passes start in sector order, the running set depends only on the sequence of
@@ -402,9 +408,9 @@ Engine ``e`` presents block column ``c`` for writing in clock
 ``t0 + e + i + 16``, where ``i`` is the step index of the column's last bit
 plus 48. Requests of one kind from different engines therefore fall in clocks
 whose offsets modulo 32 (samples) or 256 (LLRs) differ, so no two meet, and an
-assertion checks this. The clock of ``rsp.done`` comes ``ENGINES + SEG + 119``
-clocks after the clock of ``req.start``, which is 2,439 clocks in the large
-build and 4,735 in the small build.
+assertion checks this. The clock of ``rsp.done`` comes ``ENGINES + SEG + 120``
+clocks after the clock of ``req.start``, which is 2,440 clocks in the large
+build and 4,736 in the small build.
 
 Pipeline
 --------
@@ -419,7 +425,9 @@ Clock  Work
 1      request register towards the slot memories
 2      sample and prior taken from the returned word or the shift register
 3-9    branch metric unit: noise, predictor product, rounding and bias,
-       clipping, square, inverse variance, variance and prior terms
+       clipping, square, the products of the square with the low and high
+       halves of the inverse variance, and their sum with the variance and
+       prior terms
 10     add, compare, select and normalization
 11     history exchange, best state of each group of four
 12     best state, oldest history entries registered
@@ -427,18 +435,20 @@ Clock  Work
 14     assembly register, statistics pattern and noise samples
 15     complete word offered to the write port register, predictor products
 16     channel-LLR write at the port, prediction error
-17     statistics products, pattern decode
-18     statistics sums
-19     sums of the engine before added in (last step only)
+17     statistics products of the low and high halves of the noise samples
+       and of the error
+18     statistics products, pattern decode
+19     statistics sums
+20     sums of the engine before added in (last step only)
 =====  ====================================================================
 
 The prior and the sample of a bit are held in 58-stage delay lines from clock
 3 of their own step to clock 13 of the step 48 later. The sums of the last
-engine are complete in clock 20 of its last step. They are shifted in clock
-20, added to the running values and clipped in clock 21, and the new
-variances are normalized in clock 22. In clock 23 the inverse variances and
+engine are complete in clock 21 of its last step. They are shifted in clock
+21, added to the running values and clipped in clock 22, and the new
+variances are normalized in clock 23. In clock 24 the inverse variances and
 log-variances are formed and the running set is written, so ``rsp.done``
-follows in clock 24.
+follows in clock 25.
 
 The pass set is formed from the running set or the slot copy in the second
 clock after the start, and the slot copy is written in the same clock. Engine
@@ -472,7 +482,7 @@ ideal-clock slack times the netlist as written.
 ==============================  ==============  ==============
 Figure                          Large build     Small build
 ==============================  ==============  ==============
-Pass, ``req.start`` to done     2,439 clocks    4,735 clocks
+Pass, ``req.start`` to done     2,440 clocks    4,736 clocks
 Budget                          2,470 clocks
 Cells                           1,826,936       941,337
 Registers                       325,350         169,908
@@ -492,6 +502,11 @@ apply clock missed the clock by 42 ps by the estimate until the logarithm
 apply clock now only multiplies it by ``det_llr_scale``. The earlier run at
 whole-step values gave 1,635,179 cells and 303,338 registers in the large
 build and 851,192 cells and 158,081 registers in the small build.
+
+The cell, register and slack rows come from the run before the statistics
+products and the weighting multiply were split into partial products, which
+added a clock to the pass. ``dsg_det`` was not synthesized again after that
+change.
 
 Each wide sum of an engine (``S1``, ``S2`` and ``SV``, 35 bits each) is held
 as a 15-bit high part, a 20-bit low part and a pending carry of -1 to +1 into
@@ -517,7 +532,7 @@ give the most significant digit first.
 ``<run>.run``
    One line per pass, in order, of 25 decimal integers separated by spaces::
 
-      slot cancel_at g0 g1 g2 sm_tail global_iter zone_id epoch
+      slot cancel_at g0 g1 g2 sm_tail global_iter zone_id reload
       l0 l1 l2 l3 l4 l5 l6 l7 var_init mu_coef mu_level mu_var
       llr_scale np_enable level_adapt sums_applied
 
@@ -526,9 +541,10 @@ give the most significant digit first.
    the clock of ``req.start`` to the clock of ``req.cancel`` (1 to 2,000).
    ``g0`` to ``g2`` are the target, ``l0`` to ``l7`` the signed values of
    ``det_level``, and the other fields are the descriptor fields of the same
-   names without their ``det_`` prefix. ``sums_applied`` is the expected
-   value of ``rsp.sums_applied`` with ``rsp.done``, and 0 for a cancelled
-   pass.
+   names without their ``det_`` prefix. ``zone_id`` is only printed, and
+   ``reload`` is the mark that the buffer would set on the pass.
+   ``sums_applied`` is the expected value of ``rsp.sums_applied`` with
+   ``rsp.done``, and 0 for a cancelled pass.
 
 ``<run>.<n>.smp``
    Pass ``n`` (counted from 0 in the run), 1,154 lines, one sample word per
@@ -542,12 +558,16 @@ give the most significant digit first.
    Pass ``n``, 144 lines in the same format as ``.pri``, holding the expected
    channel-LLR words. A cancelled pass has no ``.llr`` file.
 
-The runs cover a run in which the set adapts over several sectors of one
-zone, a change of zone, a zone whose first sector never reaches the detector
-(the next sector of that zone comes first), a first pass cancelled in mid-pass
-(its statistics dropped), and a sector whose later passes use the set of its
-first pass while another sector's first pass changes the running set in
-between. The testbench compares every written word bit for bit and the
+The prep script marks the first first pass of each zone set in a run, as the
+buffer would. The runs cover a run in which the set adapts over several
+sectors of one zone, a change of zone, a recommit of the same zone, a zone
+whose first sector never reaches the detector (the next sector of that zone
+carries the mark), first passes cancelled in mid-pass with and without the
+mark (their statistics dropped), a sector whose later passes use the set of
+its first pass while another sector's first pass changes the running set in
+between, and a recommit of one zone with new values (``epoch_wrap``), which
+must reload although its zone id is that of the running set. The prep script
+fails unless dropping that recommit's mark would change the channel LLRs. The testbench compares every written word bit for bit and the
 ``rsp.sums_applied`` of every pass, checks that a cancelled pass is silent
 from the clock after the cancel, and prints the time of every pass in clocks.
 
