@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Vectors for a zone swap while sectors of the old zone still iterate."""
 
+import functools
 import pathlib
 import sys
 
@@ -129,20 +130,21 @@ def span_text(spans):
     return " ".join(f"{start}-{end}" for start, end in spans)
 
 
-def build_plan(cfg, build_name):
+def build_plan(cfg, build_name, old_snr=None, new_snr=NEW_SNR_DB):
     lanes = cfg["lanes"]
+    old_snr = OLD_SNR_DB[build_name] if old_snr is None else old_snr
     glb, first, second = zone_vectors.swap_zones(lanes)
     old = zone_vectors.detector_on(first)
     old["iter_global"] = OLD_ITER_GLOBAL
     new = zone_vectors.detector_on(second)
     plan = top_vectors.Plan(cfg, old, glb, OLD)
-    for k, snr in enumerate(OLD_SNR_DB[build_name]):
+    for k, snr in enumerate(old_snr):
         plan.read(top_vectors.Read(cfg, old, glb, OLD, SEED + 16 * k + lanes, snr_db=snr))
     plan.commit(new, glb, NEW, epoch=2)
 
     # The first read of the new zone has both marks inverted and ends soon after its timeout
     cut = new["preamble_len"] + (new["sync_timeout"] + TIMEOUT_SLACK) * lanes
-    for k, snr in enumerate(NEW_SNR_DB):
+    for k, snr in enumerate(new_snr):
         plan.read(top_vectors.Read(cfg, new, glb, NEW, SEED + 16 * (OLD_READS + k) + lanes,
                                    snr_db=snr, freq_ppm=NEW_PPM,
                                    marks_flipped=(1, 2) if k == 0 else (),
@@ -150,7 +152,7 @@ def build_plan(cfg, build_name):
     return plan
 
 
-def build(args):
+def build(args, old_snr=None, new_snr=NEW_SNR_DB):
     out, cfg = args
     lanes = cfg["lanes"]
     build_name = "large" if lanes == 8 else "small"
@@ -163,7 +165,7 @@ def build(args):
     def fail(text):
         raise top_vectors.VectorError(f"{tag}: {text}")
 
-    plan = build_plan(cfg, build_name)
+    plan = build_plan(cfg, build_name, old_snr, new_snr)
     outcomes = top_vectors.write_plan_scenario(out, plan, NAME)
 
     # Check the reads themselves
@@ -243,10 +245,11 @@ def build(args):
     return build_name, {NAME: [NAME]}
 
 
-def main():
+def main(old_snr=None, new_snr=NEW_SNR_DB, tag="swap_busy_vectors"):
     out = pathlib.Path(sys.argv[1]).resolve()
     out.mkdir(parents=True, exist_ok=True)
-    top_vectors.run_builds(out, build, [], "swap_busy_vectors")
+    top_vectors.run_builds(out, functools.partial(build, old_snr=old_snr, new_snr=new_snr), [],
+                           tag)
 
 
 if __name__ == "__main__":

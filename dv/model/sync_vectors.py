@@ -1,13 +1,14 @@
 #!/usr/bin/env python3
 """Vectors for a missed SM1, a sync timeout and MR asymmetry through dsg_top."""
 
+import functools
 import pathlib
 import sys
 
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
-from model import records, top_vectors, waveform  # noqa: E402
+from model import records, top_vectors, waveform, zone_vectors  # noqa: E402
 
 SEED = 9600
 ZONE_INDEX = 9
@@ -31,20 +32,27 @@ def data_mse(plan, read):
     return float(np.mean(errors ** 2))
 
 
-def sync_plan(cfg):
-    lanes = cfg["lanes"]
+def corner_zone(lanes, detector):
     zone = top_vectors.corner_zone(lanes)
+    return zone_vectors.detector_on(zone) if detector else zone
+
+
+def sync_plan(cfg, snr_db=top_vectors.SECTOR_SNR_DB, detector=False, seed=SEED):
+    lanes = cfg["lanes"]
+    zone = corner_zone(lanes, detector)
     zone["sync_timeout"] = SYNC_TIMEOUT
     glb = top_vectors.default_glb()
     plan = top_vectors.Plan(cfg, zone, glb, ZONE_INDEX)
-    plan.read(top_vectors.Read(cfg, zone, glb, ZONE_INDEX, SEED + lanes, marks_flipped=(1,)))
-    plan.read(top_vectors.Read(cfg, zone, glb, ZONE_INDEX, SEED + 1 + lanes,
+    plan.read(top_vectors.Read(cfg, zone, glb, ZONE_INDEX, seed + lanes, snr_db=snr_db,
+                               marks_flipped=(1,)))
+    plan.read(top_vectors.Read(cfg, zone, glb, ZONE_INDEX, seed + 1 + lanes, snr_db=snr_db,
                                marks_flipped=(1, 2)))
-    plan.read(top_vectors.Read(cfg, zone, glb, ZONE_INDEX, SEED + 2 + lanes))
+    plan.read(top_vectors.Read(cfg, zone, glb, ZONE_INDEX, seed + 2 + lanes, snr_db=snr_db))
     return plan
 
 
-def check_sync(plan, outcomes, build_name):
+def check_sync(plan, outcomes, build_name, framing=0):
+    """Stop unless the reads show their cases, the last one framed as given (None for any)."""
     missed, timeout, normal = outcomes
     if not (missed.get("sm2_framed") and missed.get("decoded")):
         raise top_vectors.VectorError(f"sync {build_name}: SM2 does not frame the sector")
@@ -53,31 +61,32 @@ def check_sync(plan, outcomes, build_name):
     restores = [t for t in range(plan.reads[1].gate_rise, plan.reads[1].gate_fall)
                 if plan.records[t]["ctl"].restore]
     print(f"sync_vectors: {build_name}: restore in clocks {restores}", flush=True)
-    if not normal.get("decoded") or normal.get("sm2_framed"):
+    if not normal.get("decoded") or framing not in (None, normal["sm2_framed"]):
         raise top_vectors.VectorError(f"sync {build_name}: the read after the timeout fails")
 
 
-def asym_plan(cfg, corrected):
+def asym_plan(cfg, corrected, snr_db=top_vectors.SECTOR_SNR_DB, detector=False, seed=SEED):
     lanes = cfg["lanes"]
-    zone = top_vectors.corner_zone(lanes)
+    zone = corner_zone(lanes, detector)
     zone["asym_a"] = asym_code(zone) if corrected else 0
     glb = top_vectors.default_glb()
     plan = top_vectors.Plan(cfg, zone, glb, ZONE_INDEX)
-    plan.read(top_vectors.Read(cfg, zone, glb, ZONE_INDEX, SEED + 3 + lanes, pw50=PW50,
-                               asymmetry=ASYMMETRY))
+    plan.read(top_vectors.Read(cfg, zone, glb, ZONE_INDEX, seed + 3 + lanes, pw50=PW50,
+                               snr_db=snr_db, asymmetry=ASYMMETRY))
     return plan
 
 
-def build(args):
+def build(args, snr_db=top_vectors.SECTOR_SNR_DB, detector=False, seeds=None, framing=0):
     out, cfg = args
     build_name = "large" if cfg["lanes"] == 8 else "small"
-    plan = sync_plan(cfg)
-    check_sync(plan, top_vectors.write_plan_scenario(out, plan, "sync"), build_name)
+    seed = SEED if seeds is None else seeds[build_name]
+    plan = sync_plan(cfg, snr_db, detector, seed)
+    check_sync(plan, top_vectors.write_plan_scenario(out, plan, "sync"), build_name, framing)
 
     # Asymmetry with its correction, against the same read uncorrected
-    plan = asym_plan(cfg, True)
+    plan = asym_plan(cfg, True, snr_db, detector, seed)
     outcome = top_vectors.write_plan_scenario(out, plan, "asymmetry")[0]
-    bare = asym_plan(cfg, False)
+    bare = asym_plan(cfg, False, snr_db, detector, seed)
     bare.run()
     corrected_mse = data_mse(plan, plan.reads[0])
     bare_mse = data_mse(bare, bare.reads[0])
@@ -88,10 +97,10 @@ def build(args):
     return build_name
 
 
-def main():
+def main(tag="sync_vectors", **point):
     out = pathlib.Path(sys.argv[1]).resolve()
     out.mkdir(parents=True, exist_ok=True)
-    top_vectors.run_builds(out, build, ["sync", "asymmetry"], "sync_vectors")
+    top_vectors.run_builds(out, functools.partial(build, **point), ["sync", "asymmetry"], tag)
 
 
 if __name__ == "__main__":

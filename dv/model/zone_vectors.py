@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Vectors for reads across the zone range and a zone swap between two reads."""
 
+import functools
 import pathlib
 import sys
 
@@ -8,7 +9,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 from model import det_model, top_21db_vectors, top_vectors  # noqa: E402
 
 SEED = 9700
-# Zones as (index, frequency offset in ppm); the inner one runs in the large build only
+# Zones as (index, frequency offset in ppm)
 INNER = (0, -300.0)
 MIDDLE = (12, 250.0)
 SWAP_FROM = 3
@@ -61,51 +62,60 @@ def swap_zones(lanes):
 
 
 def check(outcomes, name, build_name, framing=0):
+    """Stop unless every read decodes, framed as given (any framing if framing is None)."""
     for index, outcome in enumerate(outcomes):
-        if not outcome.get("decoded") or outcome["sm2_framed"] != framing:
+        if not outcome.get("decoded") or framing not in (None, outcome["sm2_framed"]):
             raise top_vectors.VectorError(f"{name} {build_name}: read {index} fails in the model")
 
 
-def single(cfg, out, name, zone_index, ppm, seed):
+def single(cfg, out, name, zone_index, ppm, seed, snr_db=top_vectors.SECTOR_SNR_DB,
+           detector=False):
     zone = range_zone(cfg["lanes"], ppm)
+    if detector:
+        zone = detector_on(zone)
     glb = top_vectors.default_glb()
     plan = top_vectors.Plan(cfg, zone, glb, zone_index)
-    plan.read(top_vectors.Read(cfg, zone, glb, zone_index, seed, freq_ppm=ppm))
+    plan.read(top_vectors.Read(cfg, zone, glb, zone_index, seed, snr_db=snr_db, freq_ppm=ppm))
     return top_vectors.write_plan_scenario(out, plan, name)
 
 
-def build(args):
+def build(args, snr_db=top_vectors.SECTOR_SNR_DB, detector=False, framing=0, top_seed=SEED + 3):
     out, cfg = args
     lanes = cfg["lanes"]
     build_name = "large" if lanes == 8 else "small"
     lists = {}
-    if lanes == 8:
-        check(single(cfg, out, "inner", *INNER, SEED + lanes), "inner", build_name)
-        lists["inner"] = ["inner"]
-    check(single(cfg, out, "middle", *MIDDLE, SEED + 1 + lanes), "middle", build_name)
-    lists["middle"] = ["middle"]
+    check(single(cfg, out, "inner", *INNER, SEED + lanes, snr_db, detector), "inner",
+          build_name, framing)
+    lists["inner"] = ["inner"]
+    if not detector:
+        check(single(cfg, out, "middle", *MIDDLE, SEED + 1 + lanes), "middle", build_name)
+        lists["middle"] = ["middle"]
 
     # Swap from the default zone to the top zone between two reads
     def swap(name, first, second):
         plan = top_vectors.Plan(cfg, first, glb, SWAP_FROM)
-        plan.read(top_vectors.Read(cfg, first, glb, SWAP_FROM, SEED + 2 + lanes))
+        plan.read(top_vectors.Read(cfg, first, glb, SWAP_FROM, SEED + 2 + lanes, snr_db=snr_db))
         plan.commit(second, glb, TOP[0], epoch=2)
-        plan.read(top_vectors.Read(cfg, second, glb, TOP[0], SEED + 3 + lanes, freq_ppm=TOP[1]))
-        check(top_vectors.write_plan_scenario(out, plan, name), name, build_name)
+        plan.read(top_vectors.Read(cfg, second, glb, TOP[0], top_seed + lanes, snr_db=snr_db,
+                                   freq_ppm=TOP[1]))
+        check(top_vectors.write_plan_scenario(out, plan, name), name, build_name, framing)
         lists[name] = [name]
 
+    # Swap with the detector's fields zero and with prediction and level adaptation on in both
+    # zones, the latter alone when every zone adapts
     glb, first, second = swap_zones(lanes)
-    swap("swap", first, second)
-
-    # Swap again with the detector's prediction and level adaptation on in both zones
-    swap("swap_np", detector_on(first), detector_on(second))
+    if detector:
+        swap("swap", detector_on(first), detector_on(second))
+    else:
+        swap("swap", first, second)
+        swap("swap_np", detector_on(first), detector_on(second))
     return build_name, lists
 
 
-def main():
+def main(tag="zone_vectors", **point):
     out = pathlib.Path(sys.argv[1]).resolve()
     out.mkdir(parents=True, exist_ok=True)
-    top_vectors.run_builds(out, build, [], "zone_vectors")
+    top_vectors.run_builds(out, functools.partial(build, **point), [], tag)
 
 
 if __name__ == "__main__":
