@@ -86,7 +86,9 @@ run that covers it. A row whose test does not exist yet says so.
        model's running set. ``top_zone_swap_busy`` and
        ``top_zone_swap_busy_small`` commit the new zone while sectors of the
        old zone still iterate, whose later passes then run on their slot
-       copies after the reload
+       copies after the reload. ``top_zone_swap_21db`` and
+       ``top_zone_swap_busy_21db``, with their small-build rows, run both at
+       21 dB
    * - 9
      - Stream framing is lost after a write underrun or a channel reset
        mid-packet.
@@ -95,7 +97,7 @@ run that covers it. A row whose test does not exist yet says so.
        to it. The read stream's host side completes an open packet with
        filler and an aborted status word.
      - ``fmt`` (read stream), ``wr`` and ``wr_small`` (write stream),
-       ``loopback``; at the top level ``reset`` and ``reset_small`` (each
+       ``loopback`` and ``loopback_21db``; at the top level ``reset`` and ``reset_small`` (each
        reset in mid-packet on both streams, and a transfer in the first cycle
        after each), ``write_dry`` and ``write_dry_small`` (underrun), and
        ``write_dry_overlap`` and ``reset_first_write`` with their small-build
@@ -169,7 +171,8 @@ run that covers it. A row whose test does not exist yet says so.
      - ``eq`` and ``tim_agc`` (save, restore and reload); ``top_corner`` and
        ``top_corner_small`` (a runaway freeze and the next sector read
        normally), ``top_sync`` and ``top_sync_small`` (a sync timeout and the
-       next read)
+       next read, also at 21 dB in ``top_sync_21db`` and
+       ``top_sync_21db_small``)
    * - 19
      - The detector misses a zone change when the first sector of the new
        zone is never captured.
@@ -179,7 +182,9 @@ run that covers it. A row whose test does not exist yet says so.
      - ``det`` and ``det_small`` (run ``zones``: a zone whose first sector
        never reached the detector); ``top_zone_swap_busy`` and
        ``top_zone_swap_busy_small`` at the top level, where the first read
-       of the new zone ends with a sync timeout
+       of the new zone ends with a sync timeout, and
+       ``top_zone_swap_busy_21db`` and ``top_zone_swap_busy_21db_small`` with
+       the new zone read at 21 dB
    * - 20
      - Updating the selected entry word by word puts half-updated sets into
        use, because every write to it copied it again.

@@ -598,7 +598,7 @@ sample with its erasure flag. Each record is the one that the back-end model
 status fields and its 1,023 data words, decoded or not. Each writer also
 checks the model itself and stops if a case does not show what it is meant
 to show. Every test runs on both builds (a ``_small`` row for the small
-one), except ``top_zone_inner``.
+one). Five of them also run at 21 dB (see below).
 
 .. list-table::
    :header-rows: 1
@@ -636,9 +636,9 @@ one), except ``top_zone_inner``.
        the read decodes, and its slicer error is smaller than without the
        correction.
    * - ``top_zone_inner``, ``top_zone_middle``
-     - One read each at -300 ppm (zone 0, channel clock 112.5 MHz, large
-       build only) and +250 ppm (zone 12, 225 MHz), with ``tim_freq``
-       seeded to the offset.
+     - One read each at -300 ppm (zone 0, channel clock 112.5 MHz) and
+       +250 ppm (zone 12, 225 MHz), with ``tim_freq`` seeded to the offset.
+       The small build carries 0.45 Gb/s in zone 0.
    * - ``top_zone_swap``
      - A read in zone 3, a commit of zone 31 between the reads, and a read
        in zone 31 at +400 ppm and 450 MHz. Zone 31 differs from zone 3 in the
@@ -687,6 +687,47 @@ covered at the top level by ``top_corner`` and ``top_corner_small``. The
 runaway freeze of damaged taps and their restore at the gate fall are
 covered by the same two tests, and a restore after a sync timeout by
 ``top_sync`` and ``top_sync_small``.
+
+Corner cases at 21 dB
+~~~~~~~~~~~~~~~~~~~~~
+
+The following tests repeat corner cases at the operating SNR of 21 dB, with
+the detector's prediction and level adaptation on. The detector fields are
+those of ``top_loop_21db``, and the levels are seeded from each zone's
+target. Each test has a ``_small`` row, and every clock and record is
+compared as in the 30 dB runs. The writers (``sync_21db_vectors.py``,
+``zone_21db_vectors.py``, ``swap_busy_21db_vectors.py`` and
+``loopback_21db_vectors.py``) call the 30 dB writers with the other SNR and
+zone fields, and they stop on the same checks of the model except where the
+table says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Reads and differences from the 30 dB run
+   * - ``top_sync_21db``
+     - The reads of ``top_sync``. The small build takes the seeds of base
+       9620, because with those of the 30 dB run its read without SM1 ends in
+       a sync timeout and its normal read does not decode. Either mark may
+       frame the normal read, because the 16-bit SM1 with ``sync_tol`` 2 is
+       often missed at 21 dB.
+   * - ``top_zone_inner_21db``
+     - The read of ``top_zone_inner`` at 112.5 MHz.
+   * - ``top_zone_swap_21db``
+     - The swap of ``top_zone_swap_np``. The read of zone 31 takes the next
+       seed and may be framed by either mark, because at 21 dB its 16-bit SM1
+       with ``sync_tol`` 1 is often missed, and with the seed of the 30 dB
+       run the large build finds neither mark.
+   * - ``top_zone_swap_busy_21db``
+     - The reads of ``top_zone_swap_busy``, with the three reads of zone 31
+       at 21 dB in place of 22 dB. The reads of zone 3 keep their SNRs,
+       because with all three at 21 dB no later pass of zone 3 starts after
+       the reload in the large build.
+   * - ``loopback_21db``
+     - The write-then-read loopback with its reads at 21 dB, described with
+       ``loopback`` in :doc:`verification_backend`.
 
 Resets and zones at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -674,9 +674,23 @@ block drives, and each read starts at the sampling instant of the first read.
        every host clock
      - as ``loopback``, so the write stream keeps ahead of the top zone at
        the slowest host clock that :doc:`write_path` allows
+   * - ``loopback_21db``, ``loopback_21db_small``
+     - as ``loopback``, with the waveforms at 21 dB and the detector's
+       prediction and level adaptation on (the fields of ``top_loop_21db``,
+       levels seeded from the target)
+     - as ``loopback``, but each record and ``LAST_STATUS`` in every field,
+       from the models
 
-The iteration counts of the status word are printed but not compared,
-because :doc:`interface` does not fix them for a sector that converges in
-its first pass. The write-path error cases (underrun, misplaced ``TLAST``,
+At 30 dB the iteration counts of the status word are printed but not
+compared, because :doc:`interface` does not fix them for a sector that
+converges in its first pass. At 21 dB the prep script
+(``loopback_21db_vectors.py``) runs the closed-loop model over both reads as
+the testbench plays them, each starting one clock after the last one's play
+window with its phase offset moved by the code's change since the first
+read, then the back-end model with the running set carried from the first
+sector to the second. The testbench loads the second waveform one clock
+before it starts it while the first still plays, and the model plays that
+clock from the new waveform too. The script stops unless both sectors
+decode in the model. The write-path error cases (underrun, misplaced ``TLAST``,
 dropped gate, refusal) are run only in ``wr`` and ``wr_small``, not through
 ``dsg_top``.

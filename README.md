@@ -88,7 +88,11 @@ the tests that run the feature (see `dv/tests.list`).
   tone sequence and a runaway defect (`top_corner`), a missed SM1, a sync
   timeout and MR asymmetry (`top_sync`), a zone swap between back-to-back
   reads and writes (`top_zone_swap`, `zone_swap`) and the zone range
-  (`top_zone_inner`, `top_zone_middle`), each on both builds where it applies.
+  (`top_zone_inner`, `top_zone_middle`), each on both builds. The sync, swap,
+  inner-zone and loopback reads run again at 21 dB with prediction and level
+  adaptation on (`top_sync_21db`, `top_zone_swap_21db`,
+  `top_zone_swap_busy_21db`, `top_zone_inner_21db`, `loopback_21db`, each
+  with a `_small` row).
 - Each reset alone in mid-traffic on both streams, with an access in the first
   cycle after each (`reset`, `reset_small`, `write_dry`, `reset_first_write`,
   `write_dry_overlap`).
