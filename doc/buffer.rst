@@ -73,8 +73,9 @@ buffer answers exactly one clock later with ``accept``, or with ``refuse`` when
 ``overrun_pulse`` in the same clock as ``refuse``, which the registers count.
 An accepted gate takes the next sequence number (0 after reset, modulo 256),
 and the buffer samples the descriptor from the active zone set in the clock of
-``open``: the zone id and epoch, the target, the detector levels, the local and
-global iteration limits, the decoder offset and the last four bits of SM2.
+``open``: the zone id, the target, the detector levels, the local and global
+iteration limits, the decoder offset and the last four bits of SM2. The
+descriptor also carries the reload mark (see `Reload mark`_).
 
 After ``accept`` the sector ends in one of two ways:
 
@@ -122,7 +123,11 @@ clock of a ``first``, so that a slot that is reclaimed in that clock is never
 granted.
 
 A pass or run that has started is not interrupted, except by reclaim. The
-detector is idle when the buffer has no pass outstanding and ``busy`` is low.
+detector is idle when the buffer has no pass outstanding and ``busy`` is low,
+and the decoder is idle when the buffer has no run outstanding and ``busy`` is
+low. A pass or run is outstanding up to and including the clock of its
+``done``, so neither unit is granted a sector in that clock. A cancelled
+decoder run stays outstanding until its ``done`` with ``aborted`` set.
 After a detector cancel the buffer waits three clocks and for ``busy`` to fall
 before the next grant. A ``done`` that the detector raises in the clock of its
 cancel is ignored.
@@ -162,6 +167,61 @@ ends. If that run ended normally, it counts as a complete iteration. If the
 oldest iterating sector finishes on its own in the same clock, it leaves as a
 normal sector and the capture takes its slot. Captures are taken one at a time,
 so a sector that is being captured is never reclaimed.
+
+Reload mark
+-----------
+
+The detector keeps one running set across sectors and reloads it from the
+descriptor of a first pass that carries the reload mark (``desc.reload``).
+The mark therefore decides which sector first uses a committed zone set. The
+buffer keeps a pending flag, which reset and every ``set_load`` set. The next
+``open`` takes the flag into the sector's descriptor and clears it, and a
+``set_load`` in the clock of that ``open`` counts for it, as the descriptor is
+sampled from the new set in that clock. A later pass leaves the mark unused.
+
+A marked sector that never starts its first pass hands its mark on, so that
+the mark of a commit is never lost:
+
+* When the gate is refused, closed before its first beat, or answered with
+  ``alloc_fail``, or when a ``close`` during the beats frees its slot, the
+  pending flag is set again and the next sector opened takes the mark.
+* When the sector is reclaimed while it waits for its first pass, the buffer
+  holds the mark and sets it in the descriptor of the next first pass that it
+  grants. Every sector still waiting then is younger, so that is the next
+  sector in gate order that reaches the detector.
+* A first pass that has started has reloaded the set, because the detector
+  reloads in the clock after the start. When a reclaim cancels that pass, the
+  mark is spent, and the next first pass continues from the reloaded set.
+
+The first sector to use a committed set is then as follows.
+
+.. list-table:: First sector on a committed set
+   :header-rows: 1
+
+   * - Case
+     - Sector that reloads the detector
+   * - A commit of a new zone
+     - the first sector opened after the commit, which also samples the new
+       set
+   * - A commit of the same zone, with or without new values
+     - the same sector. Every commit is marked, whatever its zone id
+   * - Two or more commits between two opens
+     - the next sector opened, with the set of the last commit. The earlier
+       sets are never used
+   * - A commit whose first sector never reaches the detector (refused gate,
+       sync timeout or other close before the beats, no slot, gate drop,
+       reclaim before its first pass)
+     - the next sector opened that reaches a first pass, with its own
+       sampled set
+   * - A commit whose first sector's first pass is cancelled by a reclaim
+     - the cancelled sector. Its statistics are dropped, and the next first
+       pass runs on the reloaded set
+   * - Reset
+     - the first sector that reaches a first pass after reset. The detector
+       also loads on its first first pass after reset without the mark
+
+First passes are granted oldest first (see `Scheduling`_), so every first
+pass after the marked one runs on the new set until the next mark.
 
 Records
 -------
@@ -248,7 +308,8 @@ Resets
 ------
 
 A channel reset alone clears the buffer and ``dsg_fmt``'s channel side. Every
-slot, entry and record is dropped, and sequence numbers restart from 0. The
+slot, entry and record is dropped, sequence numbers restart from 0, and the
+pending reload flag is set, so the first sector after the reset is marked. The
 FIFO and both ends of the credit path are held in reset by the crossing resets,
 so no word or credit of the old records survives. The host side is not reset,
 and it behaves as follows while ``host_chan_reset`` is high:
@@ -362,72 +423,72 @@ grants.
      - 9,973
    * - 2
      - 9,216
-     - 13,826-16,296, 20,906-23,376, 26,689-29,159, 34,730-37,200,
-       41,144-43,614, 48,560-51,030
-     - 16,298-19,188, 23,797-26,687, 29,579-32,469, 38,252-41,142,
-       44,034-46,924, 52,707-55,597
-     - 55,598
-     - 46,382 (10.07 T)
+     - 13,826-16,296, 20,906-23,376, 26,690-29,160, 34,730-37,200,
+       41,150-43,620, 48,566-51,036
+     - 16,298-19,188, 23,798-26,688, 29,582-32,472, 38,258-41,148,
+       44,042-46,932, 52,718-55,608
+     - 55,609
+     - 46,393 (10.07 T)
    * - 3
      - 13,824
      - 18,434-20,904
      - 20,906-23,796
-     - 56,622
-     - 42,798
+     - 56,633
+     - 42,809
    * - 4
      - 18,432
      - 23,378-25,848
-     - 26,688-29,578
-     - 57,646
-     - 39,214
+     - 26,690-29,580
+     - 57,657
+     - 39,225
    * - 5
      - 23,040
-     - 29,161-31,631
-     - 32,470-35,360
-     - 58,670
-     - 35,630
+     - 29,162-31,632
+     - 32,474-35,364
+     - 58,681
+     - 35,641
    * - 6
      - 27,648
      - 32,258-34,728
-     - 35,361-38,251
-     - 59,694
-     - 32,046
+     - 35,366-38,256
+     - 59,705
+     - 32,057
    * - 7
      - 32,256
      - 37,202-39,672
-     - 41,143-44,033
-     - 60,718
-     - 28,462
+     - 41,150-44,040
+     - 60,729
+     - 28,473
    * - 8
      - 36,864
-     - 43,616-46,086
-     - 46,925-49,815
-     - 61,742
-     - 24,878
+     - 43,622-46,092
+     - 46,934-49,824
+     - 61,753
+     - 24,889
    * - 9
      - 41,472
-     - 46,088-48,558
-     - 49,816-52,706
-     - 62,766
-     - 21,294
+     - 46,094-48,564
+     - 49,826-52,716
+     - 62,777
+     - 21,305
    * - 10
      - 46,080
-     - 51,032-53,502
-     - 55,598-58,488
-     - 63,790
-     - 17,710
+     - 51,038-53,508
+     - 55,610-58,500
+     - 63,801
+     - 17,721
    * - 11
      - 50,688
      - 55,298-57,768
-     - 58,489-61,379
-     - 64,814
-     - 14,126
+     - 58,502-61,392
+     - 64,825
+     - 14,137
    * - 12
      - 55,296
      - 59,906-62,376
      - 62,378-65,268
-     - 65,838
-     - 10,542
+     - 65,849
+     - 10,553
 
 With its three slots and six entries, the small build lets the hard sector take
 four global iterations without a neighbour being reclaimed or refused. A fifth
@@ -436,7 +497,32 @@ that follows finds no free entry and fails with ``END_NO_SLOT``. Under
 oldest-first grants the small build allows only two. There the hard sector's
 third pass starts at clock 35,318, before sector 3 is ready at 36,866, sector 3
 holds its slot until 47,760, and the capture of sector 5 at 46,080 reclaims the
-hard sector.
+hard sector. A sixth iteration holds the entries for one more sector time, so
+two neighbours end with ``END_NO_SLOT``.
+
+The top-level throughput tests show the same outcome. Their scenario writer
+replays each case in this model with the first beats of the captured sectors,
+the pass budget, and a run budget of 290 + 650 L clocks for the L local
+iterations that the back-end model gives each run. A neighbour that converges
+in one local iteration then takes a run of 940 clocks, not the 2,890 of the
+tables above. The test expects the model's outcome for every sector. With ten
+sectors and a 180 MHz host clock in the small build, a hard sector of four
+global iterations keeps every neighbour, five loses sector 8, and six loses
+sectors 8 and 9, in the model and in the RTL (``make test``, tests
+``throughput_iter_small`` and ``throughput_small``). Given the RTL's own pass
+and run lengths, the model starts every pass and run of these three cases in
+the same clock as the RTL.
+
+The model follows the rules of the Scheduling section. An earlier version
+gave every run the four-iteration budget, granted the decoder in the clock of
+a ``done``, and released the hold of later passes after a detector cancel. It
+predicted a worse end at five iterations under oldest-first grants than the
+RTL showed, which kept every neighbour. With each run as long as its local
+iterations, the model under oldest-first grants also keeps every neighbour at
+five iterations and loses one at six, so the run lengths explain that
+difference. The RTL follows the rules where the model departed from them, and
+correcting the model moved the large-build figures of this section by up to
+17 clocks.
 
 .. list-table:: One hard sector with four global iterations, small build
    :header-rows: 1
@@ -523,87 +609,87 @@ where its write-back has started and it finishes.
    * - 0
      - 0
      - 4,610-7,080, 11,690-14,160
-     - 7,082-9,972, 14,581-17,471
+     - 7,082-9,972, 14,582-17,472
      - reclaimed at 18,432, 2 global
      - 18,433
      - 18,433
    * - 1
      - 4,608
      - 9,218-11,688, 16,634-19,104
-     - 11,690-14,580, 20,363-23,042
+     - 11,690-14,580, 20,366-23,042
      - reclaimed at 23,042, 1 global
      - 23,043
      - 18,435
    * - 2
      - 9,216
      - 14,162-16,632, 21,578-24,048
-     - 17,472-20,362, 25,933-27,650
+     - 17,474-20,364, 25,936-27,650
      - reclaimed at 27,650, 1 global
      - 27,651
      - 18,435
    * - 3
      - 13,824
      - 19,106-21,576, 26,522-28,992
-     - 23,042-25,932, 30,541-32,258
+     - 23,044-25,934, 30,544-32,258
      - reclaimed at 32,258, 1 global
      - 32,259
      - 18,435
    * - 4
      - 18,432
      - 24,050-26,520, 31,466-33,936
-     - 27,650-30,540, 35,149-36,866
+     - 27,652-30,542, 35,152-36,866
      - reclaimed at 36,866, 1 global
      - 36,867
      - 18,435
    * - 5
      - 23,040
      - 28,994-31,464, 36,410-38,880
-     - 32,258-35,148, 39,757-41,474
+     - 32,260-35,150, 39,760-41,474
      - reclaimed at 41,474, 1 global
      - 41,475
      - 18,435
    * - 6
      - 27,648
      - 33,938-36,408, 41,354-43,824
-     - 36,866-39,756, 44,365-46,082
+     - 36,868-39,758, 44,368-46,082
      - reclaimed at 46,082, 1 global
      - 46,083
      - 18,435
    * - 7
      - 32,256
      - 38,882-41,352, 48,770-50,689
-     - 41,474-44,364
+     - 41,476-44,366
      - reclaimed at 50,688, 1 global
      - 50,689
      - 18,433
    * - 8
      - 36,864
      - 43,826-46,296, 53,165-55,635, 60,581-63,051, 67,997-70,467, 75,413-77,883, 82,829-85,299
-     - 46,298-49,188, 56,056-58,946, 64,729-67,619, 70,511-73,401, 79,184-82,074, 87,857-90,747
-     - done at 90,747, 6 global
-     - 90,748
-     - 53,884
+     - 46,298-49,188, 56,057-58,947, 64,733-67,623, 70,517-73,407, 79,193-82,083, 87,869-90,759
+     - done at 90,759, 6 global
+     - 90,760
+     - 53,896
    * - 9
      - 41,472
-     - 46,298-48,768, 58,109-60,579, 65,525-67,995, 77,885-80,355, 85,301-87,771, 93,640-96,110
-     - 49,189-52,079, 61,838-64,728, 73,402-76,292, 82,075-84,965, 90,748-93,638, 96,530-99,420
-     - done at 99,420, 6 global
-     - 99,421
-     - 57,949
+     - 46,298-48,768, 58,109-60,579, 65,525-67,995, 77,885-80,355, 85,301-87,771, 93,653-96,123
+     - 49,190-52,080, 61,841-64,731, 73,409-76,299, 82,085-84,975, 90,761-93,651, 96,545-99,435
+     - done at 99,435, 6 global
+     - 99,436
+     - 57,964
    * - 10
      - 46,080
-     - 50,693-53,163, 63,053-65,523, 72,941-75,411, 80,357-82,827, 87,858-90,328, 96,531-99,001
-     - 53,165-56,055, 67,620-70,510, 76,293-79,183, 84,966-87,856, 93,639-96,529, 99,421-102,311
-     - done at 102,311, 6 global
-     - 102,312
-     - 56,232
+     - 50,693-53,163, 63,053-65,523, 72,941-75,411, 80,357-82,827, 87,869-90,339, 96,545-99,015
+     - 53,165-56,055, 67,625-70,515, 76,301-79,191, 84,977-87,867, 93,653-96,543, 99,437-102,327
+     - done at 102,327, 6 global
+     - 102,328
+     - 56,248
    * - 11
      - 50,688
-     - 55,637-58,107, 70,469-72,939, 105,204-107,674, 110,568-113,038, 115,932-118,402, 121,296-123,766
-     - 58,947-61,837, 102,312-105,202, 107,676-110,566, 113,040-115,930, 118,404-121,294, 123,768-126,658
-     - done at 126,658, 6 global
-     - 126,659
-     - 75,971
+     - 55,637-58,107, 70,469-72,939, 105,221-107,691, 110,585-113,055, 115,949-118,419, 121,313-123,783
+     - 58,949-61,839, 102,329-105,219, 107,693-110,583, 113,057-115,947, 118,421-121,311, 123,785-126,675
+     - done at 126,675, 6 global
+     - 126,676
+     - 75,988
 
 .. list-table:: Every sector exhausts its iterations, small build
    :header-rows: 1
@@ -713,12 +799,12 @@ where its write-back has started and it finishes.
      - 9,973 clocks, no reclaim
    * - Large
      - Hard sector, six iterations
-     - 46,382 clocks (10.07 T), no reclaim
-     - 46,382 clocks (10.07 T), no reclaim
+     - 46,393 clocks (10.07 T), no reclaim
+     - 46,393 clocks (10.07 T), no reclaim
    * - Large
      - Every sector exhausts
-     - 80,756 clocks (17.53 T), 12 reclaims, none without data
-     - 75,971 clocks (16.49 T), 12 reclaims, none without data
+     - 80,773 clocks (17.53 T), 12 reclaims, none without data
+     - 75,988 clocks (16.49 T), 12 reclaims, none without data
    * - Small
      - Back-to-back
      - 16,885 clocks, no reclaim
@@ -762,6 +848,29 @@ host rate less one sector a T:
 These figures are computed from the budgets. The schedule is replayed at the
 top level by the throughput test, which is where it is measured.
 
+Hardware
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``dsg_sbuf``
+     - the buffer's ports, memory requests checked against their owners,
+       and the ownership and order invariants
+   * - ``dsg_sbuf_sched``
+     - capture control, slot and entry owners, descriptors, global
+       iteration, reclaim and the records finished in each clock
+   * - ``dsg_sbuf_order``
+     - grant order and hold of later passes, lowest free slot and the
+       reclaim victim chosen a clock ahead
+   * - ``dsg_sbuf_recq``
+     - record queue: sequence numbers, finished records, take and release
+   * - ``dsg_sbuf_mem``
+     - sample, LLR and result memories, one macro per slot or entry, and the
+       sample writer
+
 Verification
 ------------
 
@@ -773,7 +882,11 @@ number and iteration, so the detector, the decoder and the output side each
 check every word they read. A reference model of the rules above predicts every
 ``accept``, ``refuse``, ``alloc_ok``, ``alloc_fail`` and cancel, checks every
 grant against the grant order and the hold of later passes, and predicts every
-record field. The test runs random traffic, one hard sector among 13
+record field. The model also counts every ``set_load``, which the testbench
+drives at random clocks and sometimes in the clock of an ``open``, and checks
+the mark of every first pass: it must be set exactly when the sector's count
+differs from the count of the last set that the detector loaded. The test runs
+random traffic, one hard sector among 13
 back-to-back neighbours, a buffer full of sectors that all exhaust six
 global iterations with captures placed in the decoder's write-back, before the
 first decoder run ends and during detector passes, a full record queue, and a
@@ -809,7 +922,8 @@ a draining decoder run), that the oldest record is offered first, that a
 reclaim takes the oldest iterating sector of its own clock (the victim is
 chosen a clock ahead), and that no sector exceeds its global iteration bound. The harness checks that records are
 taken in sequence order, once each, and never more than four ahead of the
-accepted gates. It also checks every grant at the ``start`` ports: no later
+accepted gates, and that a mark held from a sector reclaimed before its first
+pass goes out with the next first pass. It also checks every grant at the ``start`` ports: no later
 pass or run starts when a first one was ready in the clock of the decision,
 and, with the harness's two slots, no later pass starts when a first pass was
 pending and no pass had ended in the clock before. The same properties run as concurrent assertions in both
@@ -820,7 +934,9 @@ which covers three captures, a reclaim of a sector on the decoder and the
 record that follows. The ``cover`` task shows, within the same depth, a
 detector cancel, a decoder cancel, a partial record, a record with reason
 ``END_RECLAIMED``, a record with full data, an ``alloc_fail``, a refused gate,
-a release, a later pass, and a later pass held back from an idle detector. Reset is applied only in the first clock of the proof, and a
+a release, a later pass, a later pass held back from an idle detector, a
+marked sector reclaimed before its first pass, and the first pass that then
+carries its mark. Reset is applied only in the first clock of the proof, and a
 reset in mid-traffic is covered by the buffer testbench alone. A run of the
 same task at depth 24 also passed, but it takes about 11 minutes on a loaded
 machine, which is past the runner's limit. An unbounded proof with abc pdr

@@ -4,6 +4,7 @@ module sbuf_formal
   import dsg_pkg::*;
 (
     input logic              clk,
+    input logic              load_in,
     input logic              open_in,
     input logic              first_in,
     input logic              close_in,
@@ -82,6 +83,7 @@ module sbuf_formal
       .clk          (clk),
       .rst_n        (rst_n),
       .set          (set),
+      .set_load     (load_in),
       .cap_req      (cap_req),
       .cap_sample   (cap_sample),
       .cap_rsp      (cap_rsp),
@@ -337,7 +339,7 @@ module sbuf_formal
   always_ff @(posedge clk) begin
     det_first_q <= dut.u_sched.det_first;
     dec_first_q <= dut.u_sched.dec_first;
-    hold_q      <= dut.u_sched.first_pending && !dut.u_sched.det_ended;
+    hold_q      <= dut.u_sched.first_pending && !dut.u_sched.u_order.det_ended;
   end
 
   assign det_started_later = det_req.start && (det_req.desc.global_iter != '0);
@@ -348,6 +350,19 @@ module sbuf_formal
       assert (!det_started_later || (det_first_q == '0));
       assert (!dec_started_later || (dec_first_q == '0));
       assert (!det_started_later || !hold_q);
+    end
+  end
+
+  // A mark held from a sector reclaimed before its first pass goes out with the next first pass
+  logic carry_q;
+
+  always_ff @(posedge clk) begin
+    carry_q <= dut.u_sched.reload_carry;
+  end
+
+  always_comb begin
+    if (rst_n && started) begin
+      assert (!(det_req.start && det_req.desc.global_iter == '0 && carry_q) || det_req.desc.reload);
     end
   end
 
@@ -363,8 +378,10 @@ module sbuf_formal
       cover (cap_rsp.refuse);
       cover (rec_release);
       cover (det_started_later);
-      cover (dut.u_sched.hold_later && !det_req.start && !det_busy &&
+      cover (dut.u_sched.u_order.hold_later && !det_req.start && !det_busy &&
              (dut.u_sched.det_ready != '0) && (dut.u_sched.det_first == '0));
+      cover (dut.u_sched.reload_lost);
+      cover (det_req.start && det_req.desc.global_iter == '0 && carry_q);
     end
   end
 
