@@ -95,9 +95,10 @@ def expected_records(cfg, zone, glb, sectors, model_records, starts, reads, tag)
     """Records of the reads from the back-end model on the samples the model captured."""
     engines = 16 if cfg["lanes"] == 8 else 8
     chain = backend.Backend(engines)
-    desc = backend.descriptor(zone, glb, ZONE_INDEX, epoch=1)
     expected = records.Scenario()
     for index, ((words, _), start, (_, _, _, rise, fall)) in enumerate(zip(sectors, starts, reads)):
+        # Only the first sector after the commit carries the reload mark
+        desc = backend.descriptor(zone, glb, ZONE_INDEX, reload=index == 0)
         span = model_records[start + rise:start + fall + CAPTURE_TAIL]
         beats = [r["cap"] for r in span if r["cap"]["beat"]]
         closes = [r["cap"] for r in span if r["cap"]["close"]]
