@@ -10,53 +10,46 @@ module dsg_cover_det
 );
 
   logic                  first_start;
-  logic                  tag_valid;
-  logic [ZONE_IDX_W-1:0] tag_zone;
-  logic [   EPOCH_W-1:0] tag_epoch;
-  logic                  tag_differs;
-  logic                  first_running;
-  logic                  reload_running;
-  logic                  reload_cancelled;
+  logic                  zone_valid;
+  logic [ZONE_IDX_W-1:0] zone_id;
+  logic                  marked_running;
+  logic                  marked_cancelled;
 
   assign first_start = rst_n && req.start && !req.cancel && req.desc.global_iter == '0;
-  assign tag_differs = !tag_valid || req.desc.zone_id != tag_zone || req.desc.epoch != tag_epoch;
 
-  // Follow the tag of the running set and the fate of the pass that changed it
+  // Follow the zone of the last first pass and the fate of a marked first pass
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_valid        <= 1'b0;
-      tag_zone         <= '0;
-      tag_epoch        <= '0;
-      first_running    <= 1'b0;
-      reload_running   <= 1'b0;
-      reload_cancelled <= 1'b0;
+      zone_valid       <= 1'b0;
+      zone_id          <= '0;
+      marked_running   <= 1'b0;
+      marked_cancelled <= 1'b0;
     end else begin
       if (first_start) begin
-        tag_valid        <= 1'b1;
-        tag_zone         <= req.desc.zone_id;
-        tag_epoch        <= req.desc.epoch;
-        first_running    <= 1'b1;
-        reload_running   <= tag_differs;
-        reload_cancelled <= 1'b0;
-      end else if (req.cancel && first_running) begin
-        first_running    <= 1'b0;
-        reload_cancelled <= reload_running;
+        zone_valid       <= 1'b1;
+        zone_id          <= req.desc.zone_id;
+        marked_running   <= req.desc.reload;
+        marked_cancelled <= 1'b0;
+      end else if (req.cancel && marked_running) begin
+        marked_running   <= 1'b0;
+        marked_cancelled <= 1'b1;
       end else if (rsp.done) begin
-        first_running <= 1'b0;
+        marked_running <= 1'b0;
       end
     end
   end
 
-  // Reload causes
+  // Marked first pass of another zone, and of the same zone again
   det_reload_zone :
-  cover property (@(posedge clk) first_start && tag_valid && req.desc.zone_id != tag_zone);
+  cover property (@(posedge clk) first_start && req.desc.reload && zone_valid &&
+                  req.desc.zone_id != zone_id);
   det_reload_same_zone :
-  cover property (@(posedge clk) first_start && tag_valid && req.desc.zone_id == tag_zone &&
-                  req.desc.epoch != tag_epoch);
+  cover property (@(posedge clk) first_start && req.desc.reload && zone_valid &&
+                  req.desc.zone_id == zone_id);
 
-  // First pass of a set whose reloading pass was cancelled
+  // First pass after a marked first pass that was cancelled
   det_reload_cancelled :
-  cover property (@(posedge clk) first_start && reload_cancelled && !tag_differs);
+  cover property (@(posedge clk) first_start && marked_cancelled);
 
 endmodule
 

@@ -29,8 +29,6 @@ module dsg_cover_top
     input dsg_det_req_t  det_req
 );
 
-  localparam int unsigned EPOCHS = 2 ** EPOCH_W;
-
   // Resets and traffic seen from the channel clock
   logic chan_rst_q;
   logic host_rst_chan_q;
@@ -184,58 +182,43 @@ module dsg_cover_top
   cover property (@(posedge clk) chan_rst_n && ta_active && loop_ctl.data_field);
 
   // Detector reload for a set whose first sector never reached the detector
-  logic [     SEQ_W-1:0] next_seq;
-  logic [   EPOCH_W-1:0] open_epoch;
-  logic                  open_pending;
-  logic [    EPOCHS-1:0] first_valid;
-  logic [     SEQ_W-1:0] first_seq    [EPOCHS];
-  logic                  tag_valid;
-  logic [ZONE_IDX_W-1:0] tag_zone;
-  logic [   EPOCH_W-1:0] tag_epoch;
-  logic                  first_pass;
+  logic             open_pending;
+  logic             load_pending;
+  logic             first_valid;
+  logic [SEQ_W-1:0] next_seq;
+  logic [SEQ_W-1:0] first_seq;
+  logic             marked_pass;
 
-  assign first_pass = det_req.start && !det_req.cancel && det_req.desc.global_iter == '0;
+  assign marked_pass = det_req.start && !det_req.cancel && det_req.desc.global_iter == '0 &&
+      det_req.desc.reload;
 
   always_ff @(posedge clk or negedge chan_rst_n) begin
     if (!chan_rst_n) begin
-      next_seq     <= '0;
-      open_epoch   <= '0;
       open_pending <= 1'b0;
-      first_valid  <= '0;
-      tag_valid    <= 1'b0;
-      tag_zone     <= '0;
-      tag_epoch    <= '0;
-      for (int e = 0; e < EPOCHS; e++) begin
-        first_seq[e] <= '0;
-      end
+      load_pending <= 1'b0;
+      first_valid  <= 1'b0;
+      next_seq     <= '0;
+      first_seq    <= '0;
     end else begin
-      if (set_load) begin
-        first_valid[active_set.epoch] <= 1'b0;
-      end
       open_pending <= cap_req.open;
-      if (cap_req.open) begin
-        open_epoch <= active_set.epoch;
+      if (set_load) begin
+        load_pending <= 1'b1;
+        first_valid  <= 1'b0;
       end
       if (open_pending && cap_rsp.accept) begin
         next_seq <= next_seq + 1'b1;
-        if (!first_valid[open_epoch]) begin
-          first_valid[open_epoch] <= 1'b1;
-          first_seq[open_epoch]   <= next_seq;
+        if (load_pending) begin
+          load_pending <= 1'b0;
+          first_valid  <= 1'b1;
+          first_seq    <= next_seq;
         end
-      end
-      if (first_pass) begin
-        tag_valid <= 1'b1;
-        tag_zone  <= det_req.desc.zone_id;
-        tag_epoch <= det_req.desc.epoch;
       end
     end
   end
 
   det_reload_unreached :
-  cover property (@(posedge clk) chan_rst_n && first_pass && tag_valid &&
-                  (det_req.desc.zone_id != tag_zone || det_req.desc.epoch != tag_epoch) &&
-                  first_valid[det_req.desc.epoch] &&
-                  det_req.desc.seq != first_seq[det_req.desc.epoch]);
+  cover property (@(posedge clk) chan_rst_n && marked_pass && first_valid &&
+                  det_req.desc.seq != first_seq);
 
 endmodule
 
