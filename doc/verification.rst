@@ -958,12 +958,14 @@ elaborates, so each point is counted wherever its unit runs, in the
 simulator and in Verilator alike. ``make coverage`` sums each point over its
 instances, both builds and every test (see `Coverage`_).
 
-A record ends when the buffer hands it to the output (``rec_valid`` with
-``rec_take``). The points of the detector and the decoder watch their request
-and response ports, and the detector's tag is rebuilt from the descriptors of
-the first passes, as the detector chapter defines it. The sync points compare
-the ``eq_level`` history of ``dsg_acq`` with the expected SM1 levels of the
-acquisition chapter on their own.
+A record is ended either by a ``close`` of the read sequencer after its
+``accept``, which fixes the reason of a record without beats, or when the
+buffer hands it to the output (``rec_valid`` with ``rec_take``). Both count
+for the same point. The points of the detector and the decoder watch their
+request and response ports and the reload mark of the descriptor (buffer
+chapter, section Reload mark). The sync points compare the ``eq_level``
+history of ``dsg_acq`` with the expected SM1 levels of the acquisition
+chapter on their own.
 
 .. list-table::
    :header-rows: 1
@@ -973,41 +975,41 @@ acquisition chapter on their own.
      - Reached when
      - Test
    * - ``record_end_ok``
-     - a record leaves the buffer with ``END_OK``
-     - ``top_loop``
+     - a record is ended with ``END_OK``
+     - ``sbuf``, ``top_loop``
    * - ``record_end_no_tone``
-     - a record leaves with ``END_NO_TONE``
-     - TBD
+     - a record is ended with ``END_NO_TONE``
+     - ``acq_sync``, ``sbuf``
    * - ``record_end_sync_timeout``
-     - a record leaves with ``END_SYNC_TIMEOUT``
-     - ``top_sync``
+     - a record is ended with ``END_SYNC_TIMEOUT``
+     - ``acq_sync``, ``sbuf``, ``top_sync``
    * - ``record_end_gate_drop``
-     - a record leaves with ``END_GATE_DROP``
-     - ``throughput``
+     - a record is ended with ``END_GATE_DROP``
+     - ``acq_sync``, ``sbuf``
    * - ``record_end_no_zone``
-     - a record leaves with ``END_NO_ZONE``
-     - ``reset``
+     - a record is ended with ``END_NO_ZONE``
+     - ``acq_sync``, ``sbuf``, ``reset``
    * - ``record_end_no_slot``
-     - a record leaves with ``END_NO_SLOT``
-     - ``throughput``
+     - a record is ended with ``END_NO_SLOT``
+     - ``sbuf``, ``throughput``
    * - ``record_end_reclaimed``
-     - a record leaves with ``END_RECLAIMED``
+     - a record is ended with ``END_RECLAIMED``
      - ``sbuf``
    * - ``record_end_both_gates``
-     - a record leaves with ``END_ABORTED`` (both gates high)
-     - TBD
+     - a record is ended with ``END_ABORTED`` because both gates were high
+     - ``acq_sync``
    * - ``record_filled``
      - the read stream's status word carries ``aborted`` after a channel
        reset
      - ``reset``
    * - ``reclaim_partial``
      - a reclaimed record leaves with ``partial`` set
-     - ``throughput``
+     - ``sbuf``, ``throughput``
    * - ``global_iters_1``, ``global_iters_2``, ``global_iters_3``,
        ``global_iters_4``, ``global_iters_5``, ``global_iters_6``
      - a record with data leaves after 1, 2, 3, 4, 5 or 6 global
        iterations, large build only
-     - ``throughput``
+     - ``sbuf`` (1 to 4 and 6), ``throughput``
    * - ``early_stop_1``, ``early_stop_2``, ``early_stop_3``
      - a decoder run converges and stops after 1, 2 or 3 local iterations,
        below its limit
@@ -1040,13 +1042,13 @@ acquisition chapter on their own.
      - ``top_loop``
    * - ``sync_sm1_found``
      - the first beat of a sector is framed by SM1
-     - ``top_loop``
+     - ``acq_sync``, ``top_loop``
    * - ``sync_sm2_found``
      - the first beat carries ``sm2_framed``
-     - ``top_sync``
+     - ``acq_sync``, ``top_sync``
    * - ``sync_timeout``
      - the sequencer closes a sector with ``END_SYNC_TIMEOUT``
-     - ``top_sync``
+     - ``acq_sync``, ``top_sync``
    * - ``sync_sm1_at_tolerance``
      - SM1 frames the sector and its first hit had exactly ``sync_tol``
        wrong levels, with ``sync_tol`` above 0
@@ -1079,17 +1081,17 @@ acquisition chapter on their own.
        multiple of 4, at an unlisted address, or on a bad ``SM_LEN`` write
      - ``regs``
    * - ``det_reload_zone``, ``det_reload_same_zone``
-     - a first pass starts with another zone than the tag, or with the
-       tag's zone and another epoch
+     - a first pass with the reload mark starts with another zone id than
+       the first pass before it, or with the same zone id
      - ``det``
    * - ``det_reload_unreached``
-     - a first pass reloads for a zone set whose first sector never reached
-       the detector
+     - a first pass with the reload mark belongs to a later sector than the
+       first one opened after the last ``set_load``
      - ``top_zone_swap_busy``
    * - ``det_reload_cancelled``
-     - a first pass starts with the tag left by a reloading first pass that
-       was cancelled
-     - TBD
+     - a first pass starts after a first pass with the reload mark was
+       cancelled
+     - ``det``
    * - ``chan_reset_gate``, ``chan_reset_stream``
      - the channel reset alone is asserted with a gate high in the clock
        before, or with a packet open on either stream
@@ -1254,9 +1256,9 @@ seed 1.
      - 90 %
      - 1,277 of 1,311 (97.4 %)
      - ``make coverage``
-   * - SVA cover properties of the RTL
-     - none named
-     - none in the RTL
+   * - Cover points of the test plan, both builds
+     - every point reached or excluded
+     - not yet measured over the whole suite
      - ``make coverage``
 
 Of the 34 points never reached, 15 are the ``return`` arms above. The others
@@ -1277,3 +1279,17 @@ are:
 The lowest files are ``dsg_det_pkg`` (88.6 % of lines and 60.0 % of arms,
 both missed arms being ``return`` arms), ``dsg_dfe`` (92.2 % of arms),
 ``dsg_regs_host`` (92.8 %) and ``dsg_tim`` (93.8 %).
+
+The line and branch figures above predate the cover points. The cover points
+have so far been counted only over the Verilator runs of ``sbuf``,
+``sbuf_small``, ``acq_sync`` and ``ldpc``, by
+``python3 dv/coverage/report.py --only sbuf sbuf_small acq_sync ldpc``, before
+the detector's reload mark replaced the epoch in the descriptor and before
+the ``ldpc`` cases that stop after two and three iterations were added. Those
+four runs reached 26 of the 64 points: every record end reason, every grant
+kind, the held later pass, global iterations 1 to 4 and 6 of the large
+build, early termination after one and after four or more iterations, both
+marks, the sync timeout, SM1 found at exactly ``sync_tol`` wrong levels, a
+reclaim with ``partial`` set and a read gate refused while a commit was
+pending. Global iteration 5 of the large build was not reached by ``sbuf``,
+and no test is known to reach it (see ``dv/known_issues.list``).
