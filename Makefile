@@ -10,7 +10,7 @@ COVERAGE    ?= 1
 SV_FILES    := $(sort $(wildcard rtl/*.sv rtl/asap7/*.sv dv/tb/*.sv dv/tb/*.svh dv/formal/*.sv))
 
 .PHONY: all lint test coverage elab formal mutants ci clean codegen detection detection-float \
-        detection-noprediction acquisition equalization synth pnr throughput
+        detection-noprediction acquisition equalization tone-guard synth pnr throughput
 
 all: lint elab test
 
@@ -81,6 +81,12 @@ throughput:
 # Measure converged equalizer MSE against the Wiener optimum
 equalization:
 	$(PYTHON) dv/model/eq_target.py build/eq_target
+
+# Measure the tone guard's hold fraction on 20 random sectors of each build at
+# 21 dB (outside CI)
+TONE_GUARD_JOBS ?= 3
+tone-guard:
+	$(PYTHON) dv/model/tone_guard.py --sectors 20 --snr 21 --jobs $(TONE_GUARD_JOBS)
 
 # Synthesize both builds, whole and unit by unit (outside CI)
 synth:

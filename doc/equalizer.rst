@@ -463,6 +463,14 @@ random data return.
 The guard never acts on the preamble or the gap, because it needs the data
 field. On random data at 21 dB it must never hold.
 
+The taps adapt on a tone only until the guard holds, and not at all from 5
+clocks after that (the LMS latency) until it releases. On the 0.125, 0.375
+and 0.25 tone sequence at 21 dB, with ``eq_mu_trk`` 8 and the recommended
+values, an adapted tap must move by at most 2 tap units (128/64) from the
+start of the data field to the end of the tones. The bound leaves room for
+the LMS jitter of the up to 2 ``tone_window`` + 9 clocks that adapt at that
+step before the taps freeze.
+
 Tap carry-over
 ~~~~~~~~~~~~~~
 
