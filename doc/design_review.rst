@@ -40,7 +40,9 @@ run that covers it. A row whose test does not exist yet says so.
      - ``eq`` (tone guard fires on decision-directed data only); ``acquisition``
        (no freeze on the preamble); ``top_corner`` and ``top_corner_small``
        (the 0.125, 0.375 and 0.25 tone sequence on decision-directed data at
-       the top level, with the taps held and the next sector decoded)
+       the top level, with the taps held and the next sector decoded);
+       ``top_corner_21db`` and ``top_corner_21db_small`` (the same tones at
+       21 dB, held through each tone and released on the data after them)
    * - 4
      - A codeword reached in the last allowed local iteration is reported as
        not converged.

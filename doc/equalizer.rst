@@ -461,7 +461,27 @@ first window falls short. A tone that starts later is held no more than
 random data return.
 
 The guard never acts on the preamble or the gap, because it needs the data
-field. On random data at 21 dB it must never hold.
+field. On random data at 21 dB it must never hold. ``make tone-guard`` runs
+20 random sectors of each build at 21 dB through the closed-loop model with
+the recommended values and measures the fraction of data clocks in which the
+guard holds. It also gives the fewest misses that any window after the first
+saw, to show the margin to ``tone_miss``.
+
+.. list-table:: Tone guard on random data at 21 dB (``make tone-guard``)
+   :header-rows: 1
+
+   * - Build
+     - Data clocks held
+     - Fewest misses in a window
+     - Target
+   * - Large
+     - 0 of 92,410
+     - 33.0/64
+     - 0
+   * - Small
+     - 0 of 184,725
+     - 28.5/64
+     - 0
 
 The taps adapt on a tone only until the guard holds, and not at all from 5
 clocks after that (the LMS latency) until it releases. On the 0.125, 0.375

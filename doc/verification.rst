@@ -576,17 +576,17 @@ Tests
 Front-end corner cases
 ~~~~~~~~~~~~~~~~~~~~~~
 
-These tests run the corner cases of the read front end through ``dsg_top``
-in closed loop, at PW50/T 2.5 and 30 dB, with several reads in one scenario.
-Every clock is compared as in ``top_loop``: the three codes (so the pole code
-rises and falls, and the gain and timing loops hold, exactly as the model
-says), ``loop_ctl``, ``ref_valid``, the capture requests and every captured
-sample with its erasure flag. Each record is the one that the back-end model
-(``backend.py``) gives for the samples that the model captured, with all its
-status fields and its 1,023 data words, decoded or not. Each writer also
-checks the model itself and stops if a case does not show what it is meant
-to show. Every test runs on both builds (a ``_small`` row for the small
-one), except ``top_zone_inner``.
+These tests run the corner cases of the read front end through ``dsg_top`` in
+closed loop, at PW50/T 2.5 and 30 dB (21 dB in ``top_corner_21db``), with
+several reads in one scenario. Every clock is compared as in ``top_loop``: the
+three codes (so the pole code rises and falls, and the gain and timing loops
+hold, exactly as the model says), ``loop_ctl``, ``ref_valid``, the capture
+requests and every captured sample with its erasure flag. Each record is the
+one that the back-end model (``backend.py``) gives for the samples that the
+model captured, with all its status fields and its 1,023 data words, decoded
+or not. Each writer also checks the model itself and stops if a case does not
+show what it is meant to show. Every test runs on both builds (a ``_small``
+row for the small one), except ``top_zone_inner``.
 
 .. list-table::
    :header-rows: 1
@@ -616,6 +616,24 @@ one), except ``top_zone_inner``.
        ``eq_mu_trk`` 8: the runaway guard freezes the damaged taps, the gate
        fall returns them exactly to the values saved at the gate rise, and
        the next read decodes.
+   * - ``top_corner_21db``
+     - The tone sequence at 21 dB, with the detector's prediction and level
+       adaptation on (the detector fields of ``top_loop_21db``), a 512-bit
+       preamble, ``eq_mu_trk`` 8, ``tone_window`` 32 and the recommended
+       thresholds. The tones fill the first three quarters of the data field
+       (a quarter each) and the sector's own data follows. The guard must be
+       high from clock 2 ``tone_window`` + 4 of the first tone to the end of
+       the third, release within 2 ``tone_window`` + 4 clocks of the data
+       after the tones and stay low for the rest of the field, and never hold
+       on known levels. No adapted tap may move by more than 2 tap units
+       (128/64) from the start of the data field to the end of the tones, or
+       at all from 5 clocks after the guard first holds. The random read
+       after it, also at 21 dB, must decode. The guard holds in 96.9 %,
+       100 % and 100 % of the clocks of the three tones in the large build
+       and in 98.4 %, 100 % and 100 % in the small build, and releases 36
+       clocks into the data after them. The adapted taps move by 65/64
+       (large) and 0/64 (small) of a tap unit, all of it before the guard
+       first holds.
    * - ``top_sync``
      - A read with SM1 inverted in the waveform (framed by SM2, record with
        ``sm2_framed``), a read with both marks inverted and ``sync_timeout``
@@ -632,7 +650,7 @@ one), except ``top_zone_inner``.
        in zone 31 at +400 ppm and 450 MHz. Zone 31 differs from zone 3 in the
        target (10, 0, -10), the initial taps and gain, every loop gain and
        gearshift, ``tim_freq``, the preamble and gap lengths, ``sync_tol``,
-       the asperity settings and pole codes, and the tone window. Both
+       the asperity settings and pole codes, and the tone guard fields. Both
        entries are written before the first read, and the commit's poll
        checks epoch 2.
    * - ``top_zone_swap_np``
@@ -671,7 +689,8 @@ record of the sector that iterates longest leaves about 3,300 clocks after
 that end, which is the time it takes to stream.
 
 Design review row 3 (the tone guard acts on decision-directed data only) is
-covered at the top level by ``top_corner`` and ``top_corner_small``. The
+covered at the top level by ``top_corner`` and ``top_corner_small`` at
+30 dB and by ``top_corner_21db`` and ``top_corner_21db_small`` at 21 dB. The
 runaway freeze of damaged taps and their restore at the gate fall are
 covered by the same two tests, and a restore after a sync timeout by
 ``top_sync`` and ``top_sync_small``.

@@ -85,10 +85,12 @@ the tests that run the feature (see `dv/tests.list`).
   (`throughput`, `throughput_small`, and `make throughput` in full).
 - The requirement's corner cases through `dsg_top` in closed loop: the three
   thermal asperities, one on SM1 (`top_asperity`), the 0.125, 0.375 and 0.25
-  tone sequence and a runaway defect (`top_corner`), a missed SM1, a sync
-  timeout and MR asymmetry (`top_sync`), a zone swap between back-to-back
-  reads and writes (`top_zone_swap`, `zone_swap`) and the zone range
-  (`top_zone_inner`, `top_zone_middle`), each on both builds where it applies.
+  tone sequence and a runaway defect (`top_corner`), the tone sequence at
+  21 dB with the guard's hold and release (`top_corner_21db`), a missed SM1,
+  a sync timeout and MR asymmetry (`top_sync`), a zone swap between
+  back-to-back reads and writes (`top_zone_swap`, `zone_swap`) and the zone
+  range (`top_zone_inner`, `top_zone_middle`), each on both builds where it
+  applies.
 - Each reset alone in mid-traffic on both streams, with an access in the first
   cycle after each (`reset`, `reset_small`, `write_dry`, `reset_first_write`,
   `write_dry_overlap`).
@@ -117,6 +119,7 @@ from the `dsg_top` step of `make synth`.
 | The same on two other sets of 200 sectors | no more than twice floating point | 5 against 2 (missed by one), 7 against 4 (met) | `make detection DETECTION_SEED=193000`, `293000` |
 | Acquisition within 200 bits, PW50/T 2.5, 21 dB, +/-6 dB, 32 phases | every point | 32 of 32, worst lock 192 bits (zone taps trained on another sector) | `make acquisition` |
 | Equalizer MSE over the Wiener optimum, PW50/T 2.0, 25 dB | within 0.5 dB | 0.23 dB large, 0.25 dB small (zone taps trained on another sector) | `make equalization` |
+| Tone guard on random data, 20 sectors per build, 21 dB | never holds | held in 0 of 92,410 data clocks (large) and 0 of 184,725 (small) | `make tone-guard` |
 | Line and branch coverage of the RTL, both builds | 90 % | 98.8 % of lines, 97.4 % of branch arms | `make coverage` after `make test` |
 | Large build at 450 MHz, slow corner, synthesis estimate | met | +9 ps (-150 ps with ideal clocks), 2,186,748 cells, 187 RAM macros | `make synth` (`dsg_top` step) |
 | Small build at 450 MHz, slow corner, synthesis estimate | met | +30 ps (-224 ps with ideal clocks), 1,279,156 cells, 158 RAM macros | `make synth` (`dsg_top` step) |
