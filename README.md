@@ -92,7 +92,8 @@ the tests that run the feature (see `dv/tests.list`).
   each with one rise and one fall of the pole code, at 30 dB (`top_asperity`)
   and at 21 dB (`top_asperity_21db`, whose large-build row is a known issue),
   the 0.125, 0.375 and 0.25 tone sequence and a runaway defect
-  (`top_corner`), a missed SM1, a sync
+  (`top_corner`), the tone sequence at 21 dB with the guard's hold and
+  release (`top_corner_21db`), a missed SM1, a sync
   timeout and MR asymmetry (`top_sync`), a zone swap between back-to-back
   reads and writes (`top_zone_swap`, `zone_swap`) and the zone range
   (`top_zone_inner`, `top_zone_middle`), each on both builds. The sync, swap,
@@ -134,6 +135,7 @@ from the `dsg_top` step of `make synth`.
 | The same on two other sets of 200 sectors | no more than twice floating point | 5 against 2 (missed by one), 7 against 4 (met) | `make detection DETECTION_SEED=193000`, `293000` |
 | Acquisition within 200 bits, PW50/T 2.5, 21 dB, +/-6 dB, 32 phases | every point | 32 of 32, worst lock 192 bits (zone taps trained on another sector) | `make acquisition` |
 | Equalizer MSE over the Wiener optimum, PW50/T 2.0, 25 dB | within 0.5 dB | 0.23 dB large, 0.25 dB small (zone taps trained on another sector) | `make equalization` |
+| Tone guard on random data, 20 sectors per build, 21 dB | never holds | held in 0 of 92,410 data clocks (large) and 0 of 184,725 (small) | `make tone-guard` |
 | Line and branch coverage of the RTL, both builds | 90 % | 98.8 % of lines, 97.4 % of branch arms | `make coverage` after `make test` |
 | Cover points of the test plan, both builds | every point reached or excluded | not yet measured over the whole suite; 26 of 64 over the runs of `sbuf`, `sbuf_small`, `acq_sync` and `ldpc` alone (`dv/coverage/report.py --only`) | `make coverage` after `make test` |
 | Large build at 450 MHz, slow corner, synthesis estimate | met | +9 ps (-150 ps with ideal clocks), 2,186,748 cells, 187 RAM macros | `make synth` (`dsg_top` step) |
