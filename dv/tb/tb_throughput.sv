@@ -374,35 +374,38 @@ module tb_throughput;
   // Print the buffer's grants and allocations, for comparison with the schedule model
   always @(posedge clk) begin
     if (monitor_on) begin
-      if (u_dut.cap_rsp.alloc_ok || u_dut.cap_rsp.alloc_fail)
+      if (u_harness.u_dut.cap_rsp.alloc_ok || u_harness.u_dut.cap_rsp.alloc_fail)
         $display(
-            "%s: alloc %s clock %0d", TB_NAME, u_dut.cap_rsp.alloc_ok ? "ok" : "fail", chan_clock
+            "%s: alloc %s clock %0d",
+            TB_NAME,
+            u_harness.u_dut.cap_rsp.alloc_ok ? "ok" : "fail",
+            chan_clock
         );
-      if (u_dut.det_req.start)
+      if (u_harness.u_dut.det_req.start)
         $display(
             "%s: det start seq %0d iter %0d clock %0d",
             TB_NAME,
-            u_dut.det_req.desc.seq,
-            u_dut.det_req.desc.global_iter,
+            u_harness.u_dut.det_req.desc.seq,
+            u_harness.u_dut.det_req.desc.global_iter,
             chan_clock
         );
-      if (u_dut.det_req.cancel) $display("%s: det cancel clock %0d", TB_NAME, chan_clock);
-      if (u_dut.det_rsp.done) $display("%s: det done clock %0d", TB_NAME, chan_clock);
-      if (u_dut.dec_req.start)
+      if (u_harness.u_dut.det_req.cancel) $display("%s: det cancel clock %0d", TB_NAME, chan_clock);
+      if (u_harness.u_dut.det_rsp.done) $display("%s: det done clock %0d", TB_NAME, chan_clock);
+      if (u_harness.u_dut.dec_req.start)
         $display(
             "%s: dec start seq %0d iter %0d clock %0d",
             TB_NAME,
-            u_dut.dec_req.desc.seq,
-            u_dut.dec_req.desc.global_iter,
+            u_harness.u_dut.dec_req.desc.seq,
+            u_harness.u_dut.dec_req.desc.global_iter,
             chan_clock
         );
-      if (u_dut.dec_req.cancel) $display("%s: dec cancel clock %0d", TB_NAME, chan_clock);
-      if (u_dut.dec_rsp.done)
+      if (u_harness.u_dut.dec_req.cancel) $display("%s: dec cancel clock %0d", TB_NAME, chan_clock);
+      if (u_harness.u_dut.dec_rsp.done)
         $display(
             "%s: dec done local %0d converged %0b clock %0d",
             TB_NAME,
-            u_dut.dec_rsp.local_iters,
-            u_dut.dec_rsp.converged,
+            u_harness.u_dut.dec_rsp.local_iters,
+            u_harness.u_dut.dec_rsp.converged,
             chan_clock
         );
     end
