@@ -48,7 +48,7 @@ OPERATORS = [
     ("one-to-zero", r"1'b1", "1'b0"),
     ("zero-to-one", r"1'b0", "1'b1"),
     ("drop-not", r"!(?=[A-Za-z_(])", ""),
-    ("shift-right-to-left", r">>(?!>)", "<<"),
+    ("shift-right-to-left", r"(?<![<>])>>(?!>)", "<<"),
 ]
 
 CONTROL = re.compile(r"\b(if|case|state|valid|ready|busy|count|done|start|last|grant|owner|"
