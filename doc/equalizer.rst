@@ -58,7 +58,7 @@ The unit has two stages. The port register holds ``adc_sample`` and
 v. The correction stage then writes the output registers at the end of clock
 t, so a sample at the port in clock n leaves as ``dfe_sample`` in clock n+2.
 
-Per lane, with a = ``asym_a`` (signed 8 bits) of the active set in clock t and
+Per lane, with a = ``asym_a`` (signed 8 bits) of the active set in clock t-1 and
 ``offset_q`` the offset register of clock t:
 
 ::
@@ -71,7 +71,9 @@ The output is in units of half an ADC step, so with a = 0 and a zero offset
 ``dfe_sample`` is exactly 2 x. The asymmetry term a x^2 / 2^12 is in ADC steps
 (a = 26 takes 1.6 steps, 10 %, off a peak of 16). The square of the 6-bit code
 is a constant function of the code, at most 1,024, so the stage holds one
-8-bit by 11-bit multiply and a three-input sum.
+8-bit by 11-bit multiply and a three-input sum. The coefficient is registered
+from the set, so a new set's ``asym_a`` applies from the clock after
+``set_load``.
 
 Offset loop
 ~~~~~~~~~~~

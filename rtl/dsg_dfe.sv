@@ -105,6 +105,19 @@ module dsg_dfe
     end
   end
 
+  // Register the asymmetry coefficient, which changes only with set_load, so
+  // that the multiply starts at a register. A new set applies from the clock
+  // after set_load.
+  logic signed [7:0] asym_coef;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      asym_coef <= '0;
+    end else begin
+      asym_coef <= set.zone.asym_a;
+    end
+  end
+
   // Correct asymmetry and offset with one 8 by 11 multiply and a three-input sum
   logic signed [OFFSET_Q_W-1:0]            offset_q;
   logic        [     LANES-1:0][SMP_W-1:0] corrected_sample;
@@ -116,7 +129,7 @@ module dsg_dfe
       logic signed [CORR_W-1:0] corr;
       logic signed [CORR_W-1:0] scaled;
       x      = $signed(port_sample[lane]);
-      asym   = ASYM_W'($signed(set.zone.asym_a) * $signed({1'b0, port_square[lane]}));
+      asym   = ASYM_W'(asym_coef * $signed({1'b0, port_square[lane]}));
       corr   = (CORR_W'(x) <<< 5) - CORR_W'(asym >>> ASYM_DROP) - CORR_W'(offset_q);
       scaled = corr >>> CORR_DROP;
       if (scaled > CORR_W'(127)) begin

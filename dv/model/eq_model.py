@@ -120,6 +120,7 @@ class Dfe:
         self.offset_acc = 0
         self.offset_saved = 0
         self.offset_q = 0
+        self.asym_q = 0
         self.pole = 0
         self.out_erasure = [0] * self.lanes
         # Asperity detector: (clock sum, clip count) of the last port registers, the windows
@@ -180,8 +181,9 @@ class Dfe:
         new_erasure = [int(bool(ta_enable and (ta_now or x in (ADC_MIN, ADC_MAX))))
                        for x in self.port_x]
 
-        # Correct the port-registered samples
-        a = zone["asym_a"]
+        # Correct the port-registered samples with the coefficient of the clock before
+        a = self.asym_q
+        self.asym_q = zone["asym_a"]
         new_out = []
         for x in self.port_x:
             corrected = 32 * x - ((a * x * x) >> 7) - self.offset_q
