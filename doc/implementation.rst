@@ -162,52 +162,52 @@ Large build:
      - +804
      - +56
    * - ``dsg_dfe``
-     - 3,136
-     - 491
-     - 496
+     - 3,149
+     - 505
+     - 499
      - 0
-     - +6
-     - -133
+     - +9
+     - -67
      - -
    * - ``dsg_eq``
-     - 32,358
+     - 32,403
      - 5,101
-     - 5,250
+     - 5,251
      - 0
-     - +7
-     - -100
+     - +19
+     - -122
      - -
    * - ``dsg_tim``
-     - 6,604
+     - 6,628
      - 823
      - 963
      - 0
-     - +36
-     - +101
+     - +34
+     - +57
      - -
    * - ``dsg_agc``
-     - 1,235
+     - 1,221
      - 209
-     - 186
+     - 185
      - 0
-     - +299
-     - +255
+     - +291
+     - +251
      - -
    * - ``dsg_acq``
-     - 13,985
+     - 13,911
      - 2,036
-     - 2,109
+     - 2,106
      - 0
-     - +95
-     - -6
+     - +87
+     - -75
      - -
    * - ``dsg_sbuf``
-     - 20,769
-     - 2,299
-     - 226,581
+     - 20,473
+     - 2,277
+     - 226,555
      - 92
-     - +1
-     - -208
+     - +81
+     - -257
      - -
    * - ``dsg_det``
      - 1,826,936
@@ -280,52 +280,52 @@ Small build:
      - +767
      - -26
    * - ``dsg_dfe``
-     - 1,894
-     - 332
-     - 302
+     - 1,928
+     - 347
+     - 309
      - 0
-     - +4
-     - -118
+     - +37
+     - -12
      - -
    * - ``dsg_eq``
-     - 11,486
+     - 11,451
      - 2,140
      - 1,892
      - 0
-     - +1
-     - -136
+     - +2
+     - -102
      - -
    * - ``dsg_tim``
-     - 5,347
+     - 5,342
      - 744
      - 776
      - 0
-     - +80
-     - +46
+     - +30
+     - -12
      - -
    * - ``dsg_agc``
-     - 1,013
+     - 1,017
      - 172
      - 151
      - 0
-     - +272
-     - +201
+     - +276
+     - +229
      - -
    * - ``dsg_acq``
-     - 9,639
+     - 9,627
      - 1,478
      - 1,468
      - 0
-     - +99
-     - +65
+     - +18
+     - +168
      - -
    * - ``dsg_sbuf``
-     - 14,392
-     - 2,127
-     - 160,821
+     - 14,250
+     - 2,108
+     - 160,805
      - 63
-     - +61
-     - -133
+     - +54
+     - -296
      - -
    * - ``dsg_det``
      - 941,337
@@ -363,9 +363,9 @@ Small build:
 The rows of ``dsg_dfe``, ``dsg_eq``, ``dsg_tim``, ``dsg_agc``, ``dsg_acq`` and
 ``dsg_sbuf`` were run again unit by unit (``bash tools/synth.sh <build>
 <unit>``) after the retiming described under Critical paths, which changed
-``dsg_tim``, ``dsg_acq`` and ``dsg_eq``. The rows of ``dsg_reset_bridge``,
-``dsg_regs``, ``dsg_ldpc``, ``dsg_fmt`` and ``dsg_wr`` are older. The
-``dsg_det`` rows come from a later run of ``dsg_det`` alone
+``dsg_tim``, ``dsg_acq``, ``dsg_eq`` and ``dsg_dfe``. The rows of
+``dsg_reset_bridge``, ``dsg_regs``, ``dsg_ldpc``, ``dsg_fmt`` and ``dsg_wr``
+are older. The ``dsg_det`` rows come from a later run of ``dsg_det`` alone
 (``bash tools/synth.sh <build> dsg_det``, the unit step of ``make synth``)
 with the detector's pass set in eighths of a step. The ``dsg_top`` rows of
 this table were not run again and still hold the fixed detector.
@@ -549,6 +549,14 @@ not by an exception.
        selected. The leakage shift and its enable are registered, which no
        update sees, because every update in flight is dropped on
        ``set_load``.
+   * - ``dsg_dfe``: zone ``asym_a`` to ``dfe_sample``
+     - 8-bit by 11-bit multiply from the set port, three-term sum and clamp
+     - -120 ps ideal (``dsg_dfe`` alone, large build, with the asperity
+       release), -115 ps small
+     - Changed. The coefficient is registered from the set and applies from
+       the clock after ``set_load``, as the equalizer chapter now states.
+       The same stage gives -67 ps and -12 ps with ideal clocks from the
+       register, at +9 ps and +37 ps by the estimate.
    * - ``dsg_det_stats``: ``err_q`` to ``cross1_q``, ``cross2_q``
      - 9-bit by 11-bit product of the prediction error and a past noise
        sample, and the square of the error
@@ -628,8 +636,11 @@ After the retiming of the zone vectors, marks, gap levels, leakage and
 target sort, and of the detector products, the changed units were synthesized
 alone again with ``bash tools/synth.sh <build> <unit>``, one run at a time.
 The rows marked "before" are runs of the same script on the RTL just ahead of
-these changes, and they match the table above. ``dsg_agc`` and ``dsg_sbuf``
-were run before and not changed. Slacks are in picoseconds.
+these changes, and they match the table above. The rows marked "after" were
+run on the same RTL merged with the later changes of other units: the two
+asperity release fields in the zone set, the asperity release in
+``dsg_dfe`` and the scheduler of ``dsg_sbuf``. This work did not change
+``dsg_agc`` or ``dsg_sbuf``. Slacks are in picoseconds.
 
 .. list-table::
    :header-rows: 1
@@ -645,9 +656,9 @@ were run before and not changed. Slacks are in picoseconds.
      - -192
      - ``set`` to ``fir_fold``
    * - ``dsg_tim``, large, after
-     - 6,604
-     - +36
-     - +101
+     - 6,628
+     - +34
+     - +57
      - ``int_shift`` to ``freq``
    * - ``dsg_tim``, small, before
      - 5,272
@@ -655,19 +666,19 @@ were run before and not changed. Slacks are in picoseconds.
      - -175
      - ``set`` to ``target_fold``
    * - ``dsg_tim``, small, after
-     - 5,347
-     - +80
-     - +46
-     - ``fir_fold`` to ``phi_fir``
+     - 5,342
+     - +30
+     - -12
+     - ``int_shift`` to ``freq``
    * - ``dsg_acq``, large, before
      - 13,816
      - +4
      - -80
      - ``set`` to ``mark_ext2``
    * - ``dsg_acq``, large, after
-     - 13,985
-     - +95
-     - -6
+     - 13,911
+     - +87
+     - -75
      - ``set`` to ``ref_level`` (gap levels)
    * - ``dsg_acq``, small, before
      - 9,624
@@ -675,19 +686,19 @@ were run before and not changed. Slacks are in picoseconds.
      - -122
      - ``set`` to ``mark_ext2``
    * - ``dsg_acq``, small, after
-     - 9,639
-     - +99
-     - +65
-     - ``set`` to ``ref_level`` (gap levels)
+     - 9,627
+     - +18
+     - +168
+     - ``set`` to ``mark_level``
    * - ``dsg_eq``, large, before
      - 32,002
      - +9
      - -149
      - ``dfe_sample`` to ``product``
    * - ``dsg_eq``, large, after
-     - 32,358
-     - +7
-     - -100
+     - 32,403
+     - +19
+     - -122
      - ``dfe_sample`` to ``product``
    * - ``dsg_eq``, small, before
      - 10,971
@@ -695,41 +706,92 @@ were run before and not changed. Slacks are in picoseconds.
      - -126
      - ``dfe_sample`` to ``product``
    * - ``dsg_eq``, small, after
-     - 11,486
-     - +1
-     - -136
+     - 11,451
+     - +2
+     - -102
      - ``dfe_sample`` to ``product``
-   * - ``dsg_agc``, large, not changed
+   * - ``dsg_dfe``, large, before
+     - 3,146
+     - +0
+     - -120
+     - ``set`` (``asym_a``) to ``dfe_sample``
+   * - ``dsg_dfe``, large, after
+     - 3,149
+     - +9
+     - -67
+     - ``asym_coef`` to ``dfe_sample``
+   * - ``dsg_dfe``, small, before
+     - 1,961
+     - +1
+     - -115
+     - ``set`` (``asym_a``) to ``dfe_sample``
+   * - ``dsg_dfe``, small, after
+     - 1,928
+     - +37
+     - -12
+     - ``asym_coef`` to ``dfe_sample``
+   * - ``dsg_agc``, large, before
      - 1,235
      - +299
      - +255
      - ``gain_shift`` to ``gain_acc``
-   * - ``dsg_agc``, small, not changed
+   * - ``dsg_agc``, small, before
      - 1,013
      - +272
      - +201
      - ``gain_shift`` to ``gain_acc``
-   * - ``dsg_sbuf``, large, not changed
+   * - ``dsg_agc``, large, after
+     - 1,221
+     - +291
+     - +251
+     - ``gain_shift`` to ``gain_acc``
+   * - ``dsg_agc``, small, after
+     - 1,017
+     - +276
+     - +229
+     - ``gain_shift`` to ``gain_acc``
+   * - ``dsg_sbuf``, large, before
      - 20,769
      - +1
      - -208
      - ``cap_req`` to the record queue ``store``
-   * - ``dsg_sbuf``, small, not changed
+   * - ``dsg_sbuf``, small, before
      - 14,392
      - +61
      - -133
      - ``cap_req`` to the scheduler's ``slot_state``
+   * - ``dsg_sbuf``, large, after
+     - 20,473
+     - +81
+     - -257
+     - ``cap_req`` to the record queue ``store``
+   * - ``dsg_sbuf``, small, after
+     - 14,250
+     - +54
+     - -296
+     - ``cap_req`` to the record queue ``store``
 
-In ``dsg_tim`` every path from a port now has room, and the worst paths start
-at registers. The worst path of ``dsg_eq`` in both builds runs from the
-``dfe_sample`` port with its full input budget through the newest lanes'
-tap products. Those samples have no register of their own in ``dsg_eq``,
-and adding one would move the equalizer's loop latency, so it is left to
-the top level, where ``dfe_sample`` is a register of ``dsg_dfe``. The small
-build's figure moved by 10 ps on an unchanged path. The worst paths of
-``dsg_sbuf`` start at the ``cap_req`` port and run through the finish logic
-of the scheduler into the record queue and the slot states. They were not
-changed.
+In ``dsg_tim`` no path from a port is among the worst any more. Its worst
+path is now the frequency update from the registered integral shift, which
+moved between +101 ps and -12 ps across runs of nearly the same RTL. The
+worst path of ``dsg_eq`` in both builds runs from the ``dfe_sample`` port
+with its full input budget through the newest lanes' tap products. Those
+samples have no register of their own in ``dsg_eq``, and adding one would
+move the equalizer's loop latency, so it is left to the top level, where
+``dfe_sample`` is a register of ``dsg_dfe``. The worst path of ``dsg_acq``
+in the large build runs from the ``set`` port (the gap length and SM2)
+through the gap-level select. The ``dsg_dfe`` correction stage now starts
+at the registered coefficient, but synthesis again spends the time it gains
+on area until the estimate is just met, so the ideal-clock slack of that
+stage stays negative. The worst paths of ``dsg_sbuf`` start at the
+``cap_req`` port and run through the finish logic of the scheduler into the
+record queue and the slot states. They were not changed here and are worse
+after the scheduler's own change.
+
+Between two runs of nearly the same RTL the ideal-clock slack of a unit can
+move by 50 ps or more, because synthesis trades any time it does not need
+by its estimate for area. The figures above therefore show where the long
+paths are rather than how much margin a single path has.
 
 ``dsg_det_stats`` and ``dsg_det_bmu`` were also synthesized alone under the
 unit constraints, before and after the split of their products. Their worst
