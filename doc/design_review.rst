@@ -5,7 +5,8 @@ The architecture was reviewed before any design work by reviewers who had
 only the requirements and the plan, and it was read again later for cases
 where requests meet, resets and error paths. Each row gives a failing case
 found on the plan, its severity, the fix now in the design, and the test or
-run that covers it. A row whose test does not exist yet says so.
+run that covers it. A row whose test does not exist yet says so. Row 21
+was found by a top-level test and not on the plan.
 
 .. list-table::
    :header-rows: 1
@@ -90,7 +91,9 @@ run that covers it. A row whose test does not exist yet says so.
        model's running set. ``top_zone_swap_busy`` and
        ``top_zone_swap_busy_small`` commit the new zone while sectors of the
        old zone still iterate, whose later passes then run on their slot
-       copies after the reload
+       copies after the reload. ``top_zone_swap_21db`` and
+       ``top_zone_swap_busy_21db``, with their small-build rows, run both at
+       21 dB
    * - 9
      - Stream framing is lost after a write underrun or a channel reset
        mid-packet.
@@ -99,7 +102,7 @@ run that covers it. A row whose test does not exist yet says so.
        to it. The read stream's host side completes an open packet with
        filler and an aborted status word.
      - ``fmt`` (read stream), ``wr`` and ``wr_small`` (write stream),
-       ``loopback``; at the top level ``reset`` and ``reset_small`` (each
+       ``loopback`` and ``loopback_21db``; at the top level ``reset`` and ``reset_small`` (each
        reset in mid-packet on both streams, and a transfer in the first cycle
        after each), ``write_dry`` and ``write_dry_small`` (underrun), and
        ``write_dry_overlap`` and ``reset_first_write`` with their small-build
@@ -173,7 +176,8 @@ run that covers it. A row whose test does not exist yet says so.
      - ``eq`` and ``tim_agc`` (save, restore and reload); ``top_corner`` and
        ``top_corner_small`` (a runaway freeze and the next sector read
        normally), ``top_sync`` and ``top_sync_small`` (a sync timeout and the
-       next read)
+       next read, also at 21 dB in ``top_sync_21db`` and
+       ``top_sync_21db_small``)
    * - 19
      - The detector misses a zone change when the first sector of the new
        zone is never captured.
@@ -192,10 +196,25 @@ run that covers it. A row whose test does not exist yet says so.
        never reached the detector, and run ``epoch_wrap``: a recommit of the
        running zone with new values that must reload); ``top_zone_swap_busy``
        and ``top_zone_swap_busy_small`` at the top level, where the first
-       read of the new zone ends with a sync timeout
+       read of the new zone ends with a sync timeout, and
+       ``top_zone_swap_busy_21db`` and ``top_zone_swap_busy_21db_small`` with
+       the new zone read at 21 dB
    * - 20
      - Updating the selected entry word by word puts half-updated sets into
        use, because every write to it copied it again.
      - serious
      - Table writes never copy. Only a ``ZONE_SEL`` write commits.
      - ``regs``
+   * - 21
+     - The asperity detector releases a few clocks after its window falls
+       below ``ta_level``. On a slow decay the residual offset that the
+       highpass passes after the release crosses ``ta_level`` again, so the
+       pole code toggles and the samples between the toggles are not erased.
+     - moderate
+     - A lower release level and a hold of quiet windows in the zone
+       (``ta_release``, ``ta_hold``), described in the Offset correction and
+       equalizer chapter, section Thermal asperities.
+     - ``top_asperity`` and ``top_asperity_small`` at 30 dB,
+       ``top_asperity_21db`` and ``top_asperity_21db_small`` at 21 dB (one
+       rise and one fall of the pole code for each of five asperities);
+       ``dfe`` (the release against the testbench's own detector)

@@ -117,7 +117,9 @@ its height H and then decays as H exp(-t/tau). H is given as a multiple of the
 signal range, taken as twice the isolated peak. The three asperities of *LMS
 Filter Adaptation in PRML Channels*, section 2.2, are a fast one of moderate
 height, one of the same rates and twice the height, and one of the first
-height whose rise is half as fast and whose decay is ten times slower.
+height whose rise is half as fast and whose decay is ten times slower. The
+tests add a fourth at the fast rates and 2 signal ranges, the low end of the
+2 to 8 times the signal range that the same section gives.
 
 Asymmetry and defects
 ~~~~~~~~~~~~~~~~~~~~~
@@ -335,8 +337,10 @@ writer ``dv/model/throughput_vectors.py`` runs the closed-loop model over the
 whole schedule, then the back-end model over every captured sector, and keeps
 the decisions, counts and CRC result of every global iteration. It picks the
 build from the test's name (``throughput_small`` gives the small build), and
-``--full`` gives the full-length cases. It builds the cases side by side in
-processes of their own (``--jobs``, 3 by default).
+``--full`` gives the full-length cases. ``--jobs N`` builds N cases side by
+side in processes of their own, each of over a gigabyte. The tests build one
+case after another, because the runner's time-out ends only the writer's own
+process.
 
 The read stream is checked twice. ``dsg_axis_sink`` compares every record whose
 content is fixed with the model, word for word. A monitor in the testbench
@@ -634,7 +638,8 @@ Front-end corner cases
 ~~~~~~~~~~~~~~~~~~~~~~
 
 These tests run the corner cases of the read front end through ``dsg_top``
-in closed loop, at PW50/T 2.5 and 30 dB, with several reads in one scenario.
+in closed loop, at PW50/T 2.5 and 30 dB (``top_asperity_21db`` at 21 dB),
+with several reads in one scenario.
 Every clock is compared as in ``top_loop``: the three codes (so the pole code
 rises and falls, and the gain and timing loops hold, exactly as the model
 says), ``loop_ctl``, ``ref_valid``, the capture requests and every captured
@@ -643,7 +648,7 @@ sample with its erasure flag. Each record is the one that the back-end model
 status fields and its 1,023 data words, decoded or not. Each writer also
 checks the model itself and stops if a case does not show what it is meant
 to show. Every test runs on both builds (a ``_small`` row for the small
-one), except ``top_zone_inner``.
+one). Five of them also run at 21 dB (see below).
 
 .. list-table::
    :header-rows: 1
@@ -652,15 +657,29 @@ one), except ``top_zone_inner``.
    * - Test
      - Reads and what the writer checks in the model
    * - ``top_asperity``
-     - Four reads with ``ta_enable`` set, ``ta_level`` 6 and
-       ``ta_clip_count`` 8: the slow asperity (4 signal ranges, rise 40 bits,
-       decay 2,000 bits) in the data field, the fast one (4 ranges, 20 and
-       200 bits) in the gap, the tall one (8 ranges, 20 and 200 bits) from
-       8 bits before SM1, and the fast one again from bit 48 of the preamble,
-       with a 512-bit gap. The pole code moves to
-       ``pole_ta``, no error clock with ``ta_active`` moves the taps or the
-       gain, erasures reach the capture, and the read with the asperity on
-       SM1 is framed by SM2 and decodes.
+     - Five reads with ``ta_enable`` set, ``ta_level`` 16, ``ta_clip_count``
+       8, ``ta_release`` 8, ``ta_hold`` 4, ``pole_code`` 10 and ``pole_ta``
+       12: the slow asperity (4 signal ranges, rise 40 bits, decay 2,000
+       bits) from bit 12,000 of the data field, the fast one (4 ranges, 20
+       and 200 bits) in the gap, the tall one (8 ranges, 20 and 200 bits)
+       from 8 bits before SM1, the fast one again from bit 48 of the
+       preamble, and the low one (2 ranges, 20 and 200 bits) from bit 4,000
+       of the data field, with a 512-bit gap. In each read the pole code
+       rises to ``pole_ta`` once and falls back once, ``ta_active`` is high
+       in one run of clocks, every sample from the detection to the release
+       is erased, no error clock with ``ta_active`` moves the taps or the
+       gain, every sector decodes, and the read with the asperity on SM1 is
+       framed by SM2.
+   * - ``top_asperity_21db``
+     - The reads of ``top_asperity`` at 21 dB, with the detector's
+       prediction and level adaptation on as in ``top_loop_21db`` and the
+       levels seeded from the target, and the same checks. Each read is
+       followed by 16,000 idle clocks, so that every sector finishes its
+       global iterations before the next capture and is never reclaimed.
+       The records come from the model's running set carried over the five
+       reads. In the
+       large build the fifth read is framed late at 21 dB, with or without
+       its asperity, so that row is a known issue.
    * - ``top_corner``
      - The data field of one read carries the 0.125, 0.375 and 0.25 tones
        (a third of the field each), with ``tone_window`` 32, a 512-bit
@@ -681,9 +700,9 @@ one), except ``top_zone_inner``.
        the read decodes, and its slicer error is smaller than without the
        correction.
    * - ``top_zone_inner``, ``top_zone_middle``
-     - One read each at -300 ppm (zone 0, channel clock 112.5 MHz, large
-       build only) and +250 ppm (zone 12, 225 MHz), with ``tim_freq``
-       seeded to the offset.
+     - One read each at -300 ppm (zone 0, channel clock 112.5 MHz) and
+       +250 ppm (zone 12, 225 MHz), with ``tim_freq`` seeded to the offset.
+       The small build carries 0.45 Gb/s in zone 0.
    * - ``top_zone_swap``
      - A read in zone 3, a commit of zone 31 between the reads, and a read
        in zone 31 at +400 ppm and 450 MHz. Zone 31 differs from zone 3 in the
@@ -729,10 +748,53 @@ record of the sector that iterates longest leaves about 3,300 clocks after
 that end, which is the time it takes to stream.
 
 Design review row 3 (the tone guard acts on decision-directed data only) is
-covered at the top level by ``top_corner`` and ``top_corner_small``. The
+covered at the top level by ``top_corner`` and ``top_corner_small``, and
+row 21 (the release of the asperity detector) by ``top_asperity``,
+``top_asperity_21db`` and their small-build rows. The
 runaway freeze of damaged taps and their restore at the gate fall are
 covered by the same two tests, and a restore after a sync timeout by
 ``top_sync`` and ``top_sync_small``.
+
+Corner cases at 21 dB
+~~~~~~~~~~~~~~~~~~~~~
+
+The following tests repeat corner cases at the operating SNR of 21 dB, with
+the detector's prediction and level adaptation on. The detector fields are
+those of ``top_loop_21db``, and the levels are seeded from each zone's
+target. Each test has a ``_small`` row, and every clock and record is
+compared as in the 30 dB runs. The writers (``sync_21db_vectors.py``,
+``zone_21db_vectors.py``, ``swap_busy_21db_vectors.py`` and
+``loopback_21db_vectors.py``) call the 30 dB writers with the other SNR and
+zone fields, and they stop on the same checks of the model except where the
+table says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Reads and differences from the 30 dB run
+   * - ``top_sync_21db``
+     - The reads of ``top_sync``. The small build takes the seeds of base
+       9620, because with those of the 30 dB run its read without SM1 ends in
+       a sync timeout and its normal read does not decode. Either mark may
+       frame the normal read, because the 16-bit SM1 with ``sync_tol`` 2 is
+       often missed at 21 dB.
+   * - ``top_zone_inner_21db``
+     - The read of ``top_zone_inner`` at 112.5 MHz.
+   * - ``top_zone_swap_21db``
+     - The swap of ``top_zone_swap_np``. The read of zone 31 takes the next
+       seed and may be framed by either mark, because at 21 dB its 16-bit SM1
+       with ``sync_tol`` 1 is often missed, and with the seed of the 30 dB
+       run the large build finds neither mark.
+   * - ``top_zone_swap_busy_21db``
+     - The reads of ``top_zone_swap_busy``, with the three reads of zone 31
+       at 21 dB in place of 22 dB. The reads of zone 3 keep their SNRs,
+       because with all three at 21 dB no later pass of zone 3 starts after
+       the reload in the large build.
+   * - ``loopback_21db``
+     - The write-then-read loopback with its reads at 21 dB, described with
+       ``loopback`` in :doc:`verification_backend`.
 
 Resets and zones at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -958,12 +1020,14 @@ elaborates, so each point is counted wherever its unit runs, in the
 simulator and in Verilator alike. ``make coverage`` sums each point over its
 instances, both builds and every test (see `Coverage`_).
 
-A record ends when the buffer hands it to the output (``rec_valid`` with
-``rec_take``). The points of the detector and the decoder watch their request
-and response ports, and the detector's tag is rebuilt from the descriptors of
-the first passes, as the detector chapter defines it. The sync points compare
-the ``eq_level`` history of ``dsg_acq`` with the expected SM1 levels of the
-acquisition chapter on their own.
+A record is ended either by a ``close`` of the read sequencer after its
+``accept``, which fixes the reason of a record without beats, or when the
+buffer hands it to the output (``rec_valid`` with ``rec_take``). Both count
+for the same point. The points of the detector and the decoder watch their
+request and response ports and the reload mark of the descriptor (buffer
+chapter, section Reload mark). The sync points compare the ``eq_level``
+history of ``dsg_acq`` with the expected SM1 levels of the acquisition
+chapter on their own.
 
 .. list-table::
    :header-rows: 1
@@ -973,41 +1037,41 @@ acquisition chapter on their own.
      - Reached when
      - Test
    * - ``record_end_ok``
-     - a record leaves the buffer with ``END_OK``
-     - ``top_loop``
+     - a record is ended with ``END_OK``
+     - ``sbuf``, ``top_loop``
    * - ``record_end_no_tone``
-     - a record leaves with ``END_NO_TONE``
-     - TBD
+     - a record is ended with ``END_NO_TONE``
+     - ``acq_sync``, ``sbuf``
    * - ``record_end_sync_timeout``
-     - a record leaves with ``END_SYNC_TIMEOUT``
-     - ``top_sync``
+     - a record is ended with ``END_SYNC_TIMEOUT``
+     - ``acq_sync``, ``sbuf``, ``top_sync``
    * - ``record_end_gate_drop``
-     - a record leaves with ``END_GATE_DROP``
-     - ``throughput``
+     - a record is ended with ``END_GATE_DROP``
+     - ``acq_sync``, ``sbuf``
    * - ``record_end_no_zone``
-     - a record leaves with ``END_NO_ZONE``
-     - ``reset``
+     - a record is ended with ``END_NO_ZONE``
+     - ``acq_sync``, ``sbuf``, ``reset``
    * - ``record_end_no_slot``
-     - a record leaves with ``END_NO_SLOT``
-     - ``throughput``
+     - a record is ended with ``END_NO_SLOT``
+     - ``sbuf``, ``throughput``
    * - ``record_end_reclaimed``
-     - a record leaves with ``END_RECLAIMED``
+     - a record is ended with ``END_RECLAIMED``
      - ``sbuf``
    * - ``record_end_both_gates``
-     - a record leaves with ``END_ABORTED`` (both gates high)
-     - TBD
+     - a record is ended with ``END_ABORTED`` because both gates were high
+     - ``acq_sync``
    * - ``record_filled``
      - the read stream's status word carries ``aborted`` after a channel
        reset
      - ``reset``
    * - ``reclaim_partial``
      - a reclaimed record leaves with ``partial`` set
-     - ``throughput``
+     - ``sbuf``, ``throughput``
    * - ``global_iters_1``, ``global_iters_2``, ``global_iters_3``,
        ``global_iters_4``, ``global_iters_5``, ``global_iters_6``
      - a record with data leaves after 1, 2, 3, 4, 5 or 6 global
        iterations, large build only
-     - ``throughput``
+     - ``sbuf`` (1 to 4 and 6), ``throughput``
    * - ``early_stop_1``, ``early_stop_2``, ``early_stop_3``
      - a decoder run converges and stops after 1, 2 or 3 local iterations,
        below its limit
@@ -1040,13 +1104,13 @@ acquisition chapter on their own.
      - ``top_loop``
    * - ``sync_sm1_found``
      - the first beat of a sector is framed by SM1
-     - ``top_loop``
+     - ``acq_sync``, ``top_loop``
    * - ``sync_sm2_found``
      - the first beat carries ``sm2_framed``
-     - ``top_sync``
+     - ``acq_sync``, ``top_sync``
    * - ``sync_timeout``
      - the sequencer closes a sector with ``END_SYNC_TIMEOUT``
-     - ``top_sync``
+     - ``acq_sync``, ``top_sync``
    * - ``sync_sm1_at_tolerance``
      - SM1 frames the sector and its first hit had exactly ``sync_tol``
        wrong levels, with ``sync_tol`` above 0
@@ -1079,17 +1143,17 @@ acquisition chapter on their own.
        multiple of 4, at an unlisted address, or on a bad ``SM_LEN`` write
      - ``regs``
    * - ``det_reload_zone``, ``det_reload_same_zone``
-     - a first pass starts with another zone than the tag, or with the
-       tag's zone and another epoch
+     - a first pass with the reload mark starts with another zone id than
+       the first pass before it, or with the same zone id
      - ``det``
    * - ``det_reload_unreached``
-     - a first pass reloads for a zone set whose first sector never reached
-       the detector
+     - a first pass with the reload mark belongs to a later sector than the
+       first one opened after the last ``set_load``
      - ``top_zone_swap_busy``
    * - ``det_reload_cancelled``
-     - a first pass starts with the tag left by a reloading first pass that
-       was cancelled
-     - TBD
+     - a first pass starts after a first pass with the reload mark was
+       cancelled
+     - ``det``
    * - ``chan_reset_gate``, ``chan_reset_stream``
      - the channel reset alone is asserted with a gate high in the clock
        before, or with a packet open on either stream
@@ -1254,9 +1318,9 @@ seed 1.
      - 90 %
      - 1,277 of 1,311 (97.4 %)
      - ``make coverage``
-   * - SVA cover properties of the RTL
-     - none named
-     - none in the RTL
+   * - Cover points of the test plan, both builds
+     - every point reached or excluded
+     - not yet measured over the whole suite
      - ``make coverage``
 
 Of the 34 points never reached, 15 are the ``return`` arms above. The others
@@ -1277,3 +1341,17 @@ are:
 The lowest files are ``dsg_det_pkg`` (88.6 % of lines and 60.0 % of arms,
 both missed arms being ``return`` arms), ``dsg_dfe`` (92.2 % of arms),
 ``dsg_regs_host`` (92.8 %) and ``dsg_tim`` (93.8 %).
+
+The line and branch figures above predate the cover points. The cover points
+have so far been counted only over the Verilator runs of ``sbuf``,
+``sbuf_small``, ``acq_sync`` and ``ldpc``, by
+``python3 dv/coverage/report.py --only sbuf sbuf_small acq_sync ldpc``, before
+the detector's reload mark replaced the epoch in the descriptor and before
+the ``ldpc`` cases that stop after two and three iterations were added. Those
+four runs reached 26 of the 64 points: every record end reason, every grant
+kind, the held later pass, global iterations 1 to 4 and 6 of the large
+build, early termination after one and after four or more iterations, both
+marks, the sync timeout, SM1 found at exactly ``sync_tol`` wrong levels, a
+reclaim with ``partial`` set and a read gate refused while a commit was
+pending. Global iteration 5 of the large build was not reached by ``sbuf``,
+and no test is known to reach it (see ``dv/known_issues.list``).

@@ -88,11 +88,18 @@ the tests that run the feature (see `dv/tests.list`).
   (`throughput_iter_small`), each sector's end checked against the schedule
   model.
 - The requirement's corner cases through `dsg_top` in closed loop: the three
-  thermal asperities, one on SM1 (`top_asperity`), the 0.125, 0.375 and 0.25
-  tone sequence and a runaway defect (`top_corner`), a missed SM1, a sync
+  thermal asperities of the reference and one of 2 signal ranges, one on SM1,
+  each with one rise and one fall of the pole code, at 30 dB (`top_asperity`)
+  and at 21 dB (`top_asperity_21db`, whose large-build row is a known issue),
+  the 0.125, 0.375 and 0.25 tone sequence and a runaway defect
+  (`top_corner`), a missed SM1, a sync
   timeout and MR asymmetry (`top_sync`), a zone swap between back-to-back
   reads and writes (`top_zone_swap`, `zone_swap`) and the zone range
-  (`top_zone_inner`, `top_zone_middle`), each on both builds where it applies.
+  (`top_zone_inner`, `top_zone_middle`), each on both builds. The sync, swap,
+  inner-zone and loopback reads run again at 21 dB with prediction and level
+  adaptation on (`top_sync_21db`, `top_zone_swap_21db`,
+  `top_zone_swap_busy_21db`, `top_zone_inner_21db`, `loopback_21db`, each
+  with a `_small` row).
 - Each reset alone in mid-traffic on both streams, with an access in the first
   cycle after each (`reset`, `reset_small`, `write_dry`, `reset_first_write`,
   `write_dry_overlap`).
@@ -128,6 +135,7 @@ from the `dsg_top` step of `make synth`.
 | Acquisition within 200 bits, PW50/T 2.5, 21 dB, +/-6 dB, 32 phases | every point | 32 of 32, worst lock 192 bits (zone taps trained on another sector) | `make acquisition` |
 | Equalizer MSE over the Wiener optimum, PW50/T 2.0, 25 dB | within 0.5 dB | 0.23 dB large, 0.25 dB small (zone taps trained on another sector) | `make equalization` |
 | Line and branch coverage of the RTL, both builds | 90 % | 98.8 % of lines, 97.4 % of branch arms | `make coverage` after `make test` |
+| Cover points of the test plan, both builds | every point reached or excluded | not yet measured over the whole suite; 26 of 64 over the runs of `sbuf`, `sbuf_small`, `acq_sync` and `ldpc` alone (`dv/coverage/report.py --only`) | `make coverage` after `make test` |
 | Large build at 450 MHz, slow corner, synthesis estimate | met | +9 ps (-150 ps with ideal clocks), 2,186,748 cells, 187 RAM macros | `make synth` (`dsg_top` step) |
 | Small build at 450 MHz, slow corner, synthesis estimate | met | +30 ps (-224 ps with ideal clocks), 1,279,156 cells, 158 RAM macros | `make synth` (`dsg_top` step) |
 | Layout of `dsg_wr` (large build), WC and BC corners | routed, no DRC, no negative slack | +402 ps setup (WC), +23 ps hold (BC), no router DRC, on an earlier `dsg_wr` | `make pnr` |
@@ -162,7 +170,8 @@ make ci
 (synthesis elaboration of both builds, refusing latches, loops and bad
 drivers), `test` (every registered testbench under the simulator and under
 Verilator, on fixed seeds, with Verilator measuring coverage), `coverage`
-(the RTL's line and branch coverage against 90 %, `doc/verification.rst`),
+(the RTL's line and branch coverage against 90 % and the test plan's
+cover points, `doc/verification.rst`),
 `formal` (the SymbiYosys proofs) and `mutants` (the mutant table).
 `make synth`, `make pnr`, `make detection`, `make detection-float`,
 `make detection-noprediction`, `make throughput`, `make acquisition` and
