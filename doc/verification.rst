@@ -1063,7 +1063,7 @@ chapter on their own.
    * - ``record_filled``
      - the read stream's status word carries ``aborted`` after a channel
        reset
-     - ``reset``
+     - ``fmt``, ``reset``
    * - ``reclaim_partial``
      - a reclaimed record leaves with ``partial`` set
      - ``sbuf``, ``throughput``
@@ -1094,14 +1094,14 @@ chapter on their own.
    * - ``read_stream_backpressure``, ``write_stream_backpressure``
      - ``TVALID`` is high and ``TREADY`` low on the read stream, or on the
        write stream once it has opened after a reset
-     - ``throughput``, ``loopback``
+     - ``fmt``, ``wr``, ``throughput``
    * - ``read_fifo_full``, ``write_fifo_full``
      - the stream FIFO (16 words for the read stream, 32 for the write
        stream) refuses a word once its crossing has opened
-     - ``throughput``, ``loopback``
+     - ``fmt``, ``wr``
    * - ``read_fifo_empty``, ``write_fifo_empty``
      - the FIFO has held a word and its read side sees none
-     - ``top_loop``
+     - ``fmt``, ``wr``
    * - ``sync_sm1_found``
      - the first beat of a sector is framed by SM1
      - ``acq_sync``, ``top_loop``
@@ -1343,15 +1343,19 @@ both missed arms being ``return`` arms), ``dsg_dfe`` (92.2 % of arms),
 ``dsg_regs_host`` (92.8 %) and ``dsg_tim`` (93.8 %).
 
 The line and branch figures above predate the cover points. The cover points
-have so far been counted only over the Verilator runs of ``sbuf``,
-``sbuf_small``, ``acq_sync`` and ``ldpc``, by
-``python3 dv/coverage/report.py --only sbuf sbuf_small acq_sync ldpc``, before
-the detector's reload mark replaced the epoch in the descriptor and before
-the ``ldpc`` cases that stop after two and three iterations were added. Those
-four runs reached 26 of the 64 points: every record end reason, every grant
-kind, the held later pass, global iterations 1 to 4 and 6 of the large
-build, early termination after one and after four or more iterations, both
-marks, the sync timeout, SM1 found at exactly ``sync_tol`` wrong levels, a
-reclaim with ``partial`` set and a read gate refused while a commit was
-pending. Global iteration 5 of the large build was not reached by ``sbuf``,
-and no test is known to reach it (see ``dv/known_issues.list``).
+have so far been counted only over the Verilator runs of seven unit tests,
+``sbuf``, ``sbuf_small``, ``acq_sync``, ``ldpc``, ``regs``, ``wr`` and
+``fmt``, by ``python3 dv/coverage/report.py --only`` with those names, on the
+design before its latest asperity-release and tone-guard changes. They
+reached 38 of the 64 points: every record end reason except ``END_NO_SLOT``,
+the filled packet, every grant kind and the held later pass, global
+iterations 1 to 4 and 6 of the large build, every early termination count,
+both marks, the sync timeout, SM1 found at exactly ``sync_tol`` wrong levels,
+a reclaim with ``partial`` set, both gates refused while a commit was
+pending, every ``PSLVERR`` cause, and the backpressure, full and empty points
+of both streams. Of the other 26, 24 belong to the detector and the top-level
+tests, which were not counted. ``END_NO_SLOT`` was missed by ``sbuf`` on this
+design, although it reached it on the buffer before its last change, and
+``throughput`` is meant to reach it. Global iteration 5 of the large build was
+not reached by ``sbuf``, and no test is known to reach it (see
+``dv/known_issues.list``).

@@ -135,7 +135,7 @@ from the `dsg_top` step of `make synth`.
 | Acquisition within 200 bits, PW50/T 2.5, 21 dB, +/-6 dB, 32 phases | every point | 32 of 32, worst lock 192 bits (zone taps trained on another sector) | `make acquisition` |
 | Equalizer MSE over the Wiener optimum, PW50/T 2.0, 25 dB | within 0.5 dB | 0.23 dB large, 0.25 dB small (zone taps trained on another sector) | `make equalization` |
 | Line and branch coverage of the RTL, both builds | 90 % | 98.8 % of lines, 97.4 % of branch arms | `make coverage` after `make test` |
-| Cover points of the test plan, both builds | every point reached or excluded | not yet measured over the whole suite; 26 of 64 over the runs of `sbuf`, `sbuf_small`, `acq_sync` and `ldpc` alone (`dv/coverage/report.py --only`) | `make coverage` after `make test` |
+| Cover points of the test plan, both builds | every point reached or excluded | not yet measured over the whole suite; 38 of 64 over the runs of seven unit tests alone (`dv/coverage/report.py --only`) | `make coverage` after `make test` |
 | Large build at 450 MHz, slow corner, synthesis estimate | met | +9 ps (-150 ps with ideal clocks), 2,186,748 cells, 187 RAM macros | `make synth` (`dsg_top` step) |
 | Small build at 450 MHz, slow corner, synthesis estimate | met | +30 ps (-224 ps with ideal clocks), 1,279,156 cells, 158 RAM macros | `make synth` (`dsg_top` step) |
 | Layout of `dsg_wr` (large build), WC and BC corners | routed, no DRC, no negative slack | +402 ps setup (WC), +23 ps hold (BC), no router DRC, on an earlier `dsg_wr` | `make pnr` |
