@@ -363,6 +363,14 @@ def main():
     if absent:
         print(f"coverage: FAIL, no run carries the cover points {', '.join(absent)}")
         return 1
+    # A point listed in the known issues is reported, not failed
+    listed = {name[len("cover:"):]: why for name, why in known.items() if name.startswith("cover:")}
+    for name in open_points:
+        if name in listed:
+            print(f"coverage: KNOWN, cover point {name} never reached; {listed[name]}")
+    for name in sorted(set(listed) & set(reached)):
+        print(f"coverage: cover point {name} is listed as a known issue but was reached")
+    open_points = [name for name in open_points if name not in listed]
     if open_points:
         print(f"coverage: FAIL, cover points never reached: {', '.join(open_points)}")
         return 1
