@@ -52,7 +52,7 @@ Models
        detector passes and decoder runs in turn until the sector converges
        or completes its bound on global iterations. ``descriptor`` builds
        the descriptor of a sector from a zone, the global settings, the
-       zone id and the epoch. ``run_sector`` is the older entry point with
+       zone id and the buffer's reload mark. ``run_sector`` is the older entry point with
        every detector field zero.
    * - ``records.py``
      - the status word, expected records for the read-stream sink following
@@ -151,13 +151,14 @@ the build's slot count.
        the third sector with the erasure bursts above
    * - ``zones``
      - two sectors of zone 3, two of zone 7 with prediction only, two of
-       zone 7 committed again (new epoch, level adaptation only, new
+       zone 7 committed again (a new mark, level adaptation only, new
        seeds), and two of zone 12, whose first sector never reached the
        detector
    * - ``cancel``
      - first passes of zone 3 cancelled 1,200 and 2,000 clocks after the
-       start between complete ones, then a first pass of a new tag
-       cancelled one clock after the start and the next sector of that tag
+       start between complete ones, then a marked first pass of zone 7
+       cancelled one clock after the start and the next sector of zone 7,
+       which runs on the set that the cancelled pass loaded
    * - ``global``
      - two sectors whose later passes (global iterations 1 and 2) run after
        other sectors' first passes have moved the set on, one later pass
@@ -165,8 +166,9 @@ the build's slot count.
    * - ``epoch_wrap``
      - two sectors of zone 3, then two more after the zone has been
        committed sixteen times with new values (level adaptation off, a new
-       variance seed and LLR scale), so the tag is unchanged and the set is
-       not reloaded
+       variance seed and LLR scale). The first of them carries the mark and
+       must reload although its zone id is unchanged, and the prep script
+       fails unless dropping that mark would change the channel LLRs
    * - ``limits``
      - three sectors of a zone with every shift 0, a variance seed of 0 and
        LLR scale 15, which drive the levels, coefficients, offsets,
@@ -674,9 +676,23 @@ block drives, and each read starts at the sampling instant of the first read.
        every host clock
      - as ``loopback``, so the write stream keeps ahead of the top zone at
        the slowest host clock that :doc:`write_path` allows
+   * - ``loopback_21db``, ``loopback_21db_small``
+     - as ``loopback``, with the waveforms at 21 dB and the detector's
+       prediction and level adaptation on (the fields of ``top_loop_21db``,
+       levels seeded from the target)
+     - as ``loopback``, but each record and ``LAST_STATUS`` in every field,
+       from the models
 
-The iteration counts of the status word are printed but not compared,
-because :doc:`interface` does not fix them for a sector that converges in
-its first pass. The write-path error cases (underrun, misplaced ``TLAST``,
+At 30 dB the iteration counts of the status word are printed but not
+compared, because :doc:`interface` does not fix them for a sector that
+converges in its first pass. At 21 dB the prep script
+(``loopback_21db_vectors.py``) runs the closed-loop model over both reads as
+the testbench plays them, each starting one clock after the last one's play
+window with its phase offset moved by the code's change since the first
+read, then the back-end model with the running set carried from the first
+sector to the second. The testbench loads the second waveform one clock
+before it starts it while the first still plays, and the model plays that
+clock from the new waveform too. The script stops unless both sectors
+decode in the model. The write-path error cases (underrun, misplaced ``TLAST``,
 dropped gate, refusal) are run only in ``wr`` and ``wr_small``, not through
 ``dsg_top``.

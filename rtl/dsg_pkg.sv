@@ -137,6 +137,8 @@ package dsg_pkg;
     logic signed [7:0]              asym_a;
     logic [7:0]                     ta_level;
     logic [7:0]                     ta_clip_count;
+    logic [7:0]                     ta_release;
+    logic [5:0]                     ta_hold;
     logic [POLE_W-1:0]              pole_code;
     logic [POLE_W-1:0]              pole_ta;
     logic [7:0]                     tone_window;
@@ -224,7 +226,7 @@ package dsg_pkg;
   typedef struct packed {
     logic [SEQ_W-1:0]        seq;
     logic [ZONE_IDX_W-1:0]   zone_id;
-    logic [EPOCH_W-1:0]      epoch;
+    logic                    reload;
     logic signed [TGT_W-1:0] target_g0;
     logic signed [TGT_W-1:0] target_g1;
     logic signed [TGT_W-1:0] target_g2;

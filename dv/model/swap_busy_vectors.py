@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Vectors for a zone swap while sectors of the old zone still iterate."""
 
+import functools
 import pathlib
 import sys
 
@@ -41,13 +42,13 @@ MARGIN = 500
 class Sector:
     """A captured read with what the back end needs of it."""
 
-    def __init__(self, index, read, beats, epoch):
+    def __init__(self, index, read, beats, reload):
         self.index = index
         self.read = read
         self.first_beat = beats[0]["clock"]
         self.samples, self.erasures = top_vectors.beat_samples(beats)
         self.sm2_framed = bool(beats[0]["sm2_framed"])
-        self.desc = backend.descriptor(read.zone, read.glb, read.zone_index, epoch)
+        self.desc = backend.descriptor(read.zone, read.glb, read.zone_index, reload)
 
 
 class Timeline(schedule.Replay):
@@ -68,26 +69,28 @@ class Timeline(schedule.Replay):
 def iterate_in_order(timeline, sectors, engines, fault=None):
     """Run the passes in the order the timeline starts them, each with its decoder run.
 
-    fault "no_reload" gives the new zone's sectors the old zone's tag, so the
+    fault "no_reload" drops the reload mark of the new zone's sectors, so the
     running set is never reloaded. fault "running_set" gives every later pass
-    that starts after the reload the running set in place of its slot copy. A
+    that starts after a reload the running set in place of its slot copy. A
     sector that a fault leaves unfinished takes its further passes at the end.
     """
     det = det_model.DetectorSet(engines)
     order = sorted((span[0], replayed.seq, g)
                    for replayed in timeline.sectors for g, span in enumerate(replayed.passes))
     states = [{"prior": np.zeros(code.CODE_BITS, dtype=np.int64), "history": [],
-               "done": False, "sums_applied": False} for _ in sectors]
+               "done": False, "sums_applied": False, "loads": 0} for _ in sectors]
 
     def one_pass(position, g):
         sector, state = sectors[position], states[position]
         slot = timeline.sectors[position].slot
         desc = dict(sector.desc, global_iter=g)
         if fault == "no_reload" and sector.read.zone_index == NEW:
-            desc.update(zone_id=OLD, epoch=1)
-        if fault == "running_set" and g > 0 and det.epoch != desc["epoch"]:
+            desc.update(reload=0)
+        if fault == "running_set" and g > 0 and det.loads != state["loads"]:
             det.copies[slot] = det._source()
         chn, applied = det.run_pass(sector.samples, sector.erasures, state["prior"], desc, slot)
+        if g == 0:
+            state["loads"] = det.loads
         result = ldpc_model.decode(chn.reshape(code.BLOCK_COLS, code.CIRC), desc["iter_local"],
                                    desc["ldpc_offset"])
         if g == 0:
@@ -129,20 +132,21 @@ def span_text(spans):
     return " ".join(f"{start}-{end}" for start, end in spans)
 
 
-def build_plan(cfg, build_name):
+def build_plan(cfg, build_name, old_snr=None, new_snr=NEW_SNR_DB):
     lanes = cfg["lanes"]
+    old_snr = OLD_SNR_DB[build_name] if old_snr is None else old_snr
     glb, first, second = zone_vectors.swap_zones(lanes)
     old = zone_vectors.detector_on(first)
     old["iter_global"] = OLD_ITER_GLOBAL
     new = zone_vectors.detector_on(second)
     plan = top_vectors.Plan(cfg, old, glb, OLD)
-    for k, snr in enumerate(OLD_SNR_DB[build_name]):
+    for k, snr in enumerate(old_snr):
         plan.read(top_vectors.Read(cfg, old, glb, OLD, SEED + 16 * k + lanes, snr_db=snr))
     plan.commit(new, glb, NEW, epoch=2)
 
     # The first read of the new zone has both marks inverted and ends soon after its timeout
     cut = new["preamble_len"] + (new["sync_timeout"] + TIMEOUT_SLACK) * lanes
-    for k, snr in enumerate(NEW_SNR_DB):
+    for k, snr in enumerate(new_snr):
         plan.read(top_vectors.Read(cfg, new, glb, NEW, SEED + 16 * (OLD_READS + k) + lanes,
                                    snr_db=snr, freq_ppm=NEW_PPM,
                                    marks_flipped=(1, 2) if k == 0 else (),
@@ -150,7 +154,7 @@ def build_plan(cfg, build_name):
     return plan
 
 
-def build(args):
+def build(args, old_snr=None, new_snr=NEW_SNR_DB):
     out, cfg = args
     lanes = cfg["lanes"]
     build_name = "large" if lanes == 8 else "small"
@@ -163,7 +167,7 @@ def build(args):
     def fail(text):
         raise top_vectors.VectorError(f"{tag}: {text}")
 
-    plan = build_plan(cfg, build_name)
+    plan = build_plan(cfg, build_name, old_snr, new_snr)
     outcomes = top_vectors.write_plan_scenario(out, plan, NAME)
 
     # Check the reads themselves
@@ -178,11 +182,13 @@ def build(args):
     # Replay the buffer's schedule over the captured sectors
     sectors = []
     runs = []
+    captures = [top_vectors.read_capture(plan, read) for read in plan.reads]
+    marks = top_vectors.reload_marks(plan, [not closes for _, closes in captures])
     for index, read in enumerate(plan.reads):
-        beats, closes = top_vectors.read_capture(plan, read)
+        beats, closes = captures[index]
         if closes:
             continue
-        sectors.append(Sector(index, read, beats, top_vectors.read_epoch(plan, read)))
+        sectors.append(Sector(index, read, beats, marks[index]))
         runs.append(outcomes[index]["runs"])
     timeline = Timeline(build_name, lanes, engines, sectors, runs).replay()
     for replayed, sector in zip(timeline.sectors, sectors):
@@ -243,10 +249,11 @@ def build(args):
     return build_name, {NAME: [NAME]}
 
 
-def main():
+def main(old_snr=None, new_snr=NEW_SNR_DB, tag="swap_busy_vectors"):
     out = pathlib.Path(sys.argv[1]).resolve()
     out.mkdir(parents=True, exist_ok=True)
-    top_vectors.run_builds(out, build, [], "swap_busy_vectors")
+    top_vectors.run_builds(out, functools.partial(build, old_snr=old_snr, new_snr=new_snr), [],
+                           tag)
 
 
 if __name__ == "__main__":

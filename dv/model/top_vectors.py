@@ -35,7 +35,8 @@ def default_zone(lanes, preamble_len=200):
         "gain_init": 128, "agc_acq": 4, "agc_trk": 7, "agc_gear": 200,
         "tim_kp_acq": 6, "tim_kp_trk": 8, "tim_ki_acq": 12, "tim_ki_trk": 14, "tim_gear": 200,
         "tim_freq": 0, "dfe_acq": 6, "dfe_trk": 9, "asym_a": 0,
-        "ta_level": 255, "ta_clip_count": 255, "pole_code": 4, "pole_ta": 12,
+        "ta_level": 255, "ta_clip_count": 255, "ta_release": 0, "ta_hold": 0,
+        "pole_code": 4, "pole_ta": 12,
         "tone_window": 0, **eq_model.TONE_DEFAULTS,
         "det_level": [eq_model.target_level(8, 0, -8, (b & 1, (b >> 1) & 1, (b >> 2) & 1))
                       for b in range(8)],
@@ -89,7 +90,8 @@ ZONE_FIELDS = ("g0", "g1", "g2", "preamble_len", "gap_len", "sync_tol", "sync_ti
                "eq_gear", "eq_err_thresh", "eq_err_limit", "gain_init", "agc_acq", "agc_trk",
                "agc_gear", "tim_kp_acq", "tim_kp_trk", "tim_ki_acq", "tim_ki_trk", "tim_gear",
                "tim_freq", "dfe_acq", "dfe_trk", "asym_a", "ta_level", "ta_clip_count",
-               "pole_code", "pole_ta", "tone_window", "tone_miss", "tone_hyst")
+               "ta_release", "ta_hold", "pole_code", "pole_ta", "tone_window", "tone_miss",
+               "tone_hyst")
 GLB_FIELDS = ("sm1", "sm2", "sm_len", "eq_freeze", "loop_freeze", "ta_enable")
 
 
@@ -97,7 +99,9 @@ def write_zone(path, zone, glb):
     """The zone set as name-value lines, for a testbench that drives the set directly."""
     with open(path, "w") as handle:
         for name in ZONE_FIELDS:
-            handle.write(f"{name} {eq_model.zone_field(zone, name)}\n")
+            value = (eq_model.zone_field(zone, name) if name in eq_model.TONE_DEFAULTS
+                     else zone.get(name, 0))
+            handle.write(f"{name} {value}\n")
         for i, value in enumerate(zone["tap_init"]):
             handle.write(f"tap_init{i} {value}\n")
         for i, value in enumerate(zone["det_level"]):
@@ -332,13 +336,23 @@ def beat_samples(beats):
     return samples, erasures.astype(bool)
 
 
-def read_epoch(plan, read):
-    """Epoch of the set that is active when the read plays."""
-    epoch = 1
-    for start, _, _, _, _, commit_epoch in plan.commits:
-        if start < read.play_clock:
-            epoch = commit_epoch
-    return epoch
+def reload_marks(plan, captured):
+    """The buffer's reload mark of each read, from which reads were captured.
+
+    The mark goes to the first read captured after a commit (or after reset),
+    and a read that is not captured hands it on to the next one.
+    """
+    marks = []
+    pending = True
+    last_play = -1
+    for read, taken in zip(plan.reads, captured):
+        if any(last_play < commit[0] < read.play_clock for commit in plan.commits):
+            pending = True
+        last_play = read.play_clock
+        marks.append(bool(taken and pending))
+        if taken:
+            pending = False
+    return marks
 
 
 def sector_outcomes(plan):
@@ -352,18 +366,22 @@ def sector_outcomes(plan):
     adaptive = any(r.zone.get("det_np_enable", 0) or r.zone.get("det_level_adapt", 0)
                    for r in plan.reads)
     chain = backend.Backend(engines) if adaptive else None
+    captures = [read_capture(plan, read) for read in plan.reads]
+    marks = reload_marks(plan, [not closes for _, closes in captures])
     for index, read in enumerate(plan.reads):
-        beats, closes = read_capture(plan, read)
+        beats, closes = captures[index]
         firsts = [c for c in beats if c["first"]]
         outcome = {"beats": len(beats), "sm2_framed": 0, "reason": None}
         if closes:
-            outcome["reason"] = closes[0]["reason"]
-            expected.missed(read.zone_index, closes[0]["reason"])
+            # A read framed by SM2 keeps the flag when it closes before the capture ends
+            framed = firsts[0]["sm2_framed"] if firsts else 0
+            outcome.update(reason=closes[0]["reason"], sm2_framed=framed)
+            expected.missed(read.zone_index, closes[0]["reason"], sm2_framed=bool(framed))
         elif firsts and beats[-1]["last"]:
             samples, erasures = beat_samples(beats)
             zone, glb = read.zone, read.glb
             if chain is not None:
-                desc = backend.descriptor(zone, glb, read.zone_index, read_epoch(plan, read))
+                desc = backend.descriptor(zone, glb, read.zone_index, marks[index])
                 result = chain.sector(samples, erasures, desc, index % 3)
             else:
                 result = backend.run_sector(samples, erasures,

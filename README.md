@@ -65,7 +65,8 @@ the tests that run the feature (see `dv/tests.list`).
 - Sixteen windowed soft-output detector engines with staggered starts,
   data-dependent second-order noise prediction per 5-bit branch pattern and
   eight adaptive reference levels, from a running set that adapts after each
-  sector's first pass, is tagged with its zone and epoch and keeps a copy per
+  sector's first pass, reloads on the first sector after each commit (a mark
+  in the descriptor that a dropped sector hands on) and keeps a copy per
   slot for later passes (`det`, `det_small`, bit for bit against the model;
   `top_loop_21db`, `top_loop_21db_small` decode at 21 dB through `dsg_top`).
 - Layered offset min-sum LDPC decoder over the generated quasi-cyclic code with
@@ -82,18 +83,32 @@ the tests that run the feature (see `dv/tests.list`).
 - Throughput at the top zone through `dsg_top`: back-to-back sectors, one
   sector of six global iterations among easy neighbours, a buffer full of
   sectors that exhaust their iterations, and read-stream backpressure
-  (`throughput`, `throughput_small`, and `make throughput` in full).
+  (`throughput`, `throughput_small`, and `make throughput` in full), and in
+  the small build hard sectors of four and five global iterations
+  (`throughput_iter_small`), each sector's end checked against the schedule
+  model.
 - The requirement's corner cases through `dsg_top` in closed loop: the three
-  thermal asperities, one on SM1 (`top_asperity`), the 0.125, 0.375 and 0.25
-  tone sequence and a runaway defect (`top_corner`), the tone sequence at
-  21 dB with the guard's hold and release (`top_corner_21db`), a missed SM1,
-  a sync timeout and MR asymmetry (`top_sync`), a zone swap between
-  back-to-back reads and writes (`top_zone_swap`, `zone_swap`) and the zone
-  range (`top_zone_inner`, `top_zone_middle`), each on both builds where it
-  applies.
+  thermal asperities of the reference and one of 2 signal ranges, one on SM1,
+  each with one rise and one fall of the pole code, at 30 dB (`top_asperity`)
+  and at 21 dB (`top_asperity_21db`, whose large-build row is a known issue),
+  the 0.125, 0.375 and 0.25 tone sequence and a runaway defect
+  (`top_corner`), the tone sequence at 21 dB with the guard's hold and release
+  (`top_corner_21db`), a missed SM1, a sync timeout and MR asymmetry
+  (`top_sync`), a zone swap between back-to-back reads and writes
+  (`top_zone_swap`, `zone_swap`) and the zone range (`top_zone_inner`,
+  `top_zone_middle`), each on both builds. The sync, swap, inner-zone and
+  loopback reads run again at 21 dB with prediction and level adaptation on
+  (`top_sync_21db`, `top_zone_swap_21db`, `top_zone_swap_busy_21db`,
+  `top_zone_inner_21db`, `loopback_21db`, each with a `_small` row).
 - Each reset alone in mid-traffic on both streams, with an access in the first
   cycle after each (`reset`, `reset_small`, `write_dry`, `reset_first_write`,
   `write_dry_overlap`).
+- Start from a random state: every flop and memory word of `dsg_top`,
+  `dsg_sbuf`, `dsg_det` or `dsg_ldpc` starts from a random value on a fixed
+  seed under both simulators, with the vectors and checks of the original test
+  (`top_loop_random`, `top_loop_small_random`, `loopback_random`,
+  `reset_random`, `sbuf_random`, `det_random`, `ldpc_random`; section Random
+  start state of the verification chapter).
 - Proofs with SymbiYosys (`make formal`, chapter `doc/formal.rst`) and a
   mutant table of deliberate test bugs (`make mutants`, `dv/mutants/`). A
   mutant that changes no output of its unit is proved equal to the original
@@ -106,13 +121,13 @@ from the `dsg_top` step of `make synth`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Detector pass, large build | at most 2,470 clocks | 2,439 clocks | `make test` (`det`) |
-| Detector pass, small build | not stated separately | 4,735 clocks | `make test` (`det_small`) |
+| Detector pass, large build | at most 2,470 clocks | 2,440 clocks | `make test` (`det`) |
+| Detector pass, small build | not stated separately | 4,736 clocks | `make test` (`det_small`) |
 | Decoder iteration | at most 650 clocks | 590 clocks (one bank stall) | `make test` (`ldpc`) |
 | Decoder run of 4 iterations | at most 2,890 clocks | 2,656 clocks | `make test` (`ldpc`) |
 | Back-to-back sectors at the top zone, large build, host 450 and 125 MHz | never stall | gate period 4,679 clocks, records every 4,679 (4,676 to 4,681 at 125 MHz), worst latency 4,377 and 7,048 clocks, none dropped | `make throughput` |
 | One sector of six global iterations among one-pass neighbours, large build | no neighbour dropped | 6 iterations, 56 of 56 records with data, record 7.3 T (7.9 T at 125 MHz) after its last sample, backlog drained in 1.8 T (24.1 T) | `make throughput` |
-| The same in the small build (three slots, six entries) | not stated | 4 iterations keep every neighbour; with 5 one neighbour and with 6 two end without a slot | `make throughput` |
+| The same in the small build (three slots, six entries), hard sector of 4, 5 and 6 iterations among 9 neighbours, host 180 MHz | not stated | 4 keep every neighbour, with 5 one neighbour and with 6 two end without a slot, each as the schedule model predicts (`make throughput` measured the same at 450 MHz) | `make test` (`throughput_iter_small`, `throughput_small`) |
 | Failed sectors of 200, fixed point with prediction, PW50/T 2.5, 18 dB, jitter | no more than twice floating point (8) | 4 (met) | `make detection` |
 | Failed sectors of the same 200, floating point | reference | 4 | `make detection-float` |
 | Failed sectors of the same 200, fixed point without prediction | none stated | 200 | `make detection-noprediction` |
@@ -121,6 +136,7 @@ from the `dsg_top` step of `make synth`.
 | Equalizer MSE over the Wiener optimum, PW50/T 2.0, 25 dB | within 0.5 dB | 0.23 dB large, 0.25 dB small (zone taps trained on another sector) | `make equalization` |
 | Tone guard on random data, 20 sectors per build, 21 dB | never holds | held in 0 of 92,410 data clocks (large) and 0 of 184,725 (small) | `make tone-guard` |
 | Line and branch coverage of the RTL, both builds | 90 % | 98.8 % of lines, 97.4 % of branch arms | `make coverage` after `make test` |
+| Cover points of the test plan, both builds | every point reached or excluded | not yet measured over the whole suite; 26 of 64 over the runs of `sbuf`, `sbuf_small`, `acq_sync` and `ldpc` alone (`dv/coverage/report.py --only`) | `make coverage` after `make test` |
 | Large build at 450 MHz, slow corner, synthesis estimate | met | +9 ps (-150 ps with ideal clocks), 2,186,748 cells, 187 RAM macros | `make synth` (`dsg_top` step) |
 | Small build at 450 MHz, slow corner, synthesis estimate | met | +30 ps (-224 ps with ideal clocks), 1,279,156 cells, 158 RAM macros | `make synth` (`dsg_top` step) |
 | Layout of `dsg_wr` (large build), WC and BC corners | routed, no DRC, no negative slack | +402 ps setup (WC), +23 ps hold (BC), no router DRC, on an earlier `dsg_wr` | `make pnr` |
@@ -155,7 +171,8 @@ make ci
 (synthesis elaboration of both builds, refusing latches, loops and bad
 drivers), `test` (every registered testbench under the simulator and under
 Verilator, on fixed seeds, with Verilator measuring coverage), `coverage`
-(the RTL's line and branch coverage against 90 %, `doc/verification.rst`),
+(the RTL's line and branch coverage against 90 % and the test plan's
+cover points, `doc/verification.rst`),
 `formal` (the SymbiYosys proofs) and `mutants` (the mutant table).
 `make synth`, `make pnr`, `make detection`, `make detection-float`,
 `make detection-noprediction`, `make throughput`, `make acquisition` and
