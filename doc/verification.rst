@@ -638,12 +638,12 @@ Front-end corner cases
 ~~~~~~~~~~~~~~~~~~~~~~
 
 These tests run the corner cases of the read front end through ``dsg_top``
-in closed loop, at PW50/T 2.5 and 30 dB (``top_asperity_21db`` and ``top_corner_21db`` at 21 dB),
-with several reads in one scenario.
-Every clock is compared as in ``top_loop``: the three codes (so the pole code
-rises and falls, and the gain and timing loops hold, exactly as the model
-says), ``loop_ctl``, ``ref_valid``, the capture requests and every captured
-sample with its erasure flag. Each record is the one that the back-end model
+in closed loop, at PW50/T 2.5 and 30 dB (``top_asperity_21db`` and
+``top_corner_21db`` at 21 dB), with several reads in one scenario. Every clock
+is compared as in ``top_loop``: the three codes (so the pole code rises and
+falls, and the gain and timing loops hold, exactly as the model says),
+``loop_ctl``, ``ref_valid``, the capture requests and every captured sample
+with its erasure flag. Each record is the one that the back-end model
 (``backend.py``) gives for the samples that the model captured, with all its
 status fields and its 1,023 data words, decoded or not. Each writer also
 checks the model itself and stops if a case does not show what it is meant

@@ -92,15 +92,14 @@ the tests that run the feature (see `dv/tests.list`).
   each with one rise and one fall of the pole code, at 30 dB (`top_asperity`)
   and at 21 dB (`top_asperity_21db`, whose large-build row is a known issue),
   the 0.125, 0.375 and 0.25 tone sequence and a runaway defect
-  (`top_corner`), the tone sequence at 21 dB with the guard's hold and
-  release (`top_corner_21db`), a missed SM1, a sync
-  timeout and MR asymmetry (`top_sync`), a zone swap between back-to-back
-  reads and writes (`top_zone_swap`, `zone_swap`) and the zone range
-  (`top_zone_inner`, `top_zone_middle`), each on both builds. The sync, swap,
-  inner-zone and loopback reads run again at 21 dB with prediction and level
-  adaptation on (`top_sync_21db`, `top_zone_swap_21db`,
-  `top_zone_swap_busy_21db`, `top_zone_inner_21db`, `loopback_21db`, each
-  with a `_small` row).
+  (`top_corner`), the tone sequence at 21 dB with the guard's hold and release
+  (`top_corner_21db`), a missed SM1, a sync timeout and MR asymmetry
+  (`top_sync`), a zone swap between back-to-back reads and writes
+  (`top_zone_swap`, `zone_swap`) and the zone range (`top_zone_inner`,
+  `top_zone_middle`), each on both builds. The sync, swap, inner-zone and
+  loopback reads run again at 21 dB with prediction and level adaptation on
+  (`top_sync_21db`, `top_zone_swap_21db`, `top_zone_swap_busy_21db`,
+  `top_zone_inner_21db`, `loopback_21db`, each with a `_small` row).
 - Each reset alone in mid-traffic on both streams, with an access in the first
   cycle after each (`reset`, `reset_small`, `write_dry`, `reset_first_write`,
   `write_dry_overlap`).
