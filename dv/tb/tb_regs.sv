@@ -27,7 +27,7 @@ module tb_regs;
   localparam logic [11:0] A_TABLE = 12'h800;
 
   // Zone entry fields as {word, lowest bit, width}
-  localparam int unsigned FIELDS = 64;
+  localparam int unsigned FIELDS = 66;
   localparam int FIELD_LIST[FIELDS][3] = '{
       '{0, 0, 6},
       '{0, 8, 6},
