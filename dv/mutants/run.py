@@ -93,6 +93,7 @@ def report(row, verdict, why):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--tests", nargs="*", help="only the mutants of these tests")
+    parser.add_argument("--ids", nargs="*", help="only these mutants")
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
@@ -101,6 +102,8 @@ def main():
     rows = load_rows()
     if args.tests is not None:
         rows = [r for r in rows if r["test"] in args.tests]
+    if args.ids is not None:
+        rows = [r for r in rows if r["id"] in args.ids]
     if not rows:
         print("mutants: no rows selected")
         return 1
