@@ -1185,6 +1185,67 @@ Known issues
 is missed, each with its reason. A test listed there still runs, and the
 runner reports it apart from the failures that nobody has explained.
 
+Mutant table
+------------
+
+A mutant is a deliberate bug of one line. ``dv/mutants/run.py`` applies it to
+a copy of the RTL under the build folder, never to the product, and runs the
+test that the row names under the simulator. The mutant is killed when that
+test fails by a check, an assertion or the testbench's cycle watchdog. A
+build error or a wall-clock time-out is not a kill. A mutant that survives
+must be proved equal to the original by eqy (``dv/mutants/prove_equivalent.py``
+and ``equivalent.list``) or waived in ``waived.list``, and the table allows
+two waivers in all. ``make mutants`` runs the proofs and then every row.
+
+``dv/mutants/draw.py`` draws the rows with ``shuf`` from the lines of the
+units' logic, outside assertions and comments, half from control lines
+(conditions, state, handshakes and counters) and half from the datapath. Each
+line takes the first operator of a fixed list that applies to it (``==`` to
+``!=``, ``<`` to ``<=``, ``&&`` to ``||``, ``1'b0`` to ``1'b1``, a dropped
+``!`` and others). Rows are drawn once and kept. The first thirty rows
+(M01 to M31, without M19, whose line is gone) were drawn over every unit. The
+rows M32 to M42 were drawn with ``--files`` over the detector's statistics,
+set, update and engine, the loop tracker and the equalizer guard. M41 left
+the table before any run, because the shift operator turned ``>>>`` into
+text that does not compile, and M42 was drawn in its place.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 13 17 12 16 18
+
+   * - Rows
+     - Killed
+     - Proved equivalent
+     - Waived
+     - Not yet decided
+     - Measured by
+   * - M01 to M31 (30 rows)
+     - 24
+     - 5
+     - 1 (M09)
+     - 0
+     - ``make mutants``
+   * - M32 to M42 (10 rows)
+     - 4
+     - 2 (M38, M39)
+     - 0
+     - 4 (M36, M37, M40, M42)
+     - ``make mutants`` (its row step, ``dv/mutants/run.py``)
+   * - All 40 rows
+     - 28
+     - 7
+     - 1
+     - 4
+     -
+
+The four equalizer-guard and tracker rows M32 to M35 are killed by ``eq``.
+M38 adds a lane pass that reads and writes past the arrays, and M39 changes
+only the lint sink of the tracker's unused loop-control fields, so neither
+can change an output. The four detector rows M36, M37, M40 and M42 belong to
+``det``, whose vector preparation alone ran past the run's 900 s limit on a
+loaded machine. A time-out is not a kill, so they stay undecided until a run
+with a longer limit ends, and ``make mutants`` fails until then.
+
 Coverage
 --------
 

@@ -112,7 +112,10 @@ the tests that run the feature (see `dv/tests.list`).
 - Proofs with SymbiYosys (`make formal`, chapter `doc/formal.rst`) and a
   mutant table of deliberate test bugs (`make mutants`, `dv/mutants/`). A
   mutant that changes no output of its unit is proved equal to the original
-  with eqy and listed in `dv/mutants/equivalent.list`.
+  with eqy and listed in `dv/mutants/equivalent.list`. Of the 40 rows,
+  28 are killed, 7 proved equivalent and 1 waived, and the detector rows
+  M36, M37, M40 and M42 are not yet decided (section Mutant table of the
+  verification chapter).
 
 ## Measured results
 
