@@ -58,7 +58,7 @@ The unit has two stages. The port register holds ``adc_sample`` and
 v. The correction stage then writes the output registers at the end of clock
 t, so a sample at the port in clock n leaves as ``dfe_sample`` in clock n+2.
 
-Per lane, with a = ``asym_a`` (signed 8 bits) of the active set in clock t and
+Per lane, with a = ``asym_a`` (signed 8 bits) of the active set in clock t-1 and
 ``offset_q`` the offset register of clock t:
 
 ::
@@ -71,7 +71,9 @@ The output is in units of half an ADC step, so with a = 0 and a zero offset
 ``dfe_sample`` is exactly 2 x. The asymmetry term a x^2 / 2^12 is in ADC steps
 (a = 26 takes 1.6 steps, 10 %, off a peak of 16). The square of the 6-bit code
 is a constant function of the code, at most 1,024, so the stage holds one
-8-bit by 11-bit multiply and a three-input sum.
+8-bit by 11-bit multiply and a three-input sum. The coefficient is registered
+from the set, so a new set's ``asym_a`` applies from the clock after
+``set_load``.
 
 Offset loop
 ~~~~~~~~~~~
@@ -510,7 +512,35 @@ first window falls short. A tone that starts later is held no more than
 random data return.
 
 The guard never acts on the preamble or the gap, because it needs the data
-field. On random data at 21 dB it must never hold.
+field. On random data at 21 dB it must never hold. ``make tone-guard`` runs
+20 random sectors of each build at 21 dB through the closed-loop model with
+the recommended values and measures the fraction of data clocks in which the
+guard holds. It also gives the fewest misses that any window after the first
+saw, to show the margin to ``tone_miss``.
+
+.. list-table:: Tone guard on random data at 21 dB (``make tone-guard``)
+   :header-rows: 1
+
+   * - Build
+     - Data clocks held
+     - Fewest misses in a window
+     - Target
+   * - Large
+     - 0 of 92,410
+     - 33.0/64
+     - 0
+   * - Small
+     - 0 of 184,725
+     - 28.5/64
+     - 0
+
+The taps adapt on a tone only until the guard holds, and not at all from 5
+clocks after that (the LMS latency) until it releases. On the 0.125, 0.375
+and 0.25 tone sequence at 21 dB, with ``eq_mu_trk`` 8 and the recommended
+values, an adapted tap must move by at most 2 tap units (128/64) from the
+start of the data field to the end of the tones. The bound leaves room for
+the LMS jitter of the up to 2 ``tone_window`` + 9 clocks that adapt at that
+step before the taps freeze.
 
 Tap carry-over
 ~~~~~~~~~~~~~~

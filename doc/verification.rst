@@ -638,7 +638,7 @@ Front-end corner cases
 ~~~~~~~~~~~~~~~~~~~~~~
 
 These tests run the corner cases of the read front end through ``dsg_top``
-in closed loop, at PW50/T 2.5 and 30 dB (``top_asperity_21db`` at 21 dB),
+in closed loop, at PW50/T 2.5 and 30 dB (``top_asperity_21db`` and ``top_corner_21db`` at 21 dB),
 with several reads in one scenario.
 Every clock is compared as in ``top_loop``: the three codes (so the pole code
 rises and falls, and the gain and timing loops hold, exactly as the model
@@ -692,6 +692,24 @@ one). Five of them also run at 21 dB (see below).
        ``eq_mu_trk`` 8: the runaway guard freezes the damaged taps, the gate
        fall returns them exactly to the values saved at the gate rise, and
        the next read decodes.
+   * - ``top_corner_21db``
+     - The tone sequence at 21 dB, with the detector's prediction and level
+       adaptation on (the detector fields of ``top_loop_21db``), a 512-bit
+       preamble, ``eq_mu_trk`` 8, ``tone_window`` 32 and the recommended
+       thresholds. The tones fill the first three quarters of the data field
+       (a quarter each) and the sector's own data follows. The guard must be
+       high from clock 2 ``tone_window`` + 4 of the first tone to the end of
+       the third, release within 2 ``tone_window`` + 4 clocks of the data
+       after the tones and stay low for the rest of the field, and never hold
+       on known levels. No adapted tap may move by more than 2 tap units
+       (128/64) from the start of the data field to the end of the tones, or
+       at all from 5 clocks after the guard first holds. The random read
+       after it, also at 21 dB, must decode. The guard holds in 96.9 %,
+       100 % and 100 % of the clocks of the three tones in the large build
+       and in 98.4 %, 100 % and 100 % in the small build, and releases 36
+       clocks into the data after them. The adapted taps move by 65/64
+       (large) and 0/64 (small) of a tap unit, all of it before the guard
+       first holds.
    * - ``top_sync``
      - A read with SM1 inverted in the waveform (framed by SM2, record with
        ``sm2_framed``), a read with both marks inverted and ``sync_timeout``
@@ -708,7 +726,7 @@ one). Five of them also run at 21 dB (see below).
        in zone 31 at +400 ppm and 450 MHz. Zone 31 differs from zone 3 in the
        target (10, 0, -10), the initial taps and gain, every loop gain and
        gearshift, ``tim_freq``, the preamble and gap lengths, ``sync_tol``,
-       the asperity settings and pole codes, and the tone window. Both
+       the asperity settings and pole codes, and the tone guard fields. Both
        entries are written before the first read, and the commit's poll
        checks epoch 2.
    * - ``top_zone_swap_np``
@@ -748,7 +766,8 @@ record of the sector that iterates longest leaves about 3,300 clocks after
 that end, which is the time it takes to stream.
 
 Design review row 3 (the tone guard acts on decision-directed data only) is
-covered at the top level by ``top_corner`` and ``top_corner_small``, and
+covered at the top level by ``top_corner`` and ``top_corner_small`` at
+30 dB and by ``top_corner_21db`` and ``top_corner_21db_small`` at 21 dB, and
 row 21 (the release of the asperity detector) by ``top_asperity``,
 ``top_asperity_21db`` and their small-build rows. The
 runaway freeze of damaged taps and their restore at the gate fall are
@@ -1063,7 +1082,7 @@ chapter on their own.
    * - ``record_filled``
      - the read stream's status word carries ``aborted`` after a channel
        reset
-     - ``reset``
+     - ``fmt``, ``reset``
    * - ``reclaim_partial``
      - a reclaimed record leaves with ``partial`` set
      - ``sbuf``, ``throughput``
@@ -1094,14 +1113,14 @@ chapter on their own.
    * - ``read_stream_backpressure``, ``write_stream_backpressure``
      - ``TVALID`` is high and ``TREADY`` low on the read stream, or on the
        write stream once it has opened after a reset
-     - ``throughput``, ``loopback``
+     - ``fmt``, ``wr``, ``throughput``
    * - ``read_fifo_full``, ``write_fifo_full``
      - the stream FIFO (16 words for the read stream, 32 for the write
        stream) refuses a word once its crossing has opened
-     - ``throughput``, ``loopback``
+     - ``fmt``, ``wr``
    * - ``read_fifo_empty``, ``write_fifo_empty``
      - the FIFO has held a word and its read side sees none
-     - ``top_loop``
+     - ``fmt``, ``wr``
    * - ``sync_sm1_found``
      - the first beat of a sector is framed by SM1
      - ``acq_sync``, ``top_loop``
@@ -1404,15 +1423,19 @@ both missed arms being ``return`` arms), ``dsg_dfe`` (92.2 % of arms),
 ``dsg_regs_host`` (92.8 %) and ``dsg_tim`` (93.8 %).
 
 The line and branch figures above predate the cover points. The cover points
-have so far been counted only over the Verilator runs of ``sbuf``,
-``sbuf_small``, ``acq_sync`` and ``ldpc``, by
-``python3 dv/coverage/report.py --only sbuf sbuf_small acq_sync ldpc``, before
-the detector's reload mark replaced the epoch in the descriptor and before
-the ``ldpc`` cases that stop after two and three iterations were added. Those
-four runs reached 26 of the 64 points: every record end reason, every grant
-kind, the held later pass, global iterations 1 to 4 and 6 of the large
-build, early termination after one and after four or more iterations, both
-marks, the sync timeout, SM1 found at exactly ``sync_tol`` wrong levels, a
-reclaim with ``partial`` set and a read gate refused while a commit was
-pending. Global iteration 5 of the large build was not reached by ``sbuf``,
-and no test is known to reach it (see ``dv/known_issues.list``).
+have so far been counted only over the Verilator runs of seven unit tests,
+``sbuf``, ``sbuf_small``, ``acq_sync``, ``ldpc``, ``regs``, ``wr`` and
+``fmt``, by ``python3 dv/coverage/report.py --only`` with those names, on the
+design before its latest asperity-release and tone-guard changes. They
+reached 38 of the 64 points: every record end reason except ``END_NO_SLOT``,
+the filled packet, every grant kind and the held later pass, global
+iterations 1 to 4 and 6 of the large build, every early termination count,
+both marks, the sync timeout, SM1 found at exactly ``sync_tol`` wrong levels,
+a reclaim with ``partial`` set, both gates refused while a commit was
+pending, every ``PSLVERR`` cause, and the backpressure, full and empty points
+of both streams. Of the other 26, 24 belong to the detector and the top-level
+tests, which were not counted. ``END_NO_SLOT`` was missed by ``sbuf`` on this
+design, although it reached it on the buffer before its last change, and
+``throughput`` is meant to reach it. Global iteration 5 of the large build was
+not reached by ``sbuf``, and no test is known to reach it (see
+``dv/known_issues.list``).
