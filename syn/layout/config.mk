@@ -3,11 +3,12 @@
 LAYOUT_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 LAYOUT_UNIT  ?= dsg_wr
 LAYOUT_BUILD ?= large
+LAYOUT_RUN   ?= $(LAYOUT_UNIT)
 
 export PLATFORM            = asap7
 export DESIGN_NAME         = $(LAYOUT_UNIT)
-export DESIGN_NICKNAME     = $(LAYOUT_UNIT)_$(LAYOUT_BUILD)
-export SYNTH_NETLIST_FILES = $(LAYOUT_ROOT)/build/syn/$(LAYOUT_BUILD)/$(LAYOUT_UNIT)/$(LAYOUT_UNIT).v
+export DESIGN_NICKNAME     = $(LAYOUT_RUN)_$(LAYOUT_BUILD)
+export SYNTH_NETLIST_FILES = $(LAYOUT_ROOT)/build/syn/$(LAYOUT_BUILD)/$(LAYOUT_RUN)/$(LAYOUT_UNIT).v
 export VERILOG_FILES       = $(SYNTH_NETLIST_FILES)
 export SDC_FILE            = $(LAYOUT_ROOT)/syn/dsg_unit.sdc
 
@@ -26,3 +27,11 @@ export PLACE_DENSITY     = 0.60
 # RAM macros, where the unit has any
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
+
+# Take the LEF and Liberty of every RAM macro that the netlist places
+LAYOUT_MACROS := $(sort $(shell sed -n -E 's/^[[:space:]]*((fakeram|fakeregfile)[A-Za-z0-9_]*)[[:space:]].*/\1/p' $(SYNTH_NETLIST_FILES) 2>/dev/null))
+export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# Write the sign-off figures of each corner after the final report
+export POST_FINAL_REPORT_TCL = $(LAYOUT_ROOT)/syn/layout/signoff_report.tcl
