@@ -87,7 +87,7 @@ if {$mock_memories} {
 
 # Read the constraints and build
 read_sdc $sdc
-synthesize
+synthesize -stages $out_dir/stages
 
 # Write the netlist and reports
 write_netlist $out_dir/$top.v

@@ -7,3 +7,4 @@ ELABORATE    = gatesyn lint --top dsg_top --rules chip --no-latches $(MACRO_MODE
 TOOL_VERSIONS = gatesyn --version; poppy --version 2>&1 | head -1; eqcheck --version 2>&1 | head -1; laypnr -version 2>&1 | head -1
 SYNTHESIZE   = bash tools/synth.sh $(1)
 LAYOUT       = bash tools/layout.sh $(1) $(2)
+PROVE_ROUTED = bash tools/eqcheck.sh $(1) $(2)
