@@ -10,7 +10,8 @@ COVERAGE    ?= 1
 SV_FILES    := $(sort $(wildcard rtl/*.sv rtl/asap7/*.sv dv/tb/*.sv dv/tb/*.svh dv/formal/*.sv))
 
 .PHONY: all lint test coverage elab formal mutants ci clean codegen detection detection-float \
-        detection-noprediction acquisition equalization tone-guard synth pnr throughput
+        detection-noprediction acquisition equalization tone-guard synth pnr throughput \
+        pnr-synth pnr-report equivalence
 
 all: lint elab test
 
@@ -93,12 +94,38 @@ synth:
 	$(call SYNTHESIZE,large)
 	$(call SYNTHESIZE,small)
 
-# Lay out the units named in PNR_UNITS under the stock flow (outside CI)
-PNR_UNITS ?= dsg_wr
-pnr:
-	@for unit in $(PNR_UNITS); do \
-	  $(call LAYOUT,$$unit,large) || exit 1; \
+# Sign-off runs, each BUILD:UNIT, where UNIT may name a reduced size such as
+# dsg_det+engines=2 or a sub-unit such as dsg_det_engine (outside CI)
+PNR_LARGE ?= dsg_reset_bridge dsg_regs dsg_dfe dsg_eq dsg_tim dsg_agc dsg_acq dsg_sbuf \
+             dsg_det dsg_ldpc dsg_fmt dsg_wr
+PNR_SMALL ?= dsg_eq
+PNR_RUNS  ?= $(addprefix large:,$(PNR_LARGE)) $(addprefix small:,$(PNR_SMALL))
+PNR_CORES ?= 2
+RUN_BUILD  = $${run%%:*}
+RUN_UNIT   = $${run\#*:}
+
+# Synthesize each sign-off run alone
+pnr-synth:
+	@for run in $(PNR_RUNS); do \
+	  $(call SYNTHESIZE,$(RUN_BUILD) $(RUN_UNIT)) || exit 1; \
 	done
+
+# Lay out each sign-off run in turn, each in its own folder
+pnr:
+	@for run in $(PNR_RUNS); do \
+	  NUM_CORES=$(PNR_CORES) $(call LAYOUT,$(RUN_UNIT),$(RUN_BUILD)) || exit 1; \
+	done
+
+# Print routing, DRC and slack of each laid-out run at 450 MHz
+pnr-report:
+	$(PYTHON) syn/layout/signoff_summary.py $(PNR_RUNS)
+
+# Prove each routed run equal to its RTL, macros at their pins
+equivalence:
+	@failed=0; for run in $(PNR_RUNS); do \
+	  $(call PROVE_ROUTED,$(RUN_UNIT),$(RUN_BUILD)) || failed=$$((failed + 1)); \
+	done; \
+	echo "equivalence: $$failed of $(words $(PNR_RUNS)) runs not proved"; test $$failed = 0
 
 # Check that the generated code table matches its generator
 codegen:
