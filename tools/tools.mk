@@ -8,3 +8,4 @@ TOOL_VERSIONS = gatesyn --version; poppy --version 2>&1 | head -1; eqcheck --ver
 SYNTHESIZE   = bash tools/synth.sh $(1)
 LAYOUT       = bash tools/layout.sh $(1) $(2)
 PROVE_ROUTED = bash tools/eqcheck.sh $(1) $(2)
+GATE_SIM     = bash tools/gatesim.sh $(1)
