@@ -11,7 +11,7 @@ SV_FILES    := $(sort $(wildcard rtl/*.sv rtl/asap7/*.sv dv/tb/*.sv dv/tb/*.svh 
 
 .PHONY: all lint test coverage elab formal mutants ci clean codegen detection detection-float \
         detection-noprediction acquisition equalization tone-guard synth pnr throughput \
-        pnr-synth pnr-report equivalence
+        pnr-synth pnr-report equivalence gate-x gate-top
 
 all: lint elab test
 
@@ -126,6 +126,21 @@ equivalence:
 	  $(call PROVE_ROUTED,$(RUN_UNIT),$(RUN_BUILD)) || failed=$$((failed + 1)); \
 	done; \
 	echo "equivalence: $$failed of $(words $(PNR_RUNS)) runs not proved"; test $$failed = 0
+
+# Simulate a synthesized netlist from X with the cell models and fail on any
+# listed output that is unknown after reset, by default the small-build top
+# (outside CI)
+GATE_NETLIST ?= build/syn/small/dsg_top/dsg_top.v
+GATE_TOP     ?= dsg_top
+GATE_OUTPUTS ?= fe_phase,fe_gain,fe_pole,wd_valid,wd_nrz,wd_precomp,s_axis_tready,m_axis_tvalid,pready,pslverr,irq
+gate-x:
+	$(call GATE_SIM,x $(GATE_NETLIST) $(GATE_TOP) build/gate/x_$(GATE_TOP) $(GATE_OUTPUTS))
+
+# Run the top_loop_small vectors through tb_top on the small-build top netlist,
+# beside an RTL shadow (outside CI)
+gate-top:
+	$(PYTHON) dv/model/top_vectors.py build/gate/top_loop_small/vec
+	$(call GATE_SIM,top $(GATE_NETLIST) build/gate/top_loop_small build/gate/top_loop_small/vec)
 
 # Check that the generated code table matches its generator
 codegen:
