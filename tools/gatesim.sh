@@ -32,7 +32,7 @@ judge() {
 
 case $mode in
   x)
-    netlist=$(realpath -m "$1"); top=$2; out=$3; outputs=${4:-}
+    netlist=$(realpath -m "$1"); top=$2; out=$(realpath -m "$3"); outputs=${4:-}
     if [ ! -s "$netlist" ]; then
       echo "gatesim: no netlist $netlist" >&2
       exit 1
@@ -47,7 +47,7 @@ case $mode in
     judge $? x.log "$top from X"
     ;;
   top)
-    netlist=$(realpath -m "$1"); out=$2; vectors=$(realpath -m "$3"); shift 3
+    netlist=$(realpath -m "$1"); out=$(realpath -m "$2"); vectors=$(realpath -m "$3"); shift 3
     if [ ! -s "$netlist" ]; then
       echo "gatesim: no netlist $netlist" >&2
       exit 1
