@@ -108,11 +108,8 @@ loads by fan-out and no buffering of wide nets, so it is lower. Synthesis
 trades any spare time for area, so a met clock shows a small positive
 estimate even where the logic could run faster.
 
-To lay out one synthesized unit under the stock OpenROAD-flow-scripts flow,
-with ``syn/layout/config.mk`` and the unit constraints, run
-``bash tools/layout.sh <unit> <build>``. It starts at the floorplan and
-works in ``build/syn/layout/<unit>_<build>/``. ``CORNERS`` is ``WC BC``, so
-setup is timed at the slow corner and hold at both.
+Layout, the equivalence proof and gate-level simulation of the units are
+described under Sign-off flow below.
 
 Results
 -------
@@ -825,12 +822,253 @@ end of an array in either build. The bound adds a compare on the decoder's
 write-back read address, and ``bash tools/synth.sh large dsg_ldpc`` still
 gives +438 ps by the estimate and +238 ps ideal.
 
-Layout of one unit
-------------------
+Sign-off flow
+-------------
 
-``dsg_wr`` of the large build was laid out from its synthesized netlist with
-``bash tools/layout.sh dsg_wr large``, under the unit constraints, to a
-merged GDS.
+Each unit is laid out alone from its own synthesis, under the unit
+constraints and at 450 MHz, and then proved equal to its RTL. A run is named
+``<build>:<unit>``, and each run works in its own folder. The list
+``PNR_RUNS`` holds every unit that ``make synth`` synthesizes for the large
+build and the sign-sign equalizer of the small build (``small:dsg_eq``). To
+take a part of it, name the runs:
+
+.. code-block:: sh
+
+   make pnr-synth pnr pnr-report equivalence PNR_RUNS="large:dsg_agc large:dsg_dfe"
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Step
+     - Output
+   * - ``make pnr-synth``
+     - Synthesizes each run alone and keeps the inner stages that guide the
+       proof.
+     - ``build/syn/<build>/<name>/``
+   * - ``make pnr``
+     - Lays out each run in turn, from the floorplan to the merged GDS, on
+       ``PNR_CORES`` threads (2 by default).
+     - ``build/syn/layout/<name>_<build>/``
+   * - ``make pnr-report``
+     - Prints one line per run: whether every net is routed, the router's DRC
+       count, the worst setup slack at WC and the worst hold slack at WC and
+       BC.
+     - the terminal
+   * - ``make equivalence``
+     - Proves each routed netlist equal to its RTL.
+     - ``build/eq/<name>_<build>/``
+   * - ``make gate-x``
+     - Simulates a synthesized netlist from X and checks its control
+       outputs after reset.
+     - ``build/gate/x_<top>/``
+   * - ``make gate-top``
+     - Runs the ``top_loop_small`` vectors through ``tb_top`` on the
+       small-build top netlist.
+     - ``build/gate/top_loop_small/``
+
+A large unit can also be taken at a reduced size of the same RTL, through
+its configuration, or sub-unit by sub-unit. ``large:dsg_det+engines=2`` is
+``dsg_det`` with the large build's configuration except for two engines, and
+it is synthesized and laid out as ``dsg_det_engines2``. Any field of the
+build configuration can be set this way. ``large:dsg_det_engine`` takes one
+engine at the large build's configuration.
+
+Layout settings
+~~~~~~~~~~~~~~~
+
+``syn/layout/config.mk`` is the one layout configuration of every run. It
+places the core at 45% utilization with a placement density of 0.60, times
+setup at the slow corner (``WC``) and hold at both corners (``WC`` and
+``BC``), and takes the LEF and Liberty of every RAM macro that the netlist
+places, with a halo of 2 µm. The platform gives the macros one Liberty model,
+so they are timed with the same model at both corners. The SDC is
+``syn/dsg_unit.sdc``, with a maximum and a minimum delay on every port.
+
+After the flow's final report, ``syn/layout/signoff_report.tcl`` writes
+``6_signoff.rpt`` into the run's reports. It counts the signal nets with two
+or more pins and no wire, and gives the worst slack of each path group at
+each corner from the extracted parasitics. ``make pnr-report``
+(``syn/layout/signoff_summary.py``) reads that file, the router's DRC count
+and the final constraints. It fails a run whose report, section or clock is
+missing, whose line it cannot read, whose clock is not 2,222 ps, or that has
+an unrouted net, a DRC or a negative slack.
+
+Equivalence
+~~~~~~~~~~~
+
+``make equivalence`` compares the routed netlist of each run (without the
+physical-only cells) with a reference elaborated from the RTL at the same
+configuration. The RAM macros are black boxes in both, so they are compared
+at their pins. Registers are free, which lets the proof accept registers
+that synthesis merged, copied or moved, and every power-up state of the
+netlist must act as one of the RTL. Units with both clocks are proved with
+the control rule off, so this step does not check glitches on clocks and
+resets or the clock-domain crossings. A run passes only on a proof. A
+refused job, a difference or no answer within the budget (``EQ_WALL_S``,
+3,600 s by default) fails it.
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-x`` runs the synthesized netlist of the small-build ``dsg_top``
+(``GATE_NETLIST``) with the ASAP7 RVT cell models and the RAM macro models,
+without timing, and every flop starting at X. It holds the inputs at zero
+and both resets low for 16 clocks, releases them, and after 64 clocks checks
+for 64 clocks that every listed output is 0 or 1. The list is ``fe_phase``,
+``fe_gain``, ``fe_pole``, ``wd_valid``, ``wd_nrz``, ``wd_precomp``,
+``s_axis_tready``, ``m_axis_tvalid``, ``pready``, ``pslverr`` and ``irq``.
+An unknown bit fails the run. ``GATE_TOP`` and ``GATE_OUTPUTS`` take another
+netlist, where an empty list checks every output.
+
+``make gate-top`` writes the ``top_loop_small`` vectors and runs ``tb_top``
+with ``dsg_top`` replaced by ``dv/gate/dsg_top_shadow.sv``. That module runs
+the netlist and a copy of the RTL on the same inputs. The testbench's port
+checks see the netlist. Its probes of the capture request and the loop
+controls read the RTL copy, because the netlist no longer names those
+signals. The module also fails the run on every output where the netlist
+differs from a known RTL value. Synthesize the top first with
+``bash tools/synth.sh small dsg_top``.
+
+Taking the large units
+~~~~~~~~~~~~~~~~~~~~~~
+
+The large units were not laid out in this pass. They are to be taken as
+follows, with the cell counts of the synthesis results above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Run
+   * - ``dsg_acq``
+     - 13,911 cells
+     - Whole, ``large:dsg_acq``.
+   * - ``dsg_eq``
+     - 32,403 cells (large), 11,451 (small)
+     - Whole, ``large:dsg_eq`` and ``small:dsg_eq``.
+   * - ``dsg_wr``
+     - 43,200 cells
+     - Whole, ``large:dsg_wr``, as in its earlier layout below.
+   * - ``dsg_sbuf``
+     - 20,473 cells, 92 macros
+     - Whole. The macros take nearly all of its 226,555 µm², so the macro
+       placement is checked first with
+       ``bash tools/layout.sh dsg_sbuf large floorplan``.
+   * - ``dsg_ldpc``
+     - 235,945 cells, 93 macros
+     - Sub-unit by sub-unit first (for example ``large:dsg_ldpc_cnu``), then
+       whole on every core.
+   * - ``dsg_det``
+     - 1,826,936 cells (large), 941,337 (small), no macros
+     - At a reduced size, ``large:dsg_det+engines=2``, and by its sub-units
+       ``large:dsg_det_engine`` and ``large:dsg_det_set``. A flat layout of
+       the whole unit is not planned.
+
+The two-engine ``dsg_det`` elaborates without error in slang. It was not
+synthesized.
+
+First results
+~~~~~~~~~~~~~
+
+These are the results of a first pass on the RTL of commit ``7207cc4``. The
+RTL is still changing, so they will be repeated on the final RTL. The six
+small units of the large build were synthesized with
+``bash tools/synth.sh large <unit>`` (the unit step of ``make pnr-synth``),
+laid out one at a time on two threads (``make pnr``), read back with
+``make pnr-report`` and proved with ``make equivalence``. Slacks are in
+picoseconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells, macros (synthesis)
+     - Layout time
+     - Nets, router DRC
+     - Setup, WC
+     - Hold, WC
+     - Hold, BC
+     - Proof
+   * - ``large:dsg_reset_bridge``
+     - 32, 0
+     - 70 s
+     - all routed, 0
+     - +1,153.5
+     - +64.2
+     - +24.5
+     - equivalent (1 s)
+   * - ``large:dsg_agc``
+     - 1,224, 0
+     - 73 s
+     - all routed, 0
+     - +551.1
+     - +12.2
+     - +10.4
+     - equivalent (5 s)
+   * - ``large:dsg_dfe``
+     - 3,161, 0
+     - 87 s
+     - all routed, 0
+     - +613.4
+     - +29.8
+     - +16.7
+     - equivalent (7 s)
+   * - ``large:dsg_tim``
+     - 6,639, 0
+     - 96 s
+     - all routed, 0
+     - +280.3
+     - +44.1
+     - +17.1
+     - equivalent (49 s)
+   * - ``large:dsg_fmt``
+     - 5,094, 0
+     - 88 s
+     - all routed, 0
+     - +305.8
+     - +25.4
+     - +14.4
+     - equivalent (3 s)
+   * - ``large:dsg_regs``
+     - 8,502, 2
+     - 115 s
+     - all routed, 0
+     - +267.9
+     - +56.9
+     - +24.0
+     - equivalent (4 s)
+
+The layout times were taken on a machine shared with other jobs. The
+slack columns come from ``make pnr-report`` and the proof column from
+``make equivalence``. The proof of ``dsg_regs`` compared its two macros at
+their pins. Its reference holds one constant with X bits, which the proof
+treats as free, so the netlist had to agree for every value of it.
+
+Every one of these runs meets 450 MHz after layout, with every net routed and
+no router DRC. Hold has the least margin at the fast corner. The worst
+setup paths after layout are not the ones that synthesis reports with ideal
+clocks. ``dsg_dfe``, for example, gave -76 ps with ideal clocks in its
+synthesis run and +613 ps after layout, where its worst path is the offset
+accumulator.
+
+As a trial of ``make gate-x``, the synthesized netlist of ``dsg_agc`` was
+run from X (``make gate-x GATE_NETLIST=build/syn/large/dsg_agc/dsg_agc.v
+GATE_TOP=dsg_agc GATE_OUTPUTS=``), and ``fe_gain`` was known in every
+checked clock. The routed netlists of ``dsg_agc`` and of ``dsg_regs``, with
+its two macros, passed the same check on all their outputs, run with
+``tools/gatesim.sh``, which the target calls. The same testbench with the
+reset of ``dsg_agc`` never asserted failed on ``fe_gain``, as it should.
+
+A routed netlist of ``dsg_agc`` with one inverter replaced by a buffer was
+also given to the proof, which reported it not equivalent.
+
+Earlier layout of dsg_wr
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before the sign-off flow, ``dsg_wr`` of the large build was laid out on an
+earlier RTL with ``bash tools/layout.sh dsg_wr large`` to a merged GDS.
 
 .. list-table::
    :header-rows: 1
@@ -855,11 +1093,15 @@ merged GDS.
 What was not run
 ----------------
 
-- No netlist was proved equal to its RTL, and no netlist was simulated.
-- Synthesis timed setup at the slow corner only. Hold was timed only in the
-  layout of ``dsg_wr``.
-- No other unit and no build of the whole design was laid out. The large
-  build has over a million cells and 187 macros, so its layout must go unit
-  by unit or at reduced sizes.
-- The RTL changed while these runs were made, so the two builds, and the
-  top level against its units, were read at slightly different times.
+- The large units (``dsg_det``, ``dsg_ldpc``, ``dsg_sbuf``, ``dsg_eq`` of
+  both builds, ``dsg_wr`` and ``dsg_acq``) were not laid out on this RTL,
+  and none was proved equal to its RTL.
+- ``dsg_top`` of the small build was not synthesized again, so neither
+  ``make gate-x`` nor ``make gate-top`` has run on it. ``make gate-top``
+  has only been compiled, with the RTL standing in for the netlist.
+- No build of the whole design was laid out.
+- The proofs check neither clock-domain crossings nor glitches on clocks and
+  resets. Gate-level simulation runs without timing.
+- The RTL changed while the synthesis results above were made, so the two
+  builds, and the top level against its units, were read at slightly
+  different times.

@@ -142,6 +142,8 @@ from the `dsg_top` step of `make synth`.
 | Cover points of the test plan, both builds | every point reached or excluded | not yet measured over the whole suite; 38 of 64 over the runs of seven unit tests alone (`dv/coverage/report.py --only`) | `make coverage` after `make test` |
 | Large build at 450 MHz, slow corner, synthesis estimate | met | +9 ps (-150 ps with ideal clocks), 2,186,748 cells, 187 RAM macros | `make synth` (`dsg_top` step) |
 | Small build at 450 MHz, slow corner, synthesis estimate | met | +30 ps (-224 ps with ideal clocks), 1,279,156 cells, 158 RAM macros | `make synth` (`dsg_top` step) |
+| Layout of the six small units of the large build (`dsg_reset_bridge`, `dsg_agc`, `dsg_dfe`, `dsg_tim`, `dsg_fmt`, `dsg_regs`) at 450 MHz, WC and BC corners, first pass on the RTL of commit `7207cc4` | routed, no DRC, no negative slack | all six routed, no router DRC, worst setup +267.9 ps (`dsg_regs`, WC), worst hold +10.4 ps (`dsg_agc`, BC); the large units not yet laid out | `make pnr-report` after `make pnr` |
+| The same six routed netlists against their RTL | proved equal | 6 of 6 proved equal | `make equivalence` |
 | Layout of `dsg_wr` (large build), WC and BC corners | routed, no DRC, no negative slack | +402 ps setup (WC), +23 ps hold (BC), no router DRC, on an earlier `dsg_wr` | `make pnr` |
 
 The detection figures compare the fixed-point and floating-point models of
@@ -151,8 +153,8 @@ fixed-point model bit for bit (`det`, `ldpc`). The fixed point meets the
 detection target on its 200 sectors and on one other set, and misses it by
 one sector on a third (`doc/verification_backend.rst`). The acquisition and
 equalization figures rest on zone taps trained on a separate sector
-(`doc/acquisition.rst`, `doc/equalizer.rst`). Synthesis results are in
-`doc/implementation.rst`.
+(`doc/acquisition.rst`, `doc/equalizer.rst`). Synthesis, layout and
+equivalence results are in `doc/implementation.rst`.
 
 ## Known issues
 
@@ -177,7 +179,9 @@ Verilator, on fixed seeds, with Verilator measuring coverage), `coverage`
 (the RTL's line and branch coverage against 90 % and the test plan's
 cover points, `doc/verification.rst`),
 `formal` (the SymbiYosys proofs) and `mutants` (the mutant table).
-`make synth`, `make pnr`, `make detection`, `make detection-float`,
+`make synth`, `make pnr-synth`, `make pnr`, `make pnr-report`,
+`make equivalence`, `make gate-x`, `make gate-top`, `make detection`,
+`make detection-float`,
 `make detection-noprediction`, `make throughput`, `make acquisition` and
 `make equalization` run outside CI. The house tools
 behind these steps are described in `tools/README.rst`.
