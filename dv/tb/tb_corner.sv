@@ -753,10 +753,10 @@ module tb_corner;
     // clock
     rst_n = 1'b1;
     host_rst_n = 1'b1;
+    host_rst_n_before = 1'b1;
     #1ps;
     rst_n = 1'b0;
     host_rst_n = 1'b0;
-    host_rst_n_before = 1'b0;
     read_gate = 1'b0;
     write_gate = 1'b0;
     fe_start = 1'b0;
