@@ -1230,40 +1230,33 @@ text that does not compile, and M42 was drawn in its place.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 13 17 12 16 18
+   :widths: 28 14 20 14 24
 
    * - Rows
      - Killed
      - Proved equivalent
      - Waived
-     - Not yet decided
      - Measured by
    * - M01 to M31 (30 rows)
      - 24
      - 5
      - 1 (M09)
-     - 0
      - ``make mutants``
    * - M32 to M42 (10 rows)
-     - 4
+     - 8
      - 2 (M38, M39)
      - 0
-     - 4 (M36, M37, M40, M42)
      - ``make mutants`` (its row step, ``dv/mutants/run.py``)
    * - All 40 rows
-     - 28
+     - 32
      - 7
      - 1
-     - 4
      -
 
-The four equalizer-guard and tracker rows M32 to M35 are killed by ``eq``.
-M38 adds a lane pass that reads and writes past the arrays, and M39 changes
-only the lint sink of the tracker's unused loop-control fields, so neither
-can change an output. The four detector rows M36, M37, M40 and M42 belong to
-``det``, whose vector preparation alone ran past the run's 900 s limit on a
-loaded machine. A time-out is not a kill, so they stay undecided until a run
-with a longer limit ends, and ``make mutants`` fails until then.
+The equalizer-guard and tracker rows M32 to M35 are killed by ``eq`` and the
+detector rows M36, M37, M40 and M42 by ``det``. M38 adds a lane pass that
+reads and writes past the arrays, and M39 changes only the lint sink of the
+tracker's unused loop-control fields, so neither can change an output.
 
 Coverage
 --------

@@ -114,9 +114,8 @@ the tests that run the feature (see `dv/tests.list`).
   mutant table of deliberate test bugs (`make mutants`, `dv/mutants/`). A
   mutant that changes no output of its unit is proved equal to the original
   with eqy and listed in `dv/mutants/equivalent.list`. Of the 40 rows,
-  28 are killed, 7 proved equivalent and 1 waived, and the detector rows
-  M36, M37, M40 and M42 are not yet decided (section Mutant table of the
-  verification chapter).
+  32 are killed, 7 proved equivalent and 1 waived (section Mutant table of
+  the verification chapter).
 
 ## Measured results
 
