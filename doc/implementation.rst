@@ -1056,10 +1056,17 @@ accumulator.
 As a trial of ``make gate-x``, the synthesized netlist of ``dsg_agc`` was
 run from X (``make gate-x GATE_NETLIST=build/syn/large/dsg_agc/dsg_agc.v
 GATE_TOP=dsg_agc GATE_OUTPUTS=``), and ``fe_gain`` was known in every
-checked clock. The routed netlists of ``dsg_agc`` and of ``dsg_regs``, with
-its two macros, passed the same check on all their outputs, run with
-``tools/gatesim.sh``, which the target calls. The same testbench with the
-reset of ``dsg_agc`` never asserted failed on ``fe_gain``, as it should.
+checked clock. The routed netlists of all six units, ``dsg_regs`` with its
+two macros among them, passed the same check on every one of their outputs,
+run with ``tools/gatesim.sh``, which the target calls. The same testbench
+with the reset of ``dsg_agc`` never asserted failed on ``fe_gain``, as it
+should.
+
+The reduced-size path was tried on a small unit. ``large:dsg_dfe+lanes=4``
+(``dsg_dfe`` with four lanes, 1,927 cells) went through ``make pnr-synth``,
+``make pnr``, ``make pnr-report`` and ``make equivalence``. It was routed in
+78 s with no router DRC, at +601.3 ps setup (WC) and +26.8 and +16.8 ps hold
+(WC and BC), and was proved equal to the four-lane RTL.
 
 A routed netlist of ``dsg_agc`` with one inverter replaced by a buffer was
 also given to the proof, which reported it not equivalent.
