@@ -14,7 +14,7 @@ module tb_det;
   localparam int unsigned RUN_FIELDS = 25;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   always #1.0 clk = ~clk;
 
@@ -694,6 +694,10 @@ module tb_det;
     if (!$value$plusargs("vec=%s", vec)) begin
       vec = "";
     end
+
+    // Enter reset by a falling edge, so that a random start is cleared before the first clock
+    #1ps;
+    rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
