@@ -416,7 +416,8 @@ never corrects in eight global iterations.
 
 The tests ``throughput`` and ``throughput_small`` run the CI forms of the
 first four cases at a 180 MHz host clock under both simulators, and
-``throughput_iter_small`` runs ``hard4`` and ``hard5``. ``make throughput``
+``throughput_iter_small`` and ``throughput_iter`` run ``hard4`` and
+``hard5`` in the small and the large build. ``make throughput``
 runs the full forms of every case at a 450 MHz host clock and ``stream`` and
 ``hard`` again at 125 MHz, and prints each figure against its requirement.
 For the small build it adds the cases ``hard4`` and ``hard5``. It runs the
@@ -540,6 +541,10 @@ the schedule model predicts in both simulators:
    * - six global iterations
      - ``throughput_small`` (``hard``)
      - sectors 8 and 9
+
+In the large build (``throughput_iter``) every one of the ten sectors keeps
+its slot with a hard sector of four and of five global iterations, as the
+schedule model predicts.
 
 Given the pass and run lengths of the RTL in place of the budgets, the
 schedule model starts every detector pass and decoder run of these three
@@ -1090,7 +1095,8 @@ chapter on their own.
        ``global_iters_4``, ``global_iters_5``, ``global_iters_6``
      - a record with data leaves after 1, 2, 3, 4, 5 or 6 global
        iterations, large build only
-     - ``sbuf`` (1 to 4 and 6), ``throughput``
+     - ``sbuf`` (1 to 4 and 6), ``throughput``, ``throughput_iter`` (1, 4
+       and 5)
    * - ``early_stop_1``, ``early_stop_2``, ``early_stop_3``
      - a decoder run converges and stops after 1, 2 or 3 local iterations,
        below its limit
@@ -1359,13 +1365,16 @@ that no test reaches is reported with its reason and does not fail the check.
 
    * - Lines
      - Reason
-   * - ``dsg_ram_1rw.sv`` 31-48, ``dsg_ram_1r1w.sv`` 32-49
+   * - ``dsg_ram_1rw.sv`` 32-49, ``dsg_ram_1r1w.sv`` 32-49
      - ``pick_kind`` is a constant function that chooses the macro shape at
        elaboration (compiled only in ``ram_map``), so it never runs
-   * - ``dsg_dfe.sv`` 152 and 283, ``dsg_eq.sv`` 454
+   * - ``dsg_det_pkg.sv`` 188-194
+     - ``ln_table`` is a constant function that fills ``LN_TABLE`` at
+       elaboration, so it never runs in a simulation
+   * - ``dsg_dfe.sv`` 167 and 324, ``dsg_eq.sv`` 456
      - both builds have whole groups of four lanes, so ``lane < LANES``
        always holds and the empty else arm never runs
-   * - ``dsg_sbuf.sv`` 223-406
+   * - ``dsg_sbuf.sv`` 226-408
      - the ownership and order invariants feed only the assertions and the
        formal properties, and their failing arms run only on a design error
 

@@ -84,9 +84,9 @@ the tests that run the feature (see `dv/tests.list`).
   sector of six global iterations among easy neighbours, a buffer full of
   sectors that exhaust their iterations, and read-stream backpressure
   (`throughput`, `throughput_small`, and `make throughput` in full), and in
-  the small build hard sectors of four and five global iterations
-  (`throughput_iter_small`), each sector's end checked against the schedule
-  model.
+  both builds hard sectors of four and five global iterations
+  (`throughput_iter_small`, `throughput_iter`), each sector's end checked
+  against the schedule model.
 - The requirement's corner cases through `dsg_top` in closed loop: the three
   thermal asperities of the reference and one of 2 signal ranges, one on SM1,
   each with one rise and one fall of the pole code, at 30 dB (`top_asperity`)
