@@ -858,7 +858,16 @@ the next one on the list. A prep script writes a step file,
      - hold the reset for HOLD clocks (0 for a 300 ps pulse), then in the
        first clocks after it raise GATES (``read``, ``write``, ``read_write``
        or ``none``), read register A and compare it with V under M, and
-       check both streams in the first host clock
+       check both streams in the first host clock. The gates rise at the
+       release, so the first clock edge of the channel after it sees them.
+       After a channel reset the host side is live, so the read's setup
+       phase is also driven at the release and meets the first host clock
+       edge, and the read must complete without a wait state
+   * - ``host_reset_offer HOLD``
+     - with the source stopped between sectors, hold the host reset for HOLD
+       host clocks while the source stays out of it and offers the next
+       sector's first word, then check that the word is not accepted in the
+       first host clock after the release
    * - ``chan_reset_apb HOLD NAME LIMIT``
      - hold the channel reset for HOLD clocks and run the register script
        NAME inside it, which must end within LIMIT clocks
@@ -912,7 +921,10 @@ counts of decoded records are not checked.
        registers, counters and epochs
    * - ``reset_first_write``, ``reset_first_write_small``
      - a write gate in the first channel clock after a channel reset and
-       after a host reset, each refused with its status
+       after a host reset, each refused with its status, and a write-stream
+       word offered through a host reset by a source that is not reset with
+       the host side, which waits for the stream to open and starts a sector
+       that is then written whole
    * - ``write_dry``, ``write_dry_small``
      - a write gate before any word of its sector has arrived, alone and
        while the host side still discards the sector that a channel reset
@@ -1189,7 +1201,7 @@ chapter on their own.
    * - ``chan_first_apb``, ``chan_first_write_beat``
      - ``PSEL``, or ``s_axis_tvalid``, in the first host clock after the
        channel reset alone
-     - ``reset``
+     - ``reset``, ``reset_first_write``
    * - ``chan_first_read_gate``, ``chan_first_write_gate``
      - a read gate, or a write gate, in the first channel clock after the
        channel reset alone
@@ -1197,7 +1209,7 @@ chapter on their own.
    * - ``host_first_apb``, ``host_first_write_beat``
      - ``PSEL``, or ``s_axis_tvalid``, in the first host clock after the
        host reset alone
-     - ``reset``
+     - ``reset`` (``PSEL``), ``reset_first_write`` (``s_axis_tvalid``)
    * - ``host_first_read_gate``, ``host_first_write_gate``
      - a read gate, or a write gate, in the first channel clock after the
        host reset alone

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Vectors for the write gate in the first channel clock after each reset, both builds."""
+"""Vectors for the write gate and the write-stream word in the first clock after each reset."""
 
 import pathlib
 import sys
@@ -31,7 +31,7 @@ def build_plan(out, build, lanes):
     zone_index = reset_vectors.ZONE
     commit = (corner.write_globals(glb) + corner.write_entry(zone_index, zone)
               + [("W", regmap.ZONE_SEL, zone_index)])
-    for words in corner.host_words(rng, 4):
+    for words in corner.host_words(rng, 5):
         plan.sector(words, zone, glb)
     plan.apb(commit + corner.poll_zone(zone_index, 1))
 
@@ -47,9 +47,23 @@ def build_plan(out, build, lanes):
               f"{0:08x}", f"{ALL:08x}")
     plan.step("wait", STATUS_WAIT_CLOCKS)
     plan.apb(refused(1) + commit + corner.poll_zone(zone_index, 1))
+
+    # Stop the source after sector 3, so that sector 4 waits at its first word
+    plan.step("enable", 0)
     plan.step("write", 3)
     plan.step("wait", STATUS_WAIT_CLOCKS)
     plan.apb([("R", reset_vectors.WR_COUNT, 2, ALL),
+              ("R", reset_vectors.WR_STATUS, reset_vectors.WR_DONE, ALL)])
+
+    # Host reset with the source out of it, offering the first word of sector 4 through the
+    # reset; the word waits for the stream to open and sector 4 is written whole
+    plan.step("host_reset_offer", reset_vectors.HOST_RESET_CLOCKS)
+    plan.step("wait", STATUS_WAIT_CLOCKS)
+    plan.apb([("R", reset_vectors.WR_COUNT, 0, ALL)] + commit
+             + corner.poll_zone(zone_index, 1))
+    plan.step("write", 4)
+    plan.step("wait", STATUS_WAIT_CLOCKS)
+    plan.apb([("R", reset_vectors.WR_COUNT, 1, ALL),
               ("R", reset_vectors.WR_STATUS, reset_vectors.WR_DONE, ALL)])
     plan.finish()
 

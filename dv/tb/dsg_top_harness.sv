@@ -69,6 +69,7 @@ module dsg_top_harness
     input  logic                     drive_tlast,
     input  logic                     source_enable,
     input  logic                     source_hold,
+    input  logic                     source_rst_n,
     output int unsigned              source_sent,
     output int unsigned              source_dropped,
     output logic                     source_in_sector,
@@ -179,7 +180,7 @@ module dsg_top_harness
         .SEED     (SOURCE_SEED)
     ) u_source (
         .clk            (host_clk),
-        .rst_n          (host_rst_n),
+        .rst_n          (source_rst_n),
         .tvalid         (s_axis_tvalid),
         .tready         (s_axis_tready),
         .tdata          (s_axis_tdata),

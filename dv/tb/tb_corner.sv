@@ -76,6 +76,8 @@ module tb_corner;
   logic sink_all_seen;
   logic source_enable;
   logic source_hold;
+  logic source_rst_n;
+  logic source_keep;
   int unsigned source_sent;
   int unsigned source_dropped;
   int unsigned source_errors;
@@ -167,6 +169,7 @@ module tb_corner;
       .drive_tlast     (1'b0),
       .source_enable   (source_enable),
       .source_hold     (source_hold),
+      .source_rst_n    (source_rst_n),
       .source_sent     (source_sent),
       .source_dropped  (source_dropped),
       .source_in_sector(),
@@ -176,6 +179,9 @@ module tb_corner;
   );
 
   `include "dsg_tb_host.svh"
+
+  // Reset the write-stream source with the host side, unless a step keeps it out
+  assign source_rst_n = host_rst_n || source_keep;
 
   // Stop a hung run
   always @(posedge clk) begin
@@ -483,12 +489,14 @@ module tb_corner;
     end
   endtask
 
-  // APB read in the first host clock after a reset
+  // APB read in the first host clock after a reset. After a channel reset the host side is
+  // live, so the setup phase is driven at the release and meets the first host clock edge.
   task automatic first_read(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] value,
                             input logic [31:0] mask, input bit no_wait);
     logic [31:0] data;
     apb_waits = 0;
-    apb_read(addr, data);
+    if (no_wait) apb_read_now(addr, data);
+    else apb_read(addr, data);
     if (((data ^ value) & mask) != 0)
       flag($sformatf(
            "first access after the reset reads %03h as %08h, expected %08h under %08h",
@@ -506,6 +514,27 @@ module tb_corner;
       );
     if (no_wait && apb_waits != 0)
       flag($sformatf("first access after the channel reset took %0d wait states", apb_waits));
+  endtask
+
+  // APB read with its setup phase driven at once
+  task automatic apb_read_now(input logic [APB_ADDR_W-1:0] addr, output logic [31:0] data);
+    int waited;
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b0;
+    paddr <= addr;
+    @(posedge host_clk);
+    penable <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge host_clk);
+      waited++;
+      if (waited > BEAT_LIMIT) fail($sformatf("APB read of %03h never completed", addr));
+    end while (!pready);
+    if (pslverr) fail($sformatf("APB read of %03h answered with PSLVERR", addr));
+    data = prdata;
+    psel <= 1'b0;
+    penable <= 1'b0;
   endtask
 
   // Check the stream handshakes of the first host clock after a reset
@@ -575,13 +604,28 @@ module tb_corner;
     repeat (hold) @(negedge host_clk);
     host_rst_n = 1'b1;
     fork
-      begin
-        @(negedge clk);
-        first_gates(gates);
-      end
+      first_gates(gates);
       first_read(addr[APB_ADDR_W-1:0], value, mask, 1'b0);
       first_beats(1'b0);
     join
+  endtask
+
+  // Host reset with the source kept out of it, offering the next sector's first word
+  // through the reset and in the first host clock after it
+  task automatic host_reset_offer(input int hold);
+    if (u_harness.g_source.u_source.word_index != 0 || source_enable)
+      fail("host_reset_offer needs the source stopped between sectors");
+    @(negedge host_clk);
+    $display("tb_corner: host reset for %0d host clocks, a write-stream word offered through it",
+             hold);
+    source_keep   = 1'b1;
+    host_rst_n    = 1'b0;
+    source_enable = 1'b1;
+    repeat (hold) @(negedge host_clk);
+    if (!s_axis_tvalid) flag("no write-stream word offered before the host reset ends");
+    host_rst_n = 1'b1;
+    first_beats(1'b0);
+    source_keep = 1'b0;
   endtask
 
   // Host reset while a ZONE_SEL write waits for the channel
@@ -727,6 +771,9 @@ module tb_corner;
       end else if (op == "enable") begin
         if ($fscanf(fd, "%d", arg[0]) != 1) fail("bad enable step");
         source_enable = arg[0] != 0;
+      end else if (op == "host_reset_offer") begin
+        if ($fscanf(fd, "%d", arg[0]) != 1) fail("bad host_reset_offer step");
+        host_reset_offer(arg[0]);
       end else if (op == "host_reset") begin
         if ($fscanf(fd, "%d %s %h %h %h", arg[0], text, addr, value, mask) != 5)
           fail("bad host_reset step");
@@ -771,6 +818,7 @@ module tb_corner;
     sink_stall = 1'b0;
     source_enable = 1'b1;
     source_hold = 1'b0;
+    source_keep = 1'b0;
     valid_bursts = 0;
     dry_start = 1'b0;
     filler_armed = 1'b0;

@@ -154,6 +154,7 @@ module tb_loopback;
       .drive_tlast     (s_axis_tlast),
       .source_enable   (1'b0),
       .source_hold     (1'b0),
+      .source_rst_n    (host_rst_n),
       .source_sent     (),
       .source_dropped  (),
       .source_in_sector(),

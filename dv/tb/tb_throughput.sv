@@ -153,6 +153,7 @@ module tb_throughput;
       .drive_tlast     (1'b0),
       .source_enable   (source_enable),
       .source_hold     (source_hold),
+      .source_rst_n    (host_rst_n),
       .source_sent     (),
       .source_dropped  (),
       .source_in_sector(),
