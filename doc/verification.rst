@@ -1394,7 +1394,7 @@ Measured coverage
 ~~~~~~~~~~~~~~~~~
 
 The figures below were measured by ``make coverage`` after ``make test`` on
-seed 1.
+seed 1, on the commit that adds the first-access steps of ``tb_corner``.
 
 .. list-table::
    :header-rows: 1
@@ -1406,50 +1406,46 @@ seed 1.
      - Make target
    * - Lines of the RTL
      - 90 %
-     - 3,603 of 3,646 (98.8 %)
+     - 3,753 of 3,790 (99.0 %)
      - ``make coverage``
    * - Branch arms of the RTL
      - 90 %
-     - 1,277 of 1,311 (97.4 %)
+     - 1,319 of 1,351 (97.6 %)
      - ``make coverage``
    * - Cover points of the test plan, both builds
      - every point reached or excluded
-     - not yet measured over the whole suite
+     - 64 of 64 reached, none excluded
      - ``make coverage``
 
-Of the 34 points never reached, 15 are the ``return`` arms above. The others
-are:
+Of the 32 line and branch points never reached, 15 are the ``return`` arms
+above. The others are:
 
 - saturation arms that no test drives to their limit: the corrected sample
-  and the DC offset in ``dsg_dfe``, the frequency register in ``dsg_tim``,
-  the branch metric in ``dsg_det_bmu``, the tone magnitude in ``dsg_agc``,
-  the mark length and the second fold of ``mod127`` in ``dsg_acq``, and the
-  negative fourth target level in ``dsg_eq``
+  in ``dsg_dfe``, the frequency register in ``dsg_tim``, the branch metric in
+  ``dsg_det_bmu``, the tone magnitude in ``dsg_agc``, the mark length and the
+  second fold of ``mod127`` in ``dsg_acq``, and the negative fourth target
+  level in ``dsg_eq``
 - the sync timeout of ``dsg_acq``'s settle state and its state default
-- the column guard of ``dsg_ldpc`` and ``dsg_ldpc_wb``
-- a capture close while ``dsg_sbuf_sched`` drops a sector, and a reclaimed
-  record without data
+- the column guard of ``dsg_ldpc_wb``
+- the lane guard of ``dsg_eq_guard``, which never fails because both builds
+  have whole groups of four lanes, and a tone clock of the guard without a
+  valid sample
+- a capture close while ``dsg_sbuf_sched`` drops a sector, a reclaimed record
+  without data, and the reclaim of a marked sector still waiting for its
+  first pass, whose mark is then carried to the next first pass
 - the commit of ``dsg_regs_host`` waiting for a busy crossing, and an active
   set whose epoch is not the commit's
 
 The lowest files are ``dsg_det_pkg`` (88.6 % of lines and 60.0 % of arms,
-both missed arms being ``return`` arms), ``dsg_dfe`` (92.2 % of arms),
-``dsg_regs_host`` (92.8 %) and ``dsg_tim`` (93.8 %).
+both missed arms being ``return`` arms), ``dsg_regs_host`` (92.8 % of arms),
+``dsg_ldpc_wb`` (94.1 %) and ``dsg_tim`` and ``dsg_eq_guard`` (95.1 %).
 
-The line and branch figures above predate the cover points. The cover points
-have so far been counted only over the Verilator runs of seven unit tests,
-``sbuf``, ``sbuf_small``, ``acq_sync``, ``ldpc``, ``regs``, ``wr`` and
-``fmt``, by ``python3 dv/coverage/report.py --only`` with those names, on the
-design before its latest asperity-release and tone-guard changes. They
-reached 38 of the 64 points: every record end reason except ``END_NO_SLOT``,
-the filled packet, every grant kind and the held later pass, global
-iterations 1 to 4 and 6 of the large build, every early termination count,
-both marks, the sync timeout, SM1 found at exactly ``sync_tol`` wrong levels,
-a reclaim with ``partial`` set, both gates refused while a commit was
-pending, every ``PSLVERR`` cause, and the backpressure, full and empty points
-of both streams. Of the other 26, 24 belong to the detector and the top-level
-tests, which were not counted. ``END_NO_SLOT`` was missed by ``sbuf`` on this
-design, although it reached it on the buffer before its last change, and
-``throughput`` is meant to reach it. Global iteration 5 of the large build was
-not reached by ``sbuf``, and no test is known to reach it (see
-``dv/known_issues.list``).
+The first count of the cover points over the whole suite left three points
+unreached: ``chan_first_apb``, ``host_first_write_beat`` and
+``host_first_write_gate``. The testbench had started those accesses one clock
+edge after the release, and its write-stream source is reset with the host
+side. ``tb_corner`` now raises the gates and drives the APB setup phase at the
+release, and ``reset_first_write`` runs a host reset during which the source
+is kept out of reset (``host_reset_offer``). The large-build row
+``throughput_iter`` reaches ``global_iters_5`` with its hard sector of five
+global iterations.

@@ -137,8 +137,8 @@ from the `dsg_top` step of `make synth`.
 | Acquisition within 200 bits, PW50/T 2.5, 21 dB, +/-6 dB, 32 phases | every point | 32 of 32, worst lock 192 bits (zone taps trained on another sector) | `make acquisition` |
 | Equalizer MSE over the Wiener optimum, PW50/T 2.0, 25 dB | within 0.5 dB | 0.23 dB large, 0.25 dB small (zone taps trained on another sector) | `make equalization` |
 | Tone guard on random data, 20 sectors per build, 21 dB | never holds | held in 0 of 92,410 data clocks (large) and 0 of 184,725 (small) | `make tone-guard` |
-| Line and branch coverage of the RTL, both builds | 90 % | 98.8 % of lines, 97.4 % of branch arms | `make coverage` after `make test` |
-| Cover points of the test plan, both builds | every point reached or excluded | not yet measured over the whole suite; 38 of 64 over the runs of seven unit tests alone (`dv/coverage/report.py --only`) | `make coverage` after `make test` |
+| Line and branch coverage of the RTL, both builds | 90 % | 99.0 % of lines, 97.6 % of branch arms | `make coverage` after `make test` |
+| Cover points of the test plan, both builds | every point reached or excluded | 64 of 64 reached, none excluded | `make coverage` after `make test` |
 | Large build at 450 MHz, slow corner, synthesis estimate | met | +9 ps (-150 ps with ideal clocks), 2,186,748 cells, 187 RAM macros, on the RTL before the retiming of `dsg_tim`, `dsg_acq`, `dsg_eq`, `dsg_dfe` and the detector products (not run again) | `make synth` (`dsg_top` step) |
 | Small build at 450 MHz, slow corner, synthesis estimate | met | +30 ps (-224 ps with ideal clocks), 1,279,156 cells, 158 RAM macros, on the RTL before the same retiming (not run again) | `make synth` (`dsg_top` step) |
 | Layout of the six small units of the large build (`dsg_reset_bridge`, `dsg_agc`, `dsg_dfe`, `dsg_tim`, `dsg_fmt`, `dsg_regs`) at 450 MHz, WC and BC corners, first pass on the RTL of commit `7207cc4` | routed, no DRC, no negative slack | all six routed, no router DRC, worst setup +267.9 ps (`dsg_regs`, WC), worst hold +10.4 ps (`dsg_agc`, BC); the large units not yet laid out | `make pnr-report` after `make pnr` |
