@@ -19,10 +19,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export CORE_UTILIZATION  = 45
+# A second attempt at a unit may set its own utilization and density
+CORE_UTILIZATION ?= 45
+PLACE_DENSITY    ?= 0.60
+export CORE_UTILIZATION
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
-export PLACE_DENSITY     = 0.60
+export PLACE_DENSITY
 
 # RAM macros, where the unit has any
 export MACRO_PLACE_HALO = 2 2
