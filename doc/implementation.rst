@@ -114,12 +114,15 @@ described under Sign-off flow below.
 Results
 -------
 
-Both builds were synthesized with ``make synth``. Slacks are in
-picoseconds at the slow corner. The estimate is the figure that the target
-checks. The ideal-clock columns give the worst path of each clock as timed
-with ideal clocks and no buffering. Every array of more than 4,096 bits was
-placed in macros in every run. Only four arrays, in the two stream FIFOs and
-the encoder (the largest 4,096 bits), were built from flip-flops.
+Both builds were synthesized on the final RTL with ``tools/synth.sh``, the
+script that ``make synth`` runs, whole and unit by unit: ``dsg_top`` and
+each of the twelve units of each build. The runs were started one build or a
+few units at a time rather than as one ``make synth`` call, on the same RTL.
+Slacks are in picoseconds at the slow corner. The estimate is the figure that
+the target checks. The ideal-clock columns give the worst path of each clock
+as timed with ideal clocks and no buffering. Every array of more than 4,096
+bits was placed in macros in every run. Only four arrays, in the two stream
+FIFOs and the encoder (the largest 4,096 bits), were built from flip-flops.
 
 Large build:
 
@@ -135,13 +138,13 @@ Large build:
      - ``clk``, ideal
      - ``host_clk``, ideal
    * - ``dsg_top``
-     - 1,051,125
-     - 222,462
-     - 527,376
+     - 2,216,938
+     - 404,226
+     - 693,740
      - 187
-     - -31 (missed)
-     - -279
-     - +132
+     - +1
+     - -131
+     - -314
    * - ``dsg_reset_bridge``
      - 32
      - 15
@@ -151,77 +154,77 @@ Large build:
      - +1220
      - +1232
    * - ``dsg_regs``
-     - 7,897
-     - 2,431
-     - 2,002
+     - 8,502
+     - 2,645
+     - 2,109
      - 2
-     - +92
-     - +804
-     - +56
+     - +10
+     - +783
+     - -6
    * - ``dsg_dfe``
-     - 3,149
+     - 3,161
      - 505
      - 499
      - 0
-     - +9
-     - -67
-     - -
+     - +7
+     - -76
+     - none
    * - ``dsg_eq``
-     - 32,403
-     - 5,101
-     - 5,251
+     - 32,959
+     - 5,183
+     - 5,334
      - 0
-     - +19
-     - -122
-     - -
+     - +10
+     - -144
+     - none
    * - ``dsg_tim``
-     - 6,628
+     - 6,639
      - 823
-     - 963
+     - 964
      - 0
-     - +34
-     - +57
-     - -
+     - +25
+     - +6
+     - none
    * - ``dsg_agc``
-     - 1,221
+     - 1,224
      - 209
      - 185
      - 0
-     - +291
-     - +251
-     - -
+     - +309
+     - +255
+     - none
    * - ``dsg_acq``
-     - 13,911
+     - 13,970
      - 2,036
      - 2,106
      - 0
-     - +87
-     - -75
-     - -
+     - +57
+     - +65
+     - none
    * - ``dsg_sbuf``
-     - 20,473
+     - 20,530
      - 2,277
-     - 226,555
+     - 226,558
      - 92
-     - +81
-     - -257
-     - -
+     - +48
+     - -466
+     - none
    * - ``dsg_det``
-     - 1,826,936
-     - 325,350
-     - 264,282
+     - 1,837,957
+     - 340,153
+     - 268,444
      - 0
-     - +42
-     - -64
-     - -
+     - +44
+     - -22
+     - none
    * - ``dsg_ldpc``
-     - 235,945
-     - 41,932
-     - 178,889
+     - 227,110
+     - 41,930
+     - 178,078
      - 93
-     - +179
-     - -24
-     - -
+     - +301
+     - +171
+     - none
    * - ``dsg_fmt``
      - 5,094
      - 1,336
@@ -231,13 +234,13 @@ Large build:
      - +141
      - +455
    * - ``dsg_wr``
-     - 43,200
-     - 7,306
-     - 6,217
+     - 43,991
+     - 7,315
+     - 6,116
      - 0
-     - +3
-     - -51
-     - +355
+     - +11
+     - -340
+     - +403
 
 Small build:
 
@@ -253,13 +256,13 @@ Small build:
      - ``clk``, ideal
      - ``host_clk``, ideal
    * - ``dsg_top``
-     - 668,420
-     - 139,437
-     - 404,346
+     - 1,295,183
+     - 237,359
+     - 493,538
      - 158
-     - +15
-     - -309
-     - +59
+     - +2
+     - -208
+     - -75
    * - ``dsg_reset_bridge``
      - 32
      - 15
@@ -269,77 +272,77 @@ Small build:
      - +1220
      - +1232
    * - ``dsg_regs``
-     - 7,869
-     - 2,431
-     - 2,001
+     - 8,986
+     - 2,645
+     - 2,129
      - 2
-     - +0
-     - +767
-     - -26
+     - +63
+     - +823
+     - -86
    * - ``dsg_dfe``
-     - 1,928
+     - 1,927
      - 347
      - 309
      - 0
-     - +37
-     - -12
-     - -
+     - +35
+     - -13
+     - none
    * - ``dsg_eq``
-     - 11,451
-     - 2,140
-     - 1,892
+     - 11,866
+     - 2,210
+     - 1,957
      - 0
-     - +2
-     - -102
-     - -
+     - -2 (missed)
+     - -115
+     - none
    * - ``dsg_tim``
-     - 5,342
+     - 5,307
      - 744
-     - 776
+     - 774
      - 0
-     - +30
-     - -12
-     - -
+     - +66
+     - +20
+     - none
    * - ``dsg_agc``
-     - 1,017
+     - 1,014
      - 172
      - 151
      - 0
-     - +276
-     - +229
-     - -
+     - +269
+     - +212
+     - none
    * - ``dsg_acq``
-     - 9,627
+     - 9,650
      - 1,478
-     - 1,468
+     - 1,469
      - 0
-     - +18
-     - +168
-     - -
+     - +52
+     - +57
+     - none
    * - ``dsg_sbuf``
-     - 14,250
+     - 14,255
      - 2,108
-     - 160,805
+     - 160,809
      - 63
-     - +54
-     - -296
-     - -
+     - +3
+     - -214
+     - none
    * - ``dsg_det``
-     - 941,337
-     - 169,908
-     - 136,085
+     - 955,676
+     - 177,332
+     - 139,140
      - 0
-     - +34
-     - -67
-     - -
+     - +6
+     - -116
+     - none
    * - ``dsg_ldpc``
-     - 235,945
-     - 41,932
-     - 178,889
+     - 227,110
+     - 41,930
+     - 178,078
      - 93
-     - +179
-     - -24
-     - -
+     - +301
+     - +171
+     - none
    * - ``dsg_fmt``
      - 5,094
      - 1,336
@@ -349,81 +352,43 @@ Small build:
      - +141
      - +455
    * - ``dsg_wr``
-     - 42,905
-     - 7,283
-     - 6,120
+     - 42,975
+     - 7,292
+     - 6,187
      - 0
-     - +32
-     - -24
-     - +356
+     - +1
+     - -17
+     - +362
 
-The rows of ``dsg_dfe``, ``dsg_eq``, ``dsg_tim``, ``dsg_agc``, ``dsg_acq`` and
-``dsg_sbuf`` were run again unit by unit (``bash tools/synth.sh <build>
-<unit>``) after the retiming described under Critical paths, which changed
-``dsg_tim``, ``dsg_acq``, ``dsg_eq`` and ``dsg_dfe``. The rows of
-``dsg_reset_bridge``, ``dsg_regs``, ``dsg_ldpc``, ``dsg_fmt`` and ``dsg_wr``
-are older. The ``dsg_det`` rows come from a later run of ``dsg_det`` alone
-(``bash tools/synth.sh <build> dsg_det``, the unit step of ``make synth``)
-with the detector's pass set in eighths of a step. The ``dsg_top`` rows of
-this table were not run again and still hold the fixed detector.
+Both builds of ``dsg_top`` meet 450 MHz by the estimate, the large build by
+1 ps and the small build by 2 ps. Synthesis spends the time that it does not
+need on area, so these small margins say little about a single path. With
+ideal clocks the worst ``clk`` path of both builds runs from the registered
+asymmetry coefficient of ``dsg_dfe`` through its correction stage into
+``dfe_sample`` (-131 ps large, -208 ps small), and the worst ``host_clk``
+path from ``paddr`` into the zone-table copy and read of ``dsg_regs``
+(-314 ps large, -75 ps small).
 
-In that earlier run the estimate missed by 31 ps at ``clk`` in the large
-build. The later run below meets it in both builds. ``dsg_fmt`` and ``dsg_ldpc`` take
-the build configuration but use none of its fields, so their figures are the
-same in both builds.
-
-Whole design with noise prediction
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``dsg_top`` of both builds was synthesized again with the detector's pass
-set in eighths of a step and each engine's copy of the inverse variances (the
-``dsg_top`` step of ``make synth``, run as ``bash tools/synth.sh <build>
-dsg_top``). Of the unit rows above, only ``dsg_det`` was run again with it.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Build
-     - Cells
-     - Registers
-     - Area (µm²)
-     - Macros
-     - Estimate
-     - ``clk``, ideal
-     - ``host_clk``, ideal
-   * - Large
-     - 2,186,748
-     - 389,028
-     - 687,668
-     - 187
-     - +9 (met)
-     - -150
-     - +99
-   * - Small
-     - 1,279,156
-     - 229,656
-     - 490,299
-     - 158
-     - +30 (met)
-     - -224
-     - +39
-
-Both builds meet 450 MHz by the estimate, so both pass ``make synth``, the
-large build by 9 ps. By the estimate the latest path in both builds runs from
-an engine's merge flag through the adders of its statistics sums. With ideal
-clocks the worst ``clk`` path in both builds is the product of the prediction
-error and a past noise sample in the detector statistics (``err_q`` to
-``cross2_q`` in ``dsg_det_stats``), a 9-bit by 11-bit multiply in one clock.
-In the earlier run of the large build the worst ideal-clock path ran from the
-active zone set through the ten-tap sum of the initial taps in ``dsg_tim``,
-a constant between sectors. The worst ``host_clk`` path is the zone-table
-access from ``paddr``.
+The small build's ``dsg_eq`` misses the estimate by 2 ps when synthesized
+alone, so ``make synth`` fails on that row. Its worst path starts at the
+``dfe_sample`` port with the full input budget. At the top level that port is
+a register of ``dsg_dfe``, the small ``dsg_top`` meets the estimate, and the
+unit's own layout below meets 450 MHz with +47.5 ps. Most other negative
+ideal-clock figures of the unit runs start at ports with the full input
+budget (``set`` in ``dsg_wr``, ``cap_req`` in ``dsg_sbuf``, ``sums`` in
+``dsg_det_set``, ``sums_in`` in ``dsg_det_engine``, ``dfe_sample`` in
+``dsg_eq`` and ``paddr`` in ``dsg_regs``). Those that run between registers
+are the correction stage of ``dsg_dfe`` (-76 ps large, -13 ps small), the
+statistics sums into the step registers of ``dsg_det`` (-22 ps large) and an
+engine's merge flag into its statistics sums (-116 ps small). ``dsg_fmt`` and ``dsg_ldpc`` take the build
+configuration but use none of its fields, so their figures are the same in
+both builds.
 
 Critical paths
 --------------
 
-These paths set the clock in the runs above. Each is to be fixed in the RTL,
-not by an exception.
+These paths set the clock in earlier runs, before the final runs above. Each
+was to be fixed in the RTL, not by an exception.
 
 .. list-table::
    :header-rows: 1
@@ -579,7 +544,7 @@ the worst paths.
 After the changes to ``dsg_tim``, ``dsg_agc``, ``dsg_dfe`` and ``dsg_acq``,
 the five front-end units were synthesized alone again, each as ``make synth``
 runs it (``tools/synth.sh <build> <unit>``). These runs come before the
-last run of the whole design above. Slacks are in picoseconds.
+final runs above. Slacks are in picoseconds.
 
 .. list-table::
    :header-rows: 1

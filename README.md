@@ -139,8 +139,8 @@ from the `dsg_top` step of `make synth`.
 | Tone guard on random data, 20 sectors per build, 21 dB | never holds | held in 0 of 92,410 data clocks (large) and 0 of 184,725 (small) | `make tone-guard` |
 | Line and branch coverage of the RTL, both builds | 90 % | 99.0 % of lines, 97.6 % of branch arms | `make coverage` after `make test` |
 | Cover points of the test plan, both builds | every point reached or excluded | 64 of 64 reached, none excluded | `make coverage` after `make test` |
-| Large build at 450 MHz, slow corner, synthesis estimate | met | +9 ps (-150 ps with ideal clocks), 2,186,748 cells, 187 RAM macros, on the RTL before the retiming of `dsg_tim`, `dsg_acq`, `dsg_eq`, `dsg_dfe` and the detector products (not run again) | `make synth` (`dsg_top` step) |
-| Small build at 450 MHz, slow corner, synthesis estimate | met | +30 ps (-224 ps with ideal clocks), 1,279,156 cells, 158 RAM macros, on the RTL before the same retiming (not run again) | `make synth` (`dsg_top` step) |
+| Large build at 450 MHz, slow corner, synthesis estimate | met | +1 ps (-131 ps with ideal clocks), 2,216,938 cells, 187 RAM macros | `make synth` (`dsg_top` step) |
+| Small build at 450 MHz, slow corner, synthesis estimate | met | +2 ps (-208 ps with ideal clocks), 1,295,183 cells, 158 RAM macros; the small `dsg_eq` alone misses by 2 ps from a port with its full input budget | `make synth` (`dsg_top` and unit steps) |
 | Layout of the six small units of the large build (`dsg_reset_bridge`, `dsg_agc`, `dsg_dfe`, `dsg_tim`, `dsg_fmt`, `dsg_regs`) at 450 MHz, WC and BC corners, first pass on the RTL of commit `7207cc4` | routed, no DRC, no negative slack | all six routed, no router DRC, worst setup +267.9 ps (`dsg_regs`, WC), worst hold +10.4 ps (`dsg_agc`, BC); the large units not yet laid out | `make pnr-report` after `make pnr` |
 | The same six routed netlists against their RTL | proved equal | 6 of 6 proved equal | `make equivalence` |
 | Layout of `dsg_wr` (large build), WC and BC corners | routed, no DRC, no negative slack | +402 ps setup (WC), +23 ps hold (BC), no router DRC, on an earlier `dsg_wr` | `make pnr` |
