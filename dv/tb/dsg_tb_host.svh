@@ -62,10 +62,12 @@ task automatic apb_write(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] d
   pwrite <= 1'b0;
 endtask
 
-// APB read, waiting out PREADY
-task automatic apb_read(input logic [APB_ADDR_W-1:0] addr, output logic [31:0] data);
+// APB read, waiting out PREADY. With now set the setup phase is driven at once, to meet the
+// next host clock edge.
+task automatic apb_read(input logic [APB_ADDR_W-1:0] addr, output logic [31:0] data,
+                        input bit now = 1'b0);
   int waited;
-  @(posedge host_clk);
+  if (!now) @(posedge host_clk);
   psel <= 1'b1;
   penable <= 1'b0;
   pwrite <= 1'b0;

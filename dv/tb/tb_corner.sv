@@ -495,8 +495,7 @@ module tb_corner;
                             input logic [31:0] mask, input bit no_wait);
     logic [31:0] data;
     apb_waits = 0;
-    if (no_wait) apb_read_now(addr, data);
-    else apb_read(addr, data);
+    apb_read(addr, data, no_wait);
     if (((data ^ value) & mask) != 0)
       flag($sformatf(
            "first access after the reset reads %03h as %08h, expected %08h under %08h",
@@ -514,27 +513,6 @@ module tb_corner;
       );
     if (no_wait && apb_waits != 0)
       flag($sformatf("first access after the channel reset took %0d wait states", apb_waits));
-  endtask
-
-  // APB read with its setup phase driven at once
-  task automatic apb_read_now(input logic [APB_ADDR_W-1:0] addr, output logic [31:0] data);
-    int waited;
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= 1'b0;
-    paddr <= addr;
-    @(posedge host_clk);
-    penable <= 1'b1;
-    waited = 0;
-    do begin
-      @(posedge host_clk);
-      waited++;
-      if (waited > BEAT_LIMIT) fail($sformatf("APB read of %03h never completed", addr));
-    end while (!pready);
-    if (pslverr) fail($sformatf("APB read of %03h answered with PSLVERR", addr));
-    data = prdata;
-    psel <= 1'b0;
-    penable <= 1'b0;
   endtask
 
   // Check the stream handshakes of the first host clock after a reset
