@@ -848,7 +848,9 @@ setup at the slow corner (``WC``) and hold at both corners (``WC`` and
 ``BC``), and takes the LEF and Liberty of every RAM macro that the netlist
 places, with a halo of 2 µm. The platform gives the macros one Liberty model,
 so they are timed with the same model at both corners. The SDC is
-``syn/dsg_unit.sdc``, with a maximum and a minimum delay on every port.
+``syn/dsg_unit.sdc``, with a maximum and a minimum delay on every port. A
+second attempt at a unit can set its own ``CORE_UTILIZATION`` and
+``PLACE_DENSITY`` in the environment of the layout step.
 
 After the flow's final report, ``syn/layout/signoff_report.tcl`` writes
 ``6_signoff.rpt`` into the run's reports. It counts the signal nets with two
@@ -895,55 +897,30 @@ signals. The module also fails the run on every output where the netlist
 differs from a known RTL value. Synthesize the top first with
 ``bash tools/synth.sh small dsg_top``.
 
-Taking the large units
+How each unit is taken
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The large units were not laid out in this pass. They are to be taken as
-follows, with the cell counts of the synthesis results above.
+Every unit of the large build and the small build's ``dsg_eq`` is laid out
+whole from its own synthesis, except ``dsg_det``. A flat layout of the whole
+detector (1,837,957 cells) is not planned. It is taken at a reduced size of
+the same RTL, ``large:dsg_det+engines=2`` (two engines in place of sixteen,
+304,773 cells), which holds the set, the update and two complete engines,
+and its set alone, ``large:dsg_det_set``. The sixteen engines are copies of
+one module, so the two-engine run times every path of an engine and of the
+set. ``large:dsg_det_engine`` (one engine alone) cannot be placed: its
+14,440 port bits need more pin positions than the 7,912 on the edge of its
+die at 45% utilization.
 
-.. list-table::
-   :header-rows: 1
+Layout results
+~~~~~~~~~~~~~~
 
-   * - Unit
-     - Size
-     - Run
-   * - ``dsg_acq``
-     - 13,911 cells
-     - Whole, ``large:dsg_acq``.
-   * - ``dsg_eq``
-     - 32,403 cells (large), 11,451 (small)
-     - Whole, ``large:dsg_eq`` and ``small:dsg_eq``.
-   * - ``dsg_wr``
-     - 43,200 cells
-     - Whole, ``large:dsg_wr``, as in its earlier layout below.
-   * - ``dsg_sbuf``
-     - 20,473 cells, 92 macros
-     - Whole. The macros take nearly all of its 226,555 µm², so the macro
-       placement is checked first with
-       ``bash tools/layout.sh dsg_sbuf large floorplan``.
-   * - ``dsg_ldpc``
-     - 235,945 cells, 93 macros
-     - Sub-unit by sub-unit first (for example ``large:dsg_ldpc_cnu``), then
-       whole on every core.
-   * - ``dsg_det``
-     - 1,826,936 cells (large), 941,337 (small), no macros
-     - At a reduced size, ``large:dsg_det+engines=2``, and by its sub-units
-       ``large:dsg_det_engine`` and ``large:dsg_det_set``. A flat layout of
-       the whole unit is not planned.
-
-The two-engine ``dsg_det`` elaborates without error in slang. It was not
-synthesized.
-
-First results
-~~~~~~~~~~~~~
-
-These are the results of a first pass on the RTL of commit ``7207cc4``. The
-RTL is still changing, so they will be repeated on the final RTL. The six
-small units of the large build were synthesized with
-``bash tools/synth.sh large <unit>`` (the unit step of ``make pnr-synth``),
-laid out one at a time on two threads (``make pnr``), read back with
-``make pnr-report`` and proved with ``make equivalence``. Slacks are in
-picoseconds.
+The RTL has not changed since commit ``7207cc4``, on which the first six
+runs below were made, so every row is on the final RTL. Each unit was
+synthesized with ``bash tools/synth.sh <build> <unit>`` (the unit step of
+``make pnr-synth``), laid out on two threads (``make pnr``, four threads for
+the second attempt at ``dsg_ldpc``), read back with ``make pnr-report`` and
+proved with ``make equivalence``. Several runs shared the machine with other
+jobs, so the times are only a guide. Slacks are in picoseconds at 450 MHz.
 
 .. list-table::
    :header-rows: 1
@@ -1004,76 +981,166 @@ picoseconds.
      - +56.9
      - +24.0
      - equivalent (4 s)
+   * - ``large:dsg_acq``
+     - 13,970, 0
+     - 117 s
+     - all routed, 0
+     - +370.2
+     - +57.5
+     - +13.5
+     - equivalent (13 s)
+   * - ``large:dsg_eq``
+     - 32,959, 0
+     - 174 s
+     - all routed, 0
+     - +43.0
+     - +49.6
+     - +21.9
+     - equivalent (20 s)
+   * - ``small:dsg_eq``
+     - 11,866, 0
+     - 117 s
+     - all routed, 0
+     - +47.5
+     - +52.2
+     - +21.3
+     - equivalent (12 s)
+   * - ``large:dsg_wr``
+     - 43,991, 0
+     - 188 s
+     - all routed, 0
+     - +288.2
+     - +59.6
+     - +27.9
+     - equivalent (16 s)
+   * - ``large:dsg_det+engines=2``
+     - 304,773, 0
+     - 1,494 s
+     - all routed, 0
+     - +181.9
+     - +34.9
+     - +12.3
+     - equivalent (362 s)
+   * - ``large:dsg_det_set``, first attempt
+     - 89,211, 0
+     - 664 s
+     - all routed, 0
+     - -14.6
+     - +65.5
+     - +27.3
+     - equivalent (29 s)
+   * - ``large:dsg_det_set``, second attempt, density 0.70
+     - 89,211, 0
+     - 634 s
+     - all routed, 0
+     - +15.6
+     - +64.1
+     - +28.6
+     - equivalent (45 s)
+   * - ``large:dsg_sbuf``, first attempt
+     - 20,530, 92
+     - 1,265 s
+     - all routed, 0
+     - -331.9
+     - -554.0
+     - -366.2
+     - equivalent (43 s)
+   * - ``large:dsg_sbuf``, second attempt, utilization 60%
+     - 20,530, 92
+     - 983 s
+     - all routed, 0
+     - -215.9
+     - -482.4
+     - -306.1
+     - equivalent (12 s)
+   * - ``large:dsg_ldpc``, first attempt
+     - 227,110, 93
+     - 3,104 s
+     - all routed, 0
+     - -94.0
+     - +49.4
+     - -0.9
+     - equivalent (151 s)
+   * - ``large:dsg_ldpc``, second attempt, utilization 60%
+     - 227,110, 93
+     - 1,586 s (four threads)
+     - all routed, 0
+     - -65.1
+     - -490.0
+     - -290.2
+     - equivalent (129 s)
 
-The layout times were taken on a machine shared with other jobs. The
-slack columns come from ``make pnr-report`` and the proof column from
-``make equivalence``. The proof of ``dsg_regs`` compared its two macros at
-their pins. Its reference holds one constant with X bits, which the proof
+Every net of every run is routed with no router DRC, and every routed
+netlist is proved equal to its RTL, the RAM macros of ``dsg_regs``,
+``dsg_sbuf`` and ``dsg_ldpc`` compared at their pins. The proof of
+``dsg_regs`` has one constant with X bits in its reference, which the proof
 treats as free, so the netlist had to agree for every value of it.
 
-Every one of these runs meets 450 MHz after layout, with every net routed and
-no router DRC. Hold has the least margin at the fast corner. The worst
-setup paths after layout are not the ones that synthesis reports with ideal
-clocks. ``dsg_dfe``, for example, gave -76 ps with ideal clocks in its
-synthesis run and +613 ps after layout, where its worst path is the offset
-accumulator.
+All units without RAM macros but ``dsg_det_set`` meet 450 MHz at the first
+attempt. ``dsg_det_set`` missed setup by 14.6 ps on a path from its ``sums``
+port, which carries the full input budget although at the top level it comes
+from the engines' registers, and met it at a placement density of 0.70
+(``PLACE_DENSITY=0.70`` in the environment of the layout step). The same path
+runs from register to register in the two-engine detector, which meets
+450 MHz with +181.9 ps.
 
-As a trial of ``make gate-x``, the synthesized netlist of ``dsg_agc`` was
-run from X (``make gate-x GATE_NETLIST=build/syn/large/dsg_agc/dsg_agc.v
-GATE_TOP=dsg_agc GATE_OUTPUTS=``), and ``fe_gain`` was known in every
-checked clock. The routed netlists of all six units, ``dsg_regs`` with its
-two macros among them, passed the same check on every one of their outputs,
-run with ``tools/gatesim.sh``, which the target calls. The same testbench
-with the reset of ``dsg_agc`` never asserted failed on ``fe_gain``, as it
-should.
+The two units with RAM macros, ``dsg_sbuf`` and ``dsg_ldpc``, miss. Their
+macros set the die (nearly all of ``dsg_sbuf``'s 226,558 µm² of synthesized
+area is macros), and the
+clock tree that reaches every macro and register across it is deep. In the
+first attempt at ``dsg_sbuf`` the clock reaches the macros about 565 ps after
+the clock port, while the port constraints of ``syn/dsg_unit.sdc`` refer to
+the ideal clock edge: an input changes 20 ps after it, and an output must
+settle 889 ps before the next. Every input path into a macro therefore needs
+over half a nanosecond of hold buffers, and the hold repair stopped at its
+buffer limit after 18,650 buffers, while the output paths start half a nanosecond late
+and miss setup (``res_data``, -331.9 ps). ``dsg_ldpc`` shows the same on a
+smaller scale: its input ``chn_data`` misses setup by 94.0 ps through the
+hold buffers that were added for it, and one register-to-macro path misses
+hold at the fast corner by 0.9 ps. The second attempts,
+on a die at 60% utilization, did not close either. ``dsg_sbuf`` improved on
+every figure (the macros' clock at about 503 ps, -215.9 ps setup and
+-482.4 ps hold), while ``dsg_ldpc`` traded setup (-65.1 ps) for hold
+(-490.0 ps at WC, its registers clocked about 625 ps after the port). The
+best figures are those of the second attempt at ``dsg_sbuf`` and the first
+at ``dsg_ldpc``. At the top level the
+neighbours of these ports sit at the leaves of the same clock tree, so the
+unit budget against an ideal edge does not describe the block. Giving the
+port delays of such units the unit's own clock insertion delay is a change
+of the unit constraints, so it was not made.
 
-The reduced-size path was tried on a small unit. ``large:dsg_dfe+lanes=4``
-(``dsg_dfe`` with four lanes, 1,927 cells) went through ``make pnr-synth``,
-``make pnr``, ``make pnr-report`` and ``make equivalence``. It was routed in
-78 s with no router DRC, at +601.3 ps setup (WC) and +26.8 and +16.8 ps hold
-(WC and BC), and was proved equal to the four-lane RTL.
+Gate-level results
+~~~~~~~~~~~~~~~~~~
 
-A routed netlist of ``dsg_agc`` with one inverter replaced by a buffer was
-also given to the proof, which reported it not equivalent.
+The small build's ``dsg_top`` was synthesized on the final RTL (1,295,183
+cells, 158 RAM macros, the row of the synthesis table above) and run in the
+simulator with the ASAP7 RVT cell models and the RAM macro models, without
+timing:
 
-Earlier layout of dsg_wr
-~~~~~~~~~~~~~~~~~~~~~~~~
-
-Before the sign-off flow, ``dsg_wr`` of the large build was laid out on an
-earlier RTL with ``bash tools/layout.sh dsg_wr large`` to a merged GDS.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Result
-     - Value
-   * - Standard-cell area, utilization
-     - 6,620 µm², 48%
-   * - Worst setup slack at the slow corner
-     - +402 ps (``clk`` minimum period 1,820 ps, ``host_clk`` 1,312 ps)
-   * - Worst hold slack at the fast corner
-     - +23 ps
-   * - Setup and hold violations
-     - 0 and 0
-   * - Router DRC violations, antenna violations
-     - 0 and 0
-   * - Slew, capacitance and fan-out violations
-     - 0
-   * - Run time
-     - 580 s on 8 cores
+- ``make gate-x`` started every flop at X, held both resets for 16 clocks,
+  and found ``fe_phase``, ``fe_gain``, ``fe_pole``, ``wd_valid``,
+  ``wd_nrz``, ``wd_precomp``, ``s_axis_tready``, ``m_axis_tvalid``,
+  ``pready``, ``pslverr`` and ``irq`` known in each of the 64 clocks it
+  checks after 64 clocks out of reset. It passed.
+- ``make gate-top`` ran the ``top_loop_small`` vectors through ``tb_top`` on
+  the netlist. The checks at the ports, which see the netlist, passed over
+  the 9,387 compared clocks, and the record on the read stream, with its
+  1,023 data words, matched the model's. The probes of the capture beats and
+  the loop controls read the RTL copy beside the netlist, because the
+  netlist no longer names those signals, and they matched the model too
+  (lock after 112 bits, framed by SM1). The netlist's outputs never differed
+  from a known value of the RTL copy. It passed.
 
 What was not run
 ----------------
 
-- The large units (``dsg_det``, ``dsg_ldpc``, ``dsg_sbuf``, ``dsg_eq`` of
-  both builds, ``dsg_wr`` and ``dsg_acq``) were not laid out on this RTL,
-  and none was proved equal to its RTL.
-- ``dsg_top`` of the small build was not synthesized again, so neither
-  ``make gate-x`` nor ``make gate-top`` has run on it. ``make gate-top``
-  has only been compiled, with the RTL standing in for the netlist.
-- No build of the whole design was laid out.
-- The proofs check neither clock-domain crossings nor glitches on clocks and
-  resets. Gate-level simulation runs without timing.
-- The RTL changed while the synthesis results above were made, so the two
-  builds, and the top level against its units, were read at slightly
-  different times.
+- No build of the whole design was laid out, and the large build's
+  ``dsg_top`` netlist was neither simulated nor proved equal to its RTL.
+- ``dsg_det`` was laid out only at two engines and by its set, and
+  ``dsg_det_engine`` alone could not be placed. ``dsg_sbuf`` and
+  ``dsg_ldpc`` miss 450 MHz after two attempts each (table above).
+- Equivalence was proved unit by unit on the routed netlists, never on the
+  top-level netlist. The proofs check neither clock-domain crossings nor
+  glitches on clocks and resets. Gate-level simulation runs without timing.
+- The small ``dsg_eq`` misses the synthesis estimate by 2 ps when
+  synthesized alone, so ``make synth`` fails on that row.

@@ -141,9 +141,43 @@ from the `dsg_top` step of `make synth`.
 | Cover points of the test plan, both builds | every point reached or excluded | 64 of 64 reached, none excluded | `make coverage` after `make test` |
 | Large build at 450 MHz, slow corner, synthesis estimate | met | +1 ps (-131 ps with ideal clocks), 2,216,938 cells, 187 RAM macros | `make synth` (`dsg_top` step) |
 | Small build at 450 MHz, slow corner, synthesis estimate | met | +2 ps (-208 ps with ideal clocks), 1,295,183 cells, 158 RAM macros; the small `dsg_eq` alone misses by 2 ps from a port with its full input budget | `make synth` (`dsg_top` and unit steps) |
-| Layout of the six small units of the large build (`dsg_reset_bridge`, `dsg_agc`, `dsg_dfe`, `dsg_tim`, `dsg_fmt`, `dsg_regs`) at 450 MHz, WC and BC corners, first pass on the RTL of commit `7207cc4` | routed, no DRC, no negative slack | all six routed, no router DRC, worst setup +267.9 ps (`dsg_regs`, WC), worst hold +10.4 ps (`dsg_agc`, BC); the large units not yet laid out | `make pnr-report` after `make pnr` |
-| The same six routed netlists against their RTL | proved equal | 6 of 6 proved equal | `make equivalence` |
-| Layout of `dsg_wr` (large build), WC and BC corners | routed, no DRC, no negative slack | +402 ps setup (WC), +23 ps hold (BC), no router DRC, on an earlier `dsg_wr` | `make pnr` |
+| Layout of each unit at 450 MHz, WC and BC corners (table below) | routed, no DRC, no negative slack | 12 of the 14 runs met, every net routed with no router DRC in every run; `dsg_sbuf` and `dsg_ldpc` missed after two attempts | `make pnr-report` after `make pnr` |
+| The routed netlists against their RTL | proved equal | every run proved equal | `make equivalence` |
+| Small-build `dsg_top` netlist started from X | every control output known after reset | all 11 known | `make gate-x` |
+| Small-build `dsg_top` netlist, one sector decoded | records equal to the model's | passed, with no output difference from the RTL | `make gate-top` |
+
+Each unit was laid out alone at 450 MHz from its own synthesis, under the
+unit constraints, at the slow (WC) and fast (BC) corners (`make pnr`, read
+back by `make pnr-report`), and its routed netlist was proved equal to its
+RTL (`make equivalence`). Slacks are in ps, setup at WC and the worse hold of
+the two corners.
+
+| Unit | Taken as | Setup | Hold | Result |
+| --- | --- | --- | --- | --- |
+| `dsg_reset_bridge` | whole, large build | +1,153.5 | +24.5 | met, proved equal |
+| `dsg_regs` | whole, large build | +267.9 | +24.0 | met, proved equal |
+| `dsg_dfe` | whole, large build | +613.4 | +16.7 | met, proved equal |
+| `dsg_eq` | whole, large build | +43.0 | +21.9 | met, proved equal |
+| `dsg_eq` | whole, small build (sign-sign) | +47.5 | +21.3 | met, proved equal |
+| `dsg_tim` | whole, large build | +280.3 | +17.1 | met, proved equal |
+| `dsg_agc` | whole, large build | +551.1 | +10.4 | met, proved equal |
+| `dsg_acq` | whole, large build | +370.2 | +13.5 | met, proved equal |
+| `dsg_sbuf` | whole, large build, second attempt at 60 % utilization | -215.9 | -482.4 | missed, proved equal |
+| `dsg_det` | reduced size, two engines of the large build (`dsg_det+engines=2`) | +181.9 | +12.3 | met, proved equal |
+| `dsg_det_set` | sub-unit, large build, second attempt at density 0.70 | +15.6 | +28.6 | met, proved equal |
+| `dsg_det_engine` | sub-unit, large build | - | - | not placed: 14,440 port bits, 7,912 pin positions |
+| `dsg_ldpc` | whole, large build, first attempt (the second, at 60 % utilization, missed hold by more) | -94.0 | -0.9 | missed, proved equal |
+| `dsg_fmt` | whole, large build | +305.8 | +14.4 | met, proved equal |
+| `dsg_wr` | whole, large build | +288.2 | +27.9 | met, proved equal |
+
+Every net of every run is routed with no router DRC. `dsg_sbuf` and
+`dsg_ldpc` miss because their macros make a large die, whose clock tree
+reaches the macros about half a nanosecond after the clock port, while the
+unit constraints time the ports against the ideal clock edge
+(`doc/implementation.rst`, section Sign-off flow). The small build's
+`dsg_top` netlist leaves reset with every control output known
+(`make gate-x`) and passes `top_loop_small`, its record equal to the model's
+(`make gate-top`). No build of the whole design has been laid out.
 
 The detection figures compare the fixed-point and floating-point models of
 the same algorithm on sectors read through the Lorentzian channel and the
