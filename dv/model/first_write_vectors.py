@@ -23,6 +23,12 @@ def refused(count):
             ("R", reset_vectors.INT_STATUS, INT_WRITE, INT_WRITE)]
 
 
+def written(count):
+    """The last sector was written whole."""
+    return [("R", reset_vectors.WR_COUNT, count, ALL),
+            ("R", reset_vectors.WR_STATUS, reset_vectors.WR_DONE, ALL)]
+
+
 def build_plan(out, build, lanes):
     plan = corner.Plan(out, build, lanes, SEED)
     rng = np.random.default_rng(SEED)
@@ -52,8 +58,7 @@ def build_plan(out, build, lanes):
     plan.step("enable", 0)
     plan.step("write", 3)
     plan.step("wait", STATUS_WAIT_CLOCKS)
-    plan.apb([("R", reset_vectors.WR_COUNT, 2, ALL),
-              ("R", reset_vectors.WR_STATUS, reset_vectors.WR_DONE, ALL)])
+    plan.apb(written(2))
 
     # Host reset with the source out of it, offering the first word of sector 4 through the
     # reset; the word waits for the stream to open and sector 4 is written whole
@@ -63,8 +68,7 @@ def build_plan(out, build, lanes):
              + corner.poll_zone(zone_index, 1))
     plan.step("write", 4)
     plan.step("wait", STATUS_WAIT_CLOCKS)
-    plan.apb([("R", reset_vectors.WR_COUNT, 1, ALL),
-              ("R", reset_vectors.WR_STATUS, reset_vectors.WR_DONE, ALL)])
+    plan.apb(written(1))
     plan.finish()
 
 
