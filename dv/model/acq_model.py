@@ -334,6 +334,139 @@ def mark_expectation(zone, glb, which):
     return [eq_model.target_level(*g, (b[j + 2], b[j + 1], b[j])) for j in range(n)]
 
 
+def sync_errors(history, lanes, exp, margin):
+    """Error count of the window ending at each lane of the newest clock in history."""
+    n = len(exp)
+    counts = []
+    for o in range(lanes):
+        base = lanes - 1 - o
+        counts.append(sum(int(abs(history[base + j] - exp[j]) > margin) for j in range(n)))
+    return counts
+
+
+def best_window(first, counts):
+    """Position among first, first+1 and first+2 with the fewest errors, the earliest on a tie."""
+    window = counts[first:first + 3]
+    return first + window.index(min(window))
+
+
+class SyncSearch:
+    """dsg_acq_sync: errors against the margin, counts, the best window and SM2's window.
+
+    Registers as they stand in the current clock: the sample history, the
+    counts of each mark three clocks back and their copy four clocks back, the
+    hits four clocks back, the choice of the clock five back and SM2's
+    window decision. Positions are in samples from lane 0 of the hit clock.
+    """
+
+    def __init__(self, lanes):
+        self.lanes = lanes
+        self.lane_log = lanes.bit_length() - 1
+        self.history = [0] * (lanes + 32)
+        self.history_flag = 0
+        self.errors = None
+        self.counts = None
+        self.copy = None
+        self.hits = None
+        self.choice = None
+        self.window = None
+        self.armed = None
+
+    def arm(self, hit_clock, s1, zone, glb):
+        """Open SM2's window after SM1 is taken at s1."""
+        end = s1 + zone["gap_len"] + glb["sm_len"]
+        last_clock = hit_clock + ((end + 2) >> self.lane_log)
+        self.armed = {"m": hit_clock, "end": end, "c2": last_clock}
+
+    def disarm(self):
+        self.armed = None
+        self.window = None
+
+    def step(self, t, zone, glb, searched, eq_valid, eq_sample):
+        """End of clock t: every register takes its next value."""
+        L = self.lanes
+        exp = (mark_expectation(zone, glb, 1), mark_expectation(zone, glb, 2))
+        margin = zone["sync_margin"]
+        tol = zone["sync_tol"]
+
+        # Best window of the hit clock t-4, from its hits, its counts and the next clock's
+        choice = None
+        if self.hits is not None and self.copy is not None and self.counts is not None:
+            hit_clock, flag, hits = self.hits
+            for which in (1, 2):
+                if flag and any(hits[which - 1]):
+                    first = hits[which - 1].index(1)
+                    joined = self.copy[2][which - 1] + self.counts[2][which - 1]
+                    choice = {"m": hit_clock, "mark": which, "first": first,
+                              "chosen": best_window(first, joined)}
+                    break
+
+        # SM2's window, decided in clock c2 + 3 from the counts of clocks c2 - 1 and c2
+        window = self.window
+        if self.armed is not None and t == self.armed["c2"] + 3:
+            base = (self.armed["c2"] - 1 - self.armed["m"]) * L
+            joined = self.copy[2][1] + self.counts[2][1]
+            best = None
+            for e in range(self.armed["end"] - 2, self.armed["end"] + 3):
+                count = joined[e - base]
+                if count <= tol and (best is None or count < best[1]):
+                    best = (e, count)
+            window = {"m": self.armed["m"], "found": best is not None,
+                      "s2": None if best is None else best[0]}
+            self.armed = None
+
+        # Pipeline: hits and copy of the counts, counts, errors, history
+        hits = None
+        if self.counts is not None:
+            clock, flag, counts = self.counts
+            hits = (clock, flag, [[int(c <= tol) for c in counts[k]] for k in range(2)])
+        copy = self.counts
+        counts = self.errors
+        errors = (t - 1, self.history_flag,
+                  [sync_errors(self.history, L, exp[k], margin) for k in range(2)])
+        if eq_valid:
+            self.history = list(reversed(eq_sample)) + self.history[:32]
+        self.history_flag = int(bool(searched and eq_valid))
+
+        self.choice = choice
+        self.window = window
+        self.hits = hits
+        self.copy = copy
+        self.counts = counts
+        self.errors = errors
+
+
+def search_stream(zone, glb, lanes, stream, search_from=0):
+    """Search a stream of eq samples, one list of lanes a clock, from clock search_from on.
+
+    Returns the mark taken (0, 1 or 2), the sample index of its chosen end, SM2's
+    chosen end (in its window after SM1, or by the search) and the sample index of
+    codeword bit 0, each None where it does not occur. Sample c L + l is lane l
+    of clock c, and a mark is taken five clocks after the clock of its first hit.
+    """
+    search = SyncSearch(lanes)
+    result = {"mark": 0, "position": None, "sm2": None, "start": None}
+    taken = None
+    idle = [[0] * lanes] * 8
+    for t, samples in enumerate(list(stream) + idle):
+        if taken is None and search.choice is not None:
+            taken = search.choice
+            base = taken["m"] * lanes
+            result.update(mark=taken["mark"], position=base + taken["chosen"])
+            if taken["mark"] == 1:
+                search.arm(taken["m"], taken["chosen"], zone, glb)
+                result["start"] = result["position"] + zone["gap_len"] + glb["sm_len"] + 1
+            else:
+                result.update(sm2=result["position"], start=result["position"] + 1)
+        if search.window is not None:
+            if search.window["found"]:
+                result.update(sm2=taken["m"] * lanes + search.window["s2"],
+                              start=taken["m"] * lanes + search.window["s2"] + 1)
+            search.window = None
+        search.step(t, zone, glb, taken is None and t >= search_from, t < len(stream), samples)
+    return result
+
+
 class Acq:
     """dsg_acq: read-gate sequencer, lock, sync search, gap levels and capture."""
 
@@ -355,9 +488,9 @@ class Acq:
         self.ref_valid_next = [0] * self.lanes
         self.tone_hist = [0] * (32 // self.lanes // 2)
         self.preamble_ok = 0
-        self.history = [0] * (self.lanes + 32)
-        self.search_pipe = []
+        self.sync = SyncSearch(self.lanes)
         self.found = None
+        self.sync_record = None
         self.eq_keep = []
         self.log = []
 
@@ -371,7 +504,7 @@ class Acq:
         out = self.outputs_reg
         data_field = 0
         if s in (WAIT, DATA) and self.found is not None:
-            data_field = int(self.clock >= self.found["m"] + self.found["q"])
+            data_field = int(self.clock >= self.found["d1"])
         return eq_model.Ctl(
             gate=int(s in (TONE, SETTLE, SEARCH, WAIT, DATA)),
             start=out["start"],
@@ -386,7 +519,7 @@ class Acq:
         ref_valid = list(self.ref_valid_next)
         ref_level = [levels[(l + self.q_lock) % 4] for l in range(self.lanes)]
         f = self.found
-        if f is not None and f["mark"] == 1 and self.clock >= f["m"] + 6:
+        if f is not None and f["mark"] == 1 and self.clock >= f["m"] + 7:
             n = glb["sm_len"]
             gap = zone["gap_len"]
             g = (zone["g0"], zone["g1"], zone["g2"])
@@ -399,7 +532,7 @@ class Acq:
                 return 0
 
             for l in range(self.lanes):
-                i = (self.clock - f["m"]) * self.lanes + l - f["o"] - 1
+                i = (self.clock - f["m"]) * self.lanes + l - f["s1"] - 1
                 ref_valid[l] = int(i < gap + n)
                 ref_level[l] = eq_model.target_level(*g, (bit(i - 2), bit(i - 1), bit(i)))
         return ref_valid, ref_level
@@ -412,16 +545,9 @@ class Acq:
         s = self.state
         nxt = s
 
-        # Sync search results of eq clock t-4
-        mark_hit = None
-        if self.search_pipe and self.search_pipe[0][0] == t - 4:
-            _, searched, hits1, hits2 = self.search_pipe.pop(0)
-            if searched and s == SEARCH:
-                if any(hits1):
-                    mark_hit = (1, hits1.index(1))
-                elif any(hits2):
-                    mark_hit = (2, hits2.index(1))
-        self.search_pipe = [p for p in self.search_pipe if p[0] > t - 4]
+        # Best window of the hit clock t-5, and SM2's window
+        choice = self.sync.choice
+        window = self.sync.window
 
         # Tone held over this clock and the W/2 before it
         tone_now = int(bool(corr["valid"] and corr["tone"]))
@@ -479,12 +605,21 @@ class Acq:
             if not read_gate:
                 out["close"], out["reason"], out["restore"] = 1, END_GATE_DROP, 1
                 nxt = IDLE
-            elif mark_hit is not None:
-                which, o = mark_hit
-                n = glb["sm_len"]
-                r = o + 1 + (zone["gap_len"] + n if which == 1 else 0)
-                self.found = {"mark": which, "o": o, "m": t - 4, "r": r,
-                              "q": r >> self.lane_log, "a": r % L}
+            elif choice is not None:
+                m, which, chosen = choice["m"], choice["mark"], choice["chosen"]
+                r = chosen + 1 + (zone["gap_len"] + glb["sm_len"] if which == 1 else 0)
+                self.found = {"mark": which, "m": m, "first": choice["first"],
+                              "s1": chosen if which == 1 else None, "r": r,
+                              "d1": m + (r >> self.lane_log)}
+                # Sample indices count L a clock from clock 0 of this model
+                self.sync_record = {"mark": which, "found_clock": t,
+                                    "first": m * L + choice["first"], "sm1": None, "sm2": None,
+                                    "start": m * L + r}
+                if which == 1:
+                    self.sync.arm(m, chosen, zone, glb)
+                    self.sync_record["sm1"] = m * L + chosen
+                else:
+                    self.sync_record["sm2"] = m * L + chosen
                 nxt = WAIT
             elif self.counter == zone["sync_timeout"]:
                 out["close"], out["reason"], out["restore"] = 1, END_SYNC_TIMEOUT, 1
@@ -492,7 +627,14 @@ class Acq:
             self.counter += 1
         elif s in (WAIT, DATA):
             f = self.found
-            k = t + 1 - (f["m"] + f["q"] + 6)
+            if s == WAIT and window is not None:
+                # SM2 found in its window places the data field
+                if window["found"]:
+                    f["r"] = window["s2"] + 1
+                    self.sync_record["sm2"] = f["m"] * L + window["s2"]
+                    self.sync_record["start"] = f["m"] * L + f["r"]
+            d = f["m"] + (f["r"] >> self.lane_log)
+            k = t + 1 - (d + 7)
             if not read_gate:
                 out["close"], out["reason"] = 1, END_GATE_DROP
                 nxt = IDLE
@@ -501,7 +643,7 @@ class Acq:
                 out["first"] = int(k == 0)
                 out["last"] = int(k == self.beats - 1)
                 out["sm2_framed"] = int(k == 0 and f["mark"] == 2)
-                out["cap_sample"] = self._beat(t - 5, f["a"])
+                out["cap_sample"] = self._beat(t - 6, f["r"] % L)
                 if k == 0:
                     nxt = DATA
                 if k == self.beats - 1:
@@ -528,24 +670,15 @@ class Acq:
             if self.preamble_ok and nxt == SEARCH:
                 self.ref_valid_next = [1] * L
 
-        # Sync search on eq clock t
-        if eq["eq_valid"]:
-            self.history = list(reversed(eq["eq_level"])) + self.history[:32]
-        n = glb["sm_len"]
-        exp1 = mark_expectation(zone, glb, 1)
-        exp2 = mark_expectation(zone, glb, 2)
-        hits1, hits2 = [], []
-        for o in range(L):
-            base = L - 1 - o
-            miss1 = sum(int(self.history[base + j] != exp1[j]) for j in range(n))
-            miss2 = sum(int(self.history[base + j] != exp2[j]) for j in range(n))
-            hits1.append(int(miss1 <= zone["sync_tol"]))
-            hits2.append(int(miss2 <= zone["sync_tol"]))
-        self.search_pipe.append((t, s == SEARCH, hits1, hits2))
+        # Sync search on eq clock t; SM2's window lives only while the sector waits for it
+        if nxt == IDLE or s == IDLE:
+            self.sync.disarm()
+        self.sync.window = None
+        self.sync.step(t, zone, glb, s == SEARCH, eq["eq_valid"], eq["eq_sample"])
 
-        # Keep five clocks of eq outputs for the beats
+        # Keep six clocks of eq outputs for the beats
         self.eq_keep.append((t, list(eq["eq_sample"]), list(eq["eq_erasure"])))
-        self.eq_keep = self.eq_keep[-6:]
+        self.eq_keep = self.eq_keep[-7:]
 
         if nxt == IDLE and s != IDLE:
             self.log.append({"clock": t, "from": STATE_NAMES[s], "reason": out["reason"],
