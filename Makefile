@@ -11,7 +11,7 @@ SV_FILES    := $(sort $(wildcard rtl/*.sv rtl/asap7/*.sv dv/tb/*.sv dv/tb/*.svh 
 
 .PHONY: all lint test coverage elab formal mutants ci clean codegen detection detection-float \
         detection-noprediction acquisition equalization tone-guard synth pnr throughput \
-        pnr-synth pnr-report equivalence gate-x gate-top
+        pnr-synth pnr-report equivalence gate-x gate-top sync-reads
 
 all: lint elab test
 
@@ -72,6 +72,12 @@ detection-noprediction:
 # Sweep acquisition over phase and gain error (outside CI)
 acquisition:
 	$(PYTHON) dv/model/acq_sweep.py build/acquisition
+
+# Count the reads that miss SM1, miss both marks or place the data field wrongly, 1,000 of
+# each build in the model at 21 dB (outside CI)
+SYNC_READS_JOBS ?= 3
+sync-reads:
+	$(PYTHON) dv/model/sync_reads.py --reads 1000 --jobs $(SYNC_READS_JOBS)
 
 # Replay the throughput cases through dsg_top at full length and print each
 # figure against its requirement (outside CI)

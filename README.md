@@ -215,6 +215,6 @@ cover points, `doc/verification.rst`),
 `make synth`, `make pnr-synth`, `make pnr`, `make pnr-report`,
 `make equivalence`, `make gate-x`, `make gate-top`, `make detection`,
 `make detection-float`,
-`make detection-noprediction`, `make throughput`, `make acquisition` and
-`make equalization` run outside CI. The house tools
+`make detection-noprediction`, `make throughput`, `make acquisition`,
+`make sync-reads` and `make equalization` run outside CI. The house tools
 behind these steps are described in `tools/README.rst`.
