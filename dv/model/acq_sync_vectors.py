@@ -1,0 +1,355 @@
+#!/usr/bin/env python3
+"""Vector cases of the sync search for acq_sync, both builds, from the model of dsg_acq.
+
+Usage: acq_sync_vectors.py VEC_DIR
+Writes sync_large.txt and sync_small.txt in the format of the Acquisition chapter,
+section Unit tests. Each case is four header lines and one line a clock:
+
+  case <name> <clocks>
+  zone <g0> <g1> <g2> <preamble_len> <gap_len> <sync_tol> <sync_margin> <sync_timeout>
+       <eq_err_thresh>
+  marks <sm1> <sm2> <sm_len>
+  expect <mark> <lock> <found> <s1> <s2> <start> <sm2_framed> <close> <reason>
+  <gate> <tone> <eq_sample> <eq_level>
+
+The zone line is one line in the file. sm1, sm2, eq_sample and eq_level are
+hexadecimal, the rest decimal. eq_sample and eq_level hold L signed 7-bit
+values, lane l at bits 7l+6..7l. Clock 0 is the first stimulus line and sample
+c L + l is lane l of clock c. The testbench
+resets the unit before a case, drives the set valid with every other field 0,
+eq_valid high, eq_err as eq_sample - eq_level, eq_erasure and write_gate low,
+accepts every open, and holds the gate low for 8 clocks after the last line.
+Every case ends with the gate low for at least four lines, so nothing of the
+sector happens after them. Expected values are the model's: mark taken in
+SEARCH (0, 1 or 2), first clock with locked, clock in which the mark is taken,
+the sample indices of the chosen ends of SM1 and SM2 and of codeword bit 0,
+sm2_framed of beat 0, and the clock and reason of a close; -1 where one does
+not occur, and reason 0 without a close. The plain search of the model is run
+on every case from its lock clock and must agree with the sequencer.
+"""
+
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
+from model import acq_model, code, eq_model, sync_defaults  # noqa: E402
+
+BUILDS = (("large", eq_model.LARGE), ("small", eq_model.SMALL))
+GATE_ON = 4
+TAIL = 4
+SAMPLE_MIN, SAMPLE_MAX = -64, 63
+# Attempts when a case searches noise seeds for a property
+SEED_TRIES = 400
+
+BASE_ZONE = {"g0": 8, "g1": 0, "g2": -8, "preamble_len": 200, "gap_len": 64, "sync_tol": 0,
+             "sync_margin": 4, "sync_timeout": 400, "eq_err_thresh": 10}
+BASE_MARKS = {"sm1": sync_defaults.SM1, "sm2": sync_defaults.SM2, "sm_len": 16}
+WIDE_MARKS = {24: (0xB38E5C, 0x4C71A3), 32: (0xE13A96C5, 0x2B74D0F9)}
+
+
+class Case:
+    """One sector: lead-in, preamble, SM1, gap, SM2 and data, as samples of the zone target."""
+
+    def __init__(self, cfg, name, zone=None, marks=None, lead=0, sigma=0.0, seed=1,
+                 tone_lag=-10, timeout_close=False):
+        self.cfg, self.name = cfg, name
+        self.lanes = cfg["lanes"]
+        self.zone = dict(BASE_ZONE, **(zone or {}))
+        self.glb = dict(BASE_MARKS, **(marks or {}))
+        self.glb["loop_freeze"] = 0
+        rng = np.random.default_rng(seed)
+        n = self.glb["sm_len"]
+        lead_bits = GATE_ON * self.lanes + 8 + lead
+        mark1 = code.mark_bits(self.glb["sm1"], n)
+        mark2 = code.mark_bits(self.glb["sm2"], n)
+        self.bits = np.concatenate([rng.integers(0, 2, lead_bits),
+                                    code.tone(self.zone["preamble_len"]), mark1,
+                                    code.prbs7(self.zone["gap_len"]), mark2,
+                                    rng.integers(0, 2, 64 * self.lanes)]).astype(np.int64)
+        self.sm1_end = lead_bits + self.zone["preamble_len"] + n - 1
+        self.sm2_end = self.sm1_end + self.zone["gap_len"] + n
+        g = (self.zone["g0"], self.zone["g1"], self.zone["g2"])
+        self.true = np.array([0, 0] + [eq_model.target_level(*g, tuple(self.bits[k - 2:k + 1]))
+                                       for k in range(2, self.bits.size)], dtype=np.int64)
+        noise = np.rint(rng.normal(0.0, sigma, self.bits.size)).astype(np.int64) if sigma else 0
+        self.samples = self.true + noise
+
+        # Gate through SM2 and a few beats; longer when the search must time out
+        self.gate_off = self.sm2_end // self.lanes + 18
+        if timeout_close:
+            self.gate_off += self.zone["sync_timeout"]
+        self.clocks = self.gate_off + TAIL
+        self.tone_from = GATE_ON + tone_lag
+
+    def mark_index(self, which, j):
+        """Sample index of the mark bit j bits before the mark's last one."""
+        return (self.sm1_end if which == 1 else self.sm2_end) - j
+
+    def expected_sample(self, which, j):
+        exp = acq_model.mark_expectation(self.zone, self.glb, which)
+        return exp[j]
+
+    def set_sample(self, index, value):
+        self.samples[index] = value
+
+    def offset_mark(self, which, j, offset):
+        """Put the sample of mark bit j offset codes from its expected value."""
+        self.samples[self.mark_index(which, j)] = self.expected_sample(which, j) + offset
+
+    def damage(self, which, count, offset=None):
+        """Make count positions of a mark errors, spread over it."""
+        n = self.glb["sm_len"]
+        offset = self.zone["sync_margin"] + 1 if offset is None else offset
+        for e in range(count):
+            j = (e * 5 + 1) % n
+            self.offset_mark(which, j, offset if e % 2 == 0 else -offset)
+
+    def run(self):
+        """Run the model over the case; returns the stimulus lines and the expect line."""
+        L = self.lanes
+        g = (self.zone["g0"], self.zone["g1"], self.zone["g2"])
+        samples = np.clip(self.samples, SAMPLE_MIN, SAMPLE_MAX)
+        count = self.clocks * L
+        if samples.size < count:
+            samples = np.concatenate([samples, np.zeros(count - samples.size, np.int64)])
+        samples = samples[:count].reshape(self.clocks, L)
+        levels = np.vectorize(lambda e: eq_model.slice_level(int(e), *g))(samples)
+        acq = acq_model.Acq(self.cfg)
+        lock = close = -1
+        reason = 0
+        sm2_framed = 0
+        lines = []
+        for c in range(self.clocks):
+            gate = int(GATE_ON <= c < self.gate_off)
+            tone = int(self.tone_from <= c < self.gate_off)
+            out = acq.outputs_reg
+            if acq.loop_ctl().locked and lock < 0:
+                lock = c
+            if out["close"] and close < 0:
+                close, reason = c, out["reason"]
+            if out["first"]:
+                sm2_framed = out["sm2_framed"]
+            sample = [int(v) for v in samples[c]]
+            level = [int(v) for v in levels[c]]
+            eq = {"eq_valid": 1, "eq_sample": sample, "eq_level": level,
+                  "eq_err": [s - v for s, v in zip(sample, level)], "eq_erasure": [0] * L}
+            corr = {"valid": 1, "tone": tone, "in_phase": 0, "quadrature": 0}
+            acq.step(self.zone, self.glb, gate, 0, 0, 1, corr, eq)
+            lines.append(f"{gate} {tone} {pack(sample)} {pack(level)}")
+        if acq.state != acq_model.IDLE:
+            raise ValueError(f"{self.name}: the sector is still open after the last line")
+
+        found = acq.sync_record or {}
+        record = {"mark": found.get("mark", 0), "lock": lock,
+                  "found": found.get("found_clock", -1), "s1": found.get("sm1"),
+                  "s2": found.get("sm2"), "start": found.get("start"), "first": found.get("first"),
+                  "sm2_framed": sm2_framed, "close": close, "reason": reason}
+        for key in ("s1", "s2", "start", "first"):
+            record[key] = -1 if record[key] is None else record[key]
+
+        # The plain search from the lock clock must agree with the sequencer
+        if lock >= 0:
+            plain = acq_model.search_stream(self.zone, self.glb, L, samples.tolist(),
+                                            search_from=lock)
+            want = (record["mark"], record["s1"] if record["mark"] == 1 else record["s2"],
+                    record["s2"], record["start"])
+            got = tuple(-1 if v is None else v
+                        for v in (plain["mark"], plain["position"], plain["sm2"], plain["start"]))
+            if record["mark"] and want != got:
+                raise ValueError(f"{self.name}: plain search {got} against the sequencer {want}")
+        self.record = record
+        self.lines = lines
+        return self
+
+    def text(self):
+        z, m, r = self.zone, self.glb, self.record
+        head = [f"case {self.name} {self.clocks}",
+                f"zone {z['g0']} {z['g1']} {z['g2']} {z['preamble_len']} {z['gap_len']} "
+                f"{z['sync_tol']} {z['sync_margin']} {z['sync_timeout']} {z['eq_err_thresh']}",
+                f"marks {m['sm1']:x} {m['sm2']:x} {m['sm_len']}",
+                f"expect {r['mark']} {r['lock']} {r['found']} {r['s1']} {r['s2']} {r['start']} "
+                f"{r['sm2_framed']} {r['close']} {r['reason']}"]
+        return "\n".join(head + self.lines) + "\n"
+
+
+def pack(values):
+    word = 0
+    for lane, value in enumerate(values):
+        word |= (value & 0x7F) << (7 * lane)
+    return f"{word:x}"
+
+
+def require(case, condition, what):
+    if not condition:
+        raise ValueError(f"{case.name}: {what}: {case.record}")
+    return case
+
+
+def true_start(case):
+    return case.sm2_end + 1
+
+
+def counts_around(case, which, shifts):
+    """Error count of the mark's window at each shift from its place."""
+    exp = np.array(acq_model.mark_expectation(case.zone, case.glb, which))
+    end = case.sm1_end if which == 1 else case.sm2_end
+    samples = np.clip(case.samples, SAMPLE_MIN, SAMPLE_MAX)
+    out = {}
+    for s in shifts:
+        window = samples[end + s - np.arange(exp.size)]
+        out[s] = int(np.sum(np.abs(window - exp) > case.zone["sync_margin"]))
+    return out
+
+
+def search_seed(cfg, name, make, accept):
+    """First noise seed whose case, built by make(seed), shows the property accept(case)."""
+    for seed in range(1, SEED_TRIES + 1):
+        case = make(seed).run()
+        if accept(case):
+            case.name = name
+            return case
+    raise ValueError(f"{name}: no seed out of {SEED_TRIES} shows the case")
+
+
+def cases(cfg):
+    L = cfg["lanes"]
+    out = []
+
+    # Each mark at every lane offset, clean samples, tolerance 0
+    for lead in range(L):
+        case = Case(cfg, f"sm1_lane_{(GATE_ON * L + 8 + lead + 200 + 15) % L}", lead=lead,
+                    seed=10 + lead).run()
+        out.append(require(case, case.record["mark"] == 1 and case.record["s2"] == case.sm2_end
+                           and case.record["start"] == true_start(case), "SM1 and SM2 at place"))
+        case = Case(cfg, f"sm2_lane_{(GATE_ON * L + 8 + lead + 200 + 95) % L}", lead=lead,
+                    seed=20 + lead)
+        case.damage(1, 1)
+        case.run()
+        out.append(require(case, case.record["mark"] == 2 and case.record["sm2_framed"] == 1
+                           and case.record["start"] == true_start(case), "SM2 by the search"))
+
+    # Samples exactly at the margin and one code beyond it, on SM1 and in SM2's window
+    for margin in (0, 6, 15):
+        for sign in (1, -1):
+            tag = f"m{margin}_{'plus' if sign > 0 else 'minus'}"
+            case = Case(cfg, f"sm1_at_margin_{tag}", zone={"sync_margin": margin}, seed=30)
+            case.offset_mark(1, 3, sign * margin)
+            out.append(require(case.run(), case.record["mark"] == 1, "SM1 taken"))
+            case = Case(cfg, f"sm1_beyond_margin_{tag}", zone={"sync_margin": margin}, seed=31)
+            case.offset_mark(1, 3, sign * (margin + 1))
+            out.append(require(case.run(), case.record["mark"] == 2, "SM1 missed"))
+            case = Case(cfg, f"sm2_window_at_margin_{tag}", zone={"sync_margin": margin},
+                        seed=32)
+            case.offset_mark(2, 9, sign * margin)
+            out.append(require(case.run(), case.record["s2"] == case.sm2_end, "SM2 in window"))
+            case = Case(cfg, f"sm2_window_beyond_margin_{tag}", zone={"sync_margin": margin},
+                        seed=33)
+            case.offset_mark(2, 9, sign * (margin + 1))
+            out.append(require(case.run(), case.record["mark"] == 1 and case.record["s2"] == -1
+                               and case.record["start"] == true_start(case),
+                               "SM2 missed in its window, SM1 places the data"))
+
+    # Tolerance 0 and above: exactly sync_tol errors hit, one more misses
+    for tol in (0, 1, 2, 3):
+        zone = {"sync_tol": tol, "sync_margin": 8}
+        case = Case(cfg, f"tol{tol}_sm1_at_tol", zone=zone, seed=40 + tol)
+        case.damage(1, tol)
+        out.append(require(case.run(), case.record["mark"] == 1, "SM1 taken"))
+        case = Case(cfg, f"tol{tol}_sm1_over_tol", zone=zone, seed=50 + tol)
+        case.damage(1, tol + 1)
+        out.append(require(case.run(), case.record["mark"] == 2, "SM1 missed"))
+        case = Case(cfg, f"tol{tol}_sm2_window_over_tol", zone=zone, seed=60 + tol)
+        case.damage(2, tol + 1)
+        out.append(require(case.run(), case.record["s2"] == -1, "SM2 missed in its window"))
+
+    # Every mark length under noise, the asymmetric target and the target (8, 16, 8)
+    for n, target in ((16, (6, 16, 10)), (24, (8, 16, 8)), (32, (6, 16, 10))):
+        marks = {"sm_len": n} if n == 16 else {"sm1": WIDE_MARKS[n][0], "sm2": WIDE_MARKS[n][1],
+                                                "sm_len": n}
+        zone = {"g0": target[0], "g1": target[1], "g2": target[2], "sync_tol": 2,
+                "sync_margin": 10}
+        case = Case(cfg, f"len{n}_noise", zone=zone, marks=marks, sigma=3.0, seed=70 + n)
+        out.append(require(case.run(), case.record["mark"] == 1, "SM1 taken"))
+        case = Case(cfg, f"len{n}_sm1_missed", zone=zone, marks=marks, sigma=3.0, seed=71 + n)
+        case.damage(1, 3, 20)
+        out.append(require(case.run(), case.record["mark"] == 2, "SM2 by the search"))
+        case = Case(cfg, f"len{n}_both_missed", zone=dict(zone, sync_timeout=60), marks=marks,
+                    sigma=3.0, seed=72 + n, timeout_close=True)
+        case.damage(1, 3, 20)
+        case.damage(2, 3, 20)
+        out.append(require(case.run(), case.record["mark"] == 0
+                           and case.record["reason"] == acq_model.END_SYNC_TIMEOUT, "timeout"))
+
+    # A window one bit early and one late under noise. The mark's runs make its shifted
+    # windows close, so the first hit may lie before the place, and a hit at the place may
+    # have a late neighbour that also hits
+    noisy = {"sync_tol": 3, "sync_margin": 14}
+    runs = {"sm1": 0xFF0F, "sm2": 0x71D9}
+    early = search_seed(
+        cfg, "early_window_under_noise",
+        lambda seed: Case(cfg, "early", zone=noisy, marks=runs, sigma=4.0, seed=seed),
+        lambda c: c.record["first"] == c.sm1_end - 1 and c.record["s1"] == c.sm1_end)
+    out.append(early)
+    late = search_seed(
+        cfg, "late_window_under_noise",
+        lambda seed: Case(cfg, "late", zone=noisy, marks=runs, sigma=4.0, seed=seed),
+        lambda c: (c.record["first"] == c.sm1_end and c.record["s1"] == c.sm1_end
+                   and counts_around(c, 1, (1,))[1] <= 3))
+    out.append(late)
+
+    # An SM1 taken off its place and corrected by SM2 in its window
+    def off_place(seed):
+        case = Case(cfg, "corrected", zone=noisy, marks={"sm1": 0x0FF0, "sm2": 0x71D9},
+                    sigma=4.0, seed=seed)
+        case.damage(1, 2, 20)
+        return case
+
+    corrected = search_seed(
+        cfg, "sm1_off_corrected_by_sm2", off_place,
+        lambda c: (c.record["mark"] == 1 and c.record["s1"] != c.sm1_end
+                   and c.record["s2"] == c.sm2_end and c.record["start"] == true_start(c)))
+    out.append(corrected)
+
+    # The preamble's 1100 pattern running into SM1 for eight bits, and a mark whose first
+    # twelve bits continue it, which the search takes inside the preamble
+    zone = {"sync_tol": 2, "sync_margin": 10}
+    case = Case(cfg, "preamble_into_sm1", zone=zone, marks={"sm1": 0xCC73}, sigma=3.0, seed=90)
+    out.append(require(case.run(), case.record["s1"] == case.sm1_end, "SM1 at its place"))
+    case = Case(cfg, "preamble_like_sm1", zone=zone, marks={"sm1": 0xCCC5}, sigma=3.0, seed=90)
+    out.append(require(case.run(), case.record["mark"] == 1 and case.record["s1"] < case.sm1_end,
+                       "SM1 taken in the preamble"))
+
+    # Copies of SM2 in the gap after SM1 are never looked at
+    case = Case(cfg, "sm2_copies_in_gap", seed=95)
+    n = case.glb["sm_len"]
+    exp2 = acq_model.mark_expectation(case.zone, case.glb, 2)
+    for at in (case.sm1_end + 20, case.sm1_end + 20 + 3 * L + 1):
+        for j in range(n):
+            case.samples[at - j] = exp2[j]
+    out.append(require(case.run(), case.record["mark"] == 1
+                       and case.record["start"] == true_start(case), "SM1 places the data"))
+    return out
+
+
+def main():
+    out = pathlib.Path(sys.argv[1]).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    for build, cfg in BUILDS:
+        written = cases(cfg)
+        with open(out / f"sync_{build}.txt", "w") as handle:
+            for case in written:
+                handle.write(case.text())
+        for case in written:
+            r = case.record
+            print(f"acq_sync_vectors: {build} {case.name}: mark {r['mark']}, lock {r['lock']}, "
+                  f"found {r['found']}, s1 {r['s1']} (place {case.sm1_end}), s2 {r['s2']} "
+                  f"(place {case.sm2_end}), start {r['start']}, sm2_framed {r['sm2_framed']}, "
+                  f"close {r['close']} reason {r['reason']}", flush=True)
+        print(f"acq_sync_vectors: {build}: {len(written)} cases", flush=True)
+    print(f"acq_sync_vectors: wrote {out}")
+
+
+if __name__ == "__main__":
+    main()
