@@ -53,9 +53,9 @@ the first preamble sample reaches the ADC port (clock 0):
    * - Lock check
      - 2
      - ``loop_ctl.locked`` in clock 20 (160 bits)
-   * - Sync search
-     - 4
-     - a mark that ends in eq clock m is found in clock m+4
+   * - Sync search with the best window
+     - 5
+     - a mark whose first hit ends in eq clock m is found in clock m+5
 
 The rows after the tone assume the earliest start. The tone test passes on a
 window that is half preamble, so the start waits until the tone has held for
@@ -84,7 +84,7 @@ of clock t.
    * - ``locked``
      - in states SEARCH, WAIT and DATA
    * - ``data_field``
-     - in WAIT and DATA from the eq clock that holds codeword bit 0
+     - in WAIT and DATA from clock D1 of section Capture
    * - ``hold``
      - ``glb.loop_freeze`` of the set, registered
    * - ``restore``
@@ -554,8 +554,15 @@ preamble's.
 Sync search
 -----------
 
-Expected levels
-~~~~~~~~~~~~~~~
+The search runs in ``dsg_acq_sync``. It compares the equalized samples
+(``eq_sample``), not the slicer's decided levels, with the sample values that
+each mark should produce through the zone target. A decided level is wrong
+about once in ten samples at 21 dB, which a 16-bit mark with a tolerance of
+one or two does not survive, while a sample rarely lies far from its
+expected value.
+
+Expected samples
+~~~~~~~~~~~~~~~~
 
 A mark of n = ``glb.sm_len`` bits is sent from bit n-1 to bit 0. Number its
 bits by their distance from the mark's last sample, b[j] = mark[j] for
@@ -569,52 +576,149 @@ sequence (bit i of the gap is bit i mod 127 of the sequence). Then
 
    exp[j] = target_level(g0, g1, g2, {b[j], b[j+1], b[j+2]}),  j = 0 .. n-1
 
-Both expected vectors follow the active set through a register.
+``target_level`` is the signed 7-bit level of the equalizer's slicer. Both
+expected vectors, and the bounds exp[j] - ``sync_margin`` and exp[j] +
+``sync_margin``, follow the active set through registers, and the set changes
+only between sectors.
 
-Search
-~~~~~~
+Errors and counts
+~~~~~~~~~~~~~~~~~
 
-``dsg_acq`` keeps the ``eq_level`` history of the last L + 32 samples, and
-h[a] is the sample a samples before the newest. For every end lane o = 0 ..
-L-1 of eq clock m and both marks:
+``dsg_acq_sync`` keeps the ``eq_sample`` history of the last L + 32 samples,
+written at the end of every clock with ``eq_valid`` high. h[a] is the sample
+a samples before the newest, so h[0] is lane L-1 of the newest eq clock. For
+every end lane o = 0 .. L-1 of eq clock m and both marks:
 
 .. code-block:: none
 
-   miss[o][j] = j < n and h[(L - 1 - o) + j] != exp[j]
-   count[o]   = sum over j of miss[o][j]
+   err[o][j]  = j < n and |h[(L - 1 - o) + j] - exp[j]| > sync_margin
+   count[o]   = sum over j = 0 .. 31 of err[o][j]
    hit[o]     = count[o] <= sync_tol
 
-The eq output of clock m is searched when the sequencer is in SEARCH in clock
-m. The history is written at the end of clock m, the misses at the end of m+1,
-the counts at the end of m+2 and the hits at the end of m+3, and in clock m+4
-the sequencer takes them if it is still in SEARCH:
+The difference is taken at full width, without saturation. count[o] belongs
+to the window whose last sample is lane o of clock m. A sample exactly
+``sync_margin`` from its expected value is not an error, and one a code
+farther is.
 
-* If any SM1 hit is set, SM1 is found at the lowest such o, and the data field
-  starts r = o + 1 + ``gap_len`` + n samples after lane 0 of clock m.
-* Otherwise, if any SM2 hit is set, SM2 is found at the lowest such o, the
-  data field starts r = o + 1 samples after lane 0 of clock m, and
-  ``sm2_framed`` is set.
+Positions are counted in samples from lane 0 of the clock of the first hit,
+m. Position e stands for the window that ends at lane e mod L of eq clock
+m + (e >> log2(L)), and C(e) is its count. e may exceed L - 1.
 
-So SM1 wins when both marks hit in one clock, and the first mark found fixes
-the data field. After SM1 the search goes on, but no later hit of either mark
-moves the data field: a contradiction between the marks is always decided by
-SM1. A missed SM1 costs nothing when SM2 is found.
+Stages
+~~~~~~
 
-The search compares levels only and ignores the erasure flags. An asperity on
-SM1 is therefore treated as any other miss. When SM1 is not found, SM2 frames
-the data field and the record carries ``sm2_framed`` with whatever the back
-end decodes from the samples and their erasure flags. When both marks are
+.. list-table::
+   :header-rows: 1
+
+   * - Register written at the end of clock
+     - Content
+   * - m
+     - history, with the eq output of clock m
+   * - m+1
+     - err of both marks, every end lane and position
+   * - m+2
+     - counts of clock m
+   * - m+3
+     - hits of clock m, the search flag of clock m and a copy of the counts
+       of clock m (the counts of clock m+1 are written in the same clock)
+   * - m+4
+     - the best-window choice, from the hits of clock m, the counts of clock
+       m and the counts of clock m+1
+
+The search flag of clock m is high when ``eq_valid`` is high and the
+sequencer is in SEARCH in clock m. Hits of a clock whose flag is low are
+ignored. The stages after the history are written in every clock.
+
+First hit and the best window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A window one bit early or late differs from the samples by one level spacing
+in some positions, and the margin lets some of those pass, so the first hit
+is not taken at once. In clock m+4, for the first mark below that has a hit
+in clock m:
+
+1. SM1, if any SM1 hit of clock m is set.
+2. Otherwise SM2, if any SM2 hit of clock m is set.
+
+the first hit is p = the lowest o with a hit. The chosen window is the
+position among p, p+1 and p+2 with the fewest errors, the earliest of those
+on a tie:
+
+.. code-block:: none
+
+   chosen = p + d,  d = the lowest of 0, 1, 2 with C(p+d) = min(C(p), C(p+1), C(p+2))
+
+p+1 and p+2 may lie in clock m+1, whose counts are used whatever the
+sequencer's state in that clock. The windows before p take no part. Those
+that were searched were not hits, so they have more errors than p. A window
+after p with fewer errors than p is itself a hit. When both marks hit in
+clock m, SM1 is chosen and SM2 is not looked at.
+
+The sequencer takes the choice in clock m+5 if it is still in SEARCH, and
+a gate drop in that clock wins over it. A mark whose first hit ends in eq
+clock m is therefore found in clock m+5, one clock later than a search
+without the best window. Decisions of later clocks are ignored once the
+sequencer has left SEARCH.
+
+SM2 window after SM1
+~~~~~~~~~~~~~~~~~~~~
+
+When SM1 is found at position s1, SM2 should end at E = s1 + ``gap_len`` + n.
+SM2 is searched only at the five positions E-2 to E+2. With c2 = m + ((E + 2)
+>> log2(L)) the eq clock of the last of them, the counts of clocks c2-1 and
+c2 hold all five in clock c2+3, and the choice is registered at the end of
+that clock:
+
+.. code-block:: none
+
+   found2 = some e in E-2 .. E+2 with C2(e) <= sync_tol
+   s2     = the e in E-2 .. E+2 with C2(e) <= sync_tol and the fewest errors,
+            the lowest such e on a tie
+
+where C2 is the SM2 count. The sequencer takes it in clock c2+4 if it is
+still in WAIT, and a choice that it does not take is dropped. Because
+``gap_len`` is at least 32 and n at least 16, the five windows are always
+counted after SM1 has been found. A copy of SM2 elsewhere in the gap or the
+data field is never looked at.
+
+Data-field start
+~~~~~~~~~~~~~~~~
+
+r is the sample of codeword bit 0, counted from lane 0 of eq clock m.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - r
+     - ``sm2_framed``
+   * - SM1 found at s1, SM2 found at s2 in its window
+     - s2 + 1
+     - 0
+   * - SM1 found at s1, SM2 not found in its window
+     - s1 + ``gap_len`` + n + 1
+     - 0
+   * - SM1 never found, SM2 found at s2 by the search of both marks
+     - s2 + 1
+     - 1
+
+SM2's position therefore corrects an SM1 placed one or two bits off, and a
+missed SM1 costs nothing if SM2 is seen. If neither mark is found before the
+timeout, the sector ends with ``END_SYNC_TIMEOUT``.
+
+The search compares samples only and ignores the erasure flags. An asperity
+on SM1 is therefore treated as any other run of errors. When both marks are
 missed, a copy of SM2 within ``sync_tol`` in the data field frames the sector
-at the wrong place if it comes before the timeout, and the read then ends with
-``END_GATE_DROP``. Keep ``sync_timeout`` short enough that the search ends
-soon after SM2 has passed.
+at the wrong place if it comes before the timeout, and the read then ends
+with ``END_GATE_DROP``. Keep ``sync_timeout`` short enough that the search
+ends soon after SM2 has passed.
 
 Gap levels after SM1
 ~~~~~~~~~~~~~~~~~~~~
 
-Once SM1 is found in clock m+4, the gap and SM2 are known. For eq clocks t from
-m+6 on, lane l holds sample i = (t - m) L + l - o - 1 counted from the first
-gap bit, and
+Once SM1 is found at s1 in clock m+5, the gap and SM2 are known. For eq
+clocks t from m+7 on, lane l holds sample i = (t - m) L + l - s1 - 1
+counted from the first gap bit, and
 
 .. code-block:: none
 
@@ -623,28 +727,38 @@ gap bit, and
    ref_level_l  = target_level(g0, g1, g2, {bit(i), bit(i-1), bit(i-2)})
 
 where prbs[i] is output bit i of the PRBS-7 generator of the sector format.
-When SM2 frames the data field no gap levels are driven.
+The levels follow SM1's position, and SM2's window does not move them. When
+SM2 frames the data field no gap levels are driven.
 
 Capture
 -------
 
-The capture interface (``cap_req``, ``cap_rsp``) connects ``dsg_acq`` to ``dsg_sbuf``.
-``dsg_acq`` keeps five clocks of eq outputs (``eq_sample`` and
+The capture interface (``cap_req``, ``cap_rsp``) connects ``dsg_acq`` to
+``dsg_sbuf``. ``dsg_acq`` keeps six clocks of eq outputs (``eq_sample`` and
 ``eq_erasure``) and forms each beat from two consecutive clocks, so that lane
-0 of the first beat is codeword bit 0. With q = r >> log2(L) and a = r mod L:
+0 of the first beat is codeword bit 0. With D = m + (r >> log2(L)) the eq
+clock of codeword bit 0 and a = r mod L:
 
-* beat k (k = 0 .. N-1, N = 36,928 / L) is driven in clock m + q + 6 + k;
-* its lanes 0 .. L-a-1 are lanes a .. L-1 of eq clock m + q + k, and its lanes
-  L-a .. L-1 are lanes 0 .. a-1 of eq clock m + q + k + 1;
+* beat k (k = 0 .. N-1, N = 36,928 / L) is driven in clock D + 7 + k;
+* its lanes 0 .. L-a-1 are lanes a .. L-1 of eq clock D + k, and its lanes
+  L-a .. L-1 are lanes 0 .. a-1 of eq clock D + k + 1;
 * ``cap_sample`` lane l is {``eq_erasure``, ``eq_sample``} of that sample;
 * beat 0 carries ``first`` and ``sm2_framed``, beat N-1 carries ``last``.
 
-N is 4,616 in the large build and 9,232 in the small one. ``data_field`` is
-high in clocks t >= m + q of states WAIT and DATA. A read gate that is low in
-any clock t in WAIT or DATA stops the beats from clock t+1, in which ``close``
-carries ``END_GATE_DROP``. With P the clock in which the last postamble
-sample reaches the ADC port, the last beat is driven in clock P+12 (P+11 when
-a > 0), so you must keep the read gate high at the pin through clock P+9.
+Beat 0 comes one clock later than it would without the best window and the
+SM2 window, because SM2's window is decided as late as clock D + 5. N is
+4,616 in the large build and 9,232 in the small one.
+
+``data_field`` is high in clocks t >= D1 of states WAIT and DATA. D1 is
+m + ((s1 + ``gap_len`` + n + 1) >> log2(L)), the clock of codeword bit 0 as
+SM1 places it, when SM1 is found, and D when SM2 frames the data field. SM2's
+window does not move ``data_field``, because it is decided after D1.
+
+A read gate that is low in any clock t in WAIT or DATA stops the beats from
+clock t+1, in which ``close`` carries ``END_GATE_DROP``. With P the clock in
+which the last postamble sample reaches the ADC port, the last beat is driven
+in clock P+13 (P+12 when a > 0), so you must keep the read gate high at the
+pin through clock P+10.
 
 ``idle`` is high when the state is IDLE and ``read_gate`` is low.
 
@@ -730,6 +844,10 @@ Each unit carries concurrent assertions that are checked in simulation:
   high together; ``first`` and ``last`` come only with ``beat``; every
   accepted sector ends with exactly one ``close`` or ``last``; N beats lie
   between ``first`` and ``last``; ``start`` comes only with ``gate``.
+* ``dsg_acq_sync``: a found mark is taken only in SEARCH, at most one mark
+  is taken per sector, the SM2 window is armed only by a taken SM1 and
+  decided only in WAIT, a chosen position lies within two bits after the
+  first hit, and every count is at most the mark length.
 
 Unit tests
 ----------
@@ -740,16 +858,55 @@ Unit tests
    * - Test
      - What it covers
    * - ``acq_sync``
-     - ``dsg_acq`` alone, both builds, with ``eq_level`` and ``corr``
-       driven from the zone target: targets (8, 16, 8) and (6, 16, 10),
-       tolerance 0 and above, errors inside a mark, each mark at every lane
-       offset, SM1 missed with SM2 found, copies of SM2 in the gap after
-       SM1, both missed, the timeout clock, a
-       late tone that must hold, a gate dropped in each state, a busy zone,
-       an invalid set, both gates together, a refused open, and a channel
-       reset in mid-data with the gate held high
+     - ``dsg_acq`` with ``dsg_acq_sync``, both builds. Generated sectors
+       with ``eq_sample`` and ``eq_level`` driven from the zone target: both
+       targets (8, 16, 8) and (6, 16, 10), tolerance 0 and above, errors
+       inside a mark, each mark at every lane offset, SM1 missed with SM2
+       found, copies of SM2 in the gap after SM1, both missed, the timeout
+       clock, a late tone that must hold, a gate dropped in each state, a
+       busy zone, an invalid set, both gates together, a refused open, and a
+       channel reset in mid-data with the gate held high. Vector cases from
+       the model, each against the model's expected results: samples exactly
+       at the margin and one code beyond it, tolerance 0 and above, every
+       mark length, a window one bit early and one late under noise, an SM1
+       hit corrected by SM2, and the preamble's 1100 pattern running into
+       the mark
    * - ``tim_agc``
      - ``dsg_tim`` and ``dsg_agc`` alone with a driven input: the 63-code
        limit, both gain rails, the gearshift at the zone's count, restore and
        ``set_load``, and both steps against a model of this chapter. Every
        start comes at least three clocks after ``set_load``
+
+The vector cases of ``acq_sync`` are read from ``sync_<build>.txt`` in the
+test's vector folder (``large`` or ``small``). Each case is four header lines
+followed by one line per clock:
+
+.. code-block:: none
+
+   case <name> <clocks>
+   zone <g0> <g1> <g2> <preamble_len> <gap_len> <sync_tol> <sync_margin>
+        <sync_timeout> <eq_err_thresh>
+   marks <sm1> <sm2> <sm_len>
+   expect <mark> <lock> <found> <s1> <s2> <start> <sm2_framed> <close> <reason>
+   <gate> <tone> <eq_sample> <eq_level>
+
+The zone line is one line in the file. Numbers are decimal except ``sm1``,
+``sm2``, ``eq_sample`` and ``eq_level``, which are hexadecimal.
+``eq_sample`` and ``eq_level`` hold L signed 7-bit values, lane l at bits
+7l+6 .. 7l. Clock 0 is the first stimulus line, and sample index c L + l is
+lane l of clock c. The testbench resets the unit before every case, makes
+the set valid at least four clocks before clock 0 with every other zone and
+global field 0, and drives ``read_gate`` and ``corr.tone`` (with
+``corr.valid``) from the line, ``eq_valid`` high, ``eq_err`` as
+``eq_sample`` - ``eq_level``, ``eq_erasure`` and ``write_gate`` low, and
+accepts every ``open`` in the next clock. After the last line it holds the
+gate low for 8 clocks. In ``expect``, ``mark`` is 0 (none), 1 or 2 for the
+mark taken in SEARCH, ``lock`` is the first clock with ``loop_ctl.locked``,
+``found`` the clock in which the sequencer takes the mark, ``s1`` and ``s2``
+the sample indices of the chosen ends of SM1 and SM2, ``start`` the sample
+index of codeword bit 0, ``close`` the clock of ``cap_req.close`` and
+``reason`` its code. An entry that does not occur is -1, except that
+``sm2_framed`` is always 0 or 1 and ``reason`` is 0 without a close. The testbench also checks that beat 0 comes in clock
+(``start`` >> log2(L)) + 7 and that every beat up to the close holds the
+samples from ``start`` on.
+

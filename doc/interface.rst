@@ -599,7 +599,7 @@ Bits outside the fields are not stored and read as 0.
      - ``tap_init[6]`` to ``tap_init[8]``, placed as in word 4
    * - 7
      - [9:0] ``tap_init[9]``, [15:10] ``tone_miss``, [19:16] ``eq_mu_acq``,
-       [23:20] ``eq_mu_trk``, [27:24] ``eq_leak``
+       [23:20] ``eq_mu_trk``, [27:24] ``eq_leak``, [31:28] ``sync_margin``
    * - 8
      - [15:0] ``eq_gear``, [23:16] ``eq_err_thresh``, [31:24]
        ``eq_err_limit``
@@ -628,6 +628,13 @@ The asperity fields (``ta_level``, ``ta_clip_count``, ``ta_release``,
 chapter, section Thermal asperities. ``tone_window``, ``tone_miss`` and
 ``tone_hyst`` set the tone guard, which the same chapter describes in section
 Freezes together with what a value of 0 does in each.
+
+The sync search takes ``sync_margin`` and ``sync_tol``, which the
+Acquisition chapter describes in section Sync search. ``sync_margin`` is
+unsigned, in sample steps, 0 to 15. A mark position whose equalized sample
+lies farther than ``sync_margin`` from its expected value
+(|``eq_sample`` - expected| > ``sync_margin``) is an error, and a window with
+at most ``sync_tol`` errors is a hit.
 
 The detector fields are described in the Detector chapter, section Zone
 fields. ``det_np_enable`` turns on the detector's noise predictor and its
