@@ -157,6 +157,8 @@
 #define DSG_Z7_EQ_MU_ACQ_SHIFT     16
 #define DSG_Z7_EQ_MU_TRK_SHIFT     20
 #define DSG_Z7_EQ_LEAK_SHIFT       24
+#define DSG_Z7_SYNC_MARGIN_SHIFT   28
+#define DSG_Z7_SYNC_MARGIN_WIDTH   4
 
 /* Zone word 8 */
 #define DSG_Z8_EQ_GEAR_SHIFT       0

@@ -111,6 +111,7 @@ package dsg_pkg;
     logic [9:0]                     preamble_len;
     logic [10:0]                    gap_len;
     logic [3:0]                     sync_tol;
+    logic [3:0]                     sync_margin;
     logic [15:0]                    sync_timeout;
     logic [ITER_W-1:0]              iter_local;
     logic [ITER_W-1:0]              iter_global;

@@ -94,7 +94,7 @@ module dsg_regs_host
       4'd2: return 32'hFFFF_FFFF;
       4'd3: return 32'hFFF7_3FFF;
       4'd4, 4'd5, 4'd6: return 32'h3FFF_FFFF;
-      4'd7: return 32'h0FFF_FFFF;
+      4'd7: return 32'hFFFF_FFFF;
       4'd13, 4'd14: return 32'h7F7F_7F7F;
       default: return 32'hFFFF_FFFF;
     endcase
@@ -155,6 +155,7 @@ module dsg_regs_host
         next.eq_mu_acq = data[19:16];
         next.eq_mu_trk = data[23:20];
         next.eq_leak = data[27:24];
+        next.sync_margin = data[31:28];
       end
       4'd8: begin
         next.eq_gear = data[15:0];

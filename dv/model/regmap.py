@@ -19,6 +19,9 @@ STATUS_VALID = 1 << 8
 STATUS_BUSY = 1 << 9
 POLL_LIMIT = 2000
 
+# About 0.75 of the level spacing of the default target (8, 0, -8)
+SYNC_DEFAULTS = {"sync_margin": 12}
+
 
 def field(value, width, shift):
     return (int(value) & ((1 << width) - 1)) << shift
@@ -48,7 +51,8 @@ def zone_words(zone):
     words += [
         field(taps[9], 10, 0) | field(zone.get("tone_miss", TONE_DEFAULTS["tone_miss"]), 6, 10)
         | field(zone["eq_mu_acq"], 4, 16) | field(zone["eq_mu_trk"], 4, 20)
-        | field(zone["eq_leak"], 4, 24),
+        | field(zone["eq_leak"], 4, 24)
+        | field(zone.get("sync_margin", SYNC_DEFAULTS["sync_margin"]), 4, 28),
         field(zone["eq_gear"], 16, 0) | field(zone["eq_err_thresh"], 8, 16)
         | field(zone["eq_err_limit"], 8, 24),
         field(zone["gain_init"], 8, 0) | field(zone["agc_acq"], 4, 8)

@@ -85,7 +85,8 @@ class Scenario:
         return self.model.events
 
 
-ZONE_FIELDS = ("g0", "g1", "g2", "preamble_len", "gap_len", "sync_tol", "sync_timeout",
+ZONE_FIELDS = ("g0", "g1", "g2", "preamble_len", "gap_len", "sync_tol", "sync_margin",
+               "sync_timeout",
                "iter_local", "iter_global", "ldpc_offset", "eq_mu_acq", "eq_mu_trk", "eq_leak",
                "eq_gear", "eq_err_thresh", "eq_err_limit", "gain_init", "agc_acq", "agc_trk",
                "agc_gear", "tim_kp_acq", "tim_kp_trk", "tim_ki_acq", "tim_ki_trk", "tim_gear",
@@ -100,7 +101,7 @@ def write_zone(path, zone, glb):
     with open(path, "w") as handle:
         for name in ZONE_FIELDS:
             value = (eq_model.zone_field(zone, name) if name in eq_model.TONE_DEFAULTS
-                     else zone.get(name, 0))
+                     else zone.get(name, regmap.SYNC_DEFAULTS.get(name, 0)))
             handle.write(f"{name} {value}\n")
         for i, value in enumerate(zone["tap_init"]):
             handle.write(f"tap_init{i} {value}\n")

@@ -238,6 +238,7 @@ module tb_frontend;
         "preamble_len": active_set.zone.preamble_len = value[9:0];
         "gap_len": active_set.zone.gap_len = value[10:0];
         "sync_tol": active_set.zone.sync_tol = value[3:0];
+        "sync_margin": active_set.zone.sync_margin = value[3:0];
         "sync_timeout": active_set.zone.sync_timeout = value[15:0];
         "iter_local": active_set.zone.iter_local = value[ITER_W-1:0];
         "iter_global": active_set.zone.iter_global = value[ITER_W-1:0];

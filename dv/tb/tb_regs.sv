@@ -27,7 +27,7 @@ module tb_regs;
   localparam logic [11:0] A_TABLE = 12'h800;
 
   // Zone entry fields as {word, lowest bit, width}
-  localparam int unsigned FIELDS = 66;
+  localparam int unsigned FIELDS = 67;
   localparam int FIELD_LIST[FIELDS][3] = '{
       '{0, 0, 6},
       '{0, 8, 6},
@@ -63,6 +63,7 @@ module tb_regs;
       '{7, 16, 4},
       '{7, 20, 4},
       '{7, 24, 4},
+      '{7, 28, 4},
       '{8, 0, 16},
       '{8, 16, 8},
       '{8, 24, 8},
@@ -225,6 +226,7 @@ module tb_regs;
     z.ta_release = 8'(field_bits(w[0], 24, 8));
     z.ta_hold = 6'(field_bits(w[1], 10, 6));
     z.sync_tol = 4'(field_bits(w[2], 0, 4));
+    z.sync_margin = 4'(field_bits(w[7], 28, 4));
     z.sync_timeout = 16'(field_bits(w[2], 16, 16));
     z.iter_local = 4'(field_bits(w[3], 0, 4));
     z.iter_global = 4'(field_bits(w[3], 8, 4));
@@ -299,7 +301,8 @@ module tb_regs;
       fail($sformatf("%s: target differs", label));
     if (set.zone.preamble_len !== z.preamble_len || set.zone.gap_len !== z.gap_len)
       fail($sformatf("%s: field lengths differ", label));
-    if (set.zone.sync_tol !== z.sync_tol || set.zone.sync_timeout !== z.sync_timeout)
+    if (set.zone.sync_tol !== z.sync_tol || set.zone.sync_timeout !== z.sync_timeout ||
+        set.zone.sync_margin !== z.sync_margin)
       fail($sformatf("%s: sync fields differ", label));
     if (set.zone.iter_local !== z.iter_local || set.zone.iter_global !== z.iter_global ||
         set.zone.ldpc_offset !== z.ldpc_offset)
