@@ -1,4 +1,4 @@
-// Read-gate sequencer and sync search
+// Read-gate sequencer
 
 // Assertions are disabled by the reset, which lint reads as a synchronous use
 // verilator lint_off SYNCASYNCNET
@@ -35,13 +35,12 @@ module dsg_acq
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned MARK_MAX = 32;
   localparam int unsigned MARK_IDX_W = 6;
-  localparam int unsigned HIST_SAMPLES = LANES + MARK_MAX;
-  localparam int unsigned COUNT_W = 6;
+  localparam int unsigned MARK_POS_W = LANE_W + 1;
   localparam int unsigned BEATS = SLOT_BITS / LANES;
   localparam int unsigned BEAT_W = $clog2(BEATS);
   localparam int unsigned POS_W = 12;
   localparam int unsigned INDEX_W = 13;
-  localparam int unsigned DELAY = 5;
+  localparam int unsigned DELAY = 6;
   localparam int unsigned SETTLE = 10;
   localparam int unsigned TONE_SLACK = 16;
   localparam int unsigned TONE_HOLD = 32 / LANES / 2 + 1;
@@ -61,11 +60,6 @@ module dsg_acq
     ST_DATA
   } state_e;
 
-  typedef enum logic [0:0] {
-    MARK_SM1 = 1'b0,
-    MARK_SM2 = 1'b1
-  } mark_e;
-
   // One period of the gap sequence, padded to a power of two so that every index is defined
   localparam logic [127:0] PRBS_PERIOD_BITS = {ACQ_PRBS[0], ACQ_PRBS};
   logic [127:0] prbs_period;
@@ -78,7 +72,6 @@ module dsg_acq
   logic signed [TGT_W-1:0] target_g2;
   logic        [     10:0] gap_len;
   logic        [      9:0] preamble_len;
-  logic        [      3:0] sync_tol;
   logic        [     15:0] sync_timeout;
   logic        [      7:0] eq_err_thresh;
 
@@ -96,56 +89,29 @@ module dsg_acq
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // Mark length and gap positions, then the masked marks, registered ahead of
-  // their levels. The set changes only between sectors, so the three clocks of
-  // delay are never seen.
+  // Mark length
   logic [MARK_IDX_W-1:0] mark_len;
-  logic [           6:0] gap_newer;
-  logic [           6:0] gap_older;
-  logic [  MARK_MAX+1:0] mark_ext1;
-  logic [  MARK_MAX+1:0] mark_ext2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mark_len  <= '0;
-      gap_newer <= '0;
-      gap_older <= '0;
+      mark_len <= '0;
     end else begin
       mark_len <= (set.glb.sm_len > MARK_IDX_W'(MARK_MAX)) ? MARK_IDX_W'(MARK_MAX) : set.glb.sm_len;
-      gap_newer <= 7'(mod127(INDEX_W'(gap_len) - INDEX_W'(1)));
-      gap_older <= 7'(mod127(INDEX_W'(gap_len) - INDEX_W'(2)));
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mark_ext1 <= '0;
-      mark_ext2 <= '0;
-    end else begin
-      logic [MARK_MAX+1:0] mask;
-      logic [         1:0] gap_bits;
-      mask = ((MARK_MAX + 2)'(1) << mark_len) - 1'b1;
-      gap_bits = {prbs_period[gap_older], prbs_period[gap_newer]};
-      mark_ext1 <= (MARK_MAX + 2)'(set.glb.sm1) & mask;
-      mark_ext2 <= ((MARK_MAX + 2)'(set.glb.sm2) & mask) | ((MARK_MAX + 2)'(gap_bits) << mark_len);
     end
   end
 
   // Zone constants, registered
-  logic [         3:0][EQ_W-1:0] pre_level;
-  logic [         7:0][EQ_W-1:0] bit_level;
-  logic [    EQ_W-1:0]           mark_level [2][MARK_MAX];
-  logic [MARK_MAX-1:0]           mark_mask;
-  logic [ INDEX_W-1:0]           known_end;
-  logic [ INDEX_W-1:0]           sm2_last;
-  logic [  TONE_W-1:0]           tone_limit;
+  logic [        3:0][EQ_W-1:0] pre_level;
+  logic [        7:0][EQ_W-1:0] bit_level;
+  logic [INDEX_W-1:0]           known_end;
+  logic [INDEX_W-1:0]           sm2_last;
+  logic [ TONE_W-1:0]           tone_limit;
 
   assign target_g0     = set.zone.target_g0;
   assign target_g1     = set.zone.target_g1;
   assign target_g2     = set.zone.target_g2;
   assign gap_len       = set.zone.gap_len;
   assign preamble_len  = set.zone.preamble_len;
-  assign sync_tol      = set.zone.sync_tol;
   assign sync_timeout  = set.zone.sync_timeout;
   assign eq_err_thresh = set.zone.eq_err_thresh;
 
@@ -153,17 +119,10 @@ module dsg_acq
     if (!rst_n) begin
       pre_level  <= '0;
       bit_level  <= '0;
-      mark_level <= '{default: '0};
-      mark_mask  <= '0;
       known_end  <= '0;
       sm2_last   <= '0;
       tone_limit <= '0;
     end else begin
-      for (int j = 0; j < MARK_MAX; j++) begin
-        mark_level[MARK_SM1][j] <= level_of({mark_ext1[j], mark_ext1[j+1], mark_ext1[j+2]});
-        mark_level[MARK_SM2][j] <= level_of({mark_ext2[j], mark_ext2[j+1], mark_ext2[j+2]});
-        mark_mask[j]            <= j < int'(mark_len);
-      end
       for (int b = 0; b < 8; b++) begin
         bit_level[b] <= level_of(3'(b));
       end
@@ -231,118 +190,38 @@ module dsg_acq
     end
   end
 
-  // Level history, newest sample first
-  logic [EQ_W-1:0] hist       [HIST_SAMPLES];
-  logic            search_en1;
+  // Sync search
+  logic                  found;
+  logic                  found_sm2;
+  logic [MARK_POS_W-1:0] found_pos;
+  logic                  sync_take;
+  logic                  window_done;
+  logic                  window_found;
+  logic [           2:0] window_shift;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hist       <= '{default: '0};
-      search_en1 <= 1'b0;
-    end else begin
-      search_en1 <= eq_valid && (state == ST_SEARCH);
-      if (eq_valid) begin
-        for (int a = 0; a < HIST_SAMPLES; a++) begin
-          if (a < LANES) begin
-            hist[a] <= eq_level[LANES-1-a];
-          end else begin
-            hist[a] <= hist[a-LANES];
-          end
-        end
-      end
-    end
-  end
-
-  // Mismatches per mark, end lane and mark bit
-  logic [MARK_MAX-1:0] miss       [2][LANES];
-  logic                search_en2;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      miss       <= '{default: '0};
-      search_en2 <= 1'b0;
-    end else begin
-      search_en2 <= search_en1;
-      for (int k = 0; k < 2; k++) begin
-        for (int o = 0; o < LANES; o++) begin
-          for (int j = 0; j < MARK_MAX; j++) begin
-            miss[k][o][j] <= mark_mask[j] && (hist[LANES-1-o+j] != mark_level[k][j]);
-          end
-        end
-      end
-    end
-  end
-
-  // Mismatch counts
-  logic [1:0][LANES-1:0][COUNT_W-1:0] miss_count;
-  logic                               search_en3;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      miss_count <= '0;
-      search_en3 <= 1'b0;
-    end else begin
-      search_en3 <= search_en2;
-      for (int k = 0; k < 2; k++) begin
-        for (int o = 0; o < LANES; o++) begin
-          logic [COUNT_W-1:0] total;
-          total = '0;
-          for (int j = 0; j < MARK_MAX; j++) begin
-            total = total + COUNT_W'(miss[k][o][j]);
-          end
-          miss_count[k][o] <= total;
-        end
-      end
-    end
-  end
-
-  // Hits against the tolerance
-  logic [1:0][LANES-1:0] mark_hit;
-  logic                  search_en4;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mark_hit   <= '0;
-      search_en4 <= 1'b0;
-    end else begin
-      search_en4 <= search_en3;
-      for (int k = 0; k < 2; k++) begin
-        for (int o = 0; o < LANES; o++) begin
-          mark_hit[k][o] <= miss_count[k][o] <= COUNT_W'(sync_tol);
-        end
-      end
-    end
-  end
-
-  // Found mark and its end lane
-  logic              found;
-  logic              found_sm2;
-  logic [LANE_W-1:0] found_lane;
-
-  always_comb begin
-    found      = 1'b0;
-    found_sm2  = 1'b0;
-    found_lane = '0;
-    if (search_en4 && (state == ST_SEARCH)) begin
-      if (mark_hit[MARK_SM1] != '0) begin
-        found = 1'b1;
-        for (int o = LANES - 1; o >= 0; o--) begin
-          if (mark_hit[MARK_SM1][o]) found_lane = LANE_W'(o);
-        end
-      end else if (mark_hit[MARK_SM2] != '0) begin
-        found     = 1'b1;
-        found_sm2 = 1'b1;
-        for (int o = LANES - 1; o >= 0; o--) begin
-          if (mark_hit[MARK_SM2][o]) found_lane = LANE_W'(o);
-        end
-      end
-    end
-  end
+  dsg_acq_sync #(
+      .CFG(CFG)
+  ) u_sync (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .set         (set),
+      .eq_valid    (eq_valid),
+      .eq_sample   (eq_sample),
+      .search      (state == ST_SEARCH),
+      .take        (sync_take),
+      .track       (state == ST_WAIT),
+      .found       (found),
+      .found_sm2   (found_sm2),
+      .found_pos   (found_pos),
+      .window_done (window_done),
+      .window_found(window_found),
+      .window_shift(window_shift)
+  );
 
   // Data field start, in samples after lane 0 of the mark's clock
   logic [INDEX_W-1:0] data_offset;
 
-  assign data_offset = INDEX_W'(found_lane) + 1'b1 + (found_sm2 ? '0 : known_end);
+  assign data_offset = INDEX_W'(found_pos) + 1'b1 + (found_sm2 ? '0 : known_end);
 
   // Capture delay line
   logic [LANES-1:0][CAP_W-1:0] delay_line[DELAY];
@@ -524,6 +403,9 @@ module dsg_acq
     end
   end
 
+  // Mark taken by the sequencer
+  assign sync_take = (state == ST_SEARCH) && (state_next == ST_WAIT);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state       <= ST_IDLE;
@@ -584,9 +466,14 @@ module dsg_acq
         data_lane  <= data_offset[LANE_W-1:0];
         framed_sm2 <= found_sm2;
         gap_refs   <= !found_sm2;
-        gap_base   <= INDEX_W'(6 * LANES) - INDEX_W'(found_lane) - 1'b1;
-        gap_ptr    <= PRBS_W'(6 * LANES) - PRBS_W'(found_lane) - 1'b1;
+        gap_base   <= INDEX_W'((DELAY + 1) * LANES) - INDEX_W'(found_pos) - 1'b1;
+        gap_ptr    <= PRBS_W'((DELAY + 1) * LANES) - PRBS_W'(found_pos) - 1'b1;
       end else begin
+        // Move the data field to where SM2 was found around its expected end
+        if (state == ST_WAIT && window_done && window_found) begin
+          {data_clock, data_lane} <= {data_clock, data_lane} + (POS_W + LANE_W)'(window_shift)
+                                     - (POS_W + LANE_W)'(2);
+        end
         pos <= (pos != '1) ? pos + 1'b1 : pos;
         if (gap_refs) begin
           gap_base <= gap_base + INDEX_W'(LANES);
@@ -706,6 +593,11 @@ module dsg_acq
   a_start_with_gate :
   assert property (@(posedge clk) disable iff (!rst_n) loop_ctl.start |-> loop_ctl.gate)
   else $error("start without gate");
+
+  a_beat_not_missed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state == ST_WAIT) |-> (pos <= data_clock + POS_W'(DELAY)))
+  else $error("first beat clock passed in WAIT");
 
   a_restore_with_close :
   assert property (@(posedge clk) disable iff (!rst_n) loop_ctl.restore |-> cap_req.close)

@@ -19,6 +19,7 @@ dsg_eq_guard.sv
 dsg_eq.sv
 dsg_tim.sv
 dsg_agc.sv
+dsg_acq_sync.sv
 dsg_acq.sv
 dsg_sbuf_recq.sv
 dsg_sbuf_order.sv

@@ -1,0 +1,406 @@
+// Sync mark search on the equalized samples
+
+// Assertions are disabled by the reset, which lint reads as a synchronous use
+// verilator lint_off SYNCASYNCNET
+module dsg_acq_sync
+  import dsg_pkg::*;
+  import dsg_acq_table_pkg::*;
+#(
+    parameter dsg_cfg_t CFG = DSG_LARGE
+) (
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  dsg_set_t                                 set,
+    input  logic                                     eq_valid,
+    input  logic     [      CFG.lanes-1:0][EQ_W-1:0] eq_sample,
+    input  logic                                     search,
+    input  logic                                     take,
+    input  logic                                     track,
+    output logic                                     found,
+    output logic                                     found_sm2,
+    output logic     [$clog2(CFG.lanes):0]           found_pos,
+    output logic                                     window_done,
+    output logic                                     window_found,
+    output logic     [                2:0]           window_shift
+);
+
+  localparam int unsigned LANES = CFG.lanes;
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned POS_W = LANE_W + 1;
+  localparam int unsigned MARK_MAX = 32;
+  localparam int unsigned MARK_IDX_W = 6;
+  localparam int unsigned HIST_SAMPLES = LANES + MARK_MAX;
+  localparam int unsigned COUNT_W = 6;
+  localparam int unsigned BOUND_W = EQ_W + 1;
+  localparam int unsigned INDEX_W = 13;
+  localparam int unsigned PRBS_W = 8;
+  localparam int unsigned WAIT_W = INDEX_W - LANE_W;
+  localparam int unsigned SPAN = 2 * LANES;
+  localparam int unsigned CHOICES = 5;
+  // Clocks from the eq clock of a window to the clock in which its count and
+  // the copy of the clock before are both held, less the clock of the take
+  localparam int unsigned WINDOW_LEAD = 3;
+
+  typedef enum logic [0:0] {
+    MARK_SM1 = 1'b0,
+    MARK_SM2 = 1'b1
+  } mark_e;
+
+  localparam logic [127:0] PRBS_PERIOD_BITS = {ACQ_PRBS[0], ACQ_PRBS};
+  logic [127:0] prbs_period;
+
+  assign prbs_period = PRBS_PERIOD_BITS;
+
+  function automatic logic [PRBS_W-1:0] mod127(input logic [INDEX_W-1:0] x);
+    logic [PRBS_W-1:0] folded;
+    folded = PRBS_W'(x[INDEX_W-1:7]) + PRBS_W'(x[6:0]);
+    folded = (folded >= PRBS_W'(ACQ_PRBS_PERIOD)) ? folded - PRBS_W'(ACQ_PRBS_PERIOD) : folded;
+    folded = (folded >= PRBS_W'(ACQ_PRBS_PERIOD)) ? folded - PRBS_W'(ACQ_PRBS_PERIOD) : folded;
+    return folded;
+  endfunction
+
+  // Earliest of the fewest errors among three windows
+  function automatic logic [1:0] best_of_three(
+      input logic [COUNT_W-1:0] c0, input logic [COUNT_W-1:0] c1, input logic [COUNT_W-1:0] c2);
+    if (c1 >= c0 && c2 >= c0) return 2'd0;
+    if (c1 < c0 && c2 >= c1) return 2'd1;
+    return 2'd2;
+  endfunction
+
+  // Mark length and the gap bits before SM2
+  logic [MARK_IDX_W-1:0] mark_len;
+  logic [           6:0] gap_newer;
+  logic [           6:0] gap_older;
+  logic [   INDEX_W-1:0] window_base;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_len    <= '0;
+      gap_newer   <= '0;
+      gap_older   <= '0;
+      window_base <= '0;
+    end else begin
+      mark_len <= (set.glb.sm_len > MARK_IDX_W'(MARK_MAX)) ? MARK_IDX_W'(MARK_MAX) : set.glb.sm_len;
+      gap_newer <= 7'(mod127(INDEX_W'(set.zone.gap_len) - INDEX_W'(1)));
+      gap_older <= 7'(mod127(INDEX_W'(set.zone.gap_len) - INDEX_W'(2)));
+      // Last SM2 window after SM1, with the clocks of the lead folded in
+      window_base <= INDEX_W'(set.zone.gap_len) + INDEX_W'(mark_len) + INDEX_W'(2)
+                     - INDEX_W'(WINDOW_LEAD * LANES);
+    end
+  end
+
+  // Marks with the two known bits before them
+  logic [MARK_MAX+1:0] mark_ext[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_ext <= '{default: '0};
+    end else begin
+      logic [MARK_MAX+1:0] mask;
+      logic [         1:0] gap_bits;
+      mask = ((MARK_MAX + 2)'(1) << mark_len) - 1'b1;
+      gap_bits = {prbs_period[gap_older], prbs_period[gap_newer]};
+      mark_ext[MARK_SM1] <= (MARK_MAX + 2)'(set.glb.sm1) & mask;
+      mark_ext[MARK_SM2] <= ((MARK_MAX + 2)'(set.glb.sm2) & mask)
+                            | ((MARK_MAX + 2)'(gap_bits) << mark_len);
+    end
+  end
+
+  // Expected samples, then their bounds
+  logic signed [    EQ_W-1:0] expected  [2][MARK_MAX];
+  logic signed [ BOUND_W-1:0] bound_low [2][MARK_MAX];
+  logic signed [ BOUND_W-1:0] bound_high[2][MARK_MAX];
+  logic        [MARK_MAX-1:0] mark_mask;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected   <= '{default: '0};
+      bound_low  <= '{default: '0};
+      bound_high <= '{default: '0};
+      mark_mask  <= '0;
+    end else begin
+      for (int k = 0; k < 2; k++) begin
+        for (int j = 0; j < MARK_MAX; j++) begin
+          expected[k][j] <= target_level(
+              set.zone.target_g0,
+              set.zone.target_g1,
+              set.zone.target_g2,
+              {
+                mark_ext[k][j], mark_ext[k][j+1], mark_ext[k][j+2]
+              }
+          );
+          bound_low[k][j] <= BOUND_W'(expected[k][j]) - BOUND_W'(set.zone.sync_margin);
+          bound_high[k][j] <= BOUND_W'(expected[k][j]) + BOUND_W'(set.zone.sync_margin);
+        end
+      end
+      for (int j = 0; j < MARK_MAX; j++) begin
+        mark_mask[j] <= j < int'(mark_len);
+      end
+    end
+  end
+
+  // Sample history, newest first
+  logic signed [EQ_W-1:0] hist     [HIST_SAMPLES];
+  logic                   search_1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist     <= '{default: '0};
+      search_1 <= 1'b0;
+    end else begin
+      search_1 <= eq_valid && search;
+      if (eq_valid) begin
+        for (int a = 0; a < HIST_SAMPLES; a++) begin
+          if (a < LANES) begin
+            hist[a] <= eq_sample[LANES-1-a];
+          end else begin
+            hist[a] <= hist[a-LANES];
+          end
+        end
+      end
+    end
+  end
+
+  // Errors outside the margin, per mark, end lane and mark bit
+  logic [MARK_MAX-1:0] err      [2][LANES];
+  logic                search_2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err      <= '{default: '0};
+      search_2 <= 1'b0;
+    end else begin
+      search_2 <= search_1;
+      for (int k = 0; k < 2; k++) begin
+        for (int o = 0; o < LANES; o++) begin
+          for (int j = 0; j < MARK_MAX; j++) begin
+            logic signed [BOUND_W-1:0] sample;
+            sample = BOUND_W'(hist[LANES-1-o+j]);
+            err[k][o][j] <= mark_mask[j] && (sample < bound_low[k][j] || sample > bound_high[k][j]);
+          end
+        end
+      end
+    end
+  end
+
+  // Error counts
+  logic [1:0][LANES-1:0][COUNT_W-1:0] count;
+  logic                               search_3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count    <= '0;
+      search_3 <= 1'b0;
+    end else begin
+      search_3 <= search_2;
+      for (int k = 0; k < 2; k++) begin
+        for (int o = 0; o < LANES; o++) begin
+          logic [COUNT_W-1:0] total;
+          total = '0;
+          for (int j = 0; j < MARK_MAX; j++) begin
+            total = total + COUNT_W'(err[k][o][j]);
+          end
+          count[k][o] <= total;
+        end
+      end
+    end
+  end
+
+  // Hits, with the counts kept one clock for the windows that follow
+  logic [1:0][LANES-1:0]              hit;
+  logic [1:0][LANES-1:0][COUNT_W-1:0] count_q;
+  logic                               search_4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit      <= '0;
+      count_q  <= '0;
+      search_4 <= 1'b0;
+    end else begin
+      search_4 <= search_3;
+      count_q  <= count;
+      for (int k = 0; k < 2; k++) begin
+        for (int o = 0; o < LANES; o++) begin
+          hit[k][o] <= count[k][o] <= COUNT_W'(set.zone.sync_tol);
+        end
+      end
+    end
+  end
+
+  // Counts of two clocks side by side, the older clock in the low lanes
+  logic [1:0][SPAN-1:0][COUNT_W-1:0] span;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      for (int e = 0; e < SPAN; e++) begin
+        span[k][e] = (e < LANES) ? count_q[k][e] : count[k][e-LANES];
+      end
+    end
+  end
+
+  // Best window in_tol two bits after the first hit
+  logic             pick_sm2;
+  logic [POS_W-1:0] pick_pos;
+
+  always_comb begin
+    logic [LANES-1:0] first;
+    logic [LANES-1:0] hits;
+    pick_sm2 = !(|hit[MARK_SM1]);
+    hits     = pick_sm2 ? hit[MARK_SM2] : hit[MARK_SM1];
+    first    = hits & ~(hits - 1'b1);
+    pick_pos = '0;
+    for (int o = 0; o < LANES; o++) begin
+      logic [1:0] step;
+      step = best_of_three(span[pick_sm2][o], span[pick_sm2][o+1], span[pick_sm2][o+2]);
+      if (first[o]) pick_pos = POS_W'(o) + POS_W'(step);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      found     <= 1'b0;
+      found_sm2 <= 1'b0;
+      found_pos <= '0;
+    end else begin
+      found     <= search_4 && (|hit);
+      found_sm2 <= pick_sm2;
+      found_pos <= pick_pos;
+    end
+  end
+
+  // SM2 window after a taken SM1
+  logic [INDEX_W-1:0] window_end;
+  logic               armed;
+  logic [ WAIT_W-1:0] window_wait;
+  logic [ LANE_W-1:0] window_lane;
+
+  assign window_end = window_base + INDEX_W'(found_pos);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed       <= 1'b0;
+      window_wait <= '0;
+      window_lane <= '0;
+    end else begin
+      if (take && found && !found_sm2) begin
+        armed       <= 1'b1;
+        window_wait <= window_end[INDEX_W-1:LANE_W];
+        window_lane <= window_end[LANE_W-1:0];
+      end else if (!track || window_wait == '0) begin
+        armed <= 1'b0;
+      end else begin
+        window_wait <= window_wait - 1'b1;
+      end
+    end
+  end
+
+  // Five SM2 counts around the expected end, earliest of the fewest in_tol tolerance
+  logic               window_hit;
+  logic [        2:0] window_pick;
+  logic [CHOICES-1:0] window_wins;
+
+  always_comb begin
+    logic [COUNT_W-1:0] choice [CHOICES];
+    logic [CHOICES-1:0] in_tol;
+    for (int d = 0; d < CHOICES; d++) begin
+      logic [LANE_W:0] index;
+      index     = (LANE_W + 1)'(window_lane) + (LANE_W + 1)'(LANES - 4) + (LANE_W + 1)'(d);
+      choice[d] = span[MARK_SM2][index];
+      in_tol[d] = choice[d] <= COUNT_W'(set.zone.sync_tol);
+    end
+
+    // Compare every pair at once rather than in a chain
+    for (int d = 0; d < CHOICES; d++) begin
+      window_wins[d] = in_tol[d];
+      for (int other = 0; other < CHOICES; other++) begin
+        if (other < d && in_tol[other] && choice[d] >= choice[other]) window_wins[d] = 1'b0;
+        if (other > d && in_tol[other] && choice[d] > choice[other]) window_wins[d] = 1'b0;
+      end
+    end
+    window_hit  = |in_tol;
+    window_pick = '0;
+    for (int d = 0; d < CHOICES; d++) begin
+      if (window_wins[d]) window_pick = window_pick | 3'(d);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_done  <= 1'b0;
+      window_found <= 1'b0;
+      window_shift <= '0;
+    end else begin
+      window_done  <= armed && track && window_wait == '0;
+      window_found <= window_hit;
+      window_shift <= window_pick;
+    end
+  end
+
+  // Inputs and bits that this unit does not read
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_inputs;
+  assign unused_inputs = ^{set};
+  // verilator lint_on UNUSEDSIGNAL
+
+`ifndef SYNTHESIS
+  // Sector bookkeeping for the checks below
+  logic taken;
+  logic sm1_taken;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken     <= 1'b0;
+      sm1_taken <= 1'b0;
+    end else begin
+      if (take) begin
+        taken     <= 1'b1;
+        sm1_taken <= !found_sm2;
+      end else if (!search && !track) begin
+        taken     <= 1'b0;
+        sm1_taken <= 1'b0;
+      end
+    end
+  end
+
+  a_take_found :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> (found && search))
+  else $error("mark taken without a found decision in SEARCH");
+
+  a_found_searched :
+  assert property (@(posedge clk) disable iff (!rst_n) found |-> $past(search, 5))
+  else $error("found decision for an eq clock that was not searched");
+
+  a_take_once :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> !taken)
+  else $error("second mark taken in one sector");
+
+  a_window_after_sm1 :
+  assert property (@(posedge clk) disable iff (!rst_n) window_done |-> sm1_taken)
+  else $error("SM2 window decided without a taken SM1");
+
+  a_window_in_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) window_done |-> $past(track))
+  else $error("SM2 window decided outside WAIT");
+
+  a_window_one_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (armed && track && window_wait == '0) |-> $onehot0(
+      window_wins
+  ))
+  else $error("more than one SM2 window chosen");
+
+  a_pick_near_first :
+  assert property (@(posedge clk) disable iff (!rst_n) found |-> (found_pos <= POS_W'(LANES + 1)))
+  else $error("chosen window more than two bits after the last lane");
+
+  for (genvar k = 0; k < 2; k++) begin : g_count_check
+    for (genvar o = 0; o < LANES; o++) begin : g_lane
+      a_count_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) count[k][o] <= COUNT_W'(MARK_MAX))
+      else $error("error count above the mark length");
+    end
+  end
+`endif
+
+endmodule
+// verilator lint_on SYNCASYNCNET
