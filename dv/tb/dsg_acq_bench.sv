@@ -19,6 +19,9 @@ module dsg_acq_bench
   localparam int SETTLE = 10;
   localparam int SECTOR_LIMIT = 20000;
   localparam int TONE_HOLD = 32 / L / 2 + 1;
+  localparam int MARGIN = 3;
+  localparam int DAMAGE = 8;
+  localparam int BEAT_LAG = 7;
 
   typedef enum int {
     EXPECT_SM1,
@@ -115,10 +118,35 @@ module dsg_acq_bench
   int                  ref_checked;
   int                  expected_data;
 
+  // Vector case from the model, and what the unit did with it
+  localparam int VEC_CLOCKS_MAX = 8192;
+  localparam int VEC_TAIL = 8;
+  bit                     vec_mode;
+  int                     vec_clock0;
+  int                     vec_clocks;
+  bit                     vec_gate        [VEC_CLOCKS_MAX];
+  bit                     vec_tone        [VEC_CLOCKS_MAX];
+  logic [L-1:0][EQ_W-1:0] vec_sample      [VEC_CLOCKS_MAX];
+  logic [L-1:0][EQ_W-1:0] vec_level       [VEC_CLOCKS_MAX];
+  int                     vec_start;
+  int                     vec_gap;
+  int                     vec_len;
+  int                     got_lock;
+  int                     got_found;
+  int                     got_mark;
+  int                     got_s1;
+  int                     got_s2;
+  int                     got_first;
+  bit                     got_sm2;
+  int                     got_beats;
+  int                     got_beat_errors;
+  int                     got_close;
+  int                     got_reason;
+
   // Zone target in use, for the independent level model
-  int                  g0;
-  int                  g1;
-  int                  g2;
+  int                     g0;
+  int                     g1;
+  int                     g2;
 
   function automatic int nrz(bit b);
     return b ? 1 : -1;
@@ -159,6 +187,33 @@ module dsg_acq_bench
         eq_erasure[l] <= 1'b0;
       end
       eq_err[l] <= ERR_W'((c + l) % 3 - 1);
+    end
+
+    // Vector cases drive every input from the file
+    if (vec_mode) begin
+      int t;
+      t = c - vec_clock0;
+      write_gate <= 1'b0;
+      eq_erasure <= '0;
+      corr.in_phase <= '0;
+      corr.quadrature <= '0;
+      if (t >= 0 && t < vec_clocks) begin
+        read_gate  <= vec_gate[t];
+        corr.valid <= vec_tone[t];
+        corr.tone  <= vec_tone[t];
+        eq_sample  <= vec_sample[t];
+        eq_level   <= vec_level[t];
+        for (int l = 0; l < L; l++) begin
+          eq_err[l] <= ERR_W'(int'($signed(vec_sample[t][l])) - int'($signed(vec_level[t][l])));
+        end
+      end else begin
+        read_gate  <= 1'b0;
+        corr.valid <= 1'b0;
+        corr.tone  <= 1'b0;
+        eq_sample  <= '0;
+        eq_level   <= '0;
+        eq_err     <= '0;
+      end
     end
   end
 
@@ -212,6 +267,202 @@ module dsg_acq_bench
       end
     end
   end
+
+  // Monitor of a vector case, clocks counted from its clock 0
+  always @(negedge clk) begin
+    if (vec_mode && rst_n) begin
+      int t;
+      t = cyc - vec_clock0;
+      if (loop_ctl.locked && got_lock < 0) got_lock = t;
+      if (u_acq.sync_take && got_found < 0) begin
+        got_found = t;
+        got_mark  = u_acq.found_sm2 ? 2 : 1;
+        if (u_acq.found_sm2) begin
+          got_s2 = (t - 5) * L + int'(u_acq.found_pos);
+        end else begin
+          got_s1 = (t - 5) * L + int'(u_acq.found_pos);
+        end
+      end
+      if (u_acq.u_sync.window_done && u_acq.u_sync.track && u_acq.u_sync.window_found) begin
+        got_s2 = got_s1 + vec_gap + vec_len - 2 + int'(u_acq.u_sync.window_shift);
+      end
+      if (cap_req.close && got_close < 0) begin
+        got_close  = t;
+        got_reason = int'(cap_req.reason);
+      end
+      if (cap_req.beat) begin
+        if (cap_req.first) begin
+          got_first = t;
+          got_sm2   = cap_req.sm2_framed;
+          got_beats = 0;
+        end
+        for (int l = 0; l < L; l++) begin
+          int index;
+          index = vec_start + got_beats * L + l;
+          if (vec_start < 0) begin
+            got_beat_errors++;
+          end else if (index < vec_clocks * L) begin
+            if (cap_sample[l] !== {1'b0, vec_sample[index/L][index%L]}) got_beat_errors++;
+          end
+        end
+        got_beats++;
+      end
+    end
+  end
+
+  // Compare one expected value of a vector case
+  task automatic check_value(input string label, input string what, input int got, input int want);
+    if (got != want) begin
+      errors++;
+      $display("%s: FAIL %s: %s %0d, expected %0d", NAME, label, what, got, want);
+    end
+  endtask
+
+  // Run one vector case and judge it against the model
+  task automatic run_vector_case(input string label, input int want_mark, input int want_lock,
+                                 input int want_found, input int want_s1, input int want_s2,
+                                 input int want_sm2, input int want_close, input int want_reason);
+    int lane_shift;
+    lane_shift      = $clog2(L);
+    got_lock        = -1;
+    got_found       = -1;
+    got_mark        = 0;
+    got_s1          = -1;
+    got_s2          = -1;
+    got_first       = -1;
+    got_sm2         = 1'b0;
+    got_beats       = 0;
+    got_beat_errors = 0;
+    got_close       = -1;
+    got_reason      = 0;
+
+    // Reset with the set loaded, then play the stimulus and a tail with the gate low
+    gate_on         = NEVER;
+    vec_clock0      = NEVER;
+    vec_mode        = 1'b1;
+    reset_at        = cyc + 2;
+    reset_len       = 3;
+    wait_clocks(10);
+    vec_clock0 = cyc + 2;
+    wait_clocks(vec_clocks + VEC_TAIL + 4);
+
+    // Judge
+    check_value(label, "mark", got_mark, want_mark);
+    check_value(label, "lock clock", got_lock, want_lock);
+    check_value(label, "found clock", got_found, want_found);
+    check_value(label, "SM1 end", got_s1, want_s1);
+    check_value(label, "SM2 end", got_s2, want_s2);
+    check_value(label, "first beat clock", got_first,
+                (vec_start < 0) ? -1 : (vec_start >>> lane_shift) + BEAT_LAG);
+    check_value(label, "sm2_framed", int'(got_sm2), want_sm2);
+    check_value(label, "close clock", got_close, want_close);
+    check_value(label, "close reason", got_reason, want_reason);
+    check_value(label, "beat sample errors", got_beat_errors, 0);
+    $display("%s: vector %s done (lock %0d, found %0d, mark %0d, first %0d, %0d beats, close %0d)",
+             NAME, label, got_lock, got_found, got_mark, got_first, got_beats, got_close);
+    vec_mode = 1'b0;
+    wait_clocks(3);
+  endtask
+
+  // Read the model's cases and run them
+  task automatic run_vectors();
+    string dir;
+    string path;
+    string word;
+    string label;
+    int fd;
+    int cases;
+    int zone_values[9];
+    logic [31:0] sm1;
+    logic [31:0] sm2;
+    int sm_len;
+    int want[9];
+    if (!$value$plusargs("vec=%s", dir)) begin
+      check(1'b0, "no +vec=<dir> for the vector cases");
+      return;
+    end
+    path = {dir, "/sync_", NAME, ".txt"};
+    fd   = $fopen(path, "r");
+    if (fd == 0) begin
+      check(1'b0, {"cannot open ", path});
+      return;
+    end
+    cases = 0;
+    while ($fscanf(
+        fd, "%s", word
+    ) == 1) begin
+      int count;
+      if (word != "case" || $fscanf(fd, "%s %d", label, vec_clocks) != 2) begin
+        check(1'b0, {"bad case line in ", path});
+        break;
+      end
+      if (vec_clocks <= 0 || vec_clocks > VEC_CLOCKS_MAX) begin
+        check(1'b0, $sformatf("%s: %0d clocks out of range", label, vec_clocks));
+        break;
+      end
+
+      // Zone, marks and expected results
+      count = $fscanf(fd, "%s", word);
+      for (int f = 0; f < 9; f++) count += $fscanf(fd, "%d", zone_values[f]);
+      if (count != 10 || word != "zone") begin
+        check(1'b0, {label, ": bad zone line"});
+        break;
+      end
+      count = $fscanf(fd, "%s %h %h %d", word, sm1, sm2, sm_len);
+      if (count != 4 || word != "marks") begin
+        check(1'b0, {label, ": bad marks line"});
+        break;
+      end
+      count = $fscanf(fd, "%s", word);
+      for (int f = 0; f < 9; f++) count += $fscanf(fd, "%d", want[f]);
+      if (count != 10 || word != "expect") begin
+        check(1'b0, {label, ": bad expect line"});
+        break;
+      end
+
+      // Stimulus lines
+      for (int t = 0; t < vec_clocks; t++) begin
+        int gate;
+        int tone;
+        logic [L*EQ_W-1:0] sample_bits;
+        logic [L*EQ_W-1:0] level_bits;
+        if ($fscanf(fd, "%d %d %h %h", gate, tone, sample_bits, level_bits) != 4) begin
+          check(1'b0, $sformatf("%s: bad stimulus line %0d", label, t));
+          vec_clocks = t;
+          break;
+        end
+        vec_gate[t]   = gate != 0;
+        vec_tone[t]   = tone != 0;
+        vec_sample[t] = sample_bits;
+        vec_level[t]  = level_bits;
+      end
+
+      // Set of the case
+      set = '0;
+      set.valid = 1'b1;
+      set.zone.target_g0 = TGT_W'(zone_values[0]);
+      set.zone.target_g1 = TGT_W'(zone_values[1]);
+      set.zone.target_g2 = TGT_W'(zone_values[2]);
+      set.zone.preamble_len = 10'(zone_values[3]);
+      set.zone.gap_len = 11'(zone_values[4]);
+      set.zone.sync_tol = 4'(zone_values[5]);
+      set.zone.sync_margin = 4'(zone_values[6]);
+      set.zone.sync_timeout = 16'(zone_values[7]);
+      set.zone.eq_err_thresh = 8'(zone_values[8]);
+      set.glb.sm1 = sm1;
+      set.glb.sm2 = sm2;
+      set.glb.sm_len = 6'(sm_len);
+      vec_gap = zone_values[4];
+      vec_len = sm_len;
+      vec_start = want[5];
+      run_vector_case(label, want[0], want[1], want[2], want[3], want[4], want[6], want[7],
+                      want[8]);
+      cases++;
+    end
+    $fclose(fd);
+    check(cases > 0, {"no vector cases in ", path});
+    $display("%s: %0d vector cases", NAME, cases);
+  endtask
 
   // Build one sector stream
   task automatic build_stream(input int lead, input int preamble_len, input int gap_len,
@@ -267,17 +518,17 @@ module dsg_acq_bench
       b2 = (i >= 2) ? stream_bit[i-2] : 1'b0;
       stream_true[i]   = model_level(stream_bit[i], b1, b2);
       stream_level[i]  = stream_true[i];
-      stream_sample[i] = EQ_W'(next_random());
+      stream_sample[i] = stream_true[i] + EQ_W'(next_random() % (2 * MARGIN + 1) - MARGIN);
       stream_era[i]    = (next_random() % 16) == 0;
     end
   endtask
 
-  // Replace n levels of a mark, spread over it
+  // Move n samples of a mark beyond the margin, spread over it
   task automatic damage_mark(input int last, input int sm_len, input int count);
     for (int e = 0; e < count; e++) begin
       int index;
       index = last - (e * 5 + 1) % sm_len;
-      stream_level[index] = stream_true[index] + EQ_W'(5);
+      stream_sample[index] = stream_true[index] + EQ_W'(DAMAGE);
     end
   endtask
 
@@ -287,9 +538,10 @@ module dsg_acq_bench
       stream_bit[first+i] = mark[sm_len-1-i];
     end
     for (int i = first; i < first + sm_len + 2; i++) begin
-      stream_true[i]  = model_level(stream_bit[i], stream_bit[i-1], stream_bit[i-2]);
-      stream_level[i] = stream_true[i];
-      stream_known[i] = 1'b0;
+      stream_true[i]   = model_level(stream_bit[i], stream_bit[i-1], stream_bit[i-2]);
+      stream_level[i]  = stream_true[i];
+      stream_sample[i] = stream_true[i];
+      stream_known[i]  = 1'b0;
     end
   endtask
 
@@ -327,6 +579,7 @@ module dsg_acq_bench
     set.zone.preamble_len = 10'(preamble_len);
     set.zone.gap_len = 11'(gap_len);
     set.zone.sync_tol = 4'(tol);
+    set.zone.sync_margin = 4'(MARGIN);
     set.zone.sync_timeout = 16'(timeout);
     set.zone.eq_err_thresh = 8'd4;
     set.glb.sm1 = sm1;
@@ -367,7 +620,7 @@ module dsg_acq_bench
     mark_clock = start_clock + mark_last / L;
     offset = mark_last % L + 1 + extra;
     q = offset / L;
-    expected_first = mark_clock + q + 6;
+    expected_first = mark_clock + q + BEAT_LAG;
     expected_data = data_first;
 
     // Drop the gate where the scenario asks
@@ -465,6 +718,9 @@ module dsg_acq_bench
     want_restore    = 1'b1;
     zone_busy       = 1'b0;
     stream_len      = 0;
+    vec_mode        = 1'b0;
+    vec_clocks      = 0;
+    set             = '0;
     sm1             = 32'h8f3a_b4e1;
     sm2             = 32'h2d71_9c5b;
     clear_observations();
@@ -577,6 +833,9 @@ module dsg_acq_bench
     check(idle == 1'b1, "reset: idle after the gate fell");
     build_stream(2, 200, 64, 16, sm1, sm2);
     run_sector("sector after a reset", EXPECT_SM1, 2, END_OK, NEVER);
+
+    // Cases from the model
+    run_vectors();
 
     $display("%s: finished with %0d errors", NAME, errors);
     done = 1'b1;

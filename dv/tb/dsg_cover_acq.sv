@@ -11,7 +11,7 @@ module dsg_cover_acq
     input logic                                    read_gate,
     input logic                                    zone_busy,
     input logic                                    eq_valid,
-    input logic          [CFG.lanes-1:0][EQ_W-1:0] eq_level,
+    input logic          [CFG.lanes-1:0][EQ_W-1:0] eq_sample,
     input dsg_loop_ctl_t                           loop_ctl,
     input dsg_cap_req_t                            cap_req,
     input dsg_cap_rsp_t                            cap_rsp
@@ -48,10 +48,10 @@ module dsg_cover_acq
     end
   end
 
-  // Count the SM1 misses at each end lane of this clock, newest level first
+  // Count the SM1 errors outside the margin at each end lane of this clock, newest sample first
   always_comb begin
     for (int a = 0; a < LANES; a++) begin
-      window[a] = eq_level[LANES-1-a];
+      window[a] = eq_sample[LANES-1-a];
     end
     for (int a = LANES; a < DEPTH; a++) begin
       window[a] = history[a-LANES];
@@ -59,7 +59,10 @@ module dsg_cover_acq
     for (int o = 0; o < LANES; o++) begin
       misses[o] = '0;
       for (int j = 0; j < MARK_MAX; j++) begin
-        if (j < int'(set.glb.sm_len) && window[LANES-1-o+j] != expected[j]) begin
+        int distance;
+        distance = int'($signed(window[LANES-1-o+j])) - int'(expected[j]);
+        if (j < int'(set.glb.sm_len) && (distance > int'(set.zone.sync_margin)
+                                          || -distance > int'(set.zone.sync_margin))) begin
           misses[o] = misses[o] + 1'b1;
         end
       end
@@ -73,7 +76,7 @@ module dsg_cover_acq
 
   assign searching = loop_ctl.gate && loop_ctl.locked && !loop_ctl.data_field;
 
-  // Keep the level history and the count of the first SM1 hit of a sector
+  // Keep the sample history and the count of the first SM1 hit of a sector
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       history      <= '0;
@@ -141,7 +144,7 @@ bind dsg_acq dsg_cover_acq #(
     .read_gate(read_gate),
     .zone_busy(zone_busy),
     .eq_valid (eq_valid),
-    .eq_level (eq_level),
+    .eq_sample(eq_sample),
     .loop_ctl (loop_ctl),
     .cap_req  (cap_req),
     .cap_rsp  (cap_rsp)
