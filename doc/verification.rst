@@ -1036,7 +1036,7 @@ Design review rows
 Row 11 (acquisition within 200 bits) is covered by ``acquisition`` in CI and
 by the sweep of ``acq_sweep.py`` outside it. The closed-loop tests also
 confirm, clock for clock, the parts of rows 2 and 10 that the front end sees:
-the level-domain sync search frames the data field in every sector, and the
+the sync search frames the data field in every sector, and the
 zone set is loaded from the register script before the first gate. Rows 8
 and 19 (the detector's reload after a commit) are also run at the top level
 by ``top_zone_swap_busy`` and ``top_zone_swap_busy_small``, with sectors of
@@ -1061,9 +1061,9 @@ A record is ended either by a ``close`` of the read sequencer after its
 buffer hands it to the output (``rec_valid`` with ``rec_take``). Both count
 for the same point. The points of the detector and the decoder watch their
 request and response ports and the reload mark of the descriptor (buffer
-chapter, section Reload mark). The sync points compare the ``eq_level``
-history of ``dsg_acq`` with the expected SM1 levels of the acquisition
-chapter on their own.
+chapter, section Reload mark). The sync points compare the ``eq_sample``
+history of ``dsg_acq`` with the expected SM1 samples and the sync margin of
+the acquisition chapter on their own.
 
 .. list-table::
    :header-rows: 1

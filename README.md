@@ -56,7 +56,9 @@ the tests that run the feature (see `dv/tests.list`).
   against the model).
 - Preamble correlator with zero-phase start and one-stage gain step, Mueller-
   Muller timing loop and gain loop (`tim_agc`), read sequencer with both sync
-  marks searched at every lane offset in the level domain (`acq_sync`).
+  marks searched at every lane offset on the equalized samples against the
+  zone's sync margin, the best window near the first hit, and SM2 searched
+  where SM1 puts it (`acq_sync`).
 - Closed read front end against the NumPy model in every clock (`frontend`,
   `frontend_small`, `acquisition`).
 - Four-slot buffer with separate sample and LLR owners, twelve result entries,
