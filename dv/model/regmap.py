@@ -1,6 +1,7 @@
 """Register map of the interface chapter, as register-script lines for the testbench."""
 
 from .eq_model import TONE_DEFAULTS
+from .sync_defaults import SYNC_MARGIN
 
 ID = 0x000
 BUILD = 0x004
@@ -18,6 +19,9 @@ BUILD_VALUE = {8: 0x001920A8, 4: 0x000CD184}
 STATUS_VALID = 1 << 8
 STATUS_BUSY = 1 << 9
 POLL_LIMIT = 2000
+
+# Chosen with the default marks from the false-hit probability at every shift
+SYNC_DEFAULTS = {"sync_margin": SYNC_MARGIN}
 
 
 def field(value, width, shift):
@@ -48,7 +52,8 @@ def zone_words(zone):
     words += [
         field(taps[9], 10, 0) | field(zone.get("tone_miss", TONE_DEFAULTS["tone_miss"]), 6, 10)
         | field(zone["eq_mu_acq"], 4, 16) | field(zone["eq_mu_trk"], 4, 20)
-        | field(zone["eq_leak"], 4, 24),
+        | field(zone["eq_leak"], 4, 24)
+        | field(zone.get("sync_margin", SYNC_DEFAULTS["sync_margin"]), 4, 28),
         field(zone["eq_gear"], 16, 0) | field(zone["eq_err_thresh"], 8, 16)
         | field(zone["eq_err_limit"], 8, 24),
         field(zone["gain_init"], 8, 0) | field(zone["agc_acq"], 4, 8)

@@ -102,7 +102,7 @@ def write_zone(path, zone, glb):
     with open(path, "w") as handle:
         for name in ZONE_FIELDS:
             value = (eq_model.zone_field(zone, name) if name in eq_model.TONE_DEFAULTS
-                     else zone.get(name, 0))
+                     else zone.get(name, regmap.SYNC_DEFAULTS.get(name, 0)))
             handle.write(f"{name} {value}\n")
         for i, value in enumerate(zone["tap_init"]):
             handle.write(f"tap_init{i} {value}\n")
