@@ -37,8 +37,8 @@ module dsg_acq_sync
   localparam int unsigned WAIT_W = INDEX_W - LANE_W;
   localparam int unsigned SPAN = 2 * LANES;
   localparam int unsigned CHOICES = 5;
-  // Clocks from the eq clock of a window to the clock in which its count and
-  // the copy of the clock before are both held, less the clock of the take
+  // The SM2 countdown runs from clock m+6 to clock c2+3, three clocks fewer
+  // than the eq clocks from m to c2
   localparam int unsigned WINDOW_LEAD = 3;
 
   typedef enum logic [0:0] {
