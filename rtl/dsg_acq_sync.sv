@@ -343,9 +343,23 @@ module dsg_acq_sync
   // verilator lint_on UNUSEDSIGNAL
 
 `ifndef SYNTHESIS
-  // Sector bookkeeping for the checks below
-  logic taken;
-  logic sm1_taken;
+  // Sector bookkeeping and the first hit for the checks below
+  logic             taken;
+  logic             sm1_taken;
+  logic [POS_W-1:0] first_pos;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_pos <= '0;
+    end else begin
+      logic [LANES-1:0] hits;
+      hits = (|hit[MARK_SM1]) ? hit[MARK_SM1] : hit[MARK_SM2];
+      first_pos <= '0;
+      for (int o = LANES - 1; o >= 0; o--) begin
+        if (hits[o]) first_pos <= POS_W'(o);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -390,13 +404,15 @@ module dsg_acq_sync
   else $error("more than one SM2 window chosen");
 
   a_pick_near_first :
-  assert property (@(posedge clk) disable iff (!rst_n) found |-> (found_pos <= POS_W'(LANES + 1)))
-  else $error("chosen window more than two bits after the last lane");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    found |-> (found_pos >= first_pos && found_pos <= first_pos + POS_W'(2)))
+  else $error("chosen window not within two bits after the first hit");
 
   for (genvar k = 0; k < 2; k++) begin : g_count_check
     for (genvar o = 0; o < LANES; o++) begin : g_lane
       a_count_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) count[k][o] <= COUNT_W'(MARK_MAX))
+      assert property (@(posedge clk) disable iff (!rst_n)
+        search_3 |-> (count[k][o] <= COUNT_W'(mark_len)))
       else $error("error count above the mark length");
     end
   end
