@@ -7,11 +7,9 @@ import sys
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 from model import sync_vectors, top_21db_vectors  # noqa: E402
 
-# With the seeds of the 30 dB run the small build misses SM2 on the read without SM1 and
-# fails to decode the normal read at 21 dB, so it takes seeds of its own. Its 16-bit SM1 with
-# sync_tol 2 is often missed at 21 dB, so the normal read may be framed by SM2.
-SEEDS = {"large": sync_vectors.SEED, "small": sync_vectors.SEED + 20}
-
+# The reads take the waveform seeds of the 30 dB run, and SM1 must frame the normal read. A
+# build whose reads lose their case in the model gets no scenario list, so that only its own
+# row fails.
 if __name__ == "__main__":
     sync_vectors.main(tag="sync_21db_vectors", snr_db=top_21db_vectors.SNR_DB, detector=True,
-                      seeds=SEEDS, framing=None)
+                      partial=True)

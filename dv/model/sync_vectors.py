@@ -97,10 +97,11 @@ def build(args, snr_db=top_vectors.SECTOR_SNR_DB, detector=False, seeds=None, fr
     return build_name
 
 
-def main(tag="sync_vectors", **point):
+def main(tag="sync_vectors", partial=False, **point):
     out = pathlib.Path(sys.argv[1]).resolve()
     out.mkdir(parents=True, exist_ok=True)
-    top_vectors.run_builds(out, functools.partial(build, **point), ["sync", "asymmetry"], tag)
+    top_vectors.run_builds(out, functools.partial(build, **point), ["sync", "asymmetry"], tag,
+                           partial=partial)
 
 
 if __name__ == "__main__":

@@ -193,25 +193,41 @@ class VectorError(Exception):
     """A scenario that the model shows to be unusable; raised so that worker pools end."""
 
 
-def run_builds(out, build, names, tag):
+def guarded(job):
+    """Run one build's writer, handing back the model's objection instead of raising it."""
+    build, args = job
+    try:
+        return build(args)
+    except VectorError as error:
+        return ("large" if args[1]["lanes"] == 8 else "small", error)
+
+
+def run_builds(out, build, names, tag, partial=False):
     """Run build(out, cfg) for both builds in two processes and list the scenarios.
 
     build returns the build's name, or the name and its own lists as a dict of
-    list name and scenario names.
+    list name and scenario names. With partial, which takes the first form only,
+    a build that the model shows to be unusable gets no scenario list, so its
+    testbench fails, while the other build's list is still written.
     """
-    jobs = [(out, eq_model.LARGE), (out, eq_model.SMALL)]
-    try:
-        with multiprocessing.Pool(2) as pool:
-            for result in pool.imap_unordered(build, jobs):
-                if isinstance(result, tuple):
-                    build_name, lists = result
-                    for list_name, scenarios in lists.items():
-                        with open(out / f"{list_name}_{build_name}.txt", "w") as handle:
-                            handle.write("\n".join(scenarios) + "\n")
-                else:
-                    write_list(out, result, names)
-    except VectorError as error:
-        sys.exit(f"{tag}: {error}")
+    jobs = [(build, (out, eq_model.LARGE)), (build, (out, eq_model.SMALL))]
+    failed = []
+    with multiprocessing.Pool(2) as pool:
+        for result in pool.imap_unordered(guarded, jobs):
+            if isinstance(result, tuple) and isinstance(result[1], VectorError):
+                if not partial:
+                    sys.exit(f"{tag}: {result[1]}")
+                (out / f"scenarios_{result[0]}.txt").unlink(missing_ok=True)
+                failed.append(str(result[1]))
+            elif isinstance(result, tuple):
+                build_name, lists = result
+                for list_name, scenarios in lists.items():
+                    with open(out / f"{list_name}_{build_name}.txt", "w") as handle:
+                        handle.write("\n".join(scenarios) + "\n")
+            else:
+                write_list(out, result, names)
+    for error in failed:
+        print(f"{tag}: {error}; no scenario list is written for that build, so its test fails")
     print(f"{tag}: wrote {out}")
 
 

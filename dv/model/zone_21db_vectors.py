@@ -7,11 +7,6 @@ import sys
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 from model import top_21db_vectors, zone_vectors  # noqa: E402
 
-# At 21 dB the top zone's 16-bit SM1 with sync_tol 1 is often missed, and the read of the 30 dB
-# swap finds no mark at all in the large build, so the read of the top zone takes the next seed
-# and either mark may frame it
-TOP_SEED = zone_vectors.SEED + 4
-
+# The reads take the waveform seeds of the 30 dB run, and SM1 must frame every read
 if __name__ == "__main__":
-    zone_vectors.main(tag="zone_21db_vectors", snr_db=top_21db_vectors.SNR_DB, detector=True,
-                      framing=None, top_seed=TOP_SEED)
+    zone_vectors.main(tag="zone_21db_vectors", snr_db=top_21db_vectors.SNR_DB, detector=True)
