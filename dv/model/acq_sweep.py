@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
 """Acquisition sweep on the large build: every 1/16 bit of initial phase at -6 and +6 dB.
 
-Usage: acq_sweep.py BUILD_DIR [--phases N]
+Usage: acq_sweep.py BUILD_DIR [--phases N] [--pr4]
 Writes the scenarios, runs the closed-loop front-end testbench on all of them
 in one simulation, and prints the lock time and the framing mark of every point.
+The zone takes the taps of a training sector, or with --pr4 the default zone's
+PR4 taps, for which no target is stated.
 """
 
 import argparse
@@ -22,6 +24,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("build")
     parser.add_argument("--phases", type=int, default=16)
+    parser.add_argument("--pr4", action="store_true", help="keep the default zone's PR4 taps")
     args = parser.parse_args()
     build = pathlib.Path(args.build).resolve()
     vec = build / "vec"
@@ -30,7 +33,7 @@ def main():
     # Write one scenario a point
     points = [(p * 128 // args.phases, g) for g in (-6.0, 6.0) for p in range(args.phases)]
     print(f"acq_sweep: {len(points)} points, writing scenarios into {vec}", flush=True)
-    model = acq_vectors.write_points(vec, points)
+    model = acq_vectors.write_points(vec, points, pr4=args.pr4)
 
     # Run them all in one simulation
     log = build / "sim.log"

@@ -30,18 +30,25 @@ def training_taps():
     return eq_target.training_taps(eq_model.LARGE, training)
 
 
-def write_points(out, points):
-    """One scenario a point; returns the model's lock time in bits for each."""
+def write_points(out, points, pr4=False):
+    """One scenario a point; returns the model's lock time in bits for each.
+
+    With pr4 the zone keeps the PR4 taps of the default zone.
+    """
     names = []
     results = []
-    taps = training_taps()
-    print(f"acq_vectors: initial taps from the training sector {taps}", flush=True)
+    taps = None if pr4 else training_taps()
+    if taps is None:
+        print("acq_vectors: the default zone's PR4 taps", flush=True)
+    else:
+        print(f"acq_vectors: initial taps from the training sector {taps}", flush=True)
     for index, (phase, gain_error_db) in enumerate(points):
         name = f"acq_{index:02d}"
         scenario = top_vectors.Scenario(eq_model.LARGE, SEED + index, pw50=PW50, snr_db=SNR_DB,
                                         gain_error_db=gain_error_db, phase=phase,
                                         preamble_len=PREAMBLE_BITS)
-        scenario.zone["tap_init"] = list(taps)
+        if taps is not None:
+            scenario.zone["tap_init"] = list(taps)
         print(f"acq_vectors: {name}: phase {phase}/128 bit, gain error {gain_error_db:+.0f} dB")
         events = top_vectors.write_scenario(out / name, scenario, check_data=False,
                                             check_records=False, gate_drop_bits=512,
