@@ -69,9 +69,11 @@ detection-float:
 detection-noprediction:
 	$(DETECTION) --models noprediction,float
 
-# Sweep acquisition over phase and gain error (outside CI)
+# Sweep acquisition over phase and gain error (outside CI); ACQUISITION_FLAGS=--pr4 keeps the
+# default zone's PR4 taps
+ACQUISITION_FLAGS ?=
 acquisition:
-	$(PYTHON) dv/model/acq_sweep.py build/acquisition
+	$(PYTHON) dv/model/acq_sweep.py build/acquisition $(ACQUISITION_FLAGS)
 
 # Count the reads that miss SM1, miss both marks or place the data field wrongly, 1,000 of
 # each build in the model at 21 dB (outside CI)

@@ -784,38 +784,93 @@ bits of preamble, and the RTL front end must equal the model in every clock.
 
 The zone of the sweep takes ``tap_init`` from the Wiener taps of a training
 sector with its own seed and data at the same PW50/T and SNR (-9, 16, -29,
--30, 138, -27, -32, 20, -13, 4), and keeps ``sync_tol`` at 2. With the PR4
-taps of the default zone (-80, 199, -80 at the center), five points missed
-SM1 and one locked at 216 bits. A trace of those points on the model
-(``dv/model/acq_trace.py``) showed that the phase and gain codes no longer
-moved over the marks. The level errors on SM1 came from the three center
-taps, which never adapt and which the PR4 taps hold far from the shape that
-this channel wants. At the five points the sample error on SM1 had an RMS
-of 5.8 to 8.1 codes against 4.4 to 5.0 later in the data field, and the
-16-bit mark saw 3 to 5 wrong levels.
-With the trained taps the RMS on SM1 is 2.4 to 5.3 codes and no point sees
-more than 2 wrong levels, so the margin is thin at one point.
+-30, 138, -27, -32, 20, -13, 4), and keeps the default marks, ``sync_tol`` of
+2 and ``sync_margin`` of 12. With the PR4 taps of the default zone (-80, 199,
+-80 at the center, ``make acquisition ACQUISITION_FLAGS=--pr4``), every point
+is framed by SM1 and equals the model in every clock, but one point (phase
+24/128 bit, +6 dB) locks at 216 bits, so that sweep misses the lock target.
+The three center taps never adapt, and the PR4 taps hold them far from the
+shape that this channel wants, so the sample error on SM1 is larger with
+them. Lock does not depend on the sync search.
 
-A larger tolerance was not used. Over random data, the chance that one
-search position matches a 16-bit mark with target (8, 0, -8) is as follows
-(``dv/model/mark_false_match.py``). A sector's data field holds 36,864
-positions.
+Sync marks
+----------
 
-.. list-table::
+The default marks are SM1 ``0xd273`` and SM2 ``0x5866`` of 16 bits, with
+``sync_tol`` 2 and ``sync_margin`` 12 for the default target (8, 0, -8).
+``dv/model/mark_false_match.py`` chose them and writes them, with its
+tables, to ``dv/model/sync_defaults.py``, from which the model and the
+register map take them. It measures the sample error from 32 samples before
+SM1 to the end of SM2 in the closed-loop model of the default zone (128 reads
+of each build at the points of the sweep, RMS 3.7 to 7.0 codes a read), and
+takes the positions of a read as independent Gaussian errors with that read's
+mean and RMS. For every margin from 8 to 15 it computes the chance that the
+search takes a window at each shift from a mark's place. Windows in the
+preamble, across the ends of the preamble, the gap and both marks, and over
+random data all count. It picks the best SM1 and then the best SM2 for that
+margin. Of the margins that keep the chance of a miss at a mark's place under
+0.2 % it takes the one with the fewest reads framed more than two bits off or
+not at all.
+
+.. list-table:: Chosen marks and margin, model estimate at 21 dB
    :header-rows: 1
 
-   * - ``sync_tol``
-     - SM1, a position
-     - SM2, a position
-   * - 2
-     - 1.9e-4
-     - 2.1e-4
-   * - 3
-     - 9.3e-4
-     - 1.0e-3
-   * - 4
-     - 3.8e-3
-     - 4.1e-3
+   * - Figure
+     - Value
+   * - Miss of a mark at its place
+     - 1.6e-3
+   * - A window of SM1 or SM2 more than two bits before SM1's place
+     - 1.7e-5 a read
+   * - A window of random data taken for a mark
+     - 1.1e-3 a window
+   * - Reads framed more than two bits off or not at all
+     - 6.8e-5
+
+A window of random data is taken about five times as often as a window of
+decided levels was at the same tolerance (1.9e-4 for SM1 by the count that
+this generator replaced), because a sample one level spacing away from its
+expected value passes a margin of 12 codes about one time in five at 21 dB.
+The search therefore relies on ``sync_timeout`` ending soon after SM2 has
+passed when both marks are missed.
+
+``make sync-reads`` runs 1,000 reads of each build in the model, with 16-bit
+marks and the default marks and margin, at the points of the sweep in turn,
+at PW50/T 2.5 and 21 dB. Each read plays the preamble, both marks, the gap
+and the first 512 data bits, and the first 256 captured samples are compared
+with the written data field at shifts of up to six bits. No read may miss
+both marks or place its data field wrongly, and no more than 10 may miss SM1
+at its place. The zone takes the taps of the training sector of its build
+(the large build's above, and 11, -24, -31, 141, -30, -29, 18, -10 for the
+small one). No target is stated for the PR4 taps.
+
+.. list-table:: Sync marks over 1,000 reads (``make sync-reads``)
+   :header-rows: 1
+
+   * - Build and taps
+     - SM1 missed
+     - Both missed
+     - Data field misplaced
+   * - Large, trained taps
+     - 0
+     - 0
+     - 0
+   * - Small, trained taps
+     - 0
+     - 0
+     - 0
+   * - Large, PR4 taps
+     - 10
+     - 1
+     - 0
+   * - Small, PR4 taps
+     - 2
+     - 0
+     - 0
+
+Every SM1 missed with the PR4 taps was missed at a read whose sample error on
+SM1 had an RMS of 7.1 to 11.2 codes. No read took SM1 off its place. The
+count of errors meets the targets, so the sum of absolute distances was not
+built.
 
 Resets
 ------

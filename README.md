@@ -136,7 +136,10 @@ from the `dsg_top` step of `make synth`.
 | Failed sectors of the same 200, floating point | reference | 4 | `make detection-float` |
 | Failed sectors of the same 200, fixed point without prediction | none stated | 200 | `make detection-noprediction` |
 | The same on two other sets of 200 sectors | no more than twice floating point | 5 against 2 (missed by one), 7 against 4 (met) | `make detection DETECTION_SEED=193000`, `293000` |
-| Acquisition within 200 bits, PW50/T 2.5, 21 dB, +/-6 dB, 32 phases | every point | 32 of 32, worst lock 192 bits (zone taps trained on another sector) | `make acquisition` |
+| Acquisition within 200 bits, PW50/T 2.5, 21 dB, +/-6 dB, 32 phases | every point | 32 of 32, worst lock 192 bits, each framed by SM1 (zone taps trained on another sector) | `make acquisition` |
+| The same with the default zone's PR4 taps | not stated | 32 of 32 framed by SM1, one point locks at 216 bits | `make acquisition ACQUISITION_FLAGS=--pr4` |
+| Sync marks over 1,000 reads of each build, 16-bit marks, PW50/T 2.5, 21 dB (zone taps trained on another sector) | no read misses both marks or misplaces its data field, at most 10 miss SM1 | no read misses a mark or misplaces its data field, in either build | `make sync-reads` |
+| The same with the default zone's PR4 taps | not stated | large: 10 miss SM1, 1 misses both, none misplaced; small: 2 miss SM1, none misplaced | `make sync-reads` |
 | Equalizer MSE over the Wiener optimum, PW50/T 2.0, 25 dB | within 0.5 dB | 0.23 dB large, 0.25 dB small (zone taps trained on another sector) | `make equalization` |
 | Tone guard on random data, 20 sectors per build, 21 dB | never holds | held in 0 of 92,410 data clocks (large) and 0 of 184,725 (small) | `make tone-guard` |
 | Line and branch coverage of the RTL, both builds | 90 % | 99.0 % of lines, 97.6 % of branch arms | `make coverage` after `make test` |
