@@ -1,11 +1,11 @@
 #!/usr/bin/env python3
-"""Trace the level decisions over the sync marks for points of the acquisition sweep.
+"""Trace the samples and levels over the sync marks for points of the acquisition sweep.
 
 Usage: acq_trace.py POINT [POINT ..] [--phases N] [--set NAME=VALUE ..] [--brief]
 A point is numbered as in acq_sweep.py. The script runs the model alone and
-prints, for SM1, the mark's level errors, the error of every sample and the
-gain and phase codes, so that a missed mark can be put down to noise, the
-threshold or a loop that is still settling.
+prints, for SM1, the samples beyond sync_margin and the wrong levels, the
+error of every sample and the gain and phase codes, so that a missed mark can
+be put down to noise, the threshold or a loop that is still settling.
 """
 
 import argparse
@@ -81,15 +81,17 @@ def trace(index, phase, gain_db, overrides, brief=False, taps=None):
     sm1 = [first_mark + j for j in range(sm_len)]
     misses = [j for j in sm1 if level[j + shift] != want[j]]
     err = sample[[j + shift for j in sm1]] - want[sm1]
+    beyond = int(np.sum(np.abs(err) > s.zone["sync_margin"]))
     if not brief:
-        print(f"acq_trace: point {index}: SM1 level misses {len(misses)} (sync_tol "
-              f"{s.zone['sync_tol']}), sample error mean {err.mean():+.2f} rms {err.std():.2f}")
+        print(f"acq_trace: point {index}: SM1 samples beyond sync_margin {s.zone['sync_margin']}: "
+              f"{beyond} (sync_tol {s.zone['sync_tol']}), level misses {len(misses)}, sample "
+              f"error mean {err.mean():+.2f} rms {err.std():.2f}")
     pre = [first_mark - 64 + j for j in range(64)]
     pre_err = sample[[j + shift for j in pre]] - want[pre]
     if brief:
         print(f"acq_trace: point {index:2d} phase {phase:3d} gain {gain_db:+.0f} dB: lock "
-              f"{lock_bits} bits, framed by SM{events.get('mark')}, SM1 misses {len(misses)}, "
-              f"SM1 error rms {err.std():.2f}", flush=True)
+              f"{lock_bits} bits, framed by SM{events.get('mark')}, SM1 errors {beyond}, level "
+              f"misses {len(misses)}, SM1 error rms {err.std():.2f}", flush=True)
         return
     print(f"acq_trace: point {index}: last 64 preamble bits, error mean {pre_err.mean():+.2f} "
           f"rms {pre_err.std():.2f}")
