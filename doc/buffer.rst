@@ -123,9 +123,12 @@ clock of a ``first``, so that a slot that is reclaimed in that clock is never
 granted.
 
 A pass or run that has started is not interrupted, except by reclaim. The
-detector is idle when the buffer has no pass outstanding and ``busy`` is low,
-and the decoder is idle when the buffer has no run outstanding and ``busy`` is
-low. A pass or run is outstanding up to and including the clock of its
+detector is idle when the buffer has no pass outstanding and ``busy`` is low.
+The decoder is idle when the buffer has no run outstanding and the decoder's
+``busy`` was low in the clock before, or that clock had a ``done``. The buffer
+reads the decoder's ``busy`` through a register, so the decoder must lower
+``busy`` in the clock after its ``done``. A pass or run is outstanding up to
+and including the clock of its
 ``done``, so neither unit is granted a sector in that clock. A cancelled
 decoder run stays outstanding until its ``done`` with ``aborted`` set.
 After a detector cancel the buffer waits three clocks and for ``busy`` to fall
@@ -228,8 +231,12 @@ Records
 
 Every accepted gate produces exactly one record, and records leave in sequence
 order. The record queue holds 16 records, from acceptance until the host side
-has sent the status word. ``rec_valid`` is high while the oldest record not
-yet taken is finished, and ``rec_take`` takes it. ``rec_release`` is one pulse
+has sent the status word. A record is finished in the clock after the event
+that ends its sector (the ``done`` of its last decoder run, a ``close``, a
+failed allocation or a reclaim), because the buffer registers the finished
+record before it enters the queue. ``rec_valid`` is high while the oldest
+record not yet taken is finished, so it can rise two clocks after that event,
+and ``rec_take`` takes it. ``rec_release`` is one pulse
 per status word sent, in order, and frees the oldest taken record and, if it
 has data, its entry.
 
@@ -384,14 +391,14 @@ either build. Every sector n runs as follows:
      - 4,608 n
      - 4,608 n + 4,610 to + 7,080
      - + 7,082 to + 9,972
-     - + 9,973
-     - 9,973 clocks (2.16 T)
+     - + 9,974
+     - 9,974 clocks (2.16 T)
    * - Small
      - 9,216 n
      - 9,216 n + 9,218 to + 13,992
      - + 13,994 to + 16,884
-     - + 16,885
-     - 16,885 clocks (1.83 T)
+     - + 16,886
+     - 16,886 clocks (1.83 T)
 
 In the large build, sector 2 below takes six global iterations of four local
 iterations each, and every neighbour converges in its first. No neighbour is
@@ -413,82 +420,82 @@ grants.
      - 0
      - 4,610-7,080
      - 7,082-9,972
-     - 9,973
-     - 9,973
+     - 9,974
+     - 9,974
    * - 1
      - 4,608
      - 9,218-11,688
      - 11,690-14,580
-     - 14,581
-     - 9,973
+     - 14,582
+     - 9,974
    * - 2
      - 9,216
      - 13,826-16,296, 20,906-23,376, 26,690-29,160, 34,730-37,200,
        41,150-43,620, 48,566-51,036
      - 16,298-19,188, 23,798-26,688, 29,582-32,472, 38,258-41,148,
        44,042-46,932, 52,718-55,608
-     - 55,609
-     - 46,393 (10.07 T)
+     - 55,610
+     - 46,394 (10.07 T)
    * - 3
      - 13,824
      - 18,434-20,904
      - 20,906-23,796
-     - 56,633
-     - 42,809
+     - 56,634
+     - 42,810
    * - 4
      - 18,432
      - 23,378-25,848
      - 26,690-29,580
-     - 57,657
-     - 39,225
+     - 57,658
+     - 39,226
    * - 5
      - 23,040
      - 29,162-31,632
      - 32,474-35,364
-     - 58,681
-     - 35,641
+     - 58,682
+     - 35,642
    * - 6
      - 27,648
      - 32,258-34,728
      - 35,366-38,256
-     - 59,705
-     - 32,057
+     - 59,706
+     - 32,058
    * - 7
      - 32,256
      - 37,202-39,672
      - 41,150-44,040
-     - 60,729
-     - 28,473
+     - 60,730
+     - 28,474
    * - 8
      - 36,864
      - 43,622-46,092
      - 46,934-49,824
-     - 61,753
-     - 24,889
+     - 61,754
+     - 24,890
    * - 9
      - 41,472
      - 46,094-48,564
      - 49,826-52,716
-     - 62,777
-     - 21,305
+     - 62,778
+     - 21,306
    * - 10
      - 46,080
      - 51,038-53,508
      - 55,610-58,500
-     - 63,801
-     - 17,721
+     - 63,802
+     - 17,722
    * - 11
      - 50,688
      - 55,298-57,768
      - 58,502-61,392
-     - 64,825
-     - 14,137
+     - 64,826
+     - 14,138
    * - 12
      - 55,296
      - 59,906-62,376
      - 62,378-65,268
-     - 65,849
-     - 10,553
+     - 65,850
+     - 10,554
 
 With its three slots and six entries, the small build lets the hard sector take
 four global iterations without a neighbour being reclaimed or refused. A fifth
@@ -537,50 +544,50 @@ correcting the model moved the large-build figures of this section by up to
      - 0
      - 9,218-13,992
      - 13,994-16,884
-     - 16,885
-     - 16,885
+     - 16,886
+     - 16,886
    * - 1
      - 9,216
      - 18,434-23,208
      - 23,210-26,100
-     - 26,101
-     - 16,885
+     - 26,102
+     - 16,886
    * - 2
      - 18,432
      - 27,650-32,424, 41,642-46,416, 51,194-55,968, 60,746-65,520
      - 32,426-35,316, 46,418-49,308, 55,970-58,860, 65,522-68,412
-     - 68,413
-     - 49,981 (5.42 T)
+     - 68,414
+     - 49,982 (5.42 T)
    * - 3
      - 27,648
      - 36,866-41,640
      - 41,642-44,532
-     - 69,437
-     - 41,789
+     - 69,438
+     - 41,790
    * - 4
      - 36,864
      - 46,418-51,192
      - 51,194-54,084
-     - 70,461
-     - 33,597
+     - 70,462
+     - 33,598
    * - 5
      - 46,080
      - 55,970-60,744
      - 60,746-63,636
-     - 71,485
-     - 25,405
+     - 71,486
+     - 25,406
    * - 6
      - 55,296
      - 65,522-70,296
      - 70,298-73,188
-     - 73,189
-     - 17,893
+     - 73,190
+     - 17,894
    * - 7
      - 64,512
      - 73,730-78,504
      - 78,506-81,396
-     - 81,397
-     - 16,885
+     - 81,398
+     - 16,886
 
 When every sector exhausts its six iterations, the buffer stays full and each
 capture reclaims the oldest sector. In the large build, each sector is
@@ -611,85 +618,85 @@ where its write-back has started and it finishes.
      - 4,610-7,080, 11,690-14,160
      - 7,082-9,972, 14,582-17,472
      - reclaimed at 18,432, 2 global
-     - 18,433
-     - 18,433
+     - 18,434
+     - 18,434
    * - 1
      - 4,608
      - 9,218-11,688, 16,634-19,104
      - 11,690-14,580, 20,366-23,042
      - reclaimed at 23,042, 1 global
-     - 23,043
-     - 18,435
+     - 23,044
+     - 18,436
    * - 2
      - 9,216
      - 14,162-16,632, 21,578-24,048
      - 17,474-20,364, 25,936-27,650
      - reclaimed at 27,650, 1 global
-     - 27,651
-     - 18,435
+     - 27,652
+     - 18,436
    * - 3
      - 13,824
      - 19,106-21,576, 26,522-28,992
      - 23,044-25,934, 30,544-32,258
      - reclaimed at 32,258, 1 global
-     - 32,259
-     - 18,435
+     - 32,260
+     - 18,436
    * - 4
      - 18,432
      - 24,050-26,520, 31,466-33,936
      - 27,652-30,542, 35,152-36,866
      - reclaimed at 36,866, 1 global
-     - 36,867
-     - 18,435
+     - 36,868
+     - 18,436
    * - 5
      - 23,040
      - 28,994-31,464, 36,410-38,880
      - 32,260-35,150, 39,760-41,474
      - reclaimed at 41,474, 1 global
-     - 41,475
-     - 18,435
+     - 41,476
+     - 18,436
    * - 6
      - 27,648
      - 33,938-36,408, 41,354-43,824
      - 36,868-39,758, 44,368-46,082
      - reclaimed at 46,082, 1 global
-     - 46,083
-     - 18,435
+     - 46,084
+     - 18,436
    * - 7
      - 32,256
      - 38,882-41,352, 48,770-50,689
      - 41,476-44,366
      - reclaimed at 50,688, 1 global
-     - 50,689
-     - 18,433
+     - 50,690
+     - 18,434
    * - 8
      - 36,864
      - 43,826-46,296, 53,165-55,635, 60,581-63,051, 67,997-70,467, 75,413-77,883, 82,829-85,299
      - 46,298-49,188, 56,057-58,947, 64,733-67,623, 70,517-73,407, 79,193-82,083, 87,869-90,759
      - done at 90,759, 6 global
-     - 90,760
-     - 53,896
+     - 90,761
+     - 53,897
    * - 9
      - 41,472
      - 46,298-48,768, 58,109-60,579, 65,525-67,995, 77,885-80,355, 85,301-87,771, 93,653-96,123
      - 49,190-52,080, 61,841-64,731, 73,409-76,299, 82,085-84,975, 90,761-93,651, 96,545-99,435
      - done at 99,435, 6 global
-     - 99,436
-     - 57,964
+     - 99,437
+     - 57,965
    * - 10
      - 46,080
      - 50,693-53,163, 63,053-65,523, 72,941-75,411, 80,357-82,827, 87,869-90,339, 96,545-99,015
      - 53,165-56,055, 67,625-70,515, 76,301-79,191, 84,977-87,867, 93,653-96,543, 99,437-102,327
      - done at 102,327, 6 global
-     - 102,328
-     - 56,248
+     - 102,329
+     - 56,249
    * - 11
      - 50,688
      - 55,637-58,107, 70,469-72,939, 105,221-107,691, 110,585-113,055, 115,949-118,419, 121,313-123,783
      - 58,949-61,839, 102,329-105,219, 107,693-110,583, 113,057-115,947, 118,421-121,311, 123,785-126,675
      - done at 126,675, 6 global
-     - 126,676
-     - 75,988
+     - 126,677
+     - 75,989
 
 .. list-table:: Every sector exhausts its iterations, small build
    :header-rows: 1
@@ -706,85 +713,85 @@ where its write-back has started and it finishes.
      - 9,218-13,992, 23,210-27,649
      - 13,994-16,884
      - reclaimed at 27,648, 1 global
-     - 27,649
-     - 27,649
+     - 27,650
+     - 27,650
    * - 1
      - 9,216
      - 18,434-23,208, 32,429-36,865
      - 23,210-26,100
      - reclaimed at 36,864, 1 global
-     - 36,865
-     - 27,649
+     - 36,866
+     - 27,650
    * - 2
      - 18,432
      - 27,653-32,427, 41,645-46,081
      - 32,429-35,319
      - reclaimed at 46,080, 1 global
-     - 46,081
-     - 27,649
+     - 46,082
+     - 27,650
    * - 3
      - 27,648
      - 36,869-41,643, 50,861-55,297
      - 41,645-44,535
      - reclaimed at 55,296, 1 global
-     - 55,297
-     - 27,649
+     - 55,298
+     - 27,650
    * - 4
      - 36,864
      - 46,085-50,859, 60,077-64,513
      - 50,861-53,751
      - reclaimed at 64,512, 1 global
-     - 64,513
-     - 27,649
+     - 64,514
+     - 27,650
    * - 5
      - 46,080
      - 55,301-60,075, 69,293-73,729
      - 60,077-62,967
      - reclaimed at 73,728, 1 global
-     - 73,729
-     - 27,649
+     - 73,730
+     - 27,650
    * - 6
      - 55,296
      - 64,517-69,291, 78,509-82,945
      - 69,293-72,183
      - reclaimed at 82,944, 1 global
-     - 82,945
-     - 27,649
+     - 82,946
+     - 27,650
    * - 7
      - 64,512
      - 73,733-78,507, 87,725-92,161
      - 78,509-81,399
      - reclaimed at 92,160, 1 global
-     - 92,161
-     - 27,649
+     - 92,162
+     - 27,650
    * - 8
      - 73,728
      - 82,949-87,723, 96,941-101,377
      - 87,725-90,615
      - reclaimed at 101,376, 1 global
-     - 101,377
-     - 27,649
+     - 101,378
+     - 27,650
    * - 9
      - 82,944
      - 92,165-96,939, 106,157-110,931, 115,709-120,483, 125,261-130,035, 134,813-139,587, 144,365-149,139
      - 96,941-99,831, 110,933-113,823, 120,485-123,375, 130,037-132,927, 139,589-142,479, 149,141-152,031
      - done at 152,031, 6 global
-     - 152,032
-     - 69,088
+     - 152,033
+     - 69,089
    * - 10
      - 92,160
      - 101,381-106,155, 120,485-125,259, 130,037-134,811, 139,589-144,363, 149,141-153,915, 158,693-163,467
      - 106,157-109,047, 125,261-128,151, 134,813-137,703, 144,365-147,255, 153,917-156,807, 163,469-166,359
      - done at 166,359, 6 global
-     - 166,360
-     - 74,200
+     - 166,361
+     - 74,201
    * - 11
      - 101,376
      - 110,933-115,707, 153,917-158,691, 163,469-168,243, 171,137-175,911, 178,805-183,579, 186,473-191,247
      - 115,709-118,599, 158,693-161,583, 168,245-171,135, 175,913-178,803, 183,581-186,471, 191,249-194,139
      - done at 194,139, 6 global
-     - 194,140
-     - 92,764
+     - 194,141
+     - 92,765
 
 .. list-table:: Replayed cases, 16 sectors, hard sector at sector 2
    :header-rows: 1
@@ -795,28 +802,28 @@ where its write-back has started and it finishes.
      - This order
    * - Large
      - Back-to-back
-     - 9,973 clocks, no reclaim
-     - 9,973 clocks, no reclaim
+     - 9,974 clocks, no reclaim
+     - 9,974 clocks, no reclaim
    * - Large
      - Hard sector, six iterations
-     - 46,393 clocks (10.07 T), no reclaim
-     - 46,393 clocks (10.07 T), no reclaim
+     - 46,394 clocks (10.07 T), no reclaim
+     - 46,394 clocks (10.07 T), no reclaim
    * - Large
      - Every sector exhausts
-     - 80,773 clocks (17.53 T), 12 reclaims, none without data
-     - 75,988 clocks (16.49 T), 12 reclaims, none without data
+     - 80,774 clocks (17.53 T), 12 reclaims, none without data
+     - 75,989 clocks (16.49 T), 12 reclaims, none without data
    * - Small
      - Back-to-back
-     - 16,885 clocks, no reclaim
-     - 16,885 clocks, no reclaim
+     - 16,886 clocks, no reclaim
+     - 16,886 clocks, no reclaim
    * - Small
      - Hard sector, most iterations with every neighbour kept
      - 2
      - 4
    * - Small
      - Every sector exhausts
-     - 98,884 clocks (10.73 T), 13 reclaims, none without data
-     - 92,764 clocks (10.07 T), 13 reclaims, none without data
+     - 98,885 clocks (10.73 T), 13 reclaims, none without data
+     - 92,765 clocks (10.07 T), 13 reclaims, none without data
 
 The figures are the worst latency from first beat to record taken. Passes and
 runs shorter than the budgets can change the schedule, so
@@ -917,8 +924,8 @@ open, close or send beats in any clock the handshake allows, and an output
 side that takes, reads, sends and releases at any time. The buffer's own
 ``FORMAL`` checks state that every slot part and entry has exactly one owner or
 none, that every memory request comes from the owner of its part, that every
-outstanding unfinished record has exactly one holder (the capture, one slot or
-a draining decoder run), that the oldest record is offered first, that a
+outstanding unfinished record has exactly one holder (the capture, one slot,
+a draining decoder run or the register of finished records), that the oldest record is offered first, that a
 reclaim takes the oldest iterating sector of its own clock (the victim is
 chosen a clock ahead), and that no sector exceeds its global iteration bound. The harness checks that records are
 taken in sequence order, once each, and never more than four ahead of the
