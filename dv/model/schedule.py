@@ -18,6 +18,7 @@ CHANNEL_MHZ = 450
 ITER_LOCAL = 4
 ITER_GLOBAL = 6
 DET_QUIET = 3
+RECORD_TAKE = 2  # first clock after a sector's end in which its record can be taken
 
 # Testbench timing: gate period, beats, and the stand-ins' pass and run lengths
 TB_BEATS = {"large": 64, "small": 128}
@@ -222,7 +223,7 @@ class Replay:
             self.out_busy = None
         if self.out_busy is None and self.out_next < len(self.sectors):
             sector = self.sectors[self.out_next]
-            if sector.state in ("done", "gone") and sector.done < clock:
+            if sector.state in ("done", "gone") and clock >= sector.done + RECORD_TAKE:
                 sector.leave = clock
                 self.out_busy = sector
                 has_data = sector.outcome in ("ok", "partial")
