@@ -57,7 +57,6 @@ module dsg_sbuf
 
   // Scheduler to record queue
   logic                                         open;
-  logic     [  ZONE_IDX_W-1:0]                  open_zone;
   logic                                         accept;
   logic     [       SEQ_W-1:0]                  accept_seq;
   logic                                         refuse;
@@ -72,6 +71,9 @@ module dsg_sbuf
   logic     [RECORD_DEPTH-1:0]                  rec_data;
   logic     [RECORD_DEPTH-1:0][ENTRY_IDX_W-1:0] rec_entry;
   logic     [RECORD_DEPTH-1:0][      SEQ_W-1:0] rec_seq;
+  logic     [   FIN_PORTS-1:0]                  stage_valid;
+  logic     [   FIN_PORTS-1:0][      SEQ_W-1:0] stage_seq;
+  dsg_rec_t [   FIN_PORTS-1:0]                  stage_rec;
 
   // Scheduler to memories
   logic                                         wr_on;
@@ -122,7 +124,6 @@ module dsg_sbuf
       .dec_req            (dec_req),
       .dec_rsp            (dec_rsp),
       .open               (open),
-      .open_zone          (open_zone),
       .accept             (accept),
       .accept_seq         (accept_seq),
       .refuse             (refuse),
@@ -164,7 +165,6 @@ module dsg_sbuf
       .clk                (clk),
       .rst_n              (rst_n),
       .open               (open),
-      .open_zone          (open_zone),
       .accept             (accept),
       .accept_seq         (accept_seq),
       .refuse             (refuse),
@@ -182,7 +182,10 @@ module dsg_sbuf
       .rec_open           (rec_open),
       .rec_data           (rec_data),
       .rec_entry          (rec_entry),
-      .rec_seq            (rec_seq)
+      .rec_seq            (rec_seq),
+      .stage_valid        (stage_valid),
+      .stage_seq          (stage_seq),
+      .stage_rec          (stage_rec)
   );
 
 
@@ -260,7 +263,7 @@ module dsg_sbuf
   end
 
   // Each entry is held by one slot or one draining run for the decoder, or by
-  // one outstanding record for the output, or it is free. The checks are
+  // one outstanding record for the output (finished or in the finish stage), or it is free. The checks are
   // written as pairs and existence rather than counts, which keeps the proof
   // engine fast.
   always_comb begin
@@ -283,6 +286,13 @@ module dsg_sbuf
           out_ref = 1'b1;
         end
       end
+      for (int port = 0; port < FIN_PORTS; port++) begin
+        if (stage_valid[port] && stage_rec[port].has_data && stage_rec[port].entry == ENTRY_IDX_W'(e))
+        begin
+          twice   = twice | out_ref;
+          out_ref = 1'b1;
+        end
+      end
       entry_owner_ok[e] = !twice && (dec_ref == entry_dec[e]) && (out_ref == entry_out[e]);
       entry_free_ok[e] = !(entry_dec[e] && entry_out[e]) && (!entry_out[e] || entry_valid[e]) &&
           (!(dec_live && dec_entry == ENTRY_IDX_W'(e)) || entry_dec[e]);
@@ -290,7 +300,7 @@ module dsg_sbuf
   end
 
   // Every outstanding record that is not finished has exactly one holder: the
-  // capture, one slot or a draining decoder run
+  // capture, one slot, a draining decoder run or the finish stage
   always_comb begin
     logic [QIDX_W_CHECK-1:0] index;
     logic held;
@@ -329,10 +339,30 @@ module dsg_sbuf
         end
       end
     end
+    for (int port = 0; port < FIN_PORTS; port++) begin
+      if (stage_valid[port]) begin
+        index = stage_seq[port][QIDX_W_CHECK-1:0];
+        if (!rec_open[index] || rec_done[index] || rec_seq[index] != stage_seq[port]) begin
+          holders_ok = 1'b0;
+        end
+        if ((cap_holds && cap_seq == stage_seq[port]) ||
+            (dec_orphan && dec_orphan_seq == stage_seq[port])) begin
+          holders_distinct = 1'b0;
+        end
+        for (int k = 0; k < SLOTS; k++) begin
+          if (slot_busy[k] && slot_seq[k] == stage_seq[port]) begin
+            holders_distinct = 1'b0;
+          end
+        end
+      end
+    end
     for (int q = 0; q < RECORD_DEPTH; q++) begin
       held = (cap_holds && cap_seq == rec_seq[q]) || (dec_orphan && dec_orphan_seq == rec_seq[q]);
       for (int k = 0; k < SLOTS; k++) begin
         held = held || (slot_busy[k] && slot_seq[k] == rec_seq[q]);
+      end
+      for (int port = 0; port < FIN_PORTS; port++) begin
+        held = held || (stage_valid[port] && stage_seq[port] == rec_seq[q]);
       end
       if (rec_open[q] && !rec_done[q] && !held) begin
         holders_ok = 1'b0;

@@ -51,10 +51,7 @@ module dsg_sbuf_mem
   localparam int unsigned BEAT_IDX_W = (BEATS_PER_WORD > 1) ? $clog2(BEATS_PER_WORD) : 1;
   localparam int unsigned SMP_RAM_ADDR_W = (SMP_DEPTH > 1) ? $clog2(SMP_DEPTH) : 1;
   localparam int unsigned LLR_RAM_ADDR_W = (LLR_DEPTH > 1) ? $clog2(LLR_DEPTH) : 1;
-  localparam int unsigned ENTRY_SEL_W = (RESULTS > 1) ? $clog2(RESULTS) : 1;
-  localparam int unsigned ENTRY_SPAN = 1 << ENTRY_SEL_W;
   localparam int unsigned RES_RAM_ADDR_W = (RES_DEPTH > 1) ? $clog2(RES_DEPTH) : 1;
-  localparam int unsigned SLOT_SPAN = 1 << SLOT_IDX_W;
 
   // Assemble beats into sample words
   logic [SMP_WORD_W-BEAT_W-1:0] assembly;
@@ -104,51 +101,53 @@ module dsg_sbuf_mem
 
   assign smp_wr_valid = pend && wr_on;
 
-  // Read data select, registered with the request
-  logic [ SLOT_IDX_W-1:0] det_smp_slot_q;
-  logic [ SLOT_IDX_W-1:0] det_ext_slot_q;
-  logic [ SLOT_IDX_W-1:0] dec_chn_slot_q;
-  logic [ENTRY_SEL_W-1:0] res_entry_q;
+  // Register each read's source one-hot and without a reset, so that only a fast flop and the
+  // select gates lie between a macro and its read port. No read data is used before a read.
+  // The sample select is kept once for each quarter of the word to cut its fan-out.
+  localparam int unsigned SMP_PARTS = 4;
+  localparam int unsigned SMP_PART_W = SMP_WORD_W / SMP_PARTS;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      det_smp_slot_q <= '0;
-      det_ext_slot_q <= '0;
-      dec_chn_slot_q <= '0;
-      res_entry_q    <= '0;
-    end else begin
-      if (det_smp_rd.valid) begin
-        det_smp_slot_q <= det_smp_rd.slot;
-      end
-      if (det_ext_rd.valid) begin
-        det_ext_slot_q <= det_ext_rd.slot;
-      end
-      if (dec_chn_rd.valid) begin
-        dec_chn_slot_q <= dec_chn_rd.slot;
-      end
-      if (res_rd.valid) begin
-        res_entry_q <= ENTRY_SEL_W'(res_rd.entry);
-      end
+  logic [SMP_PARTS-1:0][SLOTS-1:0] det_smp_pick;
+  logic [SLOTS-1:0] det_ext_pick;
+  logic [SLOTS-1:0] dec_chn_pick;
+  logic [RESULTS-1:0] res_pick;
+
+  always_ff @(posedge clk) begin
+    if (det_smp_rd.valid) begin
+      det_smp_pick <= {SMP_PARTS{SLOTS'(1) << det_smp_rd.slot}};
+    end
+    if (det_ext_rd.valid) begin
+      det_ext_pick <= SLOTS'(1) << det_ext_rd.slot;
+    end
+    if (dec_chn_rd.valid) begin
+      dec_chn_pick <= SLOTS'(1) << dec_chn_rd.slot;
+    end
+    if (res_rd.valid) begin
+      res_pick <= RESULTS'(1) << res_rd.entry;
     end
   end
 
-  logic [SLOT_SPAN-1:0][SMP_WORD_W-1:0] smp_rdata;
-  logic [SLOT_SPAN-1:0][LLR_WORD_W-1:0] chn_rdata;
-  logic [SLOT_SPAN-1:0][LLR_WORD_W-1:0] ext_rdata;
+  logic [  SLOTS-1:0][SMP_WORD_W-1:0] smp_rdata;
+  logic [  SLOTS-1:0][LLR_WORD_W-1:0] chn_rdata;
+  logic [  SLOTS-1:0][LLR_WORD_W-1:0] ext_rdata;
   logic [RESULTS-1:0][RES_WORD_W-1:0] res_rdata;
-  logic [ENTRY_SPAN-1:0][RES_WORD_W-1:0] res_rdata_span;
 
-  assign det_smp_data = smp_rdata[det_smp_slot_q];
-  assign det_ext_data = ext_rdata[det_ext_slot_q];
-  assign dec_chn_data = chn_rdata[dec_chn_slot_q];
-  assign res_rdata_span = (ENTRY_SPAN * RES_WORD_W)'(res_rdata);
-  assign res_data = res_rdata_span[res_entry_q];
-
-  // Read zeros from the slots past the last, so that no select passes the end
-  for (genvar k = SLOTS; k < SLOT_SPAN; k++) begin : g_slot_pad
-    assign smp_rdata[k] = '0;
-    assign chn_rdata[k] = '0;
-    assign ext_rdata[k] = '0;
+  always_comb begin
+    det_smp_data = '0;
+    det_ext_data = '0;
+    dec_chn_data = '0;
+    for (int k = 0; k < SLOTS; k++) begin
+      for (int part = 0; part < SMP_PARTS; part++) begin
+        det_smp_data[part*SMP_PART_W+:SMP_PART_W] |=
+            det_smp_pick[part][k] ? smp_rdata[k][part*SMP_PART_W+:SMP_PART_W] : '0;
+      end
+      det_ext_data |= det_ext_pick[k] ? ext_rdata[k] : '0;
+      dec_chn_data |= dec_chn_pick[k] ? chn_rdata[k] : '0;
+    end
+    res_data = '0;
+    for (int e = 0; e < RESULTS; e++) begin
+      res_data |= res_pick[e] ? res_rdata[e] : '0;
+    end
   end
 
   // Slot memories, each port given to its owner only

@@ -9,7 +9,6 @@ module dsg_sbuf_recq
     input  logic                                        clk,
     input  logic                                        rst_n,
     input  logic                                        open,
-    input  logic     [ ZONE_IDX_W-1:0]                  open_zone,
     output logic                                        accept,
     output logic     [      SEQ_W-1:0]                  accept_seq,
     output logic                                        refuse,
@@ -27,7 +26,10 @@ module dsg_sbuf_recq
     output logic     [      DEPTH-1:0]                  rec_open,
     output logic     [      DEPTH-1:0]                  rec_data,
     output logic     [      DEPTH-1:0][ENTRY_IDX_W-1:0] rec_entry,
-    output logic     [      DEPTH-1:0][      SEQ_W-1:0] rec_seq
+    output logic     [      DEPTH-1:0][      SEQ_W-1:0] rec_seq,
+    output logic     [  FIN_PORTS-1:0]                  stage_valid,
+    output logic     [  FIN_PORTS-1:0][      SEQ_W-1:0] stage_seq,
+    output dsg_rec_t [  FIN_PORTS-1:0]                  stage_rec
 );
 
   localparam int unsigned QIDX_W = $clog2(DEPTH);
@@ -81,6 +83,23 @@ module dsg_sbuf_recq
     end
   end
 
+  // Stage the finished records for a clock, so that no unit response reaches the store
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid <= '0;
+      stage_seq   <= '0;
+      stage_rec   <= '0;
+    end else begin
+      stage_valid <= fin_valid;
+      for (int port = 0; port < FIN_PORTS; port++) begin
+        if (fin_valid[port]) begin
+          stage_seq[port] <= fin_seq[port];
+          stage_rec[port] <= fin_rec[port];
+        end
+      end
+    end
+  end
+
   // Record fields and done flags
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -88,15 +107,12 @@ module dsg_sbuf_recq
       store    <= '0;
     end else begin
       if (open && !full) begin
-        rec_done[tail_idx]      <= 1'b0;
-        store[tail_idx]         <= '0;
-        store[tail_idx].seq     <= tail_seq;
-        store[tail_idx].zone_id <= open_zone;
+        rec_done[tail_idx] <= 1'b0;
       end
       for (int port = 0; port < FIN_PORTS; port++) begin
-        if (fin_valid[port]) begin
-          rec_done[fin_seq[port][QIDX_W-1:0]] <= 1'b1;
-          store[fin_seq[port][QIDX_W-1:0]]    <= fin_rec[port];
+        if (stage_valid[port]) begin
+          rec_done[stage_seq[port][QIDX_W-1:0]] <= 1'b1;
+          store[stage_seq[port][QIDX_W-1:0]]    <= stage_rec[port];
         end
       end
     end
@@ -153,6 +169,14 @@ module dsg_sbuf_recq
     assert property (@(posedge clk) disable iff (!rst_n)
       fin_valid[port] |-> !rec_done[fin_seq[port][QIDX_W-1:0]]);
 
+    stage_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid[port] |-> !rec_done[stage_seq[port][QIDX_W-1:0]]);
+
+    stage_outstanding :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid[port] |-> (SEQ_W'(stage_seq[port] - take_seq) < done_count));
+
     fin_seq_field :
     assert property (@(posedge clk) disable iff (!rst_n)
       fin_valid[port] |-> fin_rec[port].seq == fin_seq[port]);
@@ -161,6 +185,12 @@ module dsg_sbuf_recq
       fin_distinct :
       assert property (@(posedge clk) disable iff (!rst_n)
         fin_valid[port] && fin_valid[other] |-> fin_seq[port] != fin_seq[other]);
+    end
+
+    for (genvar staged = 0; staged < FIN_PORTS; staged++) begin : g_staged
+      fin_not_staged :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        fin_valid[port] && stage_valid[staged] |-> fin_seq[port] != stage_seq[staged]);
     end
   end
 `endif

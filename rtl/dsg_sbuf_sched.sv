@@ -27,7 +27,6 @@ module dsg_sbuf_sched
 
     // Record queue
     output logic                                  open,
-    output logic     [ ZONE_IDX_W-1:0]            open_zone,
     input  logic                                  accept,
     input  logic     [      SEQ_W-1:0]            accept_seq,
     input  logic                                  refuse,
@@ -332,6 +331,18 @@ module dsg_sbuf_sched
     end
   end
 
+  // Take the decoder's busy from a register, so that no decoder port reaches the grant. A done masks
+  // it, because the decoder lowers busy in the clock after its done.
+  logic dec_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_busy_q <= 1'b0;
+    end else begin
+      dec_busy_q <= dec_rsp.busy && !dec_rsp.done;
+    end
+  end
+
   // Free slot, reclaim victim and grants
   dsg_sbuf_order #(
       .SLOTS(SLOTS)
@@ -347,7 +358,7 @@ module dsg_sbuf_sched
       .dec_first     (dec_first),
       .first_pending (first_pending),
       .det_idle      (!det_active && !det_rsp.busy && (det_quiet == '0)),
-      .dec_idle      (!dec_active && !dec_rsp.busy),
+      .dec_idle      (!dec_active && !dec_busy_q),
       .det_done      (det_done),
       .alloc_now     (cap_req.first),
       .free_slot     (free_slot),
@@ -609,7 +620,6 @@ module dsg_sbuf_sched
   end
 
   assign open = cap_req.open;
-  assign open_zone = set.zone_id;
   assign det_req = det_out;
   assign dec_req = dec_out;
 
@@ -651,6 +661,9 @@ module dsg_sbuf_sched
 
   dec_done_owned :
   assert property (@(posedge clk) disable iff (!rst_n) dec_rsp.done |-> dec_active);
+
+  dec_idle_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_rsp.done |=> !dec_rsp.busy);
 
   dec_writeback_owned :
   assert property (@(posedge clk) disable iff (!rst_n) dec_rsp.writeback |-> dec_active);

@@ -333,6 +333,12 @@ module sbuf_iter_formal
       for (int q = 0; q < RECORDS; q++) begin
         assert (dut.u_recq.store[q].global_iters <= bound_of(dut.u_recq.store[q].zone_id));
       end
+      for (int port = 0; port < 3; port++) begin
+        if (dut.u_recq.stage_valid[port]) begin
+          assert (dut.u_recq.stage_rec[port].global_iters <=
+                  bound_of(dut.u_recq.stage_rec[port].zone_id));
+        end
+      end
       if (dut.u_sched.dec_orphan) begin
         assert (dut.u_sched.orphan_rec.global_iters < bound_of(dut.u_sched.orphan_rec.zone_id));
       end
