@@ -28,7 +28,7 @@ priors when ``desc.global_iter`` is not zero, and writes the 144 channel-LLR
 words of the slot. A pass with ``desc.global_iter`` equal to 0 is a first pass,
 and any other pass is a later pass.
 
-``rsp.done`` is asserted for one clock, eight clocks after the last
+``rsp.done`` is asserted for one clock, nine clocks after the last
 channel-LLR write, once the statistics of a first pass have been applied (see
 `Update`_). ``rsp.sums_applied`` is asserted together with ``rsp.done`` when
 the pass was a first pass and ``desc.det_np_enable`` or
@@ -338,7 +338,9 @@ Update
 
 When a first pass that gathered statistics completes, the running set is
 updated from the sums in the clock before ``rsp.done``, and
-``rsp.sums_applied`` is asserted with ``rsp.done``. Every new value is formed
+``rsp.sums_applied`` is asserted with ``rsp.done``. The set registers the
+engines' sums as they arrive and shifts them a clock later, so that the sums
+reach the update from a register of their own. Every new value is formed
 from the old values and the sums:
 
 * when ``det_level_adapt`` is 1,
@@ -408,9 +410,9 @@ Engine ``e`` presents block column ``c`` for writing in clock
 ``t0 + e + i + 16``, where ``i`` is the step index of the column's last bit
 plus 48. Requests of one kind from different engines therefore fall in clocks
 whose offsets modulo 32 (samples) or 256 (LLRs) differ, so no two meet, and an
-assertion checks this. The clock of ``rsp.done`` comes ``ENGINES + SEG + 120``
-clocks after the clock of ``req.start``, which is 2,440 clocks in the large
-build and 4,736 in the small build.
+assertion checks this. The clock of ``rsp.done`` comes ``ENGINES + SEG + 121``
+clocks after the clock of ``req.start``, which is 2,441 clocks in the large
+build and 4,737 in the small build.
 
 Pipeline
 --------
@@ -482,7 +484,7 @@ ideal-clock slack times the netlist as written.
 ==============================  ==============  ==============
 Figure                          Large build     Small build
 ==============================  ==============  ==============
-Pass, ``req.start`` to done     2,440 clocks    4,736 clocks
+Pass, ``req.start`` to done     2,441 clocks    4,737 clocks
 Budget                          2,470 clocks
 Cells                           1,826,936       941,337
 Registers                       325,350         169,908
@@ -521,8 +523,13 @@ The unit testbench ``tb_det`` (large build) and ``tb_det_small`` (small build)
 read their vectors from the folder given by the ``+vec=<dir>`` plusarg. The
 model ``dv/model/det_model.py`` computes the passes, and the prep script
 ``dv/model/det_vectors.py`` writes two subfolders, ``e16`` for the large build
-and ``e8`` for the small one, each with the same file set. Hexadecimal lines
-give the most significant digit first.
+and ``e8`` for the small one, each with the same file set. The test
+``det_engines2`` runs ``tb_det`` on two engines of the large build
+(``tb_det_engines2.f`` defines ``DSG_DET_ENGINES``), the size of the reduced
+layout run, from an ``e2`` subfolder that ``dv/model/det_engines2_vectors.py``
+writes. ``dsg_det`` refuses at elaboration an engine count that does not
+divide the 36,864 code bits. Hexadecimal lines give the most significant digit
+first.
 
 ``runs.txt``
    One run name per line. The testbench resets the detector before each run,
