@@ -23,7 +23,7 @@ module dsg_det
 
   localparam int unsigned ENGINES = CFG.engines;
   localparam int unsigned WR_COUNT_W = $clog2(BLOCK_COLS + 1);
-  localparam int unsigned FINISH_STAGES = 9;
+  localparam int unsigned FINISH_STAGES = 10;
 
   logic                          busy_q;
   logic                          done_q;
@@ -59,6 +59,11 @@ module dsg_det
   logic                          chn_valid_q;
   logic      [    COL_IDX_W-1:0] chn_col_q;
   logic      [   LLR_WORD_W-1:0] chn_data_q;
+
+  // Refuse an engine count that does not divide the code, since every engine takes an equal segment
+  if (ENGINES == 0 || CODE_BITS % ENGINES != 0) begin : g_engines_divide
+    $error("dsg_det: %0d engines do not divide the %0d code bits", ENGINES, CODE_BITS);
+  end
 
   assign accept = req.start & ~req.cancel & (~busy_q | done_q);
 

@@ -118,6 +118,14 @@ module dsg_det_set
     end
   end
 
+  // Register the engines' sums, so that the shift starts from a flop of this unit. The finish
+  // sequence gives the sums a clock here before the shift.
+  det_sums_t sums_q;
+
+  always_ff @(posedge clk) begin
+    sums_q <= sums;
+  end
+
   // Shift the sums into steps and limit them
   // The fixed part of each shift is taken first. It brings the sums back to
   // whole sample steps (sixteenths of a square step for the variance), so the
@@ -128,7 +136,7 @@ module dsg_det_set
     if (shift) begin
       for (int j = 0; j < int'(LEVELS); j++) begin
         logic signed [SUM_WIDE_W-1:0] level_sum;
-        level_sum = SUM_WIDE_W'($signed(sums.level[j])) >>> LEVEL_SUM_SHIFT;
+        level_sum = SUM_WIDE_W'($signed(sums_q.level[j])) >>> LEVEL_SUM_SHIFT;
         step_q.level[j] <= limit_step(level_sum >>> desc_q.det_mu_level);
       end
       for (int p = 0; p < int'(PATTERNS); p++) begin
@@ -136,10 +144,10 @@ module dsg_det_set
         logic signed [SUM_WIDE_W-1:0] prod2_sum;
         logic signed [SUM_WIDE_W-1:0] err_sum;
         logic signed [SUM_WIDE_W-1:0] var_sum;
-        prod1_sum = $signed(wide_sum_value(sums.prod1[p])) >>> PROD_SUM_SHIFT;
-        prod2_sum = $signed(wide_sum_value(sums.prod2[p])) >>> PROD_SUM_SHIFT;
-        err_sum   = SUM_WIDE_W'($signed(sums.err[p])) >>> ERR_SUM_SHIFT;
-        var_sum   = $signed(wide_sum_value(sums.variance[p])) >>> VAR_SUM_SHIFT;
+        prod1_sum = $signed(wide_sum_value(sums_q.prod1[p])) >>> PROD_SUM_SHIFT;
+        prod2_sum = $signed(wide_sum_value(sums_q.prod2[p])) >>> PROD_SUM_SHIFT;
+        err_sum   = SUM_WIDE_W'($signed(sums_q.err[p])) >>> ERR_SUM_SHIFT;
+        var_sum   = $signed(wide_sum_value(sums_q.variance[p])) >>> VAR_SUM_SHIFT;
         step_q.prod1[p] <= limit_step(prod1_sum >>> desc_q.det_mu_coef);
         step_q.prod2[p] <= limit_step(prod2_sum >>> desc_q.det_mu_coef);
         step_q.err[p] <= limit_step(err_sum >>> desc_q.det_mu_coef);
