@@ -337,7 +337,7 @@ def write_runs(target_dir, engines, slots, runs, sectors):
     return missed
 
 
-def main():
+def main(builds=None):
     out = pathlib.Path(sys.argv[1])
     start = time.time()
 
@@ -346,7 +346,7 @@ def main():
     runs, sectors = run_plans(np.random.default_rng(RUN_SEED))
 
     missed = []
-    for folder, (engines, slots) in BUILDS.items():
+    for folder, (engines, slots) in (builds or BUILDS).items():
         target_dir = out / folder
         target_dir.mkdir(parents=True, exist_ok=True)
         write_fixed(target_dir, engines, cases)

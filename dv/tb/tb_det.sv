@@ -5,7 +5,19 @@
 module tb_det;
   import dsg_pkg::*;
 
+  // Take the build's configuration, or the large build at another engine count
+`ifdef DSG_DET_ENGINES
+  localparam dsg_cfg_t CFG = '{
+      lanes: DSG_LARGE.lanes,
+      taps: DSG_LARGE.taps,
+      lms: DSG_LARGE.lms,
+      engines: `DSG_DET_ENGINES,
+      slots: DSG_LARGE.slots,
+      results: DSG_LARGE.results
+  };
+`else
   localparam dsg_cfg_t CFG = DSG_BUILD;
+`endif
   localparam int unsigned ENGINES = CFG.engines;
   localparam int unsigned SEG = CODE_BITS / ENGINES;
   localparam int unsigned PASS_LIMIT = SEG + 166;
