@@ -173,8 +173,9 @@ Interface behaviour
 ``dsg_ldpc`` is a slave of the buffer (``dsg_sbuf``). Its ports are listed in
 :doc:`interface`. The buffer starts a run with a one-clock pulse on
 ``req.start``, carrying the slot, the result entry and the descriptor, which
-the decoder latches. The buffer must not pulse ``req.start`` while
-``rsp.busy`` is high. An assertion checks this, and the decoder ignores such a
+the decoder registers. The run starts from that register in the next clock,
+so that no logic of the run hangs on the port. The buffer must not pulse
+``req.start`` while ``rsp.busy`` is high. An assertion checks this, and the decoder ignores such a
 pulse.
 
 .. list-table::
@@ -200,7 +201,8 @@ pulse.
        ``aborted`` and ``local_iters`` valid in that clock.
 
 A one-clock pulse on ``req.cancel`` before the write-back has started ends
-the run at once. From the next clock the decoder makes no memory request,
+the run at once, also in the clock after ``req.start``, before the load has
+begun. From the next clock the decoder makes no memory request,
 and in that clock ``rsp.done`` pulses with ``rsp.aborted`` set. A cancel in
 or after the clock in which ``rsp.writeback`` is high is ignored, so a
 started write-back always finishes and the result entry always holds one
@@ -354,17 +356,17 @@ with the replay.
    * - Interval
      - Clocks
    * - Load, from the clock of ``req.start`` to the first issue
-     - 146
+     - 147
    * - One iteration, from its first issue to the first issue of the next
      - 590, of which 1 is a bank stall
    * - Write-back, from the last APP write to ``rsp.done``
      - 151
    * - Whole run of L iterations
-     - 296 + 590 L
+     - 297 + 590 L
 
 The iteration is 546 issue clocks, the 545 circulants and the one stall,
 followed by 44 clocks in which the last layer's write-back drains. A run of
-four iterations therefore takes 2,656 clocks against a budget of 2,890.
+four iterations therefore takes 2,657 clocks against a budget of 2,890.
 
 Unit test vectors
 -----------------
