@@ -138,10 +138,34 @@ module dsg_ldpc
   logic                                   wb_conv_valid;
   logic                                   wb_converged;
 
-  // Start and cancel
+  // Register the start and its fields, so that the run's flush and load start from flops
+  logic                                   start_q;
+  logic      [ SLOT_IDX_W-1:0]            start_slot_q;
+  logic      [ENTRY_IDX_W-1:0]            start_entry_q;
+  logic      [            2:0]            start_offset_q;
+  logic      [     ITER_W-1:0]            start_limit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q <= 1'b0;
+    end else begin
+      start_q <= req.start && (state == ST_IDLE) && !start_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req.start) begin
+      start_slot_q   <= req.slot;
+      start_entry_q  <= req.entry;
+      start_offset_q <= req.desc.ldpc_offset;
+      start_limit_q  <= (req.desc.iter_local == '0) ? ITER_W'(1) : req.desc.iter_local;
+    end
+  end
+
+  // Start and cancel, which ends a run also in the clock of its registered start
   assign abort = req.cancel && !rsp.writeback &&
-      ((state == ST_LOAD) || (state == ST_ITER) || (state == ST_WB));
-  assign flush = abort || ((state == ST_IDLE) && req.start);
+      ((state == ST_LOAD) || (state == ST_ITER) || (state == ST_WB) || start_q);
+  assign flush = abort || start_q;
 
   // Run state machine
   assign iters_next = iters + 1'b1;
@@ -161,14 +185,14 @@ module dsg_ldpc
     end else begin
       case (state)
         ST_IDLE: begin
-          if (req.start) begin
-            state         <= ST_LOAD;
-            run_slot      <= req.slot;
-            run_entry     <= req.entry;
-            run_offset    <= req.desc.ldpc_offset;
-            run_limit     <= (req.desc.iter_local == '0) ? ITER_W'(1) : req.desc.iter_local;
+          if (start_q) begin
+            state         <= abort ? ST_DONE : ST_LOAD;
+            run_slot      <= start_slot_q;
+            run_entry     <= start_entry_q;
+            run_offset    <= start_offset_q;
+            run_limit     <= start_limit_q;
             iters         <= '0;
-            run_aborted   <= 1'b0;
+            run_aborted   <= abort;
             run_converged <= 1'b0;
           end
         end
@@ -632,7 +656,7 @@ module dsg_ldpc
   // Run status
   always_comb begin
     rsp             = '0;
-    rsp.busy        = (state != ST_IDLE);
+    rsp.busy        = (state != ST_IDLE) || start_q;
     rsp.writeback   = wb_started || wb_out_valid;
     rsp.done        = (state == ST_DONE);
     rsp.aborted     = (state == ST_DONE) && run_aborted;
@@ -646,7 +670,7 @@ module dsg_ldpc
 
 `ifndef SYNTHESIS
   start_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) req.start |-> (state == ST_IDLE));
+  assert property (@(posedge clk) disable iff (!rst_n) req.start |-> (state == ST_IDLE) && !start_q);
   done_is_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) rsp.done |=> !rsp.done);
   no_write_before_writeback :
