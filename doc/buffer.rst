@@ -117,6 +117,12 @@ first pass is granted. The decoder has no such hold. The large build has none
 either, so there a later pass takes the detector whenever no first pass is
 ready.
 
+First passes start in gate order, which the reload mark relies on (see
+`Reload mark`_). A sector captured into a slot whose LLR part still drains a
+cancelled decoder run is not ready until that run ends (see `Reclaim`_), and a
+younger sector could be ready first. While the oldest sector that waits for
+its first pass is held back in this way, the detector is granted no sector.
+
 The grant is visible one clock after it is decided, as ``start`` with the slot
 and the descriptor (and the entry, for the decoder). No grant is made in the
 clock of a ``first``, so that a slot that is reclaimed in that clock is never
@@ -889,7 +895,10 @@ number and iteration, so the detector, the decoder and the output side each
 check every word they read. A reference model of the rules above predicts every
 ``accept``, ``refuse``, ``alloc_ok``, ``alloc_fail`` and cancel, checks every
 grant against the grant order and the hold of later passes, and predicts every
-record field. The model also counts every ``set_load``, which the testbench
+record field. It also works out, in every clock, whether the rules call for a
+grant to the detector or the decoder (the unit idle, a sector ready, no first
+beat, no hold and no older first pass held back by a draining run), and fails
+when that grant does not follow. The model also counts every ``set_load``, which the testbench
 drives at random clocks and sometimes in the clock of an ``open``, and checks
 the mark of every first pass: it must be set exactly when the sector's count
 differs from the count of the last set that the detector loaded. The test runs
@@ -933,8 +942,10 @@ accepted gates, and that a mark held from a sector reclaimed before its first
 pass goes out with the next first pass. It also checks every grant at the ``start`` ports: no later
 pass or run starts when a first one was ready in the clock of the decision,
 and, with the harness's two slots, no later pass starts when a first pass was
-pending and no pass had ended in the clock before. The same properties run as concurrent assertions in both
-simulators.
+pending and no pass had ended in the clock before. First passes must start in
+gate order, which the buffer also asserts at every grant (no slot holds an
+older sector that is still captured or waits for its first pass). The same
+properties run as concurrent assertions in both simulators.
 
 The ``bmc`` task is bounded at depth 20 from reset with smtbmc and bitwuzla,
 which covers three captures, a reclaim of a sector on the decoder and the
@@ -942,9 +953,10 @@ record that follows. The ``cover`` task shows, within the same depth, a
 detector cancel, a decoder cancel, a partial record, a record with reason
 ``END_RECLAIMED``, a record with full data, an ``alloc_fail``, a refused gate,
 a release, a later pass, a later pass held back from an idle detector, a
-marked sector reclaimed before its first pass, and the first pass that then
-carries its mark. Reset is applied only in the first clock of the proof, and a
-reset in mid-traffic is covered by the buffer testbench alone. A run of the
-same task at depth 24 also passed, but it takes about 11 minutes on a loaded
-machine, which is past the runner's limit. An unbounded proof with abc pdr
+marked sector reclaimed before its first pass, the first pass that then
+carries its mark, and an idle detector held back while the oldest sector that
+waits for its first pass is in a draining slot. Reset is applied only in the
+first clock of the proof, and a reset in mid-traffic is covered by the buffer
+testbench alone. A run of the same task at depth 24 also passed, but it takes
+about 11 minutes on a loaded machine, which is past the runner's limit. An unbounded proof with abc pdr
 found no answer in 16 minutes and is not part of the task file.
