@@ -14,6 +14,7 @@ module dsg_sbuf_order
     input  logic [     SLOTS-1:0]            dec_ready,
     input  logic [     SLOTS-1:0]            det_first,
     input  logic [     SLOTS-1:0]            dec_first,
+    input  logic [     SLOTS-1:0]            first_wait,
     input  logic                             first_pending,
     input  logic                             det_idle,
     input  logic                             dec_idle,
@@ -39,6 +40,8 @@ module dsg_sbuf_order
   logic [SLOTS-1:0] dec_choice;
   logic [SLOTS-1:0] det_pick;
   logic [SLOTS-1:0] dec_pick;
+  logic [SLOTS-1:0] first_oldest;
+  logic             first_blocked;
 
   // Older of two sequence numbers, modulo the counter
   function automatic logic seq_older(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
@@ -115,8 +118,13 @@ module dsg_sbuf_order
   assign det_grant_slot = slot_index(det_pick);
   assign dec_grant_slot = slot_index(dec_pick);
 
+  // Keep first passes in gate order: while the oldest sector that waits for its first pass is not
+  // ready, because its slot still drains a cancelled decoder run, grant the detector nothing
+  assign first_oldest = pick_oldest(first_wait, slot_seq);
+  assign first_blocked = (first_oldest & ~det_ready) != '0;
+
   // Hold grants in the clock of an allocation, so that a reclaimed slot is never granted
-  assign det_grant = (|det_choice) && det_idle && !alloc_now;
+  assign det_grant = (|det_choice) && det_idle && !alloc_now && !first_blocked;
   assign dec_grant = (|dec_choice) && dec_idle && !alloc_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -147,6 +155,10 @@ module dsg_sbuf_order
   dec_first_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
     dec_grant && (dec_first != '0) |-> (dec_pick & dec_first) != '0);
+
+  det_first_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    det_grant && (det_first != '0) |-> (det_pick & first_oldest) != '0);
 
   det_later_held :
   assert property (@(posedge clk) disable iff (!rst_n)

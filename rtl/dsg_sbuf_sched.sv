@@ -313,6 +313,7 @@ module dsg_sbuf_sched
   logic [     SLOTS-1:0] dec_ready;
   logic [     SLOTS-1:0] det_first;
   logic [     SLOTS-1:0] dec_first;
+  logic [     SLOTS-1:0] first_wait;
   logic                  first_pending;
   logic                  det_grant;
   logic                  dec_grant;
@@ -326,6 +327,7 @@ module dsg_sbuf_sched
       dec_ready[k] = slot_state[k] == SLOT_WAIT_DEC;
       det_first[k] = det_ready[k] && (slot_desc[k].global_iter == '0);
       dec_first[k] = dec_ready[k] && (slot_desc[k].global_iter == '0);
+      first_wait[k] = (slot_state[k] == SLOT_WAIT_DET) && (slot_desc[k].global_iter == '0);
       first_pending = first_pending || (slot_state[k] == SLOT_CAPTURE) ||
           ((slot_state[k] == SLOT_WAIT_DET) && (slot_desc[k].global_iter == '0));
     end
@@ -356,6 +358,7 @@ module dsg_sbuf_sched
       .dec_ready     (dec_ready),
       .det_first     (det_first),
       .dec_first     (dec_first),
+      .first_wait    (first_wait),
       .first_pending (first_pending),
       .det_idle      (!det_active && !det_rsp.busy && (det_quiet == '0)),
       .dec_idle      (!dec_active && !dec_busy_q),
@@ -631,7 +634,28 @@ module dsg_sbuf_sched
   assign cap_holds = cap_open_now;
   assign cap_seq_held = cap_seq_now;
 
+  // First passes start in gate order: no slot holds an older sector still captured or waiting for
+  // its first pass when one starts
+  logic first_in_order;
+
+  always_comb begin
+    logic [SEQ_W-1:0] age;
+    first_in_order = 1'b1;
+    for (int k = 0; k < SLOTS; k++) begin
+      age = desc_span[det_grant_slot].seq - slot_desc[k].seq;
+      if (det_grant && (desc_span[det_grant_slot].global_iter == '0) &&
+          (SLOT_IDX_W'(k) != det_grant_slot) && !age[SEQ_W-1] && (age != '0) &&
+          ((slot_state[k] == SLOT_CAPTURE) ||
+           ((slot_state[k] == SLOT_WAIT_DET) && (slot_desc[k].global_iter == '0)))) begin
+        first_in_order = 1'b0;
+      end
+    end
+  end
+
 `ifndef SYNTHESIS
+  first_pass_in_gate_order :
+  assert property (@(posedge clk) disable iff (!rst_n) first_in_order);
+
   // Capture handshake
   answer_open :
   assert property (@(posedge clk) disable iff (!rst_n) cap_req.open |=> accept ^ refuse);
@@ -695,6 +719,7 @@ module dsg_sbuf_sched
   always_comb begin
     if (rst_n) begin
       assert (!reclaim || (victim_any && victim == victim_next));
+      assert (first_in_order);
     end
   end
 `endif

@@ -366,6 +366,30 @@ module sbuf_formal
     end
   end
 
+  // First passes start in gate order, which the detector's reload mark relies on
+  logic             first_seen;
+  logic [SEQ_W-1:0] first_seq;
+  logic [SEQ_W-1:0] first_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_seen <= 1'b0;
+      first_seq  <= '0;
+    end else if (det_req.start && det_req.desc.global_iter == '0) begin
+      first_seen <= 1'b1;
+      first_seq  <= det_req.desc.seq;
+    end
+  end
+
+  assign first_age = det_req.desc.seq - first_seq;
+
+  always_comb begin
+    if (rst_n && started) begin
+      assert (!(det_req.start && det_req.desc.global_iter == '0 && first_seen) ||
+              ((first_age != '0) && !first_age[SEQ_W-1]));
+    end
+  end
+
   // Scenarios the bounded proof must reach
   always_comb begin
     if (rst_n) begin
@@ -382,6 +406,7 @@ module sbuf_formal
              (dut.u_sched.det_ready != '0) && (dut.u_sched.det_first == '0));
       cover (dut.u_sched.reload_lost);
       cover (det_req.start && det_req.desc.global_iter == '0 && carry_q);
+      cover (dut.u_sched.u_order.first_blocked && dut.u_sched.u_order.det_idle);
     end
   end
 

@@ -489,6 +489,17 @@ module tb_sbuf;
   int        m_det;
   int        m_dec;
   int        m_det_end;
+  int        m_det_cancel;
+  int        m_dec_end;
+  bit        prev_first;
+  bit        prev_det_busy;
+  bit        prev_dec_busy;
+  bit        prev_dec_done;
+  bit        prev2_dec_busy;
+  bit        prev2_dec_done;
+  int        m_det_due = 0;
+  bit        m_pending_start;
+  int        m_dec_due = 0;
   int        m_commits = 0;
   int        m_run_set;
   int        m_reloads = 0;
@@ -517,6 +528,15 @@ module tb_sbuf;
     m_det = -1;
     m_dec = -1;
     m_det_end = -10;
+    m_det_cancel = -10;
+    m_dec_end = -10;
+    prev_first = 1'b0;
+    prev_det_busy = 1'b0;
+    prev_dec_busy = 1'b0;
+    prev_dec_done = 1'b0;
+    prev2_dec_busy = 1'b0;
+    prev2_dec_done = 1'b0;
+    m_pending_start = 1'b0;
     m_run_set = -1;
     for (int k = 0; k < SLOTS; k++) begin
       m_slot_used[k]   = 1'b0;
@@ -602,6 +622,56 @@ module tb_sbuf;
     return 1'b0;
   endfunction
 
+  // A detector grant the rules call for in the clock before: an idle detector, no first beat, a
+  // ready sector that the hold of later passes lets through, and no older sector that waits for
+  // its first pass behind a draining decoder run
+  function automatic bit det_grant_due();
+    bit any_first;
+    bit any_later;
+    int oldest;
+    if (m_det >= 0 || m_det_end == cycle - 1 || prev_det_busy || prev_first ||
+        cycle - 1 < m_det_cancel + 4) begin
+      return 1'b0;
+    end
+    any_first = 1'b0;
+    any_later = 1'b0;
+    oldest = -1;
+    for (int o = m_head; o < m_tail; o++) begin
+      m_sector_t sector;
+      sector = m_sec[idx(o)];
+      if (oldest < 0 && sector.state == M_WAIT_DET && sector.gi == 0 &&
+          sector.ready_det <= cycle - 1) begin
+        oldest = o;
+      end
+      if (det_waiting(o)) begin
+        if (sector.gi == 0) begin
+          any_first = 1'b1;
+        end else begin
+          any_later = 1'b1;
+        end
+      end
+    end
+    if (oldest >= 0 && m_drain_until[m_sec[idx(oldest)].slot] > cycle - 1) begin
+      return 1'b0;
+    end
+    return any_first || (any_later && !(HOLD_LATER && m_pending_start && m_det_end != cycle - 2));
+  endfunction
+
+  // A decoder grant the rules call for in the clock before: no run outstanding, busy low in the
+  // clock before that or ended by a done there, no first beat, and a ready sector
+  function automatic bit dec_grant_due();
+    if (m_dec >= 0 || m_dec_end == cycle - 1 || (prev2_dec_busy && !prev2_dec_done) || prev_first)
+    begin
+      return 1'b0;
+    end
+    for (int o = m_head; o < m_tail; o++) begin
+      if (dec_waiting(o)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Free slots, entries and the reclaim victim as the buffer sees them before this clock
   task automatic model_clock();
     int       free_slot;
@@ -645,6 +715,20 @@ module tb_sbuf;
     exp_fail = 1'b0;
     exp_det_cancel = 1'b0;
     exp_dec_cancel = 1'b0;
+
+    // Grants the rules call for in the clock before must not be withheld
+    if (det_grant_due()) begin
+      m_det_due++;
+      if (!det_req.start) begin
+        fail($sformatf("detector idle with a sector ready, no grant in clock %0d", cycle - 1));
+      end
+    end
+    if (dec_grant_due()) begin
+      m_dec_due++;
+      if (!dec_req.start) begin
+        fail($sformatf("decoder idle with a sector ready, no grant in clock %0d", cycle - 1));
+      end
+    end
 
     // Grants made in the clock before, oldest ready first
     if (det_req.start) begin
@@ -720,6 +804,9 @@ module tb_sbuf;
       m_sec[i].state = M_ON_DEC;
       m_dec = s;
     end
+
+    // First pass pending as the buffer sees it from the start of this clock
+    m_pending_start = first_pending();
 
     // Commits count toward a sector opened in the same clock
     if (set_load) begin
@@ -826,6 +913,7 @@ module tb_sbuf;
         end
       end
       m_dec = -1;
+      m_dec_end = cycle;
     end
 
     // Allocation, with reclaim of the oldest iterating sector
@@ -859,6 +947,7 @@ module tb_sbuf;
             if (m_sec[v].state == M_ON_DET) begin
               exp_det_cancel = 1'b1;
               m_det = -1;
+              m_det_cancel = cycle;
             end
             if (m_sec[v].valid) begin
               m_partial++;
@@ -945,6 +1034,14 @@ module tb_sbuf;
       end
       m_take++;
     end
+
+    // Inputs of this clock that decide the grants of the next
+    prev_first = cap_req.first;
+    prev_det_busy = det_rsp.busy;
+    prev2_dec_busy = prev_dec_busy;
+    prev2_dec_done = prev_dec_done;
+    prev_dec_busy = dec_rsp.busy;
+    prev_dec_done = dec_rsp.done;
   endtask
 
   always @(posedge clk) begin
@@ -1244,6 +1341,7 @@ module tb_sbuf;
         $display("tb_sbuf: %0d commits, %0d first passes marked, %0d of them with a mark handed on",
                  m_commits, m_reloads, m_handed);
         $display("tb_sbuf: %0d sectors reclaimed before their first pass", m_early_reclaims);
+        $display("tb_sbuf: %0d detector and %0d decoder grants due at once", m_det_due, m_dec_due);
         if (errors == 0) begin
           $display("TEST PASSED");
         end else begin
