@@ -60,14 +60,16 @@ the tests that run the feature (see `dv/tests.list`).
 - Closed read front end against the NumPy model in every clock (`frontend`,
   `frontend_small`, `acquisition`).
 - Four-slot buffer with separate sample and LLR owners, twelve result entries,
-  a scheduler that grants first passes ahead of later ones, global iteration
-  and reclaim (`sbuf`, `sbuf_small`).
+  a scheduler that grants first passes ahead of later ones and in gate order,
+  never withholds a grant the rules allow, global iteration and reclaim
+  (`sbuf`, `sbuf_small`).
 - Sixteen windowed soft-output detector engines with staggered starts,
   data-dependent second-order noise prediction per 5-bit branch pattern and
   eight adaptive reference levels, from a running set that adapts after each
   sector's first pass, reloads on the first sector after each commit (a mark
   in the descriptor that a dropped sector hands on) and keeps a copy per
-  slot for later passes (`det`, `det_small`, bit for bit against the model;
+  slot for later passes (`det`, `det_small`, and `det_engines2` at the two
+  engines of the reduced layout run, bit for bit against the model;
   `top_loop_21db`, `top_loop_21db_small` decode at 21 dB through `dsg_top`).
 - Layered offset min-sum LDPC decoder over the generated quasi-cyclic code with
   early termination and a full syndrome at write-back (`ldpc`, bit for bit;
@@ -123,10 +125,10 @@ from the `dsg_top` step of `make synth`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Detector pass, large build | at most 2,470 clocks | 2,440 clocks | `make test` (`det`) |
-| Detector pass, small build | not stated separately | 4,736 clocks | `make test` (`det_small`) |
+| Detector pass, large build | at most 2,470 clocks | 2,441 clocks | `make test` (`det`) |
+| Detector pass, small build | not stated separately | 4,737 clocks | `make test` (`det_small`) |
 | Decoder iteration | at most 650 clocks | 590 clocks (one bank stall) | `make test` (`ldpc`) |
-| Decoder run of 4 iterations | at most 2,890 clocks | 2,656 clocks | `make test` (`ldpc`) |
+| Decoder run of 4 iterations | at most 2,890 clocks | 2,657 clocks | `make test` (`ldpc`) |
 | Back-to-back sectors at the top zone, large build, host 450 and 125 MHz | never stall | gate period 4,679 clocks, records every 4,679 (4,676 to 4,681 at 125 MHz), worst latency 4,377 and 7,048 clocks, none dropped | `make throughput` |
 | One sector of six global iterations among one-pass neighbours, large build | no neighbour dropped | 6 iterations, 56 of 56 records with data, record 7.3 T (7.9 T at 125 MHz) after its last sample, backlog drained in 1.8 T (24.1 T) | `make throughput` |
 | The same in the small build (three slots, six entries), hard sector of 4, 5 and 6 iterations among 9 neighbours, host 180 MHz | not stated | 4 keep every neighbour, with 5 one neighbour and with 6 two end without a slot, each as the schedule model predicts (`make throughput` measured the same at 450 MHz) | `make test` (`throughput_iter_small`, `throughput_small`) |
