@@ -56,14 +56,16 @@ sources.
    * - Every slot part and result entry has one owner or none, records leave
        in order, no record is lost or duplicated, a reclaim takes the oldest
        iterating sector of its clock, grants put first passes and runs ahead
-       and hold later passes while a first pass is pending
+       and hold later passes while a first pass is pending, and first passes
+       start in gate order
      - ``dsg_sbuf``
      - ``sbuf_bmc``
      - smtbmc bitwuzla
      - bounded, depth 20
      - PASS
    * - Reclaim, cancels, refusals, a failed allocation, a release, a later
-       pass and a later pass held back are reachable in the buffer harness
+       pass, a later pass held back and a detector held back behind a
+       draining slot are reachable in the buffer harness
      - ``dsg_sbuf``
      - ``sbuf_cover``
      - smtbmc bitwuzla
@@ -148,7 +150,8 @@ iteration count below the bound, that every descriptor carries the bound of its
 zone, and that every record reports no more global iterations than the bound.
 The induction is closed by invariants of the buffer read through the hierarchy:
 the per-slot bound check that ``dsg_sbuf`` itself asserts, slot indices in
-range, and the bound carried in every slot, descriptor and stored record.
+range, and the bound carried in every slot, descriptor, stored record and
+record in the register of finished records.
 
 The second task checks that, after a decoder run that was not cancelled ends
 with the count at the bound, no later pass or run carries that sector's
