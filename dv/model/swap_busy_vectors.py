@@ -27,8 +27,8 @@ NEW_SNR_DB = (22.0, 22.0, 22.0)
 TIMEOUT_SLACK = 200
 
 # Pass and run lengths from the detector and decoder chapters
-DET_PASS_EXTRA = 119
-RUN_LOAD = 296
+DET_PASS_EXTRA = 120
+RUN_LOAD = 297
 RUN_ITER = 590
 
 # The sink takes a word in 80 % of the 180 MHz host clocks
