@@ -3,13 +3,21 @@
 
 import argparse
 import concurrent.futures
+import fcntl
+import hashlib
+import importlib.util
+import json
 import os
 import pathlib
+import runpy
 import shlex
+import shutil
+import stat
 import subprocess
 import sys
 import threading
 import time
+import traceback
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TESTS = ROOT / "dv" / "tests.list"
@@ -18,6 +26,11 @@ SIMULATORS = {
     "sim": ROOT / "tools" / "sim.sh",
     "verilator": ROOT / "dv" / "verilate.sh",
 }
+VECTOR_CACHE = ROOT / "build" / "vectors"
+CACHE_FORMAT = 1
+SYSTEM_FOLDERS = ("/proc/", "/sys/", "/dev/")
+CHILD_EVENTS = ("subprocess.Popen", "os.exec", "os.posix_spawn", "os.spawn", "os.system",
+                "os.startfile")
 
 
 def read_list(path, plain=False):
@@ -85,7 +98,240 @@ def verilator_build(build, top, filelist, seed, timeout, coverage):
     return BUILD_RESULTS[key]
 
 
-def run_one(name, row, sims, build, seed, timeout, coverage):
+# Vector cache. A writer's folder is kept under a key of its sources, beside the list of
+# every file and environment variable that the writer read, and a later row takes it while
+# all of them read the same.
+
+def write_vectors(record, writer, args):
+    """Run one vector writer in this process and log what it reads into the record file."""
+    # Write through a raw descriptor, which forked workers inherit and which raises no event
+    fd = os.open(record, os.O_WRONLY | os.O_CREAT | os.O_TRUNC | os.O_APPEND)
+
+    def note(kind, value):
+        os.write(fd, (json.dumps([kind, value]) + "\n").encode())
+
+    def audit(event, event_args):
+        if event == "open":
+            path, _, flags = event_args
+            if isinstance(path, (str, bytes)) and (flags is None or
+                                                   flags & os.O_ACCMODE != os.O_WRONLY):
+                note("open", os.path.abspath(os.fsdecode(path)))
+        elif event in CHILD_EVENTS:
+            note("unkeyed", f"the writer started another program ({event})")
+
+    class Environ(type(os.environ)):
+        def __getitem__(self, key):
+            note("env", key)
+            return super().__getitem__(key)
+
+        def __iter__(self):
+            note("unkeyed", "the writer listed the whole environment")
+            return super().__iter__()
+
+    os.environ.__class__ = Environ
+    sys.addaudithook(audit)
+    sys.argv = [writer] + args
+    sys.path[0] = str(pathlib.Path(writer).resolve().parent)
+    try:
+        runpy.run_path(writer, run_name="__main__")
+        code = 0
+    except SystemExit as stop:
+        code = stop.code
+        if code is not None and not isinstance(code, int):
+            print(code, file=sys.stderr)
+            code = 1
+    except BaseException:
+        traceback.print_exc()
+        code = 1
+
+    # A worker started from a fresh interpreter reads files that this log never sees
+    for module in ("multiprocessing.popen_spawn_posix", "multiprocessing.popen_forkserver"):
+        if module in sys.modules:
+            note("unkeyed", f"the writer started workers through {module}")
+    note("exit", code or 0)
+    sys.stdout.flush()
+    sys.stderr.flush()
+    os._exit(code or 0)
+
+
+def digest(path):
+    hasher = hashlib.sha256()
+    with open(path, "rb") as data:
+        for block in iter(lambda: data.read(1 << 20), b""):
+            hasher.update(block)
+    return hasher.hexdigest()
+
+
+def writer_key(writer):
+    # Key on the writer, the interpreter and every source beside the writer
+    hasher = hashlib.sha256()
+    hasher.update(json.dumps([CACHE_FORMAT, os.path.relpath(writer, ROOT), sys.version]).encode())
+    for path in sorted(writer.parent.rglob("*.py")):
+        if "__pycache__" not in path.parts:
+            hasher.update(f"{path.relative_to(writer.parent)} {digest(path)}\n".encode())
+    return hasher.hexdigest()[:32]
+
+
+def input_state(path):
+    """How one input stands now: a digest inside the tree, size and time outside it."""
+    inside = path.is_relative_to(ROOT)
+    try:
+        info = path.stat()
+    except FileNotFoundError:
+        return None
+    if not stat.S_ISREG(info.st_mode):
+        return "not a file"
+    if inside:
+        return digest(path)
+    return f"{info.st_size} {info.st_mtime_ns}"
+
+
+def read_record(record, out):
+    """The inputs named in a writer's record, or None when they cannot all be known."""
+    opened = set()
+    env = set()
+    finished = False
+    for line in record.read_text().splitlines():
+        try:
+            kind, value = json.loads(line)
+        except ValueError:
+            return None, f"unreadable record line {line!r}"
+        if kind == "unkeyed":
+            return None, value
+        if kind == "exit":
+            finished = True
+        elif kind == "env":
+            env.add(value)
+        elif kind == "open":
+            if value.endswith(".pyc"):
+                try:
+                    value = importlib.util.source_from_cache(value)
+                except ValueError:
+                    pass
+            opened.add(value)
+    if not finished:
+        return None, "the writer's record has no end"
+    files = {}
+    for name in sorted(opened):
+        path = pathlib.Path(name)
+        if name.startswith(SYSTEM_FOLDERS) or path.is_relative_to(out) or path.is_dir():
+            continue
+        key = os.path.relpath(path, ROOT) if path.is_relative_to(ROOT) else name
+        files[key] = input_state(path)
+    environ = {name: os.environ.get(name) for name in sorted(env)}
+    return {"files": files, "environ": environ}, ""
+
+
+def folder_listing(folder):
+    return {str(p.relative_to(folder)): digest(p) for p in sorted(folder.rglob("*")) if p.is_file()}
+
+
+def check_entry(entry):
+    """Why a cache entry may not be used, or an empty string when it may."""
+    manifest = entry / "manifest.json"
+    if not manifest.is_file():
+        return "no entry"
+    try:
+        data = json.loads(manifest.read_text())
+        if data.get("format") != CACHE_FORMAT:
+            return "entry of another format"
+        for name, state in data["inputs"]["files"].items():
+            path = pathlib.Path(name)
+            if not path.is_absolute():
+                path = ROOT / path
+            if input_state(path) != state:
+                return f"input {name} changed"
+        for name, value in data["inputs"]["environ"].items():
+            if os.environ.get(name) != value:
+                return f"environment variable {name} changed"
+        if folder_listing(entry / "vec") != data["outputs"]:
+            return "the stored vectors differ from their digests"
+    except (OSError, ValueError, KeyError, TypeError, AttributeError) as error:
+        return f"unreadable entry ({error})"
+    return ""
+
+
+def store_entry(cache, key, name, writer, vec, written, inputs):
+    # Fill a staging folder and rename it, so that an entry is whole or absent
+    staging = cache / f"{key}.new"
+    entry = cache / key
+    try:
+        shutil.rmtree(staging, ignore_errors=True)
+        shutil.copytree(vec, staging / "vec")
+        (staging / "prep.log").write_text(written)
+        manifest = {"format": CACHE_FORMAT, "writer": os.path.relpath(writer, ROOT),
+                    "written_for": name, "inputs": inputs,
+                    "outputs": folder_listing(staging / "vec")}
+        (staging / "manifest.json").write_text(json.dumps(manifest, indent=1))
+        shutil.rmtree(entry, ignore_errors=True)
+        staging.rename(entry)
+    except OSError as error:
+        return f"vectors not kept in the cache: {error}"
+    return f"vectors kept as cache entry {key}"
+
+
+def prepare_vectors(name, writer, vec, log, timeout, cache):
+    """Write a row's vectors, or copy them from the cache when every input is unchanged."""
+    start = time.time()
+    if cache is None:
+        shutil.rmtree(vec, ignore_errors=True)
+        vec.mkdir(parents=True)
+        return run([sys.executable, str(writer), str(vec)], log, timeout)
+
+    # Hold the key's lock, so that rows of one writer wait for a single run
+    cache.mkdir(parents=True, exist_ok=True)
+    key = writer_key(writer)
+    entry = cache / key
+    failed = cache / f"{key}.failed"
+    with open(cache / f"{key}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+
+        # Fail at once when the same writer failed for another row while this one waited, to
+        # avoid running a hung writer to its time limit once for every row
+        if failed.exists() and failed.stat().st_mtime >= start:
+            log.write_text(f"runner: {failed.read_text(errors='replace')}")
+            return "failed for another row", time.time() - start
+        why = check_entry(entry)
+        shutil.rmtree(vec, ignore_errors=True)
+        if not why:
+            try:
+                shutil.copytree(entry / "vec", vec)
+                manifest = json.loads((entry / "manifest.json").read_text())
+                text = (entry / "prep.log").read_text(errors="replace")
+                if folder_listing(vec) != manifest["outputs"]:
+                    why = "the copy differs from the digests"
+            except (OSError, ValueError, KeyError) as error:
+                why = f"unreadable entry ({error})"
+            if not why:
+                log.write_text(f"runner: vectors of {os.path.relpath(writer, ROOT)} taken from "
+                               f"cache entry {key}, written for row {manifest['written_for']}, "
+                               f"every input unchanged\n{text}")
+                return 0, time.time() - start
+            shutil.rmtree(vec, ignore_errors=True)
+
+        # Run the writer and keep its folder for the next row with the same inputs
+        vec.mkdir(parents=True)
+        record = log.with_suffix(".reads")
+        code, _ = run([sys.executable, str(ROOT / "dv" / "run_tests.py"), "--write-vectors",
+                       str(record), str(writer), str(vec)], log, timeout)
+        written = log.read_text(errors="replace")
+        notes = [f"cache entry {key} not used: {why}"]
+        if code != 0:
+            failed.write_text(f"the writer {os.path.relpath(writer, ROOT)} failed for row "
+                              f"{name} with exit {code}, see {os.path.relpath(log, ROOT)}\n")
+        else:
+            failed.unlink(missing_ok=True)
+            inputs, why = read_record(record, vec) if record.exists() else (None, "no record")
+            if inputs is None:
+                notes.append(f"vectors not kept in the cache: {why}")
+            else:
+                notes.append(store_entry(cache, key, name, writer, vec, written, inputs))
+        with open(log, "a") as out:
+            out.writelines(f"runner: {note}\n" for note in notes)
+    return code, time.time() - start
+
+
+def run_one(name, row, sims, build, seed, timeout, coverage, cache):
     results = []
     test_dir = build / name
     test_dir.mkdir(parents=True, exist_ok=True)
@@ -104,10 +350,11 @@ def run_one(name, row, sims, build, seed, timeout, coverage):
     vec.mkdir(exist_ok=True)
     if kind != "-":
         log = test_dir / "prep.log"
-        code, secs = run([sys.executable, kind, str(vec)], log, timeout)
+        code, secs = prepare_vectors(name, ROOT / kind, vec, log, timeout, cache)
         if code != 0:
+            why = f"prep exit {code}" if code != "failed for another row" else f"prep {code}"
             for sim in sims:
-                results.append((name, sim, False, secs, f"prep exit {code}", log))
+                results.append((name, sim, False, secs, why, log))
             return results
 
     # Take an explicit top or file list given as top=NAME or list=FILE, and a random
@@ -158,6 +405,8 @@ def run_one(name, row, sims, build, seed, timeout, coverage):
 
 
 def main():
+    if sys.argv[1:2] == ["--write-vectors"]:
+        write_vectors(sys.argv[2], sys.argv[3], sys.argv[4:])
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--only", nargs="*", default=None, help="test names")
     parser.add_argument("--sim", choices=["both", "sim", "verilator"], default="both")
@@ -168,6 +417,10 @@ def main():
     parser.add_argument("--coverage", action="store_true",
                         help="build Verilator with line and branch coverage, each run writing "
                              "coverage.dat into its own folder")
+    parser.add_argument("--vector-cache", default=str(VECTOR_CACHE),
+                        help="folder of written vectors shared between runs")
+    parser.add_argument("--no-vector-cache", action="store_true",
+                        help="run every writer for its own row")
     args = parser.parse_args()
 
     rows = read_list(TESTS)
@@ -188,13 +441,15 @@ def main():
         os.environ.setdefault("VERILATOR_JOBS", str(max(1, (os.cpu_count() or 2) // args.jobs + 1)))
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
+    cache = None if args.no_vector_cache else pathlib.Path(args.vector_cache).resolve()
 
     print(f"runner: {len(tests)} tests, simulators {', '.join(sims)}, seed {args.seed}, "
           f"{args.jobs} jobs" + (", Verilator coverage on" if args.coverage else ""), flush=True)
     passed = failed = known_failed = 0
     report = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, n, r, sims, build, args.seed, args.timeout, args.coverage)
+        futures = [pool.submit(run_one, n, r, sims, build, args.seed, args.timeout, args.coverage,
+                               cache)
                    for n, r in tests.items()]
         for future in concurrent.futures.as_completed(futures):
             for name, sim, ok, secs, why, log in future.result():
