@@ -11,15 +11,19 @@ as EQUIVALENT and does not fail the run.
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import shutil
 import subprocess
 import sys
+import threading
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVED = ROOT / "dv" / "mutants" / "waived.list"
 EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.list"
+EQY = ROOT / "dv" / "mutants" / "eqy"
 
 
 def load_rows():
@@ -58,7 +62,13 @@ def apply(row, copy):
     return True
 
 
-def run_one(row, build, timeout):
+def run_one(row, build, timeout, cache):
+    start = time.time()
+    verdict, why = judge_row(row, build, timeout, cache)
+    return row, verdict, why, time.time() - start
+
+
+def judge_row(row, build, timeout, cache):
     copy = build / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
@@ -66,28 +76,50 @@ def run_one(row, build, timeout):
     for folder in ("rtl", "dv", "tools"):
         shutil.copytree(ROOT / folder, copy / folder, ignore=shutil.ignore_patterns("mutants"))
     if not apply(row, copy):
-        return row, "gone", "the drawn line is no longer in the file"
+        return "gone", "the drawn line is no longer in the file"
+
+    # Take the vectors from the cache that make test fills, which checks every input of the
+    # writer in the copy before it hands over a folder
     log = copy / "run.log"
     cmd = [sys.executable, "dv/run_tests.py", "--only", row["test"], "--sim", "sim",
-           "--build", str(copy / "build"), "--jobs", "1", "--timeout", str(timeout)]
+           "--build", str(copy / "build"), "--jobs", "1", "--timeout", str(timeout),
+           "--vector-cache", str(cache)]
     with open(log, "w") as out:
         subprocess.run(cmd, cwd=copy, stdout=out, stderr=subprocess.STDOUT)
     sim_log = copy / "build" / row["test"] / "sim.log"
     text = sim_log.read_text(errors="replace") if sim_log.exists() else ""
     runner = log.read_text(errors="replace")
     if "wall-clock limit" in text:
-        return row, "timeout", "wall-clock time-out, not a kill"
+        return "timeout", "wall-clock time-out, not a kill"
     ran = any(line.startswith(("tb_", "TEST")) for line in text.splitlines())
     if not ran:
-        return row, "no-build", "did not build or run, not a kill"
+        return "no-build", "did not build or run, not a kill"
     if "PASS " in runner and "TEST PASSED" in text:
-        return row, "survived", "its test passed"
-    return row, "killed", "its test failed"
+        return "survived", "its test passed"
+    return "killed", "its test failed"
 
 
-def report(row, verdict, why):
+def start_proofs(jobs, threads, timeout, ids):
+    """Start the equivalence proofs beside the rows and echo their lines as they come."""
+    cmd = [sys.executable, str(ROOT / "dv" / "mutants" / "prove_equivalent.py"),
+           "--jobs", str(jobs), "--threads", str(threads), "--timeout", str(timeout)]
+    if ids is not None:
+        cmd += ["--ids"] + ids
+    proc = subprocess.Popen(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True, env=dict(os.environ, TMPDIR="/tmp"))
+
+    def echo():
+        for line in proc.stdout:
+            print(f"proofs: {line.rstrip()}", flush=True)
+
+    reader = threading.Thread(target=echo)
+    reader.start()
+    return proc, reader
+
+
+def report(row, verdict, why, secs):
     print(f"{verdict.upper():10s} {row['id']} {row['file']}:{row['line']} "
-          f"{row['operator']} ({row['test']}): {why}", flush=True)
+          f"{row['operator']} ({row['test']}, {secs:.0f} s): {why}", flush=True)
 
 
 def main():
@@ -97,6 +129,14 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--vector-cache", default=str(ROOT / "build" / "vectors"),
+                        help="folder of written vectors shared with make test")
+    parser.add_argument("--prove", action="store_true",
+                        help="run dv/mutants/prove_equivalent.py beside the rows, and fail "
+                             "unless every proof passes")
+    parser.add_argument("--prove-jobs", type=int, default=5)
+    parser.add_argument("--prove-threads", type=int, default=4)
+    parser.add_argument("--prove-timeout", type=int, default=2400)
     args = parser.parse_args()
 
     rows = load_rows()
@@ -110,24 +150,43 @@ def main():
     waived = load_waived()
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
-    print(f"mutants: {len(rows)} deliberate test bugs, each on a copy of the RTL", flush=True)
+    cache = pathlib.Path(args.vector_cache).resolve()
+    print(f"mutants: {len(rows)} deliberate test bugs, each on a copy of the RTL, "
+          f"{args.jobs} at a time", flush=True)
+
+    # Prove only the selected rows' mutants when rows were picked by test or id
+    proofs = None
+    if args.prove:
+        ids = None
+        if args.tests is not None or args.ids is not None:
+            ids = [r["id"] for r in rows if (EQY / f"{r['id']}.eqy").exists()]
+        if ids == []:
+            print("mutants: none of the selected rows has a proof", flush=True)
+        else:
+            proofs = start_proofs(args.prove_jobs, args.prove_threads, args.prove_timeout, ids)
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, r, build, args.timeout) for r in rows]
-        for future in concurrent.futures.as_completed(futures):
-            row, verdict, why = future.result()
-            results.append((row, verdict, why))
-            if verdict != "survived":
-                report(row, verdict, why)
+    try:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            futures = [pool.submit(run_one, r, build, args.timeout, cache) for r in rows]
+            for future in concurrent.futures.as_completed(futures):
+                row, verdict, why, secs = future.result()
+                results.append((row, verdict, why, secs))
+                if verdict != "survived":
+                    report(row, verdict, why, secs)
+    except BaseException:
+        if proofs is not None:
+            proofs[0].terminate()
+            proofs[0].wait()
+        raise
 
     # Read the proved list only now, so that it may change while the tests run
     equivalent = load_list(EQUIVALENT)
-    for index, (row, verdict, why) in enumerate(results):
+    for index, (row, verdict, why, secs) in enumerate(results):
         if verdict == "survived":
             if row["id"] in equivalent:
                 verdict = "equivalent"
                 why = f"its test passed, proved by eqy: {equivalent[row['id']]}"
-            report(row, verdict, why)
+            report(row, verdict, why, secs)
         results[index] = (row, verdict)
     bad = [(r, v) for r, v in results if v not in ("killed", "equivalent") and r["id"] not in waived]
     for row, verdict in results:
@@ -136,8 +195,18 @@ def main():
     killed = sum(1 for _, v in results if v == "killed")
     proved = sum(1 for _, v in results if v == "equivalent")
     print(f"mutants: {killed} killed and {proved} proved equivalent of {len(results)}")
-    print(f"{len(results) - len(bad)} passed, {len(bad)} failed")
-    return 1 if bad else 0
+    passed, failed = len(results) - len(bad), len(bad)
+
+    # Wait for the proofs, which count as one more check
+    if proofs is not None:
+        proc, reader = proofs
+        code = proc.wait()
+        reader.join()
+        print(f"mutants: the equivalence proofs {'passed' if code == 0 else 'failed'} "
+              f"(exit {code})", flush=True)
+        passed, failed = passed + (code == 0), failed + (code != 0)
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
