@@ -188,9 +188,11 @@ def main():
                 why = f"its test passed, proved by eqy: {equivalent[row['id']]}"
             report(row, verdict, why, secs)
         results[index] = (row, verdict)
-    bad = [(r, v) for r, v in results if v not in ("killed", "equivalent") and r["id"] not in waived]
+    # A waiver covers a survivor only, so that a waived row that cannot run still fails
+    bad = [(r, v) for r, v in results if v not in ("killed", "equivalent")
+           and not (v == "survived" and r["id"] in waived)]
     for row, verdict in results:
-        if verdict != "killed" and row["id"] in waived:
+        if verdict == "survived" and row["id"] in waived:
             print(f"mutants: {row['id']} {verdict}, waived: {waived[row['id']]}")
     killed = sum(1 for _, v in results if v == "killed")
     proved = sum(1 for _, v in results if v == "equivalent")
