@@ -29,9 +29,8 @@ lint:
 	done; test $$bad = 0
 	@echo "lint: clean"
 
-# Run every registered test under both simulators, Verilator with coverage. Rows
-# of one vector writer share its vectors through a fresh cache, which make mutants
-# reads as well.
+# Run every registered test under both simulators, Verilator with coverage. Each
+# test's vectors go into a fresh cache, which make mutants reads as well.
 test:
 	rm -rf build/vectors
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --seed $(SEED) $(if $(filter 1,$(COVERAGE)),--coverage)

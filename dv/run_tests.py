@@ -98,9 +98,10 @@ def verilator_build(build, top, filelist, seed, timeout, coverage):
     return BUILD_RESULTS[key]
 
 
-# Vector cache. A writer's folder is kept under a key of its sources, beside the list of
-# every file and environment variable that the writer read, and a later row takes it while
-# all of them read the same.
+# Vector cache. A row's vector folder is kept under a key of the row's name and the writer's
+# sources, beside the list of every file and environment variable that the writer read, and
+# a later run of the same row takes it while all of them read the same. Rows of one writer
+# never share a folder, because a writer may read the row's name from its output path.
 
 def write_vectors(record, writer, args):
     """Run one vector writer in this process and log what it reads into the record file."""
@@ -162,10 +163,11 @@ def digest(path):
     return hasher.hexdigest()
 
 
-def writer_key(writer):
-    # Key on the writer, the interpreter and every source beside the writer
+def writer_key(name, writer):
+    # Key on the row, the writer, the interpreter and every source beside the writer
     hasher = hashlib.sha256()
-    hasher.update(json.dumps([CACHE_FORMAT, os.path.relpath(writer, ROOT), sys.version]).encode())
+    hasher.update(json.dumps([CACHE_FORMAT, name, os.path.relpath(writer, ROOT),
+                              sys.version]).encode())
     for path in sorted(writer.parent.rglob("*.py")):
         if "__pycache__" not in path.parts:
             hasher.update(f"{path.relative_to(writer.parent)} {digest(path)}\n".encode())
@@ -278,19 +280,19 @@ def prepare_vectors(name, writer, vec, log, timeout, cache):
         vec.mkdir(parents=True)
         return run([sys.executable, str(writer), str(vec)], log, timeout)
 
-    # Hold the key's lock, so that rows of one writer wait for a single run
+    # Hold the key's lock, so that runs of one row wait for a single run of the writer
     cache.mkdir(parents=True, exist_ok=True)
-    key = writer_key(writer)
+    key = writer_key(name, writer)
     entry = cache / key
     failed = cache / f"{key}.failed"
     with open(cache / f"{key}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
 
-        # Fail at once when the same writer failed for another row while this one waited, to
-        # avoid running a hung writer to its time limit once for every row
+        # Fail at once when the writer failed for another run of this row while this one
+        # waited, to avoid running a hung writer to its time limit once for every run
         if failed.exists() and failed.stat().st_mtime >= start:
             log.write_text(f"runner: {failed.read_text(errors='replace')}")
-            return "failed for another row", time.time() - start
+            return "failed for another run", time.time() - start
         why = check_entry(entry)
         shutil.rmtree(vec, ignore_errors=True)
         if not why:
@@ -304,8 +306,8 @@ def prepare_vectors(name, writer, vec, log, timeout, cache):
                 why = f"unreadable entry ({error})"
             if not why:
                 log.write_text(f"runner: vectors of {os.path.relpath(writer, ROOT)} taken from "
-                               f"cache entry {key}, written for row {manifest['written_for']}, "
-                               f"every input unchanged\n{text}")
+                               f"cache entry {key} of {manifest['written_for']}, every input "
+                               f"unchanged\n{text}")
                 return 0, time.time() - start
             shutil.rmtree(vec, ignore_errors=True)
 
@@ -317,8 +319,9 @@ def prepare_vectors(name, writer, vec, log, timeout, cache):
         written = log.read_text(errors="replace")
         notes = [f"cache entry {key} not used: {why}"]
         if code != 0:
-            failed.write_text(f"the writer {os.path.relpath(writer, ROOT)} failed for row "
-                              f"{name} with exit {code}, see {os.path.relpath(log, ROOT)}\n")
+            failed.write_text(f"the writer {os.path.relpath(writer, ROOT)} failed for another "
+                              f"run of {name} with exit {code}, see "
+                              f"{os.path.relpath(log, ROOT)}\n")
         else:
             failed.unlink(missing_ok=True)
             inputs, why = read_record(record, vec) if record.exists() else (None, "no record")
@@ -352,7 +355,7 @@ def run_one(name, row, sims, build, seed, timeout, coverage, cache):
         log = test_dir / "prep.log"
         code, secs = prepare_vectors(name, ROOT / kind, vec, log, timeout, cache)
         if code != 0:
-            why = f"prep exit {code}" if code != "failed for another row" else f"prep {code}"
+            why = f"prep exit {code}" if code != "failed for another run" else f"prep {code}"
             for sim in sims:
                 results.append((name, sim, False, secs, why, log))
             return results
