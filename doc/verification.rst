@@ -1232,7 +1232,15 @@ test fails by a check, an assertion or the testbench's cycle watchdog. A
 build error or a wall-clock time-out is not a kill. A mutant that survives
 must be proved equal to the original by eqy (``dv/mutants/prove_equivalent.py``
 and ``equivalent.list``) or waived in ``waived.list``, and the table allows
-two waivers in all. ``make mutants`` runs the proofs and then every row.
+two waivers in all.
+
+``make mutants`` runs the proofs beside the rows, which run one per core at a
+time, each within 900 s. A row takes its test's vectors from the cache in
+``build/vectors`` that ``make test`` fills, as long as the writer's sources
+and every file and environment variable that it read are unchanged in the
+row's copy. Otherwise the row runs the writer again. A row whose vectors
+cannot be written has not run its test, which is no kill, and a waiver covers
+only a row whose test ran and passed.
 
 ``dv/mutants/draw.py`` draws the rows with ``shuf`` from the lines of the
 units' logic, outside assertions and comments, half from control lines

@@ -212,6 +212,12 @@ Verilator, on fixed seeds, with Verilator measuring coverage), `coverage`
 (the RTL's line and branch coverage against 90 % and the test plan's
 cover points, `doc/verification.rst`),
 `formal` (the SymbiYosys proofs) and `mutants` (the mutant table).
+`make test` empties the vector cache in `build/vectors` and keeps each test's
+vectors there, and `make mutants` takes its tests' vectors from it. An entry is
+used only while the writer's sources and every file and environment variable
+that it read are unchanged, and the writer runs again otherwise, so you can
+also run `make mutants` alone. `make mutants` runs the equivalence proofs
+beside its rows.
 `make synth`, `make pnr-synth`, `make pnr`, `make pnr-report`,
 `make equivalence`, `make gate-x`, `make gate-top`, `make detection`,
 `make detection-float`,
