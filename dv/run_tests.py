@@ -224,6 +224,15 @@ def read_record(record, out):
     return {"files": files, "environ": environ}, ""
 
 
+def link_or_copy(source, target):
+    # Link the vector files instead of copying them, to avoid holding every folder twice. No
+    # testbench writes into its vector folder, and the digests catch a file changed in place.
+    try:
+        os.link(source, target)
+    except OSError:
+        shutil.copy2(source, target)
+
+
 def folder_listing(folder):
     return {str(p.relative_to(folder)): digest(p) for p in sorted(folder.rglob("*")) if p.is_file()}
 
@@ -259,7 +268,7 @@ def store_entry(cache, key, name, writer, vec, written, inputs):
     entry = cache / key
     try:
         shutil.rmtree(staging, ignore_errors=True)
-        shutil.copytree(vec, staging / "vec")
+        shutil.copytree(vec, staging / "vec", copy_function=link_or_copy)
         (staging / "prep.log").write_text(written)
         manifest = {"format": CACHE_FORMAT, "writer": os.path.relpath(writer, ROOT),
                     "written_for": name, "inputs": inputs,
@@ -297,7 +306,7 @@ def prepare_vectors(name, writer, vec, log, timeout, cache):
         shutil.rmtree(vec, ignore_errors=True)
         if not why:
             try:
-                shutil.copytree(entry / "vec", vec)
+                shutil.copytree(entry / "vec", vec, copy_function=link_or_copy)
                 manifest = json.loads((entry / "manifest.json").read_text())
                 text = (entry / "prep.log").read_text(errors="replace")
                 if folder_listing(vec) != manifest["outputs"]:
@@ -423,7 +432,7 @@ def main():
     parser.add_argument("--vector-cache", default=str(VECTOR_CACHE),
                         help="folder of written vectors shared between runs")
     parser.add_argument("--no-vector-cache", action="store_true",
-                        help="run every writer for its own row")
+                        help="run the writer of every row without the cache")
     args = parser.parse_args()
 
     rows = read_list(TESTS)
