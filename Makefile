@@ -29,8 +29,10 @@ lint:
 	done; test $$bad = 0
 	@echo "lint: clean"
 
-# Run every registered test under both simulators, Verilator with coverage
+# Run every registered test under both simulators, Verilator with coverage. Each
+# test's vectors go into a fresh cache, which make mutants reads as well.
 test:
+	rm -rf build/vectors
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --seed $(SEED) $(if $(filter 1,$(COVERAGE)),--coverage)
 
 # Merge the Verilator coverage of the last make test and judge it
@@ -49,11 +51,10 @@ elab:
 formal:
 	TMPDIR=/tmp $(PYTHON) dv/formal/run_formal.py
 
-# Prove the equivalent mutants, then run every mutant of the table against the
-# test that should catch it
+# Run every mutant of the table against the test that should catch it, and
+# prove the equivalent mutants beside them
 mutants:
-	TMPDIR=/tmp $(PYTHON) dv/mutants/prove_equivalent.py --jobs 5 --timeout 2400
-	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --prove --prove-jobs 5 --prove-timeout 2400
 
 # Measure the detection target over 200 sectors (outside CI)
 DETECTION_JOBS ?= 3
