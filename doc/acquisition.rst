@@ -101,7 +101,8 @@ loop only when
    en(m) = eq_valid and loop_ctl.gate and started and gear_count >= 10
            and not loop_ctl.hold and not ta_active
 
-and it uses the loop's track gain when ``gear_count >= gear`` (``tim_gear``
+and it leaves the lanes that ``eq_erasure`` marks out of its sum (below).
+It uses the loop's track gain when ``gear_count >= gear`` (``tim_gear``
 or ``agc_gear``) and its acquire gain otherwise. The first ten clocks after
 the start carry outputs sampled before the steps took effect, and the steps
 already contain what those outputs would say.
@@ -286,7 +287,9 @@ L-1 of the previous clock with ``eq_valid`` high.
 
    ted = sum over l = 0 .. L-1 of (y_l r_{l-1} - y_{l-1} r_l)     (20 bits)
 
-A late sampling phase makes ted negative.
+A late sampling phase makes ted negative. A term is taken as 0 when
+``eq_erasure`` marks lane l or lane l-1, so no marked output enters the sum.
+The mark of lane -1 is kept with y and r of that clock.
 
 .. list-table::
    :header-rows: 1
@@ -375,7 +378,8 @@ level, so an output larger than its level gives a positive error.
 
 .. code-block:: none
 
-   e_l   = eq_level_l > 0 ? eq_err_l : eq_level_l < 0 ? -eq_err_l : 0
+   e_l   = eq_erasure_l ? 0 :
+           eq_level_l > 0 ? eq_err_l : eq_level_l < 0 ? -eq_err_l : 0
    esum  = sum over lanes of e_l                                 (12 bits)
    dg    = (esum * 2^8) >>> k         (k = agc_acq or agc_trk)
    gain_acc = clamp(gain_acc - upd * dg + stp * gstep * 2^12, 0, 2^20 - 1)

@@ -88,12 +88,12 @@ slicer error over the lanes and integrates its mean:
    * - Clock
      - Step
    * - t
-     - ``eq_err`` of every lane (signed 8 bits) and the enable
-       ``en = eq_valid and loop_ctl.gate and started and not loop_ctl.hold
-       and not ta_active`` are registered. The shift s is ``dfe_trk`` if
+     - The lane errors ``e_l = eq_erasure_l ? 0 : eq_err_l`` (signed 8
+       bits) and the enable ``en = eq_valid and loop_ctl.gate and started
+       and not loop_ctl.hold`` are registered. The shift s is ``dfe_trk`` if
        ``gear_count >= eq_gear`` and ``dfe_acq`` otherwise.
    * - t+1
-     - Each group of four lanes is summed.
+     - Each group of four lanes of e_l is summed.
    * - t+2
      - ``step = (sum_of_all_lanes * 2^16) >>> (s + log2(L))`` is registered.
    * - t+3
@@ -112,6 +112,9 @@ samples that leave ``dsg_dfe`` in clock n+12.
 
 A positive mean error raises the offset, which lowers the samples. The loop
 gain per clock is about (DC gain of the FIR) x 2^-s, so keep s at 3 or more.
+The loop does not hold during an asperity. A marked output adds nothing, and
+the divide by L stays, so the loop runs at its normal gain on the unmarked
+outputs once the detector stops firing.
 
 Offset carry-over
 ~~~~~~~~~~~~~~~~~
@@ -148,88 +151,277 @@ A thermal asperity offsets the head's output by about 2 to 8 times the signal
 range, and the ADC then clips (*LMS Filter Adaptation in PRML Channels*,
 section 2.2). The offset then decays slowly as the read stripe cools. The
 detector watches the raw port samples over a window of four clocks (32 samples
-in the large build, 16 in the small one) and runs only while
-``glb.ta_enable`` is set. It raises ``ta_active`` when the window crosses
-``ta_level`` and lowers it only after the window has stayed at or below a lower
-release level for a hold time, so that the noise and the residual offset of
-the decay do not toggle the pole code.
+in the large build, 16 in the small one). While it fires, the highpass pole is
+raised to ``pole_ta``, the gain, timing and tap loops hold, and the samples
+are marked as erasures. The offset loop runs again as soon as the detector
+stops firing and removes the rest of the offset, while the pole and the hold
+of the other loops are kept until the window has stayed quiet for a hold
+time. The samples of that hold carry data and are not erased. An asperity
+never outlives its read gate.
 
-For the port register of clock c, the clock sum is the sum of the lane values
-x and the clock clip count is the number of lanes at -32 or +31, both taken as
-zero when v is low. The window of clock c covers clocks c-3 to c, and
+Detector
+^^^^^^^^
+
+The detector runs while ``run = glb.ta_enable and loop_ctl.gate``, both of
+the clock of the update. For the port register of clock c, the clock sum S(c)
+is the sum of the lane values x and the clock clip count K(c) is the number
+of lanes at -32 or +31, both taken as zero when v is low. The window of clock
+c covers clocks c-3 to c:
 
 ::
 
-   detect = ta_enable and (|window_sum| > ta_level * 4 L
-            or (ta_clip_count != 0 and window_clips >= ta_clip_count))
-   quiet  = not detect and |window_sum| <= R * 4 L
+   W(c)   = S(c) + S(c-1) + S(c-2) + S(c-3)
+   C(c)   = K(c) + K(c-1) + K(c-2) + K(c-3)
+   detect = run and (|W(c)| > ta_level * 4 L
+            or (ta_clip_count != 0 and C(c) >= ta_clip_count))
+   quiet  = not detect and |W(c)| <= R * 4 L
    R      = ta_release if ta_release != 0, else ta_level
    H      = 64 * ta_hold / L
 
 ``ta_level`` and ``ta_release`` are therefore mean offsets in ADC steps, and
 ``ta_hold`` counts units of 64 samples (H is in clocks, 8 per unit in the
-large build and 16 in the small one). ``ta_active`` and a count q of quiet
-windows are registers that each window updates as follows:
+large build and 16 in the small one). The clock sums are taken from
+``adc_sample`` before the port register, so the window of clock c updates the
+asperity state at the end of clock c. For a sample at the ADC port in clock n
+(port register clock n+1), ``ta_active``, ``ta_erase`` and ``fe_pole`` change
+in clock n+2.
+
+The state is ``ta_active`` (A), the erase state E, the quiet count q, the
+re-trip count r and the step flag. The first
+matching row decides the next A, E and q at the end of clock c:
 
 .. list-table:: Asperity state update
    :header-rows: 1
-   :widths: 52 24 24
+   :widths: 52 16 16 16
 
-   * - Window
-     - Next ``ta_active``
+   * - Window of clock c
+     - Next A
+     - Next E
      - Next q
-   * - ``ta_enable`` low
+   * - not ``run``
+     - 0
      - 0
      - 0
    * - detect
      - 1
-     - 0
-   * - ``ta_active`` high, not quiet
      - 1
      - 0
-   * - ``ta_active`` high, quiet, q < H
+   * - A high, not quiet
      - 1
+     - E
+     - 0
+   * - A high, quiet, q < H
+     - 1
+     - 0
      - q + 1
-   * - ``ta_active`` high, quiet, q >= H
+   * - A high, quiet, q >= H (the release)
      - 0
      - 0
-   * - ``ta_active`` low, no detect
+     - 0
+   * - A low, no detect
+     - 0
      - 0
      - 0
 
-The detector therefore releases on the first quiet window that follows H
-quiet windows in a row, and any window above the release level starts the
-count again. A ``ta_release`` of 0 sets the release level to ``ta_level``, so
-that a window at or below the detection level counts as quiet. A ``ta_hold``
-of 0 releases at the first quiet window. With both at 0 the detector has no
-hysteresis. Clearing ``ta_enable`` releases in the next clock.
+E is therefore high from the first detecting window until the first quiet
+window, which is the first window at or below the release level, and never
+outside A. A releases on the first quiet window that follows H quiet windows
+in a row, and any window above the release level starts the count again. A
+window above the release level but at or below ``ta_level`` keeps A and
+restarts the count, but raises E again only if it detects. A ``ta_release``
+of 0 sets the release level to ``ta_level``. A ``ta_hold`` of 0 releases at
+the first quiet window. With both at 0 the detector has no hysteresis.
+Clearing ``ta_enable`` or a fall of ``loop_ctl.gate`` releases in the next
+clock, so an asperity ends with its read gate and the next gate starts with
+every loop free.
 
-The window is summed over pipeline stages, so the window of clock c updates
-``ta_active`` in clock c+4. For a sample at the ADC port in clock n that is
-clock n+5 onward.
+``ta_active`` in clock c+1 is the A written at the end of clock c, and it
+holds the gain, timing and tap loops. ``ta_erase`` in clock c+1 is the E
+written at the end of clock c, and it goes to ``dsg_eq`` only.
 
-While ``ta_active`` is high, ``fe_pole`` carries the zone's ``pole_ta`` in
-place of ``pole_code``, the offset loop and the tap loop hold (the gain and
-timing loops receive ``ta_active`` too), and every sample leaving the unit is
-marked in ``dfe_erasure``. A clipped sample is also marked by itself, without
-the detector's delay:
+Erasures
+^^^^^^^^
+
+A sample is marked when it is clipped or when any window that contains it
+was in the erase state. For sample j of port-register clock c(j),
 
 ::
 
-   dfe_erasure_l = ta_enable and (ta_active or x_l is -32 or +31)
+   clip_j = glb.ta_enable and v and x_j is -32 or +31
+   span(c) = E'(c) or E'(c+1) or E'(c+2) or E'(c+3)
+   mark_j  = clip_j or span(c(j))
 
-``dfe_erasure`` is written with the sample, from ``ta_active`` of the same
-clock. ``fe_pole`` is registered from the next value of ``ta_active``, so it
-changes in the same clock as ``ta_active``, and otherwise follows the set with
-one clock of delay. The pole code therefore rises in clock c+4 after the first
-detecting window c of an asperity and falls in clock c+4 after the releasing
-window c.
+where E'(c) is the E written at the end of clock c (``ta_enable`` of clip_j
+is that of clock c(j)). The mark is thus widened backwards by the window in
+whole clocks: every lane of the three clocks before the first detecting
+window's last clock is marked as well, because those samples are in the
+window that detected. Samples after the last window in the erase state are
+not marked by the span, even though A is still high.
+
+``dfe_erasure`` leaves with ``dfe_sample`` and carries clip_j alone. The span
+reaches ``dsg_eq`` through ``ta_erase``, and ``dsg_eq`` widens the mark
+forwards by the FIR span, in samples. For the eq output of sample k,
+
+::
+
+   eq_erasure_k = mark_{k-i} for any i = 0 .. T-1
+
+over the same samples x_{k-i} that the FIR used for that output, so an
+output is marked when any sample it was filtered from is marked. Samples
+before the first valid clock are unmarked, as they are zero in the FIR.
+``eq_erasure`` is a copy of the flags that travels through the FIR pipeline
+with its samples, and it marks the ``eq_sample`` of the same clock (a delay
+of 0). It goes with the sample into the capture and the buffer. The
+detector runs ahead of the sample path, so the widening needs no extra
+delay: the window of clock c is known at the end of clock c, and the output
+of the oldest sample it marks (port-register clock c-3) is written at the
+end of clock c+1.
+
+In ``dsg_eq`` the span of the output's own clock is formed at the output
+stage from ``ta_erase`` of clocks m to m+3 for ``dfe_sample`` of clock m (the
+span of port-register clock m-1). The spans of the two previous clocks with
+``dfe_valid`` high are kept beside it, because with T-1 <= 2 L an output
+reaches back at most two valid clocks: lane l takes the previous clock's
+span when l < T-1 and the one before when l < T-1-L. The clip flags are
+widened over the FIR input window in the first stage and travel with the
+products.
+
+Pole code
+^^^^^^^^^
+
+``fe_pole`` is a register that follows the active set's ``pole_code``
+outside an asperity and carries ``pole_ta`` while A is high. Every zone
+reads with its ``pole_code`` outside an asperity, the asperity zone
+included. The pole returns to ``pole_code`` at once at a release, unless the
+asperity has re-tripped. It then steps toward ``pole_code`` one code at a
+time.
+
+A re-trip is a detection that raises A within ``ta_retrip`` x H clocks of a
+release at which the pole returned at once. The re-trip count r is loaded
+with ``ta_retrip`` x H at such a release and counts down by one in every
+clock in which A stays low. A detection that raises A while r > 0 sets the
+step flag, and the flag stays set until ``run`` falls. With the flag set,
+every later release of the same gate steps the pole instead of returning it,
+one code toward ``pole_code`` at the release and one more every H clocks.
+A ``ta_retrip`` of 0, or H of 0, never steps in the gate.
+
+When ``run`` falls while the pole is away from ``pole_code``, the pole steps
+toward ``pole_code`` one code every G = 2^(2 + ``ta_gap_step``) clocks, the
+first step at the end of the clock in which ``run`` is low. A zone swap in
+the gap does not stop the steps, which go toward the ``pole_code`` of the
+active set. A gate rise sets ``fe_pole`` to ``pole_code`` if the steps have
+not reached it, so the next gate always starts from the normal pole.
+
+The step count n (10 bits, saturating at 1,023) counts clocks since the
+pole's last change. The first matching row decides the next ``fe_pole``, n,
+r and step flag at the end of clock c. "Step" moves ``fe_pole`` one code
+toward ``pole_code`` (up or down) when n + 1 >= I, and then sets n to 0, and
+otherwise leaves ``fe_pole`` and sets n to min(n + 1, 1023).
+
+.. list-table:: Pole code update
+   :header-rows: 1
+   :widths: 40 24 12 12 12
+
+   * - Condition in clock c
+     - Next ``fe_pole``
+     - Next n
+     - Next r
+     - Next flag
+   * - next A high
+     - ``pole_ta``
+     - 1023
+     - 0
+     - flag, or 1 if A is low and r > 0
+   * - not ``run``, ``fe_pole`` != ``pole_code``
+     - step with I = G
+     - step
+     - 0
+     - 0
+   * - not ``run``
+     - ``pole_code``
+     - 0
+     - 0
+     - 0
+   * - gate rise
+     - ``pole_code``
+     - 0
+     - r
+     - flag
+   * - release (A high, next A low), flag low
+     - ``pole_code``
+     - 0
+     - ``ta_retrip`` x H
+     - 0
+   * - release or A low, flag high, ``fe_pole`` != ``pole_code``
+     - step with I = H
+     - step
+     - 0
+     - 1
+   * - otherwise
+     - ``pole_code``
+     - 0
+     - r - 1 if r > 0, else 0
+     - flag
+
+At the release with the flag set, n is still 1,023 from the clock in which A
+was last high, so the first step comes at once. After the gate falls in the
+middle of an asperity, the pole is at ``pole_ta`` with n at 1,023 and the
+first step again comes at once. The ``pole_code`` and ``pole_ta`` of clock c
+and the set's ``ta_retrip``, ``ta_hold`` and ``ta_gap_step`` are read in
+clock c. Up to the first detection, and after any release without a re-trip,
+``fe_pole`` follows a new set's ``pole_code`` one clock after ``set_load``.
+The pole code rises in clock c+1 after the first detecting window c of an
+asperity.
 
 The hold must outlast the part of the decay that the highpass at
 ``pole_code`` would pass as an offset above ``ta_level`` after the release,
-because the detector would otherwise fire again. Every sample of the hold is
-erased, so the hold also takes from the code's margin. A slow decay is
-followed more closely by a higher ``pole_code``.
+because the detector would otherwise fire again. The samples of the hold are
+not erased, so a long hold costs no code margin, but the loops stay held
+over it. For a slow decay, ``ta_retrip`` lets the pole come down one code
+per hold time after the first re-trip.
+
+Loops during an asperity
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+No marked sample enters an adaptation sum. The offset loop takes the errors
+of unmarked outputs only and has no hold of its own, so it runs again with
+the first unmarked output after the detector stops firing. The tap loop (see
+Freezes), the gain and timing loops (the Acquisition chapter) hold while
+``ta_active`` is high and leave marked outputs out of their sums at all
+times. The detector's level and predictor sums leave out every bit whose
+noise terms involve an erased sample (the Detector chapter, section
+Statistics). An assertion in each unit with a sum checks that the sum takes
+no term of a marked sample:
+
+.. list-table:: Asperity assertions
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Unit
+     - Assertion
+   * - ``dsg_dfe``
+     - the offset loop's registered lane errors are zero for marked lanes
+   * - ``dsg_dfe``
+     - E implies A, A implies ``fe_pole`` = ``pole_ta``, A rises only on a
+       detection and falls only on a release or a fall of ``run``
+   * - ``dsg_dfe``
+     - A is low in the clock after ``loop_ctl.gate`` is low, and
+       ``fe_pole`` equals ``pole_code`` in the clock after a gate rise
+       without a detection
+   * - ``dsg_dfe``
+     - ``fe_pole`` changes, other than to ``pole_ta`` or ``pole_code``,
+       move it by exactly one code
+   * - ``dsg_eq``
+     - the LMS lane errors are zero for marked lanes, and a marked
+       ``dfe_erasure`` marks the next T outputs of its lane's stream
+   * - ``dsg_agc``
+     - the registered gain errors are zero for marked lanes
+   * - ``dsg_tim``
+     - the registered detector products are zero where either sample of
+       the pair is marked
+   * - ``dsg_det_stats``
+     - no sum takes a bit whose samples y[b], y[b-1] or y[b-2] are erased
+
 
 Equalizer
 ---------
@@ -402,7 +594,8 @@ Freezes
 ~~~~~~~
 
 The taps hold while ``glb.eq_freeze``, ``loop_ctl.hold`` or ``ta_active`` is
-high. Two guards of their own watch the data field.
+high, and a lane whose output is marked in ``eq_erasure`` adds nothing to the
+gradient at any time. Two guards of their own watch the data field.
 
 The runaway guard counts decision errors, because decision errors can run LMS
 away (*LMS Filter Adaptation in PRML Channels*, section 3). In clock t a lane
@@ -588,8 +781,10 @@ Pipelines and loop latencies
      - 5, 9
    * - ADC port to the offset register, to the taps
      - 11, 11
-   * - ADC port to ``ta_active`` and the asperity pole code
-     - 5
+   * - ADC port to ``ta_active``, ``ta_erase`` and the asperity pole code
+     - 2
+   * - ``eq_erasure`` to the ``eq_sample`` it marks
+     - 0
    * - set to ``fe_pole``
      - 1
    * - set to slicer levels (as seen by the eq output)
@@ -746,4 +941,6 @@ two-clock latency with random gaps in ``adc_valid``, the offset and sample
 latency of one error pulse (4 and 6 clocks), removal of a DC step of 6 ADC
 steps through a stand-in equalizer, hold, restore and ``set_load``, and two
 asperities (a slow positive and a fast negative one) with detection on and off,
-against a reference detector in the testbench.
+against a reference detector in the testbench that follows the state and pole
+tables of this chapter, including a re-trip with pole steps in the gate and
+pole steps after a gate fall.

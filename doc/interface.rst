@@ -315,7 +315,8 @@ use exactly this one-clock delay.
        code is about 0.19 dB.
    * - ``fe_pole``
      - Highpass corner, 0 the lowest. The zone's ``pole_code`` normally and
-       its ``pole_ta`` during a thermal asperity.
+       its ``pole_ta`` during a thermal asperity, stepping back one code at
+       a time after a re-trip and after the read gate falls.
 
 Sector format
 -------------
@@ -578,8 +579,9 @@ Bits outside the fields are not stored and read as 0.
    * - Word
      - Fields
    * - 0
-     - [5:0] ``target_g0``, [13:8] ``target_g1``, [21:16] ``target_g2``
-       (signed), [31:24] ``ta_release``
+     - [5:0] ``target_g0``, [7:6] ``ta_retrip``, [13:8] ``target_g1``,
+       [15:14] ``ta_gap_step``, [21:16] ``target_g2`` (signed), [31:24]
+       ``ta_release``
    * - 1
      - [9:0] ``preamble_len``, [15:10] ``ta_hold``, [26:16] ``gap_len``,
        [31:27] ``tone_hyst``
@@ -624,8 +626,13 @@ Bits outside the fields are not stored and read as 0.
      - ``precomp[k]`` at [4k+3:4k] for k = 0 to 7
 
 The asperity fields (``ta_level``, ``ta_clip_count``, ``ta_release``,
-``ta_hold``, ``pole_code`` and ``pole_ta``) are described in the Equalizer
-chapter, section Thermal asperities. ``tone_window``, ``tone_miss`` and
+``ta_hold``, ``pole_code``, ``pole_ta``, ``ta_retrip`` and ``ta_gap_step``)
+are described in the Equalizer chapter, section Thermal asperities.
+``ta_retrip`` (0 to 3) sets the re-trip window after a release to
+``ta_retrip`` hold times, and a detection inside it makes every later release
+of the gate step the pole one code per hold time; 0 never steps in the gate.
+``ta_gap_step`` (0 to 3) sets the pole's step interval after the read gate
+falls to 2^(2 + ``ta_gap_step``) clocks. ``tone_window``, ``tone_miss`` and
 ``tone_hyst`` set the tone guard, which the same chapter describes in section
 Freezes together with what a value of 0 does in each.
 
