@@ -187,8 +187,8 @@ asperity state at the end of clock c. For a sample at the ADC port in clock n
 in clock n+2.
 
 The state is ``ta_active`` (A), the erase state E, the quiet count q, the
-re-trip count r and the step flag. The first
-matching row decides the next A, E and q at the end of clock c:
+re-trip count r, the step flag F and the return flag B. The first matching
+row decides the next A, E and q at the end of clock c:
 
 .. list-table:: Asperity state update
    :header-rows: 1
@@ -305,66 +305,73 @@ every later release of the same gate steps the pole instead of returning it,
 one code toward ``pole_code`` at the release and one more every H clocks.
 A ``ta_retrip`` of 0, or H of 0, never steps in the gate.
 
-When ``run`` falls while the pole is away from ``pole_code``, the pole steps
-toward ``pole_code`` one code every G = 2^(2 + ``ta_gap_step``) clocks, the
-first step at the end of the clock in which ``run`` is low. A zone swap in
-the gap does not stop the steps, which go toward the ``pole_code`` of the
-active set. A gate rise sets ``fe_pole`` to ``pole_code`` if the steps have
-not reached it, so the next gate always starts from the normal pole.
+When ``run`` falls in an asperity, or while the pole steps after a re-trip,
+the pole steps toward ``pole_code`` one code every G = 2^(2 + ``ta_gap_step``)
+clocks, and the return flag B marks these steps. A zone swap in the gap does
+not stop them, and they go toward the ``pole_code`` of the active set. In
+the first clock with ``run`` high the pole takes ``pole_code`` if the steps
+have not reached it, so the next gate always starts from the normal pole.
+Outside these steps a change of ``pole_code`` (after reset or a
+``set_load``) is followed at once.
 
 The step count n (10 bits, saturating at 1,023) counts clocks since the
-pole's last change. The first matching row decides the next ``fe_pole``, n,
-r and step flag at the end of clock c. "Step" moves ``fe_pole`` one code
-toward ``pole_code`` (up or down) when n + 1 >= I, and then sets n to 0, and
-otherwise leaves ``fe_pole`` and sets n to min(n + 1, 1023).
+pole's last step. The first matching row decides the next ``fe_pole``, n,
+r, the step flag F and B at the end of clock c. "Step"
+moves ``fe_pole`` one code toward ``pole_code`` (down or up) if n + 1 >= I
+and then sets n to 0, and otherwise leaves ``fe_pole`` and sets n to
+min(n + 1, 1023).
 
 .. list-table:: Pole code update
    :header-rows: 1
-   :widths: 40 24 12 12 12
+   :widths: 36 20 10 14 10 10
 
    * - Condition in clock c
      - Next ``fe_pole``
      - Next n
      - Next r
-     - Next flag
+     - Next F
+     - Next B
    * - next A high
      - ``pole_ta``
      - 1023
      - 0
-     - flag, or 1 if A is low and r > 0
-   * - not ``run``, ``fe_pole`` != ``pole_code``
+     - 1 if F or (A low and r > 0), else 0
+     - 0
+   * - not ``run``, A or F or B high, and ``fe_pole`` !=
+       ``pole_code``
      - step with I = G
      - step
      - 0
      - 0
+     - 1
    * - not ``run``
      - ``pole_code``
      - 0
      - 0
      - 0
-   * - gate rise
-     - ``pole_code``
      - 0
-     - r
-     - flag
-   * - release (A high, next A low), flag low
+   * - A high and F low (the release without a re-trip)
      - ``pole_code``
      - 0
      - ``ta_retrip`` x H
      - 0
-   * - release or A low, flag high, ``fe_pole`` != ``pole_code``
+     - 0
+   * - F high and ``fe_pole`` != ``pole_code``
      - step with I = H
      - step
      - 0
      - 1
+     - 0
    * - otherwise
      - ``pole_code``
      - 0
      - r - 1 if r > 0, else 0
-     - flag
+     - F
+     - 0
 
-At the release with the flag set, n is still 1,023 from the clock in which A
-was last high, so the first step comes at once. After the gate falls in the
+The rows after the third see ``run`` high and the next A low, so the fourth
+row is the release. At the release with F set, n is still 1,023 from the
+clock in which A was last high, so the first step comes at once. After the gate falls in the
 middle of an asperity, the pole is at ``pole_ta`` with n at 1,023 and the
 first step again comes at once. The ``pole_code`` and ``pole_ta`` of clock c
 and the set's ``ta_retrip``, ``ta_hold`` and ``ta_gap_step`` are read in
