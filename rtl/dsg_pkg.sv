@@ -141,6 +141,8 @@ package dsg_pkg;
     logic [5:0]                     ta_hold;
     logic [POLE_W-1:0]              pole_code;
     logic [POLE_W-1:0]              pole_ta;
+    logic [1:0]                     ta_retrip;
+    logic [1:0]                     ta_gap_step;
     logic [7:0]                     tone_window;
     logic [5:0]                     tone_miss;
     logic [4:0]                     tone_hyst;

@@ -89,7 +89,7 @@ module dsg_regs_host
   // Defined bits of each zone table word
   function automatic logic [31:0] word_mask(input logic [WORD_IDX_W-1:0] word);
     case (word)
-      4'd0: return 32'hFF3F_3F3F;
+      4'd0: return 32'hFF3F_FFFF;
       4'd1: return 32'hFFFF_FFFF;
       4'd2: return 32'hFFFF_FFFF;
       4'd3: return 32'hFFF7_3FFF;
@@ -107,10 +107,12 @@ module dsg_regs_host
     next = zone;
     case (word)
       4'd0: begin
-        next.target_g0  = data[5:0];
-        next.target_g1  = data[13:8];
-        next.target_g2  = data[21:16];
-        next.ta_release = data[31:24];
+        next.target_g0   = data[5:0];
+        next.ta_retrip   = data[7:6];
+        next.target_g1   = data[13:8];
+        next.ta_gap_step = data[15:14];
+        next.target_g2   = data[21:16];
+        next.ta_release  = data[31:24];
       end
       4'd1: begin
         next.preamble_len = data[9:0];

@@ -29,8 +29,9 @@ def zone_words(zone):
     taps = list(zone["tap_init"]) + [0] * (10 - len(zone["tap_init"]))
     levels = zone["det_level"]
     words = [
-        field(zone["g0"], 6, 0) | field(zone["g1"], 6, 8) | field(zone["g2"], 6, 16)
-        | field(zone.get("ta_release", 0), 8, 24),
+        field(zone["g0"], 6, 0) | field(zone.get("ta_retrip", 0), 2, 6)
+        | field(zone["g1"], 6, 8) | field(zone.get("ta_gap_step", 0), 2, 14)
+        | field(zone["g2"], 6, 16) | field(zone.get("ta_release", 0), 8, 24),
         field(zone["preamble_len"], 10, 0) | field(zone.get("ta_hold", 0), 6, 10)
         | field(zone["gap_len"], 11, 16)
         | field(zone.get("tone_hyst", TONE_DEFAULTS["tone_hyst"]), 5, 27),

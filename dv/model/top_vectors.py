@@ -90,8 +90,8 @@ ZONE_FIELDS = ("g0", "g1", "g2", "preamble_len", "gap_len", "sync_tol", "sync_ti
                "eq_gear", "eq_err_thresh", "eq_err_limit", "gain_init", "agc_acq", "agc_trk",
                "agc_gear", "tim_kp_acq", "tim_kp_trk", "tim_ki_acq", "tim_ki_trk", "tim_gear",
                "tim_freq", "dfe_acq", "dfe_trk", "asym_a", "ta_level", "ta_clip_count",
-               "ta_release", "ta_hold", "pole_code", "pole_ta", "tone_window", "tone_miss",
-               "tone_hyst")
+               "ta_release", "ta_hold", "pole_code", "pole_ta", "ta_retrip", "ta_gap_step",
+               "tone_window", "tone_miss", "tone_hyst")
 GLB_FIELDS = ("sm1", "sm2", "sm_len", "eq_freeze", "loop_freeze", "ta_enable")
 
 

@@ -267,6 +267,8 @@ module tb_frontend;
         "ta_hold": active_set.zone.ta_hold = value[5:0];
         "pole_code": active_set.zone.pole_code = value[POLE_W-1:0];
         "pole_ta": active_set.zone.pole_ta = value[POLE_W-1:0];
+        "ta_retrip": active_set.zone.ta_retrip = value[1:0];
+        "ta_gap_step": active_set.zone.ta_gap_step = value[1:0];
         "tone_window": active_set.zone.tone_window = value[7:0];
         "tone_miss": active_set.zone.tone_miss = value[5:0];
         "tone_hyst": active_set.zone.tone_hyst = value[4:0];

@@ -27,10 +27,12 @@ module tb_regs;
   localparam logic [11:0] A_TABLE = 12'h800;
 
   // Zone entry fields as {word, lowest bit, width}
-  localparam int unsigned FIELDS = 66;
+  localparam int unsigned FIELDS = 68;
   localparam int FIELD_LIST[FIELDS][3] = '{
       '{0, 0, 6},
+      '{0, 6, 2},
       '{0, 8, 6},
+      '{0, 14, 2},
       '{0, 16, 6},
       '{0, 24, 8},
       '{1, 0, 10},
@@ -263,6 +265,8 @@ module tb_regs;
     z.ta_clip_count = 8'(field_bits(w[12], 8, 8));
     z.pole_code = 4'(field_bits(w[12], 16, 4));
     z.pole_ta = 4'(field_bits(w[12], 20, 4));
+    z.ta_retrip = 2'(field_bits(w[0], 6, 2));
+    z.ta_gap_step = 2'(field_bits(w[0], 14, 2));
     z.tone_window = 8'(field_bits(w[12], 24, 8));
     z.tone_miss = 6'(field_bits(w[7], 10, 6));
     z.tone_hyst = 5'(field_bits(w[1], 27, 5));
@@ -322,6 +326,7 @@ module tb_regs;
     if (set.zone.ta_level !== z.ta_level || set.zone.ta_clip_count !== z.ta_clip_count ||
         set.zone.ta_release !== z.ta_release || set.zone.ta_hold !== z.ta_hold ||
         set.zone.pole_code !== z.pole_code || set.zone.pole_ta !== z.pole_ta ||
+        set.zone.ta_retrip !== z.ta_retrip || set.zone.ta_gap_step !== z.ta_gap_step ||
         set.zone.tone_window !== z.tone_window)
       fail($sformatf("%s: asperity fields differ", label));
     if (set.zone.tone_miss !== z.tone_miss || set.zone.tone_hyst !== z.tone_hyst)
