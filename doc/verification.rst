@@ -1383,7 +1383,7 @@ that no test reaches is reported with its reason and does not fail the check.
    * - ``dsg_det_pkg.sv`` 188-194
      - ``ln_table`` is a constant function that fills ``LN_TABLE`` at
        elaboration, so it never runs in a simulation
-   * - ``dsg_dfe.sv`` 167 and 324, ``dsg_eq.sv`` 456
+   * - ``dsg_dfe.sv`` 403, ``dsg_eq.sv`` 458
      - both builds have whole groups of four lanes, so ``lane < LANES``
        always holds and the empty else arm never runs
    * - ``dsg_sbuf.sv`` 226-408

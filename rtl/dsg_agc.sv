@@ -18,6 +18,7 @@ module dsg_agc
     input  logic                                     eq_valid,
     input  logic          [CFG.lanes-1:0][ EQ_W-1:0] eq_level,
     input  logic          [CFG.lanes-1:0][ERR_W-1:0] eq_err,
+    input  logic          [CFG.lanes-1:0]            eq_erasure,
     output logic          [   GAIN_W-1:0]            fe_gain
 );
 
@@ -144,7 +145,9 @@ module dsg_agc
         logic signed [      EQ_W-1:0] level;
         err   = LANE_ERR_W'($signed(eq_err[l]));
         level = $signed(eq_level[l]);
-        if (level > 0) begin
+        if (eq_erasure[l]) begin
+          lane_err[l] <= '0;
+        end else if (level > 0) begin
           lane_err[l] <= err;
         end else if (level < 0) begin
           lane_err[l] <= -err;
@@ -228,6 +231,24 @@ module dsg_agc
   // verilator lint_on UNUSEDSIGNAL
 
 `ifndef SYNTHESIS
+  // Marks of the registered lane errors
+  logic [LANES-1:0] lane_marked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_marked <= '0;
+    end else begin
+      lane_marked <= eq_erasure;
+    end
+  end
+
+  // No marked output enters the gain error sum
+  for (genvar l = 0; l < LANES; l++) begin : g_unmarked
+    a_gain_sum_unmarked :
+    assert property (@(posedge clk) disable iff (!rst_n) lane_marked[l] |-> (lane_err[l] == '0))
+    else $error("marked output in the gain error sum");
+  end
+
   // Gains are selected a clock early, which holds only while the set changes with set_load
   a_set_with_load :
   assert property (@(posedge clk) disable iff (!rst_n) !set_load |-> $stable(set))

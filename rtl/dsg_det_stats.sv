@@ -282,6 +282,21 @@ module dsg_det_stats
   assign sums = sums_q;
 
 `ifndef SYNTHESIS
+  // Shadow of the erased bits down to the sum stage
+  logic [3:0] erased_line;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      erased_line <= '0;
+    end else begin
+      erased_line <= {erased_line[2:0], take_q && (|erased_q)};
+    end
+  end
+
+  // No sum takes a bit whose noise terms involve an erased sample
+  assert_sum_unerased :
+  assert property (@(posedge clk) disable iff (!rst_n) erased_line[3] |-> !part_valid_q);
+
   merge_after_sums :
   assert property (@(posedge clk) disable iff (!rst_n) (|merge_q) |-> (hit_q == '0));
 `endif

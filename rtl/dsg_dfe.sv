@@ -14,11 +14,13 @@ module dsg_dfe
     input  logic          [CFG.lanes-1:0][ADC_W-1:0] adc_sample,
     input  logic                                     eq_valid,
     input  logic          [CFG.lanes-1:0][ERR_W-1:0] eq_err,
+    input  logic          [CFG.lanes-1:0]            eq_erasure,
     output logic                                     dfe_valid,
     output logic          [CFG.lanes-1:0][SMP_W-1:0] dfe_sample,
     output logic          [CFG.lanes-1:0]            dfe_erasure,
     output logic          [   POLE_W-1:0]            fe_pole,
-    output logic                                     ta_active
+    output logic                                     ta_active,
+    output logic                                     ta_erase
 );
 
   localparam int unsigned LANES = CFG.lanes;
@@ -48,13 +50,15 @@ module dsg_dfe
   localparam int unsigned TA_HOLD_W = 6;
   localparam int unsigned TA_HOLD_UNIT_LOG2 = 6;
   localparam int unsigned TA_QUIET_W = TA_HOLD_W + TA_HOLD_UNIT_LOG2 - LANE_LOG2;
-  localparam int unsigned TA_GROUP_W = ADC_W + 2;
-  localparam int unsigned TA_SUM_W = ADC_W + 3;
-  localparam int unsigned TA_CLIP_W = 4;
+  localparam int unsigned TA_RETRIP_W = TA_QUIET_W + 2;
+  localparam int unsigned TA_STEP_W = 10;
+  localparam int unsigned TA_GAP_LOG2_BASE = 2;
+  localparam int unsigned TA_SUM_W = ADC_W + LANE_LOG2;
+  localparam int unsigned TA_CLIP_W = LANE_LOG2 + 1;
   localparam int unsigned TA_WINDOW_W = TA_SUM_W + TA_CLOCKS_LOG2;
   localparam int unsigned TA_WINDOW_CLIP_W = TA_CLIP_W + TA_CLOCKS_LOG2;
   localparam int unsigned TA_LEVEL_W = 8;
-  localparam int unsigned TA_LIMIT_W = TA_LEVEL_W + TA_CLOCKS_LOG2 + 3;
+  localparam int unsigned TA_LIMIT_W = TA_LEVEL_W + TA_CLOCKS_LOG2 + LANE_LOG2;
   localparam logic [ADC_W-1:0] ADC_MAX = {1'b0, {(ADC_W - 1) {1'b1}}};
   localparam logic [ADC_W-1:0] ADC_MIN = {1'b1, {(ADC_W - 1) {1'b0}}};
 
@@ -73,7 +77,7 @@ module dsg_dfe
   logic [SHIFT_W-1:0] shift_now;
 
   assign flush = set_load || loop_ctl.restore;
-  assign adapt = eq_valid && loop_ctl.gate && started && !loop_ctl.hold && !ta_active;
+  assign adapt = eq_valid && loop_ctl.gate && started && !loop_ctl.hold;
   assign shift_now = (gear_count >= set.zone.eq_gear) ? set.zone.dfe_trk : set.zone.dfe_acq;
 
   dsg_loop_track u_track (
@@ -86,19 +90,44 @@ module dsg_dfe
       .gear_count(gear_count)
   );
 
-  // Port register, with the square of each sample
-  logic                           port_valid;
-  logic [LANES-1:0][   ADC_W-1:0] port_sample;
-  logic [LANES-1:0][SQUARE_W-1:0] port_square;
+  // Sum the port samples and count clipped ones ahead of the port register, so
+  // that the window of a clock is judged in that clock
+  ta_sum_t                 adc_sum;
+  logic    [TA_CLIP_W-1:0] adc_clips;
+
+  always_comb begin
+    adc_sum   = '0;
+    adc_clips = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      adc_sum = adc_sum + TA_SUM_W'($signed(adc_sample[lane]));
+      adc_clips = adc_clips +
+          TA_CLIP_W'((adc_sample[lane] == ADC_MAX) || (adc_sample[lane] == ADC_MIN));
+    end
+    if (!adc_valid) begin
+      adc_sum   = '0;
+      adc_clips = '0;
+    end
+  end
+
+  // Port register, with the square of each sample and the clock sums
+  logic                                  port_valid;
+  logic    [    LANES-1:0][   ADC_W-1:0] port_sample;
+  logic    [    LANES-1:0][SQUARE_W-1:0] port_square;
+  ta_sum_t                               port_sum;
+  logic    [TA_CLIP_W-1:0]               port_clips;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_valid  <= 1'b0;
       port_sample <= '0;
       port_square <= '0;
+      port_sum    <= '0;
+      port_clips  <= '0;
     end else begin
       port_valid  <= adc_valid;
       port_sample <= adc_sample;
+      port_sum    <= adc_sum;
+      port_clips  <= adc_clips;
       for (int lane = 0; lane < LANES; lane++) begin
         port_square[lane] <= SQUARE_W'($signed(adc_sample[lane]) * $signed(adc_sample[lane]));
       end
@@ -142,10 +171,8 @@ module dsg_dfe
     end
   end
 
-  // Sum the raw samples and count clipped ones
-  logic        [ LANES-1:0]                 clipped;
-  logic signed [GROUPS-1:0][TA_GROUP_W-1:0] ta_group_sum;
-  logic        [GROUPS-1:0][           2:0] ta_group_clips;
+  // Flag clipped samples
+  logic [LANES-1:0] clipped;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -153,106 +180,79 @@ module dsg_dfe
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ta_group_sum   <= '0;
-      ta_group_clips <= '0;
-    end else begin
-      for (int group = 0; group < GROUPS; group++) begin
-        logic signed [TA_GROUP_W-1:0] sum;
-        logic [2:0] clips;
-        sum   = '0;
-        clips = '0;
-        for (int lane = 4 * group; lane < 4 * group + 4; lane++) begin
-          if (lane < LANES) begin
-            sum   = sum + TA_GROUP_W'($signed(port_sample[lane]));
-            clips = clips + 3'(clipped[lane]);
-          end
-        end
-        ta_group_sum[group]   <= port_valid ? sum : '0;
-        ta_group_clips[group] <= clips;
-      end
-    end
-  end
-
-  // Keep the last clocks of sums
-  ta_sum_t [TA_CLOCKS-1:0]                ta_sum_line;
-  logic    [TA_CLOCKS-1:0][TA_CLIP_W-1:0] ta_clip_line;
+  // Keep the three earlier clock sums as one partial window
+  ta_sum_t     [       TA_CLOCKS-2:0]                ta_sum_line;
+  logic        [       TA_CLOCKS-2:0][TA_CLIP_W-1:0] ta_clip_line;
+  logic signed [     TA_WINDOW_W-1:0]                ta_part_sum;
+  logic        [TA_WINDOW_CLIP_W-1:0]                ta_part_clips;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ta_sum_line  <= '0;
-      ta_clip_line <= '0;
+      ta_sum_line   <= '0;
+      ta_clip_line  <= '0;
+      ta_part_sum   <= '0;
+      ta_part_clips <= '0;
     end else begin
-      ta_sum_t sum;
-      logic [TA_CLIP_W-1:0] clips;
-      sum   = '0;
-      clips = '0;
-      for (int group = 0; group < GROUPS; group++) begin
-        sum   = sum + TA_SUM_W'($signed(ta_group_sum[group]));
-        clips = clips + TA_CLIP_W'(ta_group_clips[group]);
-      end
-      ta_sum_line[0]  <= sum;
-      ta_clip_line[0] <= clips;
-      for (int index = 1; index < TA_CLOCKS; index++) begin
+      ta_sum_line[0]  <= port_sum;
+      ta_clip_line[0] <= port_clips;
+      for (int index = 1; index < TA_CLOCKS - 1; index++) begin
         ta_sum_line[index]  <= ta_sum_line[index-1];
         ta_clip_line[index] <= ta_clip_line[index-1];
       end
+      ta_part_sum <= TA_WINDOW_W'(port_sum) + TA_WINDOW_W'(ta_sum_line[0]) +
+          TA_WINDOW_W'(ta_sum_line[1]);
+      ta_part_clips <= TA_WINDOW_CLIP_W'(port_clips) + TA_WINDOW_CLIP_W'(ta_clip_line[0]) +
+          TA_WINDOW_CLIP_W'(ta_clip_line[1]);
     end
   end
 
-  // Sum the window
+  // Sum the window and compare against the detection and release levels
+  logic                               ta_run;
   logic signed [     TA_WINDOW_W-1:0] ta_window_sum;
   logic        [TA_WINDOW_CLIP_W-1:0] ta_window_clips;
+  logic        [      TA_LIMIT_W-1:0] ta_magnitude;
+  logic        [      TA_LIMIT_W-1:0] ta_limit;
+  logic        [      TA_LEVEL_W-1:0] ta_release_level;
+  logic        [      TA_LIMIT_W-1:0] ta_release_limit;
+  logic                               ta_detect;
+  logic                               ta_quiet;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ta_window_sum   <= '0;
-      ta_window_clips <= '0;
-    end else begin
-      ta_window_sum <= TA_WINDOW_W'(ta_sum_line[0]) + TA_WINDOW_W'(ta_sum_line[1]) +
-          TA_WINDOW_W'(ta_sum_line[2]) + TA_WINDOW_W'(ta_sum_line[3]);
-      ta_window_clips <= TA_WINDOW_CLIP_W'(ta_clip_line[0]) + TA_WINDOW_CLIP_W'(ta_clip_line[1]) +
-          TA_WINDOW_CLIP_W'(ta_clip_line[2]) + TA_WINDOW_CLIP_W'(ta_clip_line[3]);
-    end
-  end
-
-  // Compare against the detection and release levels
-  logic [TA_LIMIT_W-1:0] ta_magnitude;
-  logic [TA_LIMIT_W-1:0] ta_limit;
-  logic [TA_LEVEL_W-1:0] ta_release_level;
-  logic [TA_LIMIT_W-1:0] ta_release_limit;
-  logic                  ta_detect;
-  logic                  ta_quiet;
-
+  assign ta_run = set.glb.ta_enable && loop_ctl.gate;
+  assign ta_window_sum = TA_WINDOW_W'(port_sum) + ta_part_sum;
+  assign ta_window_clips = TA_WINDOW_CLIP_W'(port_clips) + ta_part_clips;
   assign ta_magnitude = ta_window_sum[TA_WINDOW_W-1] ? TA_LIMIT_W'(-ta_window_sum) : TA_LIMIT_W'(ta_window_sum);
   assign ta_limit = TA_LIMIT_W'(set.zone.ta_level) << (TA_CLOCKS_LOG2 + LANE_LOG2);
   assign ta_release_level = (set.zone.ta_release != '0) ? set.zone.ta_release : set.zone.ta_level;
   assign ta_release_limit = TA_LIMIT_W'(ta_release_level) << (TA_CLOCKS_LOG2 + LANE_LOG2);
-  assign ta_detect = set.glb.ta_enable &&
+  assign ta_detect = ta_run &&
       ((ta_magnitude > ta_limit) ||
        ((set.zone.ta_clip_count != '0) &&
-        (TA_WINDOW_CLIP_W'(set.zone.ta_clip_count) <= ta_window_clips)));
+        (TA_WINDOW_CLIP_W'(set.zone.ta_clip_count) <= ta_window_clips) &&
+        (set.zone.ta_clip_count[TA_LEVEL_W-1:TA_WINDOW_CLIP_W] == '0)));
   assign ta_quiet = !ta_detect && (ta_magnitude <= ta_release_limit);
 
-  // Release after the hold of quiet windows
+  // Erase until the first quiet window, release after the hold
   logic [TA_QUIET_W-1:0] ta_hold_clocks;
   logic [TA_QUIET_W-1:0] ta_quiet_count;
   logic [TA_QUIET_W-1:0] ta_quiet_next;
   logic                  ta_held;
   logic                  ta_active_next;
+  logic                  ta_erase_next;
 
   assign ta_hold_clocks = TA_QUIET_W'(set.zone.ta_hold) << (TA_HOLD_UNIT_LOG2 - LANE_LOG2);
   assign ta_held = (ta_quiet_count >= ta_hold_clocks);
 
   always_comb begin
     ta_active_next = 1'b0;
+    ta_erase_next  = 1'b0;
     ta_quiet_next  = '0;
     if (ta_detect) begin
       ta_active_next = 1'b1;
-    end else if (set.glb.ta_enable && ta_active) begin
+      ta_erase_next  = 1'b1;
+    end else if (ta_run && ta_active) begin
       if (!ta_quiet) begin
         ta_active_next = 1'b1;
+        ta_erase_next  = ta_erase;
       end else if (!ta_held) begin
         ta_active_next = 1'b1;
         ta_quiet_next  = ta_quiet_count + TA_QUIET_W'(1);
@@ -264,9 +264,88 @@ module dsg_dfe
     if (!rst_n) begin
       ta_quiet_count <= '0;
       ta_active      <= 1'b0;
+      ta_erase       <= 1'b0;
     end else begin
       ta_quiet_count <= ta_quiet_next;
       ta_active      <= ta_active_next;
+      ta_erase       <= ta_erase_next;
+    end
+  end
+
+  // Step intervals of the pole in the gate and in the gap
+  logic [  TA_STEP_W-1:0] gap_interval;
+  logic [  TA_STEP_W-1:0] hold_interval;
+  logic [TA_RETRIP_W-1:0] retrip_load;
+
+  assign gap_interval = TA_STEP_W'(1) << (TA_GAP_LOG2_BASE + 32'(set.zone.ta_gap_step));
+  assign hold_interval = TA_STEP_W'(ta_hold_clocks);
+  assign retrip_load = (set.zone.ta_retrip[0] ? TA_RETRIP_W'(ta_hold_clocks) : '0) +
+      (set.zone.ta_retrip[1] ? TA_RETRIP_W'(ta_hold_clocks) << 1 : '0);
+
+  // Choose the pole code
+  logic [     POLE_W-1:0] pole_toward;
+  logic [  TA_STEP_W-1:0] step_count;
+  logic [TA_RETRIP_W-1:0] retrip_count;
+  logic                   step_flag;
+  logic                   return_flag;
+  logic [     POLE_W-1:0] pole_next;
+  logic [  TA_STEP_W-1:0] step_count_next;
+  logic [TA_RETRIP_W-1:0] retrip_count_next;
+  logic                   step_flag_next;
+  logic                   return_flag_next;
+  logic                   pole_away;
+  logic                   gap_step;
+  logic                   hold_step;
+  logic                   step_due;
+
+  assign pole_toward = (fe_pole > set.zone.pole_code) ? fe_pole - POLE_W'(1) : fe_pole + POLE_W'(1);
+  assign pole_away = (fe_pole != set.zone.pole_code);
+  assign gap_step = !ta_run && (ta_active || step_flag || return_flag) && pole_away;
+  assign hold_step = ta_run && step_flag && pole_away;
+  assign step_due = ({1'b0, step_count} + 1'b1) >= {1'b0, gap_step ? gap_interval : hold_interval};
+
+  always_comb begin
+    pole_next         = set.zone.pole_code;
+    step_count_next   = '0;
+    retrip_count_next = '0;
+    step_flag_next    = 1'b0;
+    return_flag_next  = 1'b0;
+    if (ta_active_next) begin
+      pole_next       = set.zone.pole_ta;
+      step_count_next = '1;
+      step_flag_next  = step_flag || (!ta_active && (retrip_count != '0));
+    end else if (gap_step || hold_step) begin
+      if (step_due) begin
+        pole_next = pole_toward;
+      end else begin
+        pole_next       = fe_pole;
+        step_count_next = step_count + TA_STEP_W'(1);
+      end
+      step_flag_next   = hold_step;
+      return_flag_next = gap_step;
+    end else if (!ta_run) begin
+      pole_next = set.zone.pole_code;
+    end else if (ta_active && !step_flag) begin
+      retrip_count_next = retrip_load;
+    end else begin
+      retrip_count_next = (retrip_count != '0) ? retrip_count - TA_RETRIP_W'(1) : '0;
+      step_flag_next    = step_flag;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_pole      <= '0;
+      step_count   <= '0;
+      retrip_count <= '0;
+      step_flag    <= 1'b0;
+      return_flag  <= 1'b0;
+    end else begin
+      fe_pole      <= pole_next;
+      step_count   <= step_count_next;
+      retrip_count <= retrip_count_next;
+      step_flag    <= step_flag_next;
+      return_flag  <= return_flag_next;
     end
   end
 
@@ -276,14 +355,12 @@ module dsg_dfe
       dfe_valid   <= 1'b0;
       dfe_sample  <= '0;
       dfe_erasure <= '0;
-      fe_pole     <= '0;
     end else begin
       dfe_valid  <= port_valid;
       dfe_sample <= corrected_sample;
       for (int lane = 0; lane < LANES; lane++) begin
-        dfe_erasure[lane] <= set.glb.ta_enable && (ta_active || clipped[lane]);
+        dfe_erasure[lane] <= set.glb.ta_enable && clipped[lane];
       end
-      fe_pole <= ta_active_next ? set.zone.pole_ta : set.zone.pole_code;
     end
   end
 
@@ -300,7 +377,9 @@ module dsg_dfe
     end else begin
       err_live  <= adapt && !flush;
       err_shift <= shift_now;
-      err_q     <= eq_err;
+      for (int lane = 0; lane < LANES; lane++) begin
+        err_q[lane] <= eq_erasure[lane] ? '0 : eq_err[lane];
+      end
     end
   end
 
@@ -407,34 +486,46 @@ module dsg_dfe
   logic        [         1:0] valid_line;
   logic        [         1:0] settle;
   logic signed [OFFSET_W-1:0] offset_acc_q;
-  logic                       ta_enable_q;
+  logic                       ta_run_q;
   logic                       ta_active_q;
   logic        [  POLE_W-1:0] pole_ta_q;
+  logic        [  POLE_W-1:0] pole_code_q;
+  logic        [  POLE_W-1:0] fe_pole_q;
   logic                       ta_detect_q;
   logic                       ta_quiet_q;
   logic                       ta_held_q;
+  logic                       gate_rise_q;
+  logic        [   LANES-1:0] err_marked;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_line   <= '0;
       settle       <= '0;
       offset_acc_q <= '0;
-      ta_enable_q  <= 1'b0;
+      ta_run_q     <= 1'b0;
       ta_active_q  <= 1'b0;
       pole_ta_q    <= '0;
+      pole_code_q  <= '0;
+      fe_pole_q    <= '0;
       ta_detect_q  <= 1'b0;
       ta_quiet_q   <= 1'b0;
       ta_held_q    <= 1'b0;
+      gate_rise_q  <= 1'b0;
+      err_marked   <= '0;
     end else begin
       valid_line   <= {valid_line[0], adc_valid};
       settle       <= (settle == '1) ? settle : settle + 2'd1;
       offset_acc_q <= offset_acc;
-      ta_enable_q  <= set.glb.ta_enable;
+      ta_run_q     <= ta_run;
       ta_active_q  <= ta_active;
       pole_ta_q    <= set.zone.pole_ta;
+      pole_code_q  <= set.zone.pole_code;
+      fe_pole_q    <= fe_pole;
       ta_detect_q  <= ta_detect;
       ta_quiet_q   <= ta_quiet;
       ta_held_q    <= ta_held;
+      gate_rise_q  <= gate_rise;
+      err_marked   <= eq_erasure;
     end
   end
 
@@ -455,8 +546,16 @@ module dsg_dfe
   assert property (@(posedge clk) disable iff (!rst_n)
     (!step_live && !flush) |=> (offset_acc == offset_acc_q));
 
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_unmarked
+    assert_offset_sum_unmarked :
+    assert property (@(posedge clk) disable iff (!rst_n) err_marked[lane] |-> (err_q[lane] == '0));
+  end
+
   assert_started_in_gate :
   assert property (@(posedge clk) disable iff (!rst_n) started |-> gate_q);
+
+  assert_asperity_erase_in_active :
+  assert property (@(posedge clk) disable iff (!rst_n) ta_erase |-> ta_active);
 
   assert_asperity_pole :
   assert property (@(posedge clk) disable iff (!rst_n) ta_active |-> (fe_pole == pole_ta_q));
@@ -466,14 +565,22 @@ module dsg_dfe
 
   assert_asperity_releases_after_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (!ta_active && ta_active_q && ta_enable_q) |-> (ta_quiet_q && ta_held_q));
+    (!ta_active && ta_active_q && ta_run_q) |-> (ta_quiet_q && ta_held_q));
+
+  assert_asperity_ends_with_gate :
+  assert property (@(posedge clk) disable iff (!rst_n) !ta_run_q |-> !ta_active);
 
   assert_asperity_quiet_count_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !ta_active |-> (ta_quiet_count == '0));
 
-  assert_asperity_erases :
+  assert_pole_normal_after_gate_rise :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (ta_enable_q && ta_active_q) |-> (dfe_erasure == '1));
+    (gate_rise_q && ta_run_q && !ta_active) |-> (fe_pole == pole_code_q));
+
+  assert_pole_steps_one_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (fe_pole != fe_pole_q && fe_pole != pole_ta_q && fe_pole != pole_code_q) |->
+      ((fe_pole == fe_pole_q + POLE_W'(1)) || (fe_pole == fe_pole_q - POLE_W'(1))));
 `endif
 
 endmodule

@@ -14,6 +14,7 @@ module dsg_eq
     input  logic                                     dfe_valid,
     input  logic          [CFG.lanes-1:0][SMP_W-1:0] dfe_sample,
     input  logic          [CFG.lanes-1:0]            dfe_erasure,
+    input  logic                                     ta_erase,
     input  logic          [CFG.lanes-1:0]            ref_valid,
     input  logic          [CFG.lanes-1:0][ EQ_W-1:0] ref_level,
     output logic                                     eq_valid,
@@ -145,17 +146,14 @@ module dsg_eq
 
   // Multiply
   logic                           fir_valid_1;
-  logic     [LANES-1:0]           fir_erasure_1;
   product_t [LANES-1:0][TAPS-1:0] product;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fir_valid_1   <= 1'b0;
-      fir_erasure_1 <= '0;
-      product       <= '0;
+      fir_valid_1 <= 1'b0;
+      product     <= '0;
     end else begin
-      fir_valid_1   <= dfe_valid;
-      fir_erasure_1 <= dfe_erasure;
+      fir_valid_1 <= dfe_valid;
       for (int lane = 0; lane < LANES; lane++) begin
         for (int i = 0; i < TAPS; i++) begin
           product[lane][i] <= PRODUCT_W'($signed(tap[i]) * $signed(window[HISTORY+lane-i]));
@@ -166,17 +164,14 @@ module dsg_eq
 
   // Sum taps in groups of four
   logic                               fir_valid_2;
-  logic   [LANES-1:0]                 fir_erasure_2;
   group_t [LANES-1:0][TAP_GROUPS-1:0] tap_group;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fir_valid_2   <= 1'b0;
-      fir_erasure_2 <= '0;
-      tap_group     <= '0;
+      fir_valid_2 <= 1'b0;
+      tap_group   <= '0;
     end else begin
-      fir_valid_2   <= fir_valid_1;
-      fir_erasure_2 <= fir_erasure_1;
+      fir_valid_2 <= fir_valid_1;
       for (int lane = 0; lane < LANES; lane++) begin
         for (int group = 0; group < TAP_GROUPS; group++) begin
           logic signed [GROUP_W-1:0] sum;
@@ -194,17 +189,14 @@ module dsg_eq
 
   // Sum the groups
   logic             fir_valid_3;
-  logic [LANES-1:0] fir_erasure_3;
   sum_t [LANES-1:0] fir_sum;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fir_valid_3   <= 1'b0;
-      fir_erasure_3 <= '0;
-      fir_sum       <= '0;
+      fir_valid_3 <= 1'b0;
+      fir_sum     <= '0;
     end else begin
-      fir_valid_3   <= fir_valid_2;
-      fir_erasure_3 <= fir_erasure_2;
+      fir_valid_3 <= fir_valid_2;
       for (int lane = 0; lane < LANES; lane++) begin
         logic signed [SUM_W-1:0] sum;
         sum = '0;
@@ -340,17 +332,27 @@ module dsg_eq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      eq_valid   <= 1'b0;
-      eq_erasure <= '0;
-      eq_sample  <= '0;
-      eq_level   <= '0;
+      eq_valid  <= 1'b0;
+      eq_sample <= '0;
+      eq_level  <= '0;
     end else begin
-      eq_valid   <= fir_valid_3;
-      eq_erasure <= fir_erasure_3;
-      eq_sample  <= slice_sample;
-      eq_level   <= slice_level;
+      eq_valid  <= fir_valid_3;
+      eq_sample <= slice_sample;
+      eq_level  <= slice_level;
     end
   end
+
+  // Mark the outputs, in step with the FIR pipeline
+  dsg_eq_erase #(
+      .CFG(CFG)
+  ) u_erase (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .dfe_valid  (dfe_valid),
+      .dfe_erasure(dfe_erasure),
+      .ta_erase   (ta_erase),
+      .eq_erasure (eq_erasure)
+  );
 
   // Form the slicer error against the known or decided level. The known level
   // arrives in the same clock as the output, so this subtract sits after the
@@ -566,25 +568,24 @@ module dsg_eq
 `ifndef SYNTHESIS
   // Shadow registers for the latency checks
   localparam int unsigned FIR_DELAY = 4;
-  logic [          2:0]            settle;
-  logic [FIR_DELAY-1:0]            valid_line;
-  logic [FIR_DELAY-1:0][LANES-1:0] erasure_line;
+  logic [          2:0] settle;
+  logic [FIR_DELAY-1:0] valid_line;
+  logic [    LANES-1:0] lms_marked;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      settle       <= '0;
-      valid_line   <= '0;
-      erasure_line <= '0;
+      settle     <= '0;
+      valid_line <= '0;
+      lms_marked <= '0;
     end else begin
       if (settle != '1) begin
         settle <= settle + 3'd1;
       end
-      valid_line[0]   <= dfe_valid;
-      erasure_line[0] <= dfe_erasure;
+      valid_line[0] <= dfe_valid;
       for (int stage = 1; stage < FIR_DELAY; stage++) begin
-        valid_line[stage]   <= valid_line[stage-1];
-        erasure_line[stage] <= erasure_line[stage-1];
+        valid_line[stage] <= valid_line[stage-1];
       end
+      lms_marked <= eq_erasure;
     end
   end
 
@@ -593,8 +594,10 @@ module dsg_eq
   assert_valid_latency :
   assert property (@(posedge clk) disable iff (!rst_n) (settle >= 3'd4) |-> (eq_valid == valid_line[FIR_DELAY-1]));
 
-  assert_erasure_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) (settle >= 3'd4) |-> (eq_erasure == erasure_line[FIR_DELAY-1]));
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_unmarked
+    assert_lms_sum_unmarked :
+    assert property (@(posedge clk) disable iff (!rst_n) lms_marked[lane] |-> (lms_err_1[lane] == '0));
+  end
 
   assert_runaway_in_gate :
   assert property (@(posedge clk) disable iff (!rst_n) runaway |-> gate_q);

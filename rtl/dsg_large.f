@@ -15,6 +15,7 @@ dsg_regs.sv
 dsg_loop_track.sv
 dsg_dfe.sv
 dsg_eq_guard.sv
+dsg_eq_erase.sv
 dsg_eq.sv
 dsg_tim.sv
 dsg_agc.sv

@@ -20,6 +20,7 @@ module dsg_tim
     input  logic          [CFG.lanes-1:0][ EQ_W-1:0] eq_sample,
     input  logic          [CFG.lanes-1:0][ EQ_W-1:0] eq_level,
     input  logic          [CFG.lanes-1:0][ERR_W-1:0] eq_err,
+    input  logic          [CFG.lanes-1:0]            eq_erasure,
     output dsg_corr_t                                corr,
     output logic          [  PHASE_W-1:0]            fe_phase
 );
@@ -331,25 +332,31 @@ module dsg_tim
   // Detector input register
   logic        [LANES-1:0][ EQ_W-1:0] ted_y;
   logic signed [LANES-1:0][REF_W-1:0] ted_r;
+  logic        [LANES-1:0]            ted_mark;
   logic        [ EQ_W-1:0]            prev_y;
   logic signed [REF_W-1:0]            prev_r;
+  logic                               prev_mark;
   logic                               ted_en1;
   logic                               ted_trk1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ted_y    <= '0;
-      ted_r    <= '0;
-      prev_y   <= '0;
-      prev_r   <= '0;
-      ted_en1  <= 1'b0;
-      ted_trk1 <= 1'b0;
+      ted_y     <= '0;
+      ted_r     <= '0;
+      ted_mark  <= '0;
+      prev_y    <= '0;
+      prev_r    <= '0;
+      prev_mark <= 1'b0;
+      ted_en1   <= 1'b0;
+      ted_trk1  <= 1'b0;
     end else begin
       ted_en1 <= eq_valid && loop_ctl.gate && started && (gear_count >= GEAR_W'(SETTLE))
                  && !loop_ctl.hold && !ta_active && !flush;
       if (eq_valid) begin
-        prev_y   <= ted_y[LANES-1];
-        prev_r   <= ted_r[LANES-1];
+        prev_y    <= ted_y[LANES-1];
+        prev_r    <= ted_r[LANES-1];
+        prev_mark <= ted_mark[LANES-1];
+        ted_mark  <= eq_erasure;
         ted_trk1 <= gear_count >= set.zone.tim_gear;
         for (int l = 0; l < LANES; l++) begin
           ted_y[l] <= eq_sample[l];
@@ -385,14 +392,17 @@ module dsg_tim
       for (int l = 0; l < LANES; l++) begin
         logic signed [ EQ_W-1:0] y_prev;
         logic signed [REF_W-1:0] r_prev;
+        logic                    mark_prev;
         y_prev = (l == 0) ? $signed(prev_y) : $signed(ted_y[(l+LANES-1)%LANES]);
         r_prev = (l == 0) ? prev_r : $signed(ted_r[(l+LANES-1)%LANES]);
+        mark_prev = (l == 0) ? prev_mark : ted_mark[(l+LANES-1)%LANES];
         // Take the lane's difference here so the sum stage adds half as many terms
-        prod_diff[l] <= (PROD_W + 1)'($signed(
-            ted_y[l]
-        ) * r_prev) - (PROD_W + 1)'(y_prev * $signed(
-            ted_r[l]
-        ));
+        if (ted_mark[l] || mark_prev) begin
+          prod_diff[l] <= '0;
+        end else begin
+          prod_diff[l] <= (PROD_W + 1)'($signed(ted_y[l]) * r_prev) -
+              (PROD_W + 1)'(y_prev * $signed(ted_r[l]));
+        end
       end
       ted_en2  <= ted_en1 && !flush;
       ted_trk2 <= ted_trk1;
@@ -563,6 +573,24 @@ module dsg_tim
   // verilator lint_on UNUSEDSIGNAL
 
 `ifndef SYNTHESIS
+  // Marks of the registered products
+  logic [LANES-1:0] pair_marked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_marked <= '0;
+    end else begin
+      pair_marked <= ted_mark | {ted_mark[LANES-2:0], prev_mark};
+    end
+  end
+
+  // No marked output enters the detector sum
+  for (genvar l = 0; l < LANES; l++) begin : g_unmarked
+    a_ted_sum_unmarked :
+    assert property (@(posedge clk) disable iff (!rst_n) pair_marked[l] |-> (prod_diff[l] == '0))
+    else $error("marked output in the timing detector sum");
+  end
+
   // Gains are selected a clock early, which holds only while the set changes with set_load
   a_set_with_load :
   assert property (@(posedge clk) disable iff (!rst_n) !set_load |-> $stable(set))

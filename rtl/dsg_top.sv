@@ -138,6 +138,7 @@ module dsg_top
   // Front end
   dsg_loop_ctl_t                        loop_ctl;
   logic                                 ta_active;
+  logic                                 ta_erase;
   logic                                 dfe_valid;
   logic          [LANES-1:0][SMP_W-1:0] dfe_sample;
   logic          [LANES-1:0]            dfe_erasure;
@@ -162,11 +163,13 @@ module dsg_top
       .adc_sample (adc_sample),
       .eq_valid   (eq_valid),
       .eq_err     (eq_err),
+      .eq_erasure (eq_erasure),
       .dfe_valid  (dfe_valid),
       .dfe_sample (dfe_sample),
       .dfe_erasure(dfe_erasure),
       .fe_pole    (fe_pole),
-      .ta_active  (ta_active)
+      .ta_active  (ta_active),
+      .ta_erase   (ta_erase)
   );
 
   dsg_eq #(
@@ -181,6 +184,7 @@ module dsg_top
       .dfe_valid  (dfe_valid),
       .dfe_sample (dfe_sample),
       .dfe_erasure(dfe_erasure),
+      .ta_erase   (ta_erase),
       .ref_valid  (ref_valid),
       .ref_level  (ref_level),
       .eq_valid   (eq_valid),
@@ -205,6 +209,7 @@ module dsg_top
       .eq_sample (eq_sample),
       .eq_level  (eq_level),
       .eq_err    (eq_err),
+      .eq_erasure(eq_erasure),
       .corr      (corr),
       .fe_phase  (fe_phase)
   );
@@ -212,17 +217,18 @@ module dsg_top
   dsg_agc #(
       .CFG(CFG)
   ) u_agc (
-      .clk      (clk),
-      .rst_n    (chan_rst_n),
-      .set      (active_set),
-      .set_load (set_load),
-      .loop_ctl (loop_ctl),
-      .ta_active(ta_active),
-      .corr     (corr),
-      .eq_valid (eq_valid),
-      .eq_level (eq_level),
-      .eq_err   (eq_err),
-      .fe_gain  (fe_gain)
+      .clk       (clk),
+      .rst_n     (chan_rst_n),
+      .set       (active_set),
+      .set_load  (set_load),
+      .loop_ctl  (loop_ctl),
+      .ta_active (ta_active),
+      .corr      (corr),
+      .eq_valid  (eq_valid),
+      .eq_level  (eq_level),
+      .eq_err    (eq_err),
+      .eq_erasure(eq_erasure),
+      .fe_gain   (fe_gain)
   );
 
   // Read sequencer and framing

@@ -20,6 +20,7 @@ module eq_taps_formal
     input logic                                     dfe_valid,
     input logic          [CFG.lanes-1:0][SMP_W-1:0] dfe_sample,
     input logic          [CFG.lanes-1:0]            dfe_erasure,
+    input logic                                     ta_erase,
     input logic          [CFG.lanes-1:0]            ref_valid,
     input logic          [CFG.lanes-1:0][ EQ_W-1:0] ref_level
 );
@@ -63,6 +64,7 @@ module eq_taps_formal
       .dfe_valid  (dfe_valid),
       .dfe_sample (dfe_sample),
       .dfe_erasure(dfe_erasure),
+      .ta_erase   (ta_erase),
       .ref_valid  (ref_valid),
       .ref_level  (ref_level),
       .eq_valid   (eq_valid),

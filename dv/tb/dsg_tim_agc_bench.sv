@@ -31,6 +31,7 @@ module dsg_tim_agc_bench
   logic          [      L-1:0][ EQ_W-1:0] eq_sample;
   logic          [      L-1:0][ EQ_W-1:0] eq_level;
   logic          [      L-1:0][ERR_W-1:0] eq_err;
+  logic          [      L-1:0]            eq_erasure;
   dsg_corr_t                              corr;
   logic          [PHASE_W-1:0]            fe_phase;
   logic          [ GAIN_W-1:0]            fe_gain;
@@ -50,6 +51,7 @@ module dsg_tim_agc_bench
       .eq_sample (eq_sample),
       .eq_level  (eq_level),
       .eq_err    (eq_err),
+      .eq_erasure(eq_erasure),
       .corr      (corr),
       .fe_phase  (fe_phase)
   );
@@ -57,17 +59,18 @@ module dsg_tim_agc_bench
   dsg_agc #(
       .CFG(CFG)
   ) u_agc (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .set      (set),
-      .set_load (set_load),
-      .loop_ctl (loop_ctl),
-      .ta_active(ta_active),
-      .corr     (corr),
-      .eq_valid (eq_valid),
-      .eq_level (eq_level),
-      .eq_err   (eq_err),
-      .fe_gain  (fe_gain)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .set       (set),
+      .set_load  (set_load),
+      .loop_ctl  (loop_ctl),
+      .ta_active (ta_active),
+      .corr      (corr),
+      .eq_valid  (eq_valid),
+      .eq_level  (eq_level),
+      .eq_err    (eq_err),
+      .eq_erasure(eq_erasure),
+      .fe_gain   (fe_gain)
   );
 
   // Tables of the acquisition chapter, from real arithmetic
@@ -155,8 +158,10 @@ module dsg_tim_agc_bench
   bit m_start_qq;
   int m_ted_y         [L];
   int m_ted_r         [L];
+  int m_ted_m         [L];
   int m_prev_y;
   int m_prev_r;
+  int m_prev_m;
   bit m_en1;
   bit m_trk1;
   int m_prod          [L];
@@ -224,6 +229,7 @@ module dsg_tim_agc_bench
     m_start_qq = 0;
     m_prev_y = 0;
     m_prev_r = 0;
+    m_prev_m = 0;
     m_en1 = 0;
     m_trk1 = 0;
     m_en2 = 0;
@@ -250,6 +256,7 @@ module dsg_tim_agc_bench
       m_port_x[l] = 0;
       m_ted_y[l] = 0;
       m_ted_r[l] = 0;
+      m_ted_m[l] = 0;
       m_prod[l] = 0;
       m_lane_err[l] = 0;
     end
@@ -390,7 +397,7 @@ module dsg_tim_agc_bench
         int err;
         level = $signed(eq_level[l]);
         err = $signed(eq_err[l]);
-        m_lane_err[l] = (level > 0) ? err : (level < 0) ? -err : 0;
+        m_lane_err[l] = eq_erasure[l] ? 0 : (level > 0) ? err : (level < 0) ? -err : 0;
       end
 
       // Gain step pipeline
@@ -413,18 +420,22 @@ module dsg_tim_agc_bench
       for (int l = 0; l < L; l++) begin
         int y_prev;
         int r_prev;
+        int m_prev;
         y_prev = (l == 0) ? m_prev_y : m_ted_y[l-1];
         r_prev = (l == 0) ? m_prev_r : m_ted_r[l-1];
-        m_prod[l] = m_ted_y[l] * r_prev - y_prev * m_ted_r[l];
+        m_prev = (l == 0) ? m_prev_m : m_ted_m[l-1];
+        m_prod[l] = (m_ted_m[l] || m_prev) ? 0 : m_ted_y[l] * r_prev - y_prev * m_ted_r[l];
       end
       m_en1 = en && !flush;
       if (eq_valid) begin
         m_prev_y = m_ted_y[L-1];
         m_prev_r = m_ted_r[L-1];
+        m_prev_m = m_ted_m[L-1];
         m_trk1   = m_gear >= int'(set.zone.tim_gear);
         for (int l = 0; l < L; l++) begin
           m_ted_y[l] = $signed(eq_sample[l]);
           m_ted_r[l] = $signed(eq_sample[l]) - $signed(eq_err[l]);
+          m_ted_m[l] = eq_erasure[l];
         end
       end
 
@@ -567,6 +578,7 @@ module dsg_tim_agc_bench
       eq_level[l] <= EQ_W'(level);
       eq_sample[l] <= EQ_W'(y);
       eq_err[l] <= ERR_W'(y - level);
+      eq_erasure[l] <= pick(0, 99) < 5;
     end
   endtask
 
@@ -688,6 +700,7 @@ module dsg_tim_agc_bench
     adc_sample = '0;
     eq_valid = 1'b0;
     eq_sample = '0;
+    eq_erasure = '0;
     eq_level = '0;
     eq_err = '0;
     rst_n = 1'b0;

@@ -38,11 +38,13 @@ module tb_dfe;
   logic          [MAX_LANES-1:0][ADC_W-1:0] adc_sample [BUILDS];
   logic                                     eq_valid   [BUILDS];
   logic          [MAX_LANES-1:0][ERR_W-1:0] eq_err     [BUILDS];
+  logic          [MAX_LANES-1:0]            eq_erasure [BUILDS];
   logic                                     dfe_valid  [BUILDS];
   logic          [MAX_LANES-1:0][SMP_W-1:0] dfe_sample [BUILDS];
   logic          [MAX_LANES-1:0]            dfe_erasure[BUILDS];
   logic          [   POLE_W-1:0]            fe_pole    [BUILDS];
   logic                                     ta_active  [BUILDS];
+  logic                                     ta_erase   [BUILDS];
   logic          [ OFFSET_W-1:0]            offset_acc [BUILDS];
   int unsigned                              lanes_of   [BUILDS];
   logic                                     gate_rise  [BUILDS];
@@ -66,11 +68,13 @@ module tb_dfe;
       .adc_sample (adc_sample[LARGE][DSG_LARGE.lanes-1:0]),
       .eq_valid   (eq_valid[LARGE]),
       .eq_err     (eq_err[LARGE][DSG_LARGE.lanes-1:0]),
+      .eq_erasure (eq_erasure[LARGE][DSG_LARGE.lanes-1:0]),
       .dfe_valid  (dfe_valid[LARGE]),
       .dfe_sample (dfe_sample[LARGE][DSG_LARGE.lanes-1:0]),
       .dfe_erasure(dfe_erasure[LARGE][DSG_LARGE.lanes-1:0]),
       .fe_pole    (fe_pole[LARGE]),
-      .ta_active  (ta_active[LARGE])
+      .ta_active  (ta_active[LARGE]),
+      .ta_erase   (ta_erase[LARGE])
   );
 
   dsg_dfe #(
@@ -85,11 +89,13 @@ module tb_dfe;
       .adc_sample (adc_sample[SMALL][DSG_SMALL.lanes-1:0]),
       .eq_valid   (eq_valid[SMALL]),
       .eq_err     (eq_err[SMALL][DSG_SMALL.lanes-1:0]),
+      .eq_erasure (eq_erasure[SMALL][DSG_SMALL.lanes-1:0]),
       .dfe_valid  (dfe_valid[SMALL]),
       .dfe_sample (dfe_sample[SMALL][DSG_SMALL.lanes-1:0]),
       .dfe_erasure(dfe_erasure[SMALL][DSG_SMALL.lanes-1:0]),
       .fe_pole    (fe_pole[SMALL]),
-      .ta_active  (ta_active[SMALL])
+      .ta_active  (ta_active[SMALL]),
+      .ta_erase   (ta_erase[SMALL])
   );
 
   int errors;
@@ -108,6 +114,7 @@ module tb_dfe;
     adc_sample[b] = '0;
     eq_valid[b]   = 1'b0;
     eq_err[b]     = '0;
+    eq_erasure[b] = '0;
   endtask
 
   task automatic next_clock();
@@ -245,6 +252,34 @@ module tb_dfe;
       end
       next_clock();
     end
+
+    // The same pulse with every lane but lane 0 marked adds lane 0 alone
+    offset_start = int'($signed(offset_acc[b]));
+    for (int lane = 0; lane < int'(lanes); lane++) begin
+      eq_err[b][lane] = ERR_W'(64);
+    end
+    eq_erasure[b] = '1;
+    eq_erasure[b][0] = 1'b0;
+    next_clock();
+    eq_err[b] = '0;
+    eq_erasure[b] = '0;
+    repeat (5) next_clock();
+    if (int'($signed(offset_acc[b])) - offset_start != ((64 << 16) >>> (4 + $clog2(lanes)))) begin
+      fail($sformatf("marked lanes moved the offset by %0d", $signed(offset_acc[b]) - offset_start
+           ));
+    end
+
+    // Every lane marked leaves the offset where it is
+    offset_start = int'($signed(offset_acc[b]));
+    for (int lane = 0; lane < int'(lanes); lane++) begin
+      eq_err[b][lane] = ERR_W'(100);
+    end
+    eq_erasure[b] = '1;
+    repeat (10) next_clock();
+    eq_err[b] = '0;
+    eq_erasure[b] = '0;
+    repeat (5) next_clock();
+    if (int'($signed(offset_acc[b])) != offset_start) fail("marked outputs moved the offset");
     idle(b);
   endtask
 
@@ -349,29 +384,64 @@ module tb_dfe;
   endtask
 
 
-  // Asperity: moving average and clip count against the zone thresholds, release after the hold
+  // Asperity detector, erase state and pole code against the state and pole
+  // tables of the specification, with a re-trip and a gate that falls mid-asperity
   task automatic check_asperity(input int b, input bit enable, input int ta_release,
-                                input int ta_hold);
+                                input int ta_hold, input int ta_retrip, input int ta_gap_step);
+    localparam int CLOCKS = 1000;
+    localparam int GATE_FALL = 770;
+    localparam int GATE_RISE = 810;
     int unsigned lanes;
     int clock_sums[$];
     int clock_clips[$];
     int lane_clipped[$];
-    int state[$];
+    int ref_active[$];
+    int ref_erase[$];
+    int ref_pole[$];
+    int active;
+    int erase;
     int quiet_count;
+    int pole;
+    int step_count;
+    int retrip_count;
+    int step_flag;
+    int return_flag;
     int release_level;
     int clip_limit;
     int pole_code;
     int pole_ta;
+    int hold;
+    int gap;
+    int releases;
+    int retrip_start;
+    int retrips;
+    int hold_steps;
+    int gap_steps;
     int active_clocks;
     lanes = lanes_of[b];
-    active_clocks = 0;
     clip_limit = 3 * int'(lanes) / 2;
     pole_code = 3;
     pole_ta = 12;
-    quiet_count = 0;
     release_level = (ta_release != 0) ? ta_release : 12;
-    $display("tb_dfe: asperity check, %0d lanes, detection %s, release %0d, hold %0d", lanes,
-             enable ? "on" : "off", ta_release, ta_hold);
+    hold = 64 * ta_hold / int'(lanes);
+    gap = 1 << (2 + ta_gap_step);
+    active = 0;
+    erase = 0;
+    quiet_count = 0;
+    pole = pole_code;
+    step_count = 0;
+    retrip_count = 0;
+    step_flag = 0;
+    return_flag = 0;
+    releases = 0;
+    retrip_start = -1;
+    retrips = 0;
+    hold_steps = 0;
+    gap_steps = 0;
+    active_clocks = 0;
+    $display(
+        "tb_dfe: asperity check, %0d lanes, detection %s, release %0d, hold %0d, retrip %0d, gap step %0d",
+        lanes, enable ? "on" : "off", ta_release, ta_hold, ta_retrip, ta_gap_step);
     idle(b);
     load_zone(b, 0, 4, 8, 100);
     set_in[b].glb.ta_enable = enable;
@@ -381,24 +451,23 @@ module tb_dfe;
     set_in[b].zone.ta_hold = 6'(ta_hold);
     set_in[b].zone.pole_code = POLE_W'(pole_code);
     set_in[b].zone.pole_ta = POLE_W'(pole_ta);
-    for (int clock = 0; clock < 700; clock++) begin
+    set_in[b].zone.ta_retrip = 2'(ta_retrip);
+    set_in[b].zone.ta_gap_step = 2'(ta_gap_step);
+    for (int clock = 0; clock < CLOCKS; clock++) begin
       int offset;
       int sum;
       int clips;
-      int detect;
-      int quiet;
-      int held;
-      int active;
-      int window_sum;
-      int window_clips;
 
-      // Two asperities, one up with a slow decay and one down with a fast one
+      // A slow positive asperity, a bump just after its first release, and a
+      // fast negative one that the gate fall ends
       offset = 0;
       if (clock >= 100 && clock < 104) offset = 20 * (clock - 99);
       else if (clock >= 104 && clock < 300) offset = (80 * (300 - clock)) / 196;
-      else if (clock >= 400 && clock < 402) offset = -60 * (clock - 399);
-      else if (clock >= 402 && clock < 460) offset = (-120 * (460 - clock)) / 58;
+      else if (retrip_start >= 0 && clock >= retrip_start && clock < retrip_start + 12) offset = 25;
+      else if (clock >= 740 && clock < 742) offset = -60 * (clock - 739);
+      else if (clock >= 742 && clock < 800) offset = (-120 * (800 - clock)) / 58;
       adc_valid[b] = 1'($urandom_range(15) != 0);
+      loop_ctl[b].gate = (clock >= 10 && clock < GATE_FALL) || (clock >= GATE_RISE);
       sum = 0;
       clips = 0;
       for (int lane = 0; lane < int'(lanes); lane++) begin
@@ -416,46 +485,139 @@ module tb_dfe;
       clock_sums.push_back(sum);
       clock_clips.push_back(clips);
 
-      // Reference detector over this clock and the three before it
-      window_sum   = 0;
-      window_clips = 0;
-      for (int back = 0; back < 4; back++) begin
-        if (clock >= back) begin
-          window_sum += clock_sums[clock-back];
-          window_clips += clock_clips[clock-back];
+      // Reference update by the window of the previous clock's samples, which
+      // sits in the port register in this clock
+      if (clock >= 1) begin
+        int window_sum;
+        int window_clips;
+        int run;
+        int detect;
+        int quiet;
+        int active_next;
+        int erase_next;
+        int quiet_next;
+        int pole_next;
+        int step_next;
+        int retrip_next;
+        int step_flag_next;
+        int return_flag_next;
+        int away;
+        int interval;
+        int stepping;
+        window_sum   = 0;
+        window_clips = 0;
+        for (int back = 1; back <= 4; back++) begin
+          if (clock >= back) begin
+            window_sum += clock_sums[clock-back];
+            window_clips += clock_clips[clock-back];
+          end
         end
+        if (window_sum < 0) window_sum = -window_sum;
+        run    = enable && loop_ctl[b].gate;
+        detect = run && ((window_sum > 12 * 4 * int'(lanes)) || (window_clips >= clip_limit));
+        quiet  = !detect && (window_sum <= release_level * 4 * int'(lanes));
+
+        // State table
+        active_next = 0;
+        erase_next  = 0;
+        quiet_next  = 0;
+        if (!run) begin
+        end else if (detect) begin
+          active_next = 1;
+          erase_next  = 1;
+        end else if (active && !quiet) begin
+          active_next = 1;
+          erase_next  = erase;
+        end else if (active && quiet && quiet_count < hold) begin
+          active_next = 1;
+          quiet_next  = quiet_count + 1;
+        end
+
+        // Pole table
+        away = (pole != pole_code);
+        stepping = 0;
+        interval = 0;
+        retrip_next = 0;
+        step_flag_next = 0;
+        return_flag_next = 0;
+        pole_next = pole_code;
+        step_next = 0;
+        if (active_next) begin
+          pole_next = pole_ta;
+          step_next = 1023;
+          step_flag_next = step_flag || (!active && retrip_count > 0);
+          if (!active && retrip_count > 0) retrips++;
+        end else if (!run && (active || step_flag || return_flag) && away) begin
+          stepping = 1;
+          interval = gap;
+          return_flag_next = 1;
+        end else
+        if (!run) begin
+        end else if (active && !step_flag) begin
+          retrip_next = ta_retrip * hold;
+        end else if (step_flag && away) begin
+          stepping = 1;
+          interval = hold;
+          step_flag_next = 1;
+        end else begin
+          retrip_next = (retrip_count > 0) ? retrip_count - 1 : 0;
+          step_flag_next = step_flag;
+        end
+        if (stepping) begin
+          if (step_count + 1 >= interval) begin
+            pole_next = (pole > pole_code) ? pole - 1 : pole + 1;
+            step_next = 0;
+            if (run) hold_steps++;
+            else gap_steps++;
+          end else begin
+            pole_next = pole;
+            step_next = (step_count + 1 > 1023) ? 1023 : step_count + 1;
+          end
+        end
+
+        // Place the bump a few clocks after the first release
+        if (active && !active_next && run) begin
+          releases++;
+          if (releases == 1) retrip_start = clock + 4;
+        end
+        active       = active_next;
+        erase        = erase_next;
+        quiet_count  = quiet_next;
+        pole         = pole_next;
+        step_count   = step_next;
+        retrip_count = retrip_next;
+        step_flag    = step_flag_next;
+        return_flag  = return_flag_next;
       end
-      if (window_sum < 0) window_sum = -window_sum;
-      detect = enable && ((window_sum > 12 * 4 * int'(lanes)) || (window_clips >= clip_limit));
-      quiet  = !detect && (window_sum <= release_level * 4 * int'(lanes));
-      held   = (quiet_count * int'(lanes) >= 64 * ta_hold);
-      if (detect) begin
-        state.push_back(1);
-        quiet_count = 0;
-      end else if (clock > 0 && state[clock-1] != 0 && !(quiet && held)) begin
-        state.push_back(1);
-        quiet_count = quiet ? quiet_count + 1 : 0;
-      end else begin
-        state.push_back(0);
-        quiet_count = 0;
-      end
+      ref_active.push_back(active);
+      ref_erase.push_back(erase);
+      ref_pole.push_back(pole);
       #1;
 
-      // Compare after the history has been flushed
+      // The state of this clock's update shows in the next clock
       if (clock >= 20) begin
-        active = state[clock-5];
-        if (int'(ta_active[b]) != active) begin
-          fail($sformatf("ta_active in clock %0d is %0d, expected %0d", clock, ta_active[b], active
+        if (int'(ta_active[b]) != ref_active[clock-1]) begin
+          fail($sformatf(
+               "ta_active in clock %0d is %0d, expected %0d",
+               clock,
+               ta_active[b],
+               ref_active[clock-1]
                ));
         end
-        if (int'(fe_pole[b]) != (active ? pole_ta : pole_code)) begin
-          fail($sformatf("fe_pole in clock %0d is %0d", clock, fe_pole[b]));
+        if (int'(ta_erase[b]) != ref_erase[clock-1]) begin
+          fail($sformatf(
+               "ta_erase in clock %0d is %0d, expected %0d", clock, ta_erase[b], ref_erase[clock-1]
+               ));
+        end
+        if (int'(fe_pole[b]) != ref_pole[clock-1]) begin
+          fail($sformatf(
+               "fe_pole in clock %0d is %0d, expected %0d", clock, fe_pole[b], ref_pole[clock-1]));
         end
         for (int lane = 0; lane < int'(lanes); lane++) begin
           int expected;
           int index;
           index = (clock - 2) * int'(lanes) + lane;
-          expected = enable && ((state[clock-6] != 0) || (lane_clipped[index] != 0));
+          expected = enable && (lane_clipped[index] != 0);
           if (int'(dfe_erasure[b][lane]) != expected) begin
             fail($sformatf(
                  "erasure lane %0d in clock %0d is %0d, expected %0d",
@@ -467,14 +629,18 @@ module tb_dfe;
           end
         end
       end
-      if (clock == 110 || clock == 410) begin
-        $display("tb_dfe: clock %0d ta_active %0d fe_pole %0d", clock, ta_active[b], fe_pole[b]);
-      end
       if (ta_active[b]) active_clocks++;
       next_clock();
     end
-    $display("tb_dfe: asperity active in %0d clocks", active_clocks);
+    loop_ctl[b].gate = 1'b0;
+    $display(
+        "tb_dfe: asperity active in %0d clocks, %0d releases, %0d re-trips, %0d pole steps in the gate, %0d in the gap",
+        active_clocks, releases, retrips, hold_steps, gap_steps);
     if (enable && active_clocks < 100) fail("asperities barely detected");
+    if (enable && gap_steps == 0) fail("no pole step after the gate fall");
+    if (enable && ta_retrip != 0 && hold != 0 && (retrips == 0 || hold_steps == 0)) begin
+      fail("no re-trip with pole steps in the gate");
+    end
     idle(b);
   endtask
 
@@ -517,9 +683,10 @@ module tb_dfe;
       check_transfer(b, -101);
       check_loop_latency(b);
       check_dc_step(b);
-      check_asperity(b, 1'b1, 8, 2);
-      check_asperity(b, 1'b1, 0, 0);
-      check_asperity(b, 1'b0, 8, 2);
+      check_asperity(b, 1'b1, 8, 2, 3, 1);
+      check_asperity(b, 1'b1, 8, 2, 0, 0);
+      check_asperity(b, 1'b1, 0, 0, 1, 3);
+      check_asperity(b, 1'b0, 8, 2, 3, 1);
       check_gate_after_reset(b);
     end
 

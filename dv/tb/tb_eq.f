@@ -1,6 +1,7 @@
 ../../rtl/dsg_pkg.sv
 ../../rtl/dsg_loop_track.sv
 ../../rtl/dsg_eq_guard.sv
+../../rtl/dsg_eq_erase.sv
 ../../rtl/dsg_eq.sv
 dsg_cover_guard.sv
 tb_eq.sv

@@ -35,6 +35,7 @@ module tb_eq;
   logic                                     set_load   [BUILDS];
   dsg_loop_ctl_t                            loop_ctl   [BUILDS];
   logic                                     ta_active  [BUILDS];
+  logic                                     ta_erase   [BUILDS];
   logic                                     dfe_valid  [BUILDS];
   logic          [MAX_LANES-1:0][SMP_W-1:0] dfe_sample [BUILDS];
   logic          [MAX_LANES-1:0]            dfe_erasure[BUILDS];
@@ -68,6 +69,7 @@ module tb_eq;
       .dfe_valid  (dfe_valid[LARGE]),
       .dfe_sample (dfe_sample[LARGE][DSG_LARGE.lanes-1:0]),
       .dfe_erasure(dfe_erasure[LARGE][DSG_LARGE.lanes-1:0]),
+      .ta_erase   (ta_erase[LARGE]),
       .ref_valid  (ref_valid[LARGE][DSG_LARGE.lanes-1:0]),
       .ref_level  (ref_level[LARGE][DSG_LARGE.lanes-1:0]),
       .eq_valid   (eq_valid[LARGE]),
@@ -89,6 +91,7 @@ module tb_eq;
       .dfe_valid  (dfe_valid[SMALL]),
       .dfe_sample (dfe_sample[SMALL][DSG_SMALL.lanes-1:0]),
       .dfe_erasure(dfe_erasure[SMALL][DSG_SMALL.lanes-1:0]),
+      .ta_erase   (ta_erase[SMALL]),
       .ref_valid  (ref_valid[SMALL][DSG_SMALL.lanes-1:0]),
       .ref_level  (ref_level[SMALL][DSG_SMALL.lanes-1:0]),
       .eq_valid   (eq_valid[SMALL]),
@@ -125,6 +128,7 @@ module tb_eq;
     set_load[b]    = 1'b0;
     loop_ctl[b]    = '0;
     ta_active[b]   = 1'b0;
+    ta_erase[b]    = 1'b0;
     dfe_valid[b]   = 1'b0;
     dfe_sample[b]  = '0;
     dfe_erasure[b] = '0;

@@ -39,6 +39,7 @@ module tb_frontend;
   // Unit connections, named as in dsg_top
   dsg_loop_ctl_t loop_ctl;
   logic ta_active;
+  logic ta_erase;
   logic dfe_valid;
   logic [LANES-1:0][SMP_W-1:0] dfe_sample;
   logic [LANES-1:0] dfe_erasure;
@@ -93,11 +94,13 @@ module tb_frontend;
       .adc_sample (adc_sample),
       .eq_valid   (eq_valid),
       .eq_err     (eq_err),
+      .eq_erasure (eq_erasure),
       .dfe_valid  (dfe_valid),
       .dfe_sample (dfe_sample),
       .dfe_erasure(dfe_erasure),
       .fe_pole    (fe_pole),
-      .ta_active  (ta_active)
+      .ta_active  (ta_active),
+      .ta_erase   (ta_erase)
   );
 
   dsg_eq #(
@@ -112,6 +115,7 @@ module tb_frontend;
       .dfe_valid  (dfe_valid),
       .dfe_sample (dfe_sample),
       .dfe_erasure(dfe_erasure),
+      .ta_erase   (ta_erase),
       .ref_valid  (ref_valid),
       .ref_level  (ref_level),
       .eq_valid   (eq_valid),
@@ -136,6 +140,7 @@ module tb_frontend;
       .eq_sample (eq_sample),
       .eq_level  (eq_level),
       .eq_err    (eq_err),
+      .eq_erasure(eq_erasure),
       .corr      (corr),
       .fe_phase  (fe_phase)
   );
@@ -143,17 +148,18 @@ module tb_frontend;
   dsg_agc #(
       .CFG(CFG)
   ) u_agc (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .set      (active_set),
-      .set_load (set_load),
-      .loop_ctl (loop_ctl),
-      .ta_active(ta_active),
-      .corr     (corr),
-      .eq_valid (eq_valid),
-      .eq_level (eq_level),
-      .eq_err   (eq_err),
-      .fe_gain  (fe_gain)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .set       (active_set),
+      .set_load  (set_load),
+      .loop_ctl  (loop_ctl),
+      .ta_active (ta_active),
+      .corr      (corr),
+      .eq_valid  (eq_valid),
+      .eq_level  (eq_level),
+      .eq_err    (eq_err),
+      .eq_erasure(eq_erasure),
+      .fe_gain   (fe_gain)
   );
 
   dsg_acq #(
