@@ -49,7 +49,8 @@ the tests that run the feature (see `dv/tests.list`).
 - Reset bridge that never misses a short reset of either domain, gray-pointer
   stream FIFOs and handshaked bundles (`cdc`).
 - DC offset loop, quadratic asymmetry correction and thermal-asperity detector
-  (`dfe`).
+  with erasure marks that the equalizer widens over its FIR span, and a pole
+  code that steps back after a re-trip and after the read gate falls (`dfe`).
 - Ten-tap eight-lane FIR with delayed LMS, full product in the large build and
   sign-sign in the small, tap saturation, constrained taps, leakage, gearshift,
   runaway and tone guards, saved and restored state (`eq`, checked bit for bit
