@@ -134,6 +134,7 @@ class Tim:
         self.start_q = 0
         self.last_y = 0
         self.last_r = 0
+        self.last_mark = 0
         self.ted_pipe = [None, None, None]
         self.events = []
         self.clock = 0
@@ -200,10 +201,11 @@ class Tim:
             stage2 = (sum(products), en, gear, err_clock)
         stage1 = None
         if self.ted_pipe[0] is not None:
-            ys, rs, en, gear, err_clock = self.ted_pipe[0]
+            ys, rs, marks, en, gear, err_clock = self.ted_pipe[0]
             products = []
             for lane in range(1, len(ys)):
-                products.append(ys[lane] * rs[lane - 1] - ys[lane - 1] * rs[lane])
+                marked = marks[lane] or marks[lane - 1]
+                products.append(0 if marked else ys[lane] * rs[lane - 1] - ys[lane - 1] * rs[lane])
             stage1 = (products, en, gear, err_clock)
         en = loop_enable(ctl, self.ctl, eq["eq_valid"], ta_active)
         gear = int(self.ctl.gear_count >= zone["tim_gear"])
@@ -211,11 +213,14 @@ class Tim:
         if eq["eq_valid"]:
             ys = [self.last_y] + list(eq["eq_sample"])
             rs = [self.last_r] + [y - e for y, e in zip(eq["eq_sample"], eq["eq_err"])]
+            marks = [self.last_mark] + [int(bool(m)) for m in eq["eq_erasure"]]
             self.last_y = ys[-1]
             self.last_r = rs[-1]
-            stage0 = (ys, rs, en, gear, t)
+            self.last_mark = marks[-1]
+            stage0 = (ys, rs, marks, en, gear, t)
         else:
-            stage0 = ([0] * (self.lanes + 1), [0] * (self.lanes + 1), 0, gear, t)
+            stage0 = ([0] * (self.lanes + 1), [0] * (self.lanes + 1), [0] * (self.lanes + 1), 0,
+                      gear, t)
         self.ted_pipe = [stage0, stage1, stage2]
 
         # Step pipeline: logs from corr, then phi_meas; the reference four clocks behind the set
@@ -285,8 +290,8 @@ class Agc:
             errs, en, gear, err_clock = self.err_q
             new_esum = (sum(errs), en, gear, err_clock)
         errs = []
-        for level, err in zip(eq["eq_level"], eq["eq_err"]):
-            errs.append(err if level > 0 else (-err if level < 0 else 0))
+        for level, err, mark in zip(eq["eq_level"], eq["eq_err"], eq["eq_erasure"]):
+            errs.append(0 if mark else err if level > 0 else (-err if level < 0 else 0))
         en = loop_enable(ctl, self.ctl, eq["eq_valid"], ta_active)
         gear = int(self.ctl.gear_count >= zone["agc_gear"])
         self.err_q = (errs, en, gear, t)

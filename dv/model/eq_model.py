@@ -20,8 +20,8 @@ TAP_LATENCY = 4
 OFFSET_LATENCY = 3
 RUNAWAY_LATENCY = 2
 TA_WINDOW = 4
-TA_LATENCY = 3
 TA_HOLD_UNIT = 64
+POLE_STEP_MAX = 1023
 ADC_MIN = -32
 ADC_MAX = 31
 
@@ -136,12 +136,17 @@ class Dfe:
         self.asym_q = 0
         self.pole = 0
         self.out_erasure = [0] * self.lanes
-        # Asperity detector: (clock sum, clip count) of the last port registers, the windows
-        # on their way to the compare, the state and its quiet-sample count
-        self.ta_sums = [(0, 0)] * TA_WINDOW
-        self.ta_windows = [(0, 0)] * TA_LATENCY
+        # Asperity detector: (clock sum, clip count) of the three port registers before this
+        # one, then A, E, the quiet count q and the re-trip count r
+        self.ta_sums = [(0, 0)] * (TA_WINDOW - 1)
         self.ta_state = 0
+        self.ta_erase = 0
         self.ta_quiet = 0
+        self.ta_retrip = 0
+        # Pole steps: count n, step flag F and return flag B
+        self.pole_count = 0
+        self.pole_flag = 0
+        self.pole_return = 0
         # Error pipeline: (registered errors, en, shift, error clock)
         self.err_q = None
         self.group_q = None
@@ -149,49 +154,78 @@ class Dfe:
         self.events = []
         self.clock = 0
 
-    def ta_compare(self, zone, ta_enable, window):
-        """Next state and quiet count from the window of clock t-3, compared in clock t."""
+    def hold_clocks(self, zone):
+        return zone.get("ta_hold", 0) * TA_HOLD_UNIT // self.lanes
+
+    def ta_update(self, zone, run, window):
+        """Next A, E and q from the window of this clock."""
         window_sum, window_clips = window
         scale = TA_WINDOW * self.lanes
         release = zone.get("ta_release", 0) or zone["ta_level"]
-        hold = zone.get("ta_hold", 0) * TA_HOLD_UNIT
-        detect = ta_enable and (
+        detect = run and (
             abs(window_sum) > zone["ta_level"] * scale
             or (zone["ta_clip_count"] != 0 and window_clips >= zone["ta_clip_count"]))
         quiet = not detect and abs(window_sum) <= release * scale
-        if not ta_enable:
-            return 0, 0
+        if not run:
+            return 0, 0, 0
         if detect:
-            return 1, 0
-        if not self.ta_state:
-            return 0, 0
-        if not quiet:
-            return 1, 0
-        if self.ta_quiet >= hold:
-            return 0, 0
-        return 1, self.ta_quiet + self.lanes
+            return 1, 1, 0
+        if self.ta_state and not quiet:
+            return 1, self.ta_erase, 0
+        if self.ta_state and self.ta_quiet < self.hold_clocks(zone):
+            return 1, 0, self.ta_quiet + 1
+        return 0, 0, 0
+
+    def pole_update(self, zone, run, active_next):
+        """Next fe_pole, n, r, F and B."""
+        pole, count = self.pole, self.pole_count
+        normal = zone["pole_code"]
+        hold = self.hold_clocks(zone)
+
+        def step(interval):
+            if count + 1 >= interval:
+                return pole + (normal > pole) - (normal < pole), 0
+            return pole, min(count + 1, POLE_STEP_MAX)
+
+        if active_next:
+            flag = int(bool(self.pole_flag or (not self.ta_state and self.ta_retrip > 0)))
+            return zone["pole_ta"], POLE_STEP_MAX, 0, flag, 0
+        if (not run and (self.ta_state or self.pole_flag or self.pole_return)
+                and pole != normal):
+            return (*step(1 << (2 + zone.get("ta_gap_step", 0))), 0, 0, 1)
+        if not run:
+            return normal, 0, 0, 0, 0
+        if self.ta_state and not self.pole_flag:
+            return normal, 0, zone.get("ta_retrip", 0) * hold, 0, 0
+        if self.pole_flag and pole != normal:
+            return (*step(hold), 0, 1, 0)
+        return normal, 0, max(self.ta_retrip - 1, 0), self.pole_flag, 0
 
     def outputs(self):
         return {"dfe_valid": self.out_valid, "dfe_sample": list(self.out_sample),
                 "dfe_erasure": list(self.out_erasure), "fe_pole": self.pole,
-                "ta_active": self.ta_state}
+                "ta_active": self.ta_state, "ta_erase": self.ta_erase}
 
-    def step(self, zone, set_load, ctl, adc_valid, adc_sample, eq_valid, eq_err, glb=None):
+    def step(self, zone, set_load, ctl, adc_valid, adc_sample, eq_valid, eq_err, glb=None,
+             eq_erasure=None):
         """Advance one clock with the inputs of this clock."""
         t = self.clock
         ta_enable = int(bool(glb and glb.get("ta_enable", 0)))
         if set_load or ctl.restore:
             self.events.append(t)
 
-        # Asperity window over the port registers of clocks t-3 to t
+        # Asperity window over the port registers of clocks t-3 to t, and the state it sets
         clock_sum = sum(self.port_x) if self.port_v else 0
         clips = sum(int(x in (ADC_MIN, ADC_MAX)) for x in self.port_x) if self.port_v else 0
-        self.ta_sums = self.ta_sums[1:] + [(clock_sum, clips)]
-        window = (sum(v[0] for v in self.ta_sums), sum(v[1] for v in self.ta_sums))
-        ta_now = self.ta_state
-        ta_next, quiet_next = self.ta_compare(zone, ta_enable, self.ta_windows[0])
-        self.ta_windows = self.ta_windows[1:] + [window]
-        new_erasure = [int(bool(ta_enable and (ta_now or x in (ADC_MIN, ADC_MAX))))
+        sums = self.ta_sums + [(clock_sum, clips)]
+        self.ta_sums = sums[1:]
+        window = (sum(v[0] for v in sums), sum(v[1] for v in sums))
+        run = bool(ta_enable and ctl.gate)
+        active_next, erase_next, quiet_next = self.ta_update(zone, run, window)
+        pole_next = self.pole_update(zone, run, active_next)
+
+        # Clipped samples leave marked with the sample
+        new_erasure = [int(bool(ta_enable and self.port_v and x in (ADC_MIN, ADC_MAX)))
                        for x in self.port_x]
 
         # Correct the port-registered samples with the coefficient of the clock before
@@ -233,10 +267,11 @@ class Dfe:
         if self.err_q is not None:
             errs, en, shift, err_clock = self.err_q
             new_group = (sum(errs), en, shift, err_clock)
-        en = int(bool(eq_valid and ctl.gate and self.ctl.started and not ctl.hold
-                      and not ta_now))
+        en = int(bool(eq_valid and ctl.gate and self.ctl.started and not ctl.hold))
         shift = zone["dfe_trk"] if self.ctl.gear_count >= zone["eq_gear"] else zone["dfe_acq"]
-        self.err_q = (list(eq_err), en, shift, t)
+        marks = eq_erasure if eq_erasure is not None else [0] * self.lanes
+        errs = [0 if mark else err for err, mark in zip(eq_err, marks)]
+        self.err_q = (errs, en, shift, t)
         self.group_q = new_group
         self.step_q = new_step
 
@@ -246,8 +281,9 @@ class Dfe:
         self.port_x = list(adc_sample)
         self.port_v = adc_valid
         self.out_erasure = new_erasure
-        self.pole = zone["pole_ta"] if ta_next else zone["pole_code"]
-        self.ta_state, self.ta_quiet = ta_next, quiet_next
+        self.ta_state, self.ta_erase, self.ta_quiet = active_next, erase_next, quiet_next
+        (self.pole, self.pole_count, self.ta_retrip, self.pole_flag,
+         self.pole_return) = pole_next
         self.ctl.advance(ctl)
         self.events = [e for e in self.events if e > t - 8]
         self.clock += 1
@@ -266,7 +302,11 @@ class Eq:
         self.acc = [0] * self.taps
         self.saved = [0] * self.taps
         self.history = [0] * (2 * self.lanes)
-        # FIR pipeline, one entry a stage: (y or products, valid, erasure, window, target)
+        self.clip_history = [0] * (2 * self.lanes)
+        # ta_erase of the last three clocks, and the spans of the last two valid outputs
+        self.erase_history = [0] * (TA_WINDOW - 1)
+        self.spans = [0, 0]
+        # FIR pipeline, one entry a stage: (y or products, valid, clip marks, window, target)
         self.fir = [None, None, None]
         self.out_valid = 0
         self.out_erasure = [0] * self.lanes
@@ -305,7 +345,7 @@ class Eq:
                 "eq_err": err, "acc": list(self.acc)}
 
     def step(self, zone, glb, set_load, ctl, ta_active, dfe_valid, dfe_sample,
-             dfe_erasure, ref_valid, ref_level):
+             dfe_erasure, ref_valid, ref_level, ta_erase=0):
         """Advance one clock with the inputs of this clock; return this clock's outputs."""
         t = self.clock
         out = self.outputs(ref_valid, ref_level)
@@ -321,15 +361,33 @@ class Eq:
             k = 2 * self.lanes + lane
             windows.append([seq[k - i] for i in range(self.taps)])
         ys = [128 + sum(h[i] * w[i] for i in range(self.taps)) for w in windows]
-        stage0 = (ys, dfe_valid, list(dfe_erasure), windows, (zone["g0"], zone["g1"], zone["g2"]))
+
+        # Widen the clip marks over the same input window
+        flags = self.clip_history + [int(bool(e)) for e in dfe_erasure]
+        clips = [int(any(flags[2 * self.lanes + lane - i] for i in range(self.taps)))
+                 for lane in range(self.lanes)]
+        stage0 = (ys, dfe_valid, clips, windows, (zone["g0"], zone["g1"], zone["g2"]))
         if dfe_valid:
             self.history = seq[self.lanes:]
+            self.clip_history = flags[self.lanes:]
 
-        # Stage m+3: slicer into the output registers
+        # Span of the output's own clock from ta_erase of its clocks m to m+3
+        erase = self.erase_history + [int(bool(ta_erase))]
+        self.erase_history = erase[1:]
+        span = int(any(erase))
+
+        # Stage m+3: slicer and marks into the output registers
         last = self.fir[2]
         if last is not None:
-            ys3, valid3, erasure3, windows3, target3 = last
+            ys3, valid3, clips3, windows3, target3 = last
             samples = [sat(y >> 8, 7) for y in ys3]
+            reach = self.taps - 1
+            erasure3 = [int(bool(clips3[lane] or span
+                                 or (lane < reach and self.spans[0])
+                                 or (lane < reach - self.lanes and self.spans[1])))
+                        for lane in range(self.lanes)]
+            if valid3:
+                self.spans = [span, self.spans[0]]
             new_out = (valid3, erasure3, samples,
                        [slice_level(s, *target3) for s in samples], windows3)
         else:
@@ -503,5 +561,6 @@ def run(cfg, sets, stimulus):
         glb = {"eq_freeze": zone["eq_freeze"]}
         ctl = Ctl(**{name: s[name] for name in CTL_FIELDS})
         records.append(eq.step(zone, glb, s["set_load"], ctl, s["ta_active"], s["dfe_valid"],
-                               s["sample"], s["erasure"], s["ref_valid"], s["ref_level"]))
+                               s["sample"], s["erasure"], s["ref_valid"], s["ref_level"],
+                               s.get("ta_erase", 0)))
     return records

@@ -59,9 +59,9 @@ class ReadFrontEnd:
         # Equalizer output of this clock, then every unit's registers
         eq_out = self.eq.step(zone, glb, int(set_load), ctl, dfe_out["ta_active"],
                               dfe_out["dfe_valid"], dfe_out["dfe_sample"],
-                              dfe_out["dfe_erasure"], ref_valid, ref_level)
+                              dfe_out["dfe_erasure"], ref_valid, ref_level, dfe_out["ta_erase"])
         self.dfe.step(zone, int(set_load), ctl, self.adc_valid, self.adc_sample,
-                      eq_out["eq_valid"], eq_out["eq_err"], glb)
+                      eq_out["eq_valid"], eq_out["eq_err"], glb, eq_out["eq_erasure"])
         self.tim.step(zone, int(set_load), ctl, dfe_out["ta_active"], self.adc_valid,
                       self.adc_sample, eq_out)
         self.agc.step(zone, int(set_load), ctl, dfe_out["ta_active"], tim_out["corr"], eq_out)
@@ -82,7 +82,8 @@ class ReadFrontEnd:
                   "eq": eq_out, "state": self.acq.state,
                   "dfe_valid": dfe_out["dfe_valid"], "dfe_sample": list(dfe_out["dfe_sample"]),
                   "corr": tim_out["corr"], "ref_valid": ref_valid, "ref_level": ref_level,
-                  "dfe_erasure": list(dfe_out["dfe_erasure"]), "ta_active": dfe_out["ta_active"]}
+                  "dfe_erasure": list(dfe_out["dfe_erasure"]), "ta_active": dfe_out["ta_active"],
+                  "ta_erase": dfe_out["ta_erase"]}
 
         # Front-end model: the codes of this clock give the next clock's samples
         if start_play:
