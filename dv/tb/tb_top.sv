@@ -97,6 +97,14 @@ module tb_top;
   // Earliest channel clock of a record's status word
   int earliest_seq[$];
   int earliest_clock[$];
+
+  // Failed checks of the model's own scenario, and the erasures of each captured sector
+  int model_failures;
+  int sector_index;
+  int sector_beats;
+  int sector_erased;
+  int erased_first;
+  int erased_last;
   int unsigned records_timed;
   longint chan_clock;
   longint clock_zero;
@@ -210,6 +218,7 @@ module tb_top;
     script_path.delete();
     earliest_seq.delete();
     earliest_clock.delete();
+    model_failures = 0;
     fd = $fopen({dir, "/plan_", BUILD, ".txt"}, "r");
     if (fd == 0) begin
       play_clock.push_back(0);
@@ -243,6 +252,8 @@ module tb_top;
         if ($fscanf(fd, "%d %d", seq, earliest) != 2) fail("bad E line in the plan");
         earliest_seq.push_back(seq);
         earliest_clock.push_back(earliest);
+      end else if (op == "F") begin
+        if ($fscanf(fd, "%d", model_failures) != 1) fail("bad F line in the plan");
       end else begin
         fail({"unknown plan operation ", op});
       end
@@ -313,6 +324,29 @@ module tb_top;
     return (i < LOOP_FIELDS) ? names[i] : $sformatf("lane %0d", i - LOOP_FIELDS);
   endfunction
 
+  // Count the erasure flags that a beat writes into the slot, and report them per sector
+  task automatic count_erasures();
+    if (u_harness.u_dut.cap_req.first) begin
+      sector_beats  = 0;
+      sector_erased = 0;
+      erased_first  = -1;
+      erased_last   = -1;
+    end
+    for (int l = 0; l < LANES; l++) begin
+      if (u_harness.u_dut.cap_sample[l][EQ_W]) begin
+        if (erased_first < 0) erased_first = sector_beats * LANES + l;
+        erased_last = sector_beats * LANES + l;
+        sector_erased++;
+      end
+    end
+    sector_beats++;
+    if (u_harness.u_dut.cap_req.last) begin
+      $display("tb_top: sector %0d: %0d erased samples in the slot, first %0d, last %0d",
+               sector_index, sector_erased, erased_first, erased_last);
+      sector_index++;
+    end
+  endtask
+
   // Compare one clock against the loop model
   task automatic compare_clock(input int t, input logic masked);
     int count;
@@ -346,7 +380,10 @@ module tb_top;
     end
     bad = 0;
     for (int i = 0; i < LOOP_FIELDS + LANES; i++) if (got[i] != expected[i]) bad = 1;
-    if (u_harness.u_dut.cap_req.beat) beats_seen++;
+    if (u_harness.u_dut.cap_req.beat) begin
+      count_erasures();
+      beats_seen++;
+    end
     compared++;
     if (bad != 0) begin
       errors++;
@@ -457,6 +494,11 @@ module tb_top;
     if (script_busy) fail("a register script outlived the scenario");
     $display("tb_top: scenario %0d (%s): compared %0d clocks, %0d beats, %0d mismatches so far",
              index, name, compared, beats_seen, errors);
+    if (model_failures != 0) begin
+      $display("tb_top: scenario %0d: %0d checks failed in the model, see the vector log", index,
+               model_failures);
+      errors += model_failures;
+    end
 
     // Report acquisition from the preamble's first clock at the port
     if (lock_clock < 0) begin
@@ -498,6 +540,7 @@ module tb_top;
     int index;
     string dir;
     errors = 0;
+    sector_index = 0;
     cycle = 0;
     watchdog = 0;
     chan_clock = 0;
