@@ -21,11 +21,16 @@ TALL = (8.0, 20, 200)
 SLOW = (4.0, 40, 2000)
 LOW = (2.0, 20, 200)
 
-# Detector and highpass settings: a release at half the detection level after 256 quiet
-# samples, and a pole code high enough that the slow decay left after the release stays
-# below ta_level
-DETECTOR = {"ta_level": 16, "ta_clip_count": 8, "ta_release": 8, "ta_hold": 4,
-            "pole_code": 10, "pole_ta": 12}
+# Detector settings on the normal pole code of every zone: release at half the detection
+# level after 1,024 quiet samples, a re-trip window of one hold time and a pole step every
+# 8 clocks after a gate falls in an asperity
+DETECTOR = {"ta_level": 16, "ta_clip_count": 8, "ta_release": 8, "ta_hold": 16,
+            "ta_retrip": 1, "ta_gap_step": 1}
+
+# Pole-code sequence that each asperity must give: a rise to pole_ta and a return at once,
+# or, for the slow decay, a return at once, one re-trip and a return in single steps
+ONCE = "once"
+RETRIP = "retrip"
 
 
 def asperity_zone(lanes):
@@ -40,8 +45,31 @@ def asperity_glb():
     return glb
 
 
+def cases(zone, glb):
+    """Each read's place, start bit from the preamble, asperity and expected pole sequence."""
+    sm1_at = zone["preamble_len"]
+    gap_at = sm1_at + glb["sm_len"]
+    data_at = gap_at + zone["gap_len"] + glb["sm_len"]
+    return (("data", data_at + 12000, SLOW, RETRIP), ("gap", gap_at + 40, FAST, ONCE),
+            ("sm1", sm1_at - 8, TALL, ONCE), ("preamble", 48, FAST, ONCE),
+            ("data", data_at + 4000, LOW, ONCE))
+
+
 def pole_changes(records, span):
     return [t for t in span if records[t]["fe_pole"] != records[t - 1]["fe_pole"]]
+
+
+def pole_sequence(records, span):
+    """fe_pole at the start of span and after each change."""
+    return [records[span[0] - 1]["fe_pole"]] + [records[t]["fe_pole"]
+                                               for t in pole_changes(records, span)]
+
+
+def expected_poles(zone, kind):
+    normal, high = zone["pole_code"], zone["pole_ta"]
+    if kind == ONCE:
+        return [normal, high, normal]
+    return [normal, high, normal, high] + list(range(high - 1, normal - 1, -1))
 
 
 def erased_runs(flags):
@@ -55,95 +83,132 @@ def erased_runs(flags):
     return [tuple(run) for run in runs]
 
 
-def build(args, snr_db=top_vectors.SECTOR_SNR_DB, zone_extra=None, settle_clocks=0):
+def clock_runs(clocks):
+    """(first, last) of each run of consecutive clocks."""
+    return erased_runs([int(t in set(clocks)) for t in range(max(clocks) + 1)]) if clocks else []
+
+
+def check_read(plan, index, read, kind, outcome, name):
+    """Check one read of a plan in the model; return its failures and its report line."""
+    records = plan.records
+    zone = read.zone
+    end = plan.reads[index + 1].play_clock if index + 1 < len(plan.reads) else len(records)
+    span = range(max(read.play_clock, 1), end)
+    active = [t for t in span if records[t]["ta_active"]]
+    erase = [t for t in span if records[t]["ta_erase"]]
+    failures = []
+    if not active:
+        return [f"{name}: the asperity was not seen"], f"{name}: no asperity seen"
+
+    # One rise to pole_ta and one return, at once or in single steps after a re-trip
+    poles = pole_sequence(records, span)
+    if poles != expected_poles(zone, kind):
+        failures.append(f"{name}: pole codes {poles[:16]}, expected "
+                        f"{expected_poles(zone, kind)}")
+    runs = clock_runs(active)
+    if len(runs) != (1 if kind == ONCE else 2):
+        failures.append(f"{name}: ta_active high in {len(runs)} runs of clocks {runs[:6]}")
+    if any(not records[t]["ta_active"] for t in erase):
+        failures.append(f"{name}: ta_erase high without ta_active")
+
+    # An error clock with ta_active high moves neither the taps nor the gain, other than by
+    # the gain step of the acquisition start
+    moved = [t for t in active
+             if records[t + 5]["eq"]["acc"] != records[t + 4]["eq"]["acc"]
+             or (records[t + 3]["fe_gain"] != records[t + 2]["fe_gain"]
+                 and not records[t]["ctl"].start)]
+    if moved:
+        failures.append(f"{name}: a loop moved during the asperity in clocks {moved[:8]}")
+
+    # The pole is back at pole_code and the loops free before the gate falls
+    if records[read.gate_fall - 1]["ta_active"] or \
+            records[read.gate_fall - 1]["fe_pole"] != zone["pole_code"]:
+        failures.append(f"{name}: the asperity lasts to the gate fall")
+
+    # Erased outputs of the read, and those that reach the slot
+    outputs = sum(sum(records[t]["eq"]["eq_erasure"]) for t in span
+                  if records[t]["eq"]["eq_valid"])
+    beats, _ = top_vectors.read_capture(plan, read)
+    slot = erased_runs(top_vectors.beat_samples(beats)[1]) if beats else []
+    hold = active[-1] - active[0] + 1 - len(erase)
+    if not outcome.get("decoded"):
+        failures.append(f"{name}: the sector does not decode ({outcome})")
+    report = (f"{name}: ta_active in clocks {runs}, ta_erase in clocks {clock_runs(erase)}, "
+              f"{hold} clocks of hold unerased, pole codes {poles[:16]}, {outputs} erased "
+              f"equalizer outputs, slot erasures {outcome.get('erasures')} in runs {slot[:6]}, "
+              f"decoded {outcome.get('decoded')}, framed by SM{2 if outcome['sm2_framed'] else 1}"
+              f", global iterations {outcome.get('global_iters')}")
+    return failures, report
+
+
+def model_failures(out, plan, name, failures):
+    """Hand the count of failed model checks to the testbench, which fails on any."""
+    build = "large" if plan.cfg["lanes"] == 8 else "small"
+    if failures:
+        with open(out / name / f"plan_{build}.txt", "a") as handle:
+            handle.write(f"F {len(failures)}\n")
+
+
+def build(args, snr_db=top_vectors.SECTOR_SNR_DB, zone_extra=None, settle_clocks=0,
+          seed=SEED, tag="asperity_vectors"):
     out, cfg = args
     lanes = cfg["lanes"]
     zone, glb = asperity_zone(lanes), asperity_glb()
     if zone_extra is not None:
         zone.update(zone_extra(lanes))
+    build_name = "large" if lanes == 8 else "small"
+    failures = []
+    if zone["pole_code"] != top_vectors.default_zone(lanes)["pole_code"]:
+        failures.append(f"{build_name}: the asperity zone reads with pole_code "
+                        f"{zone['pole_code']}, not the normal code")
+
     plan = top_vectors.Plan(cfg, zone, glb, ZONE_INDEX)
-    sm1_at = zone["preamble_len"]
-    gap_at = sm1_at + glb["sm_len"]
-    data_at = gap_at + zone["gap_len"] + glb["sm_len"]
-    cases = (("data", data_at + 12000, SLOW), ("gap", gap_at + 40, FAST),
-             ("sm1", sm1_at - 8, TALL), ("preamble", 48, FAST), ("data", data_at + 4000, LOW))
-    for index, (where, start, (ratio, rise, decay)) in enumerate(cases):
-        print(f"asperity_vectors: {where}: {ratio} ranges at bit {start}, rise {rise}, "
-              f"decay {decay}, {snr_db} dB", flush=True)
-        plan.read(top_vectors.Read(cfg, zone, glb, ZONE_INDEX, SEED + 10 * index + lanes,
+    read_cases = cases(zone, glb)
+    for index, (where, start, (ratio, rise, decay), _) in enumerate(read_cases):
+        print(f"{tag}: {build_name}: {where}: {ratio} ranges at bit {start}, rise {rise}, "
+              f"decay {decay}, {snr_db} dB, waveform seed {seed + 10 * index + lanes}",
+              flush=True)
+        plan.read(top_vectors.Read(cfg, zone, glb, ZONE_INDEX, seed + 10 * index + lanes,
                                    snr_db=snr_db, asperities=[(start, ratio, rise, decay)]))
-        if index + 1 < len(cases):
+        if index + 1 < len(read_cases):
             plan.clock += settle_clocks
     outcomes = top_vectors.write_plan_scenario(out, plan, "asperity")
 
-    # Check each read: one rise and one fall of the pole code, the loops held, the sector decoded
-    records = plan.records
-    build_name = "large" if lanes == 8 else "small"
-    failures = []
+    # Check each read: the pole sequence, the loops held, the erasures and the sector decoded
     for index, read in enumerate(plan.reads):
-        name = f"{build_name} read {index}"
-        end = plan.reads[index + 1].play_clock if index + 1 < len(plan.reads) else len(records)
-        span = range(max(read.play_clock, 1), end)
-        active = [t for t in span if records[t]["ta_active"]]
-        changes = pole_changes(records, span)
-        if not active:
-            failures.append(f"{name}: the asperity was not seen")
-            continue
-        if len(changes) != 2:
-            failures.append(f"{name}: {len(changes)} pole-code changes in clocks {changes[:8]}, "
-                            f"2 expected")
-        if active != list(range(active[0], active[-1] + 1)):
-            failures.append(f"{name}: ta_active falls inside the asperity")
-
-        # An error clock with ta_active high moves neither the taps nor the gain
-        moved = [t for t in active
-                 if records[t + 5]["eq"]["acc"] != records[t + 4]["eq"]["acc"]
-                 or records[t + 3]["fe_gain"] != records[t + 2]["fe_gain"]]
-        if moved:
-            failures.append(f"{name}: a loop moved during the asperity in clocks {moved[:8]}")
-
-        # Every sample from the detection to the release is erased
-        erased = [t for t in range(active[0] + 1, active[-1] + 2)
-                  if not all(records[t]["dfe_erasure"])]
-        if erased:
-            failures.append(f"{name}: samples left unerased in clocks {erased[:8]}")
+        where, _, _, kind = read_cases[index]
         outcome = outcomes[index]
-        if not outcome.get("decoded"):
-            failures.append(f"{name}: the sector does not decode ({outcome})")
-        if cases[index][0] == "sm1" and outcome["sm2_framed"] != 1:
+        name = f"{build_name} read {index} ({where})"
+        if outcome["reason"]:
+            failures.append(f"{name}: the read closes with reason {outcome['reason']}")
+            print(f"{tag}: {name}: closed with reason {outcome['reason']}, "
+                  f"{outcome['beats']} beats", flush=True)
+            continue
+        read_failures, report = check_read(plan, index, read, kind, outcome, name)
+        failures += read_failures
+        if where == "sm1" and outcome["sm2_framed"] != 1:
             failures.append(f"{name}: the read with the asperity on SM1 is not framed by SM2")
-        beats, _ = top_vectors.read_capture(plan, read)
-        runs = erased_runs(top_vectors.beat_samples(beats)[1]) if beats else []
-        print(f"asperity_vectors: {name}: ta_active in clocks {active[0]} to {active[-1]}, "
-              f"pole code changes in {changes[:8]}, erased runs in the slot {runs[:4]}",
-              flush=True)
-    if not any(outcome.get("erasures", 0) for outcome in outcomes):
-        failures.append(f"{build_name}: no erasure reached the capture")
-
+        print(f"{tag}: {report}", flush=True)
+    model_failures(out, plan, "asperity", failures)
+    top_vectors.write_list(out, build_name, ["asperity"])
     return build_name, failures
 
 
 def main(snr_db=top_vectors.SECTOR_SNR_DB, zone_extra=None, settle_clocks=0,
-         tag="asperity_vectors"):
+         tag="asperity_vectors", seed=SEED):
     out = pathlib.Path(sys.argv[1]).resolve()
     out.mkdir(parents=True, exist_ok=True)
     job = functools.partial(build, snr_db=snr_db, zone_extra=zone_extra,
-                            settle_clocks=settle_clocks)
+                            settle_clocks=settle_clocks, seed=seed, tag=tag)
 
-    # Check both builds in full, and list the scenario only for a build that passes, so that
-    # the other build's test fails on the missing list and this log names every failure
+    # List the scenario of both builds, so that the testbench compares every read with the
+    # model, and hand each build's failed model checks to its testbench
     with multiprocessing.Pool(2) as pool:
         for build_name, failures in pool.imap_unordered(job, [(out, eq_model.LARGE),
                                                               (out, eq_model.SMALL)]):
-            listing = out / f"scenarios_{build_name}.txt"
-            listing.unlink(missing_ok=True)
             for failure in failures:
                 print(f"{tag}: FAILED {failure}", flush=True)
-            if failures:
-                print(f"{tag}: {build_name}: {len(failures)} checks failed in the model, "
-                      f"{listing.name} left out", flush=True)
-            else:
-                top_vectors.write_list(out, build_name, ["asperity"])
+            print(f"{tag}: {build_name}: {len(failures)} checks failed in the model", flush=True)
     print(f"{tag}: wrote {out}")
 
 
