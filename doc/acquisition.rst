@@ -755,5 +755,6 @@ Unit tests
    * - ``tim_agc``
      - ``dsg_tim`` and ``dsg_agc`` alone with a driven input: the 63-code
        limit, both gain rails, the gearshift at the zone's count, restore and
-       ``set_load``, and both steps against a model of this chapter. Every
+       ``set_load``, lanes marked in ``eq_erasure`` at random, and both steps
+       against a model of this chapter. Every
        start comes at least three clocks after ``set_load``

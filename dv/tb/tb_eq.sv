@@ -373,6 +373,7 @@ module tb_eq;
       loop_ctl[b].hold = 1'(read_int(stim_fd, "hold"));
       loop_ctl[b].restore = 1'(read_int(stim_fd, "restore"));
       ta_active[b] = 1'(read_int(stim_fd, "ta_active"));
+      ta_erase[b] = 1'(read_int(stim_fd, "ta_erase"));
       dfe_valid[b] = 1'(read_int(stim_fd, "dfe_valid"));
       for (int lane = 0; lane < int'(lanes); lane++) begin
         dfe_erasure[b][lane] = 1'(read_int(stim_fd, "erasure"));
