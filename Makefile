@@ -10,7 +10,7 @@ COVERAGE    ?= 1
 SV_FILES    := $(sort $(wildcard rtl/*.sv rtl/asap7/*.sv dv/tb/*.sv dv/tb/*.svh dv/formal/*.sv))
 
 .PHONY: all lint test coverage elab formal mutants ci clean codegen detection detection-float \
-        detection-noprediction acquisition equalization tone-guard synth pnr throughput \
+        detection-noprediction acquisition equalization tone-guard asperity-seeds synth pnr throughput \
         pnr-synth pnr-report equivalence gate-x gate-top
 
 all: lint elab test
@@ -88,6 +88,13 @@ equalization:
 TONE_GUARD_JOBS ?= 3
 tone-guard:
 	$(PYTHON) dv/model/tone_guard.py --sectors 20 --snr 21 --jobs $(TONE_GUARD_JOBS)
+
+# Run the five asperity reads of top_asperity_21db on other waveforms in the model
+# alone (outside CI)
+ASPERITY_SEED ?= 9600
+asperity-seeds:
+	$(PYTHON) dv/model/asperity_21db_vectors.py build/asperity_$(ASPERITY_SEED) \
+	  --seed $(ASPERITY_SEED)
 
 # Synthesize both builds, whole and unit by unit (outside CI)
 synth:

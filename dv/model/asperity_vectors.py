@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Vectors for the thermal asperities through dsg_top."""
 
+import argparse
 import functools
 import multiprocessing
 import pathlib
@@ -195,9 +196,14 @@ def build(args, snr_db=top_vectors.SECTOR_SNR_DB, zone_extra=None, settle_clocks
 
 
 def main(snr_db=top_vectors.SECTOR_SNR_DB, zone_extra=None, settle_clocks=0,
-         tag="asperity_vectors", seed=SEED):
-    out = pathlib.Path(sys.argv[1]).resolve()
+         tag="asperity_vectors"):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("out")
+    parser.add_argument("--seed", type=int, default=SEED, help="waveform seed base")
+    args = parser.parse_args()
+    out = pathlib.Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
+    seed = args.seed
     job = functools.partial(build, snr_db=snr_db, zone_extra=zone_extra,
                             settle_clocks=settle_clocks, seed=seed, tag=tag)
 
