@@ -94,7 +94,7 @@ tone-guard:
 ASPERITY_SEED ?= 9600
 asperity-seeds:
 	$(PYTHON) dv/model/asperity_21db_vectors.py build/asperity_$(ASPERITY_SEED) \
-	  --seed $(ASPERITY_SEED)
+	  --seed $(ASPERITY_SEED) --model-only
 
 # Synthesize both builds, whole and unit by unit (outside CI)
 synth:

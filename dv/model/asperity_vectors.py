@@ -200,6 +200,8 @@ def main(snr_db=top_vectors.SECTOR_SNR_DB, zone_extra=None, settle_clocks=0,
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("out")
     parser.add_argument("--seed", type=int, default=SEED, help="waveform seed base")
+    parser.add_argument("--model-only", action="store_true",
+                        help="exit with an error when a check fails in the model")
     args = parser.parse_args()
     out = pathlib.Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
@@ -209,13 +211,17 @@ def main(snr_db=top_vectors.SECTOR_SNR_DB, zone_extra=None, settle_clocks=0,
 
     # List the scenario of both builds, so that the testbench compares every read with the
     # model, and hand each build's failed model checks to its testbench
+    failed = 0
     with multiprocessing.Pool(2) as pool:
         for build_name, failures in pool.imap_unordered(job, [(out, eq_model.LARGE),
                                                               (out, eq_model.SMALL)]):
             for failure in failures:
                 print(f"{tag}: FAILED {failure}", flush=True)
             print(f"{tag}: {build_name}: {len(failures)} checks failed in the model", flush=True)
+            failed += len(failures)
     print(f"{tag}: wrote {out}")
+    if args.model_only and failed:
+        sys.exit(f"{tag}: {failed} checks failed in the model")
 
 
 if __name__ == "__main__":
