@@ -39,8 +39,8 @@ Reference model
      - vector writers for the unit tests ``fe_model`` and ``eq``
    * - ``top_vectors.py``, ``acq_vectors.py``
      - scenarios for the top-level testbench
-   * - ``asperity_vectors.py``, ``corner_vectors.py``, ``sync_vectors.py``,
-       ``zone_vectors.py``
+   * - ``asperity_vectors.py``, ``asperity_swap_21db_vectors.py``,
+       ``corner_vectors.py``, ``sync_vectors.py``, ``zone_vectors.py``
      - scenarios of several reads for the front-end corner cases
    * - ``acq_sweep.py``, ``eq_target.py``
      - the acquisition and equalization targets
@@ -306,8 +306,10 @@ folder holds:
 A scenario of several reads adds ``plan_<build>.txt``, whose lines are
 ``P clock file words phase_offset`` (start the front-end model on that
 waveform), ``G rise fall`` (a read gate), ``A clock end script`` (run a
-register script from that clock) and ``E seq clock`` (the status word of
-record ``seq`` must not leave before that clock). The codes are not
+register script from that clock), ``E seq clock`` (the status word of
+record ``seq`` must not leave before that clock) and ``F count`` (the writer
+found that many failed checks in the model, and the scenario fails after it
+has run). The codes are not
 compared from ``clock`` to ``end`` of a register script, because the commit
 it carries becomes active in a clock that the crossing chooses, and the
 script must have ended by ``end``. The model loads the set in the middle of that window. Between
@@ -643,16 +645,19 @@ Front-end corner cases
 ~~~~~~~~~~~~~~~~~~~~~~
 
 These tests run the corner cases of the read front end through ``dsg_top``
-in closed loop, at PW50/T 2.5 and 30 dB (``top_asperity_21db`` and
-``top_corner_21db`` at 21 dB), with several reads in one scenario. Every clock
-is compared as in ``top_loop``: the three codes (so the pole code rises and
-falls, and the gain and timing loops hold, exactly as the model says),
-``loop_ctl``, ``ref_valid``, the capture requests and every captured sample
-with its erasure flag. Each record is the one that the back-end model
-(``backend.py``) gives for the samples that the model captured, with all its
-status fields and its 1,023 data words, decoded or not. Each writer also
-checks the model itself and stops if a case does not show what it is meant
-to show. Every test runs on both builds (a ``_small`` row for the small
+in closed loop, at PW50/T 2.5 and 30 dB (``top_asperity_21db``,
+``top_asperity_swap_21db`` and ``top_corner_21db`` at 21 dB), with several
+reads in one scenario. Every clock is compared as in ``top_loop``: the
+three codes (so the pole code rises, steps and falls, and the gain and timing
+loops hold, exactly as the model says), ``loop_ctl``, ``ref_valid``, the
+capture requests and every captured sample with its erasure flag. Each record
+is the one that the back-end model (``backend.py``) gives for the samples
+that the model captured, with all its status fields and its 1,023 data words,
+decoded or not. Each writer also checks the model itself and stops if a case
+does not show what it is meant to show. The asperity writers instead write
+the count of their failed checks into the plan (an ``F`` line), so that
+``tb_top`` still compares the design in every clock and then fails the
+scenario. Every test runs on both builds (a ``_small`` row for the small
 one). Five of them also run at 21 dB (see below).
 
 .. list-table::
@@ -663,18 +668,24 @@ one). Five of them also run at 21 dB (see below).
      - Reads and what the writer checks in the model
    * - ``top_asperity``
      - Five reads with ``ta_enable`` set, ``ta_level`` 16, ``ta_clip_count``
-       8, ``ta_release`` 8, ``ta_hold`` 4, ``pole_code`` 10 and ``pole_ta``
-       12: the slow asperity (4 signal ranges, rise 40 bits, decay 2,000
-       bits) from bit 12,000 of the data field, the fast one (4 ranges, 20
-       and 200 bits) in the gap, the tall one (8 ranges, 20 and 200 bits)
-       from 8 bits before SM1, the fast one again from bit 48 of the
-       preamble, and the low one (2 ranges, 20 and 200 bits) from bit 4,000
-       of the data field, with a 512-bit gap. In each read the pole code
-       rises to ``pole_ta`` once and falls back once, ``ta_active`` is high
-       in one run of clocks, every sample from the detection to the release
-       is erased, no error clock with ``ta_active`` moves the taps or the
-       gain, every sector decodes, and the read with the asperity on SM1 is
-       framed by SM2.
+       8, ``ta_release`` 8, ``ta_hold`` 16, ``ta_retrip`` 1, ``ta_gap_step``
+       1, ``pole_ta`` 12 and the normal ``pole_code`` 4 of every other zone:
+       the slow asperity (4 signal ranges, rise 40 bits, decay 2,000 bits)
+       from bit 12,000 of the data field, the fast one (4 ranges, 20 and 200
+       bits) in the gap, the tall one (8 ranges, 20 and 200 bits) from 8
+       bits before SM1, the fast one again from bit 48 of the preamble, and
+       the low one (2 ranges, 20 and 200 bits) from bit 4,000 of the data
+       field, with a 512-bit gap. In each read the pole code rises to
+       ``pole_ta`` once and returns to ``pole_code`` at once, except the slow
+       asperity, which re-trips once and then returns one code per hold
+       time (see below). ``ta_erase`` is high only with ``ta_active``, the
+       asperity ends before the gate falls, no error clock with
+       ``ta_active`` moves the taps or the gain (other than the gain step of
+       the acquisition start), every sector decodes, and the read with the
+       asperity on SM1 is framed by SM2. The writer prints each read's
+       ``ta_active`` and ``ta_erase`` clocks, its unerased hold, its pole
+       codes and its erased samples, and ``tb_top`` prints the erasures of
+       each captured sector as the design wrote them.
    * - ``top_asperity_21db``
      - The reads of ``top_asperity`` at 21 dB, with the detector's
        prediction and level adaptation on as in ``top_loop_21db`` and the
@@ -682,9 +693,19 @@ one). Five of them also run at 21 dB (see below).
        followed by 16,000 idle clocks, so that every sector finishes its
        global iterations before the next capture and is never reclaimed.
        The records come from the model's running set carried over the five
-       reads. In the
-       large build the fifth read is framed late at 21 dB, with or without
-       its asperity, so that row is a known issue.
+       reads.
+   * - ``top_asperity_swap_21db``
+     - At 21 dB, with prediction and level adaptation on in both zones, a
+       read of the asperity zone (zone 3 here) carries the slow asperity
+       from 900 bits before the end of its sector, so that the gate falls
+       in the middle of its hold. A commit to zone 4 (250 ppm,
+       ``gain_init`` 136, ``pole_code`` 5, asperity fields of its own)
+       follows, then a clean read of zone 4. The writer checks that the
+       pole is still raised in the last clock with the gate high, that
+       ``ta_active`` falls with the gate, that the pole then steps down one
+       code every 8 clocks to zone 3's ``pole_code`` before the commit, that
+       the second gate rises with ``ta_active`` low and zone 4's
+       ``pole_code``, and that the clean sector decodes.
    * - ``top_corner``
      - The data field of one read carries the 0.125, 0.375 and 0.25 tones
        (a third of the field each), with ``tone_window`` 32, a 512-bit
@@ -770,11 +791,109 @@ than 500 clocks before its sector ends in the replay. In both builds the
 record of the sector that iterates longest leaves about 3,300 clocks after
 that end, which is the time it takes to stream.
 
+Asperity results
+~~~~~~~~~~~~~~~~
+
+The figures below are the writers' model runs (``asperity_vectors.py`` and
+``asperity_21db_vectors.py``, printed in each test's vector log), with the
+sync search on the decided levels. In every run that was made, the design
+equalled the model in every clock, so ``tb_top`` printed the same erasures
+for each captured sector. Each cell gives the equalizer outputs that the
+asperity marked over the read, then the erased samples of the slot (the data
+field and postamble), which also hold single clipped samples, each marking T
+outputs.
+
+.. list-table:: Marked outputs and slot erasures per asperity
+   :header-rows: 1
+   :widths: 24 19 19 19 19
+
+   * - Asperity
+     - 30 dB, large
+     - 30 dB, small
+     - 21 dB, large
+     - 21 dB, small
+   * - slow, data field
+     - 241, 241
+     - 162, 162
+     - 231, 231
+     - 159, 159
+   * - fast, gap
+     - 133, 0
+     - 109, 0
+     - 173, 10
+     - 110, 0
+   * - tall, SM1
+     - 385, 0
+     - 325, 0
+     - 337, 0
+     - 341, 8
+   * - fast, preamble
+     - 126, 0
+     - 106, 0
+     - 186, 40
+     - 129, 8
+   * - low, data field
+     - 105, 105
+     - 71, 71
+     - not captured
+     - 87, 87
+
+At 30 dB the erase state of the fast and low asperities lasts 9 clocks
+(large) or 13 to 14 clocks (small), and that of the tall one 42 or 69 clocks
+in two runs. ``ta_active`` then stays high for 128 to 152 clocks (large) or
+279 to 328 clocks (small) without erasures. The slow asperity's first span
+erases samples 11,981 to 12,101 of the slot (large, 30 dB), from 19 samples
+ahead of the asperity. Every sector that is captured decodes, the read with
+the asperity on SM1 is framed by SM2, and no fast, tall or low asperity
+re-trips: the pole code rises to ``pole_ta`` once and returns to 4 at the
+release.
+
+The slow asperity cannot return at once to ``pole_code`` 4. With ``pole_ta``
+12 the highpass has followed the offset by the release, and at code 4 it
+then lets through up to about half of the offset left at the release. Even
+with the longest hold, ``ta_hold`` 63 (4,032 samples), and ``ta_retrip`` 0
+the detector re-trips 2,664 samples after the release, on a window mean of
+-15.3 (large, 30 dB). With ``ta_level`` 24 and the same hold it does not
+re-trip, but the clipped samples of the residual offset leave 1,151 slot
+erasures at 30 dB and 1,613 at 21 dB, where the sector fails (large build).
+The tests therefore set ``ta_retrip`` 1, and the slow asperity re-trips once
+and returns one code per hold time (pole codes 4, 12, 4, 12, 11 to 4),
+with 231 slot erasures at 21 dB (large), and decodes. The writer requires
+exactly that sequence for the slow asperity and a single rise and return for
+the others.
+
+In the large build at 21 dB the fifth read is not captured: the search on
+decided levels misses both 16-bit marks, with more than ``sync_tol`` wrong
+levels in each, with or without the asperity, and a false SM2 match 38
+clocks after the true SM2 places the data field that much late, so the gate
+falls 31 beats before the capture ends (``END_GATE_DROP``). ``tb_top`` runs
+all five reads and compares them, and then fails the row on the writer's
+failed check.
+
+The five reads on the waveforms of seed base 9600 (``make asperity-seeds``,
+model only, 21 dB) give three failures. In the large build the slow
+asperity's sector fails to decode with 236 slot erasures (the same read
+without its asperity decodes in two global iterations), and the read with the
+preamble asperity is framed late and ends with ``END_GATE_DROP``. In the
+small build the read with the asperity on SM1 ends with a sync timeout,
+because SM2 is missed too. The other seven reads decode.
+
+In ``top_asperity_swap_21db`` the gate falls 109 clocks (large) and 214
+clocks (small) into the hold, with the pole at 12. ``ta_active`` falls with
+the gate, the pole steps down one code every 8 clocks and reaches 4 after 57
+clocks, and the read of zone 4 starts at its ``pole_code`` 5 with every loop
+free. Its clean sector decodes in both builds. The sector with the asperity
+decodes in the large build and fails in the small build with 87 slot
+erasures. The same small-build sector without the asperity decodes only in
+its second global iteration.
+
 Design review row 3 (the tone guard acts on decision-directed data only) is
 covered at the top level by ``top_corner`` and ``top_corner_small`` at
 30 dB and by ``top_corner_21db`` and ``top_corner_21db_small`` at 21 dB, and
 row 21 (the release of the asperity detector) by ``top_asperity``,
-``top_asperity_21db`` and their small-build rows. The
+``top_asperity_21db`` and their small-build rows, which also cover the
+limited erasures, and the asperity that ends with its gate by
+``top_asperity_swap_21db`` and its small-build row. The
 runaway freeze of damaged taps and their restore at the gate fall are
 covered by the same two tests, and a restore after a sync timeout by
 ``top_sync`` and ``top_sync_small``.

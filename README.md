@@ -89,11 +89,14 @@ the tests that run the feature (see `dv/tests.list`).
   against the schedule model.
 - The requirement's corner cases through `dsg_top` in closed loop: the three
   thermal asperities of the reference and one of 2 signal ranges, one on SM1,
-  each with one rise and one fall of the pole code, at 30 dB (`top_asperity`)
-  and at 21 dB (`top_asperity_21db`, whose large-build row is a known issue),
-  the 0.125, 0.375 and 0.25 tone sequence and a runaway defect
-  (`top_corner`), the tone sequence at 21 dB with the guard's hold and release
-  (`top_corner_21db`), a missed SM1, a sync timeout and MR asymmetry
+  read at the normal pole code with erasures only from detection to the first
+  quiet window, each with one rise and one return of the pole code (the slow
+  one after a re-trip, in single steps), at 30 dB (`top_asperity`) and at
+  21 dB (`top_asperity_21db`, whose large-build row is a known issue), an
+  asperity that ends with its read gate before a zone swap
+  (`top_asperity_swap_21db`), the 0.125, 0.375 and 0.25 tone sequence and a
+  runaway defect (`top_corner`), the tone sequence at 21 dB with the guard's
+  hold and release (`top_corner_21db`), a missed SM1, a sync timeout and MR asymmetry
   (`top_sync`), a zone swap between back-to-back reads and writes
   (`top_zone_swap`, `zone_swap`) and the zone range (`top_zone_inner`,
   `top_zone_middle`), each on both builds. The sync, swap, inner-zone and
