@@ -852,8 +852,7 @@ The slow asperity cannot return at once to ``pole_code`` 4. With ``pole_ta``
 12 the highpass has followed the offset by the release, and at code 4 it
 then lets through up to about half of the offset left at the release. Even
 with the longest hold, ``ta_hold`` 63 (4,032 samples), and ``ta_retrip`` 0
-the detector re-trips 2,664 samples after the release, on a window mean of
--15.3 (large, 30 dB). With ``ta_level`` 24 and the same hold it does not
+the detector re-trips 2,664 samples after the release (large, 30 dB). With ``ta_level`` 24 and the same hold it does not
 re-trip, but the clipped samples of the residual offset leave 1,151 slot
 erasures at 30 dB and 1,613 at 21 dB, where the sector fails (large build).
 The tests therefore set ``ta_retrip`` 1, and the slow asperity re-trips once
