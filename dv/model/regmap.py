@@ -1,6 +1,7 @@
 """Register map of the interface chapter, as register-script lines for the testbench."""
 
 from .eq_model import TONE_DEFAULTS
+from .sync_defaults import SYNC_MARGIN
 
 ID = 0x000
 BUILD = 0x004
@@ -19,8 +20,8 @@ STATUS_VALID = 1 << 8
 STATUS_BUSY = 1 << 9
 POLL_LIMIT = 2000
 
-# About 0.75 of the level spacing of the default target (8, 0, -8)
-SYNC_DEFAULTS = {"sync_margin": 12}
+# Chosen with the default marks from the false-hit probability at every shift
+SYNC_DEFAULTS = {"sync_margin": SYNC_MARGIN}
 
 
 def field(value, width, shift):
