@@ -229,9 +229,13 @@ Records
 Every accepted gate produces exactly one record, and records leave in sequence
 order. The record queue holds 16 records, from acceptance until the host side
 has sent the status word. ``rec_valid`` is high while the oldest record not
-yet taken is finished, and ``rec_take`` takes it. ``rec_release`` is one pulse
-per status word sent, in order, and frees the oldest taken record and, if it
-has data, its entry.
+yet taken is finished. ``dsg_fmt`` raises ``rec_ready`` from its own registers
+while it is between records and the stream crossing is out of reset, and the
+record is taken in every clock in which both are high (``rec_take`` at the
+buffer). ``rec_ready`` never depends on ``rec_valid`` in the same clock, so
+neither unit has a path from an input to an output. ``rec_release`` is one
+pulse per status word sent, in order, and frees the oldest taken record and,
+if it has data, its entry.
 
 .. list-table:: Record and status fields
    :header-rows: 1

@@ -14,7 +14,7 @@ module dsg_fmt
     input  logic                         chan_xing_rst_n,
     input  logic                         rec_valid,
     input  dsg_rec_t                     rec,
-    output logic                         rec_take,
+    output logic                         rec_ready,
     output logic                         rec_release,
     output dsg_res_rd_t                  res_rd,
     input  logic        [RES_WORD_W-1:0] res_data,
@@ -61,7 +61,7 @@ module dsg_fmt
       .xing_ready(xing_ready),
       .rec_valid (rec_valid),
       .rec       (rec),
-      .rec_take  (rec_take),
+      .rec_ready (rec_ready),
       .res_rd    (res_rd),
       .res_data  (res_data),
       .fifo_valid(wr_valid),
@@ -152,13 +152,14 @@ module dsg_fmt
     if (!rst_n) begin
       outstanding <= '0;
     end else begin
-      outstanding <= outstanding + (CREDIT_W + 1)'(rec_take) - (CREDIT_W + 1)'(rec_release);
+      outstanding <= outstanding + (CREDIT_W + 1)'(rec_ready && rec_valid)
+          - (CREDIT_W + 1)'(rec_release);
     end
   end
 
   release_after_take :
   assert property (@(posedge clk) disable iff (!rst_n || !chan_xing_rst_n)
-    rec_release |-> outstanding != '0 || rec_take);
+    rec_release |-> outstanding != '0 || (rec_ready && rec_valid));
 
   credit_gray_one_bit :
   assert property (@(posedge host_clk) disable iff (!host_xing_rst_n) $onehot0(

@@ -10,7 +10,7 @@ module dsg_fmt_chan
     input  logic                         xing_ready,
     input  logic                         rec_valid,
     input  dsg_rec_t                     rec,
-    output logic                         rec_take,
+    output logic                         rec_ready,
     output dsg_res_rd_t                  res_rd,
     input  logic        [RES_WORD_W-1:0] res_data,
     output logic                         fifo_valid,
@@ -81,6 +81,7 @@ module dsg_fmt_chan
   logic                                         word_step;
   logic                                         pop;
   logic                                         issue;
+  logic                                         take;
   dsg_status_t                                  status;
 
   assign have_word = buf_full[buf_head];
@@ -118,7 +119,9 @@ module dsg_fmt_chan
   assign pop = word_step && (sub == SUB_W'(WORDS_PER_RES - 1));
   assign issue = (state == FMT_DATA) && (rd_addr < (RES_ADDR_W + 1)'(RES_WORDS)) &&
       ((2'(buf_full[0]) + 2'(buf_full[1]) + 2'(rd_inflight)) < 2'd2);
-  assign rec_take = (state == FMT_IDLE) && rec_valid && xing_ready;
+  // Offer to take from registers alone, so that rec_valid reaches no output
+  assign rec_ready = (state == FMT_IDLE) && xing_ready;
+  assign take = rec_ready && rec_valid;
 
   always_comb begin
     res_rd = '0;
@@ -145,7 +148,7 @@ module dsg_fmt_chan
       rd_inflight <= issue;
 
       // Take the oldest record
-      if (rec_take) begin
+      if (take) begin
         cur <= rec;
         lfsr <= LFSR_SEED;
         crc <= '1;
@@ -196,8 +199,8 @@ module dsg_fmt_chan
   end
 
 `ifndef SYNTHESIS
-  take_needs_record :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_take |-> rec_valid);
+  take_starts_record :
+  assert property (@(posedge clk) disable iff (!rst_n) take |=> !rec_ready);
 
   buffer_never_overflows :
   assert property (@(posedge clk) disable iff (!rst_n) rd_inflight |-> !buf_full[buf_tail]);

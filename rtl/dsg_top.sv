@@ -276,6 +276,7 @@ module dsg_top
   dsg_res_wr_t                   dec_res_wr;
   logic                          rec_valid;
   dsg_rec_t                      rec;
+  logic                          rec_ready;
   logic                          rec_take;
   logic                          rec_release;
   dsg_res_rd_t                   fmt_res_rd;
@@ -342,6 +343,9 @@ module dsg_top
       .res_wr  (dec_res_wr)
   );
 
+  // Take a record when the formatter is ready and the buffer offers one
+  assign rec_take = rec_ready & rec_valid;
+
   // Output formatter and read stream
   dsg_fmt #(
       .CFG(CFG)
@@ -351,7 +355,7 @@ module dsg_top
       .chan_xing_rst_n(chan_xing_rst_n),
       .rec_valid      (rec_valid),
       .rec            (rec),
-      .rec_take       (rec_take),
+      .rec_ready      (rec_ready),
       .rec_release    (rec_release),
       .res_rd         (fmt_res_rd),
       .res_data       (fmt_res_data),

@@ -27,7 +27,7 @@ module tb_fmt;
   // Unit ports
   logic                         rec_valid;
   dsg_rec_t                     rec;
-  logic                         rec_take;
+  logic                         rec_ready;
   logic                         rec_release;
   dsg_res_rd_t                  res_rd;
   logic        [RES_WORD_W-1:0] res_data;
@@ -46,7 +46,7 @@ module tb_fmt;
       .chan_xing_rst_n(chan_xing_rst_n),
       .rec_valid      (rec_valid),
       .rec            (rec),
-      .rec_take       (rec_take),
+      .rec_ready      (rec_ready),
       .rec_release    (rec_release),
       .res_rd         (res_rd),
       .res_data       (res_data),
@@ -118,15 +118,11 @@ module tb_fmt;
       if (src_gap != 0) begin
         src_gap--;
       end
-      if (rec_take) begin
-        if (!rec_valid) begin
-          fail("record taken while none was offered");
-        end else begin
-          current = src_q.pop_front();
-          taken++;
-          take_event(current);
-          src_gap = $urandom_range(0, 20);
-        end
+      if (rec_ready && rec_valid) begin
+        current = src_q.pop_front();
+        taken++;
+        take_event(current);
+        src_gap = $urandom_range(0, 20);
       end
       if (rec_release) begin
         released++;
