@@ -8,7 +8,8 @@ import sys
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
-from model import backend, code, eq_model, frontend, records, regmap, waveform  # noqa: E402
+from model import backend, code, eq_model, frontend, records, regmap, sync_defaults  # noqa: E402
+from model import waveform  # noqa: E402
 
 SEED = 9100
 ZONE_INDEX = 3
@@ -27,7 +28,8 @@ def default_zone(lanes, preamble_len=200):
         taps = PR4_TAPS[1:9] + [0, 0]
     return {
         "g0": 8, "g1": 0, "g2": -8,
-        "preamble_len": preamble_len, "gap_len": 64, "sync_tol": 2, "sync_timeout": 400,
+        "preamble_len": preamble_len, "gap_len": 64, "sync_tol": sync_defaults.SYNC_TOL,
+        "sync_margin": sync_defaults.SYNC_MARGIN, "sync_timeout": 400,
         "iter_local": 4, "iter_global": 2, "ldpc_offset": 1,
         "tap_init": taps,
         "eq_mu_acq": 10, "eq_mu_trk": 12, "eq_leak": 0, "eq_gear": 400,
@@ -45,8 +47,8 @@ def default_zone(lanes, preamble_len=200):
 
 
 def default_glb():
-    return {"sm1": 0xA5C3, "sm2": 0x3C5A, "sm_len": 16, "eq_freeze": 0, "loop_freeze": 0,
-            "ta_enable": 0}
+    return {"sm1": sync_defaults.SM1, "sm2": sync_defaults.SM2, "sm_len": sync_defaults.SM_LEN,
+            "eq_freeze": 0, "loop_freeze": 0, "ta_enable": 0}
 
 
 class Scenario:
