@@ -126,7 +126,9 @@ Host reset alone
 
 No port accepts a transfer while the logic behind it is in reset:
 ``s_axis_tready`` is low, ``m_axis_tvalid`` is low, ``wd_valid`` is low, and
-the APB slave answers only after ``host_rst_n`` has been released.
+the APB slave answers only after ``host_rst_n`` has been released. The write
+stream and the write-status crossing open one clock after their crossing
+reset is released, from registers that the crossing reset clears.
 
 A gate that is still high when the channel leaves reset counts as a gate that
 rises just after the release. It is refused, because the zone set is not

@@ -38,15 +38,28 @@ module dsg_wr
   logic            host_in_sector;
   logic            host_discard;
 
+  // Open the stream one clock after the crossing leaves reset
+  // The flag is cleared by the crossing reset itself, so that tready reaches
+  // no output from the reset input except through a register.
+  logic            host_open;
+
+  always_ff @(posedge host_clk or negedge host_xing_rst_n) begin
+    if (!host_xing_rst_n) begin
+      host_open <= 1'b0;
+    end else begin
+      host_open <= 1'b1;
+    end
+  end
+
   // Hold the stream while the crossing is in reset, then drop a cut sector
-  assign s_axis_tready = host_xing_rst_n && (host_discard || fifo_wr_ready);
-  assign fifo_wr_valid = s_axis_tvalid && host_xing_rst_n && !host_discard;
+  assign s_axis_tready = host_open && (host_discard || fifo_wr_ready);
+  assign fifo_wr_valid = s_axis_tvalid && host_open && !host_discard;
 
   always_ff @(posedge host_clk or negedge host_rst_n) begin
     if (!host_rst_n) begin
       host_in_sector <= 1'b0;
       host_discard   <= 1'b0;
-    end else if (!host_xing_rst_n) begin
+    end else if (!host_open) begin
       if (host_in_sector) begin
         host_discard <= 1'b1;
       end
@@ -131,7 +144,18 @@ module dsg_wr
       .status      (frame_status)
   );
 
-  // Hold a status until the crossing leaves reset
+  // Open the status crossing one clock after it leaves reset
+  logic chan_open;
+
+  always_ff @(posedge clk or negedge chan_xing_rst_n) begin
+    if (!chan_xing_rst_n) begin
+      chan_open <= 1'b0;
+    end else begin
+      chan_open <= 1'b1;
+    end
+  end
+
+  // Hold a status until the crossing is open
   // The write path leaves reset a few clocks before the status crossing does, and a gate
   // refused in those clocks must still be reported.
   logic    status_held;
@@ -141,7 +165,7 @@ module dsg_wr
     if (!rst_n) begin
       status_held <= 1'b0;
       held_status <= '0;
-    end else if (!chan_xing_rst_n) begin
+    end else if (!chan_open) begin
       if (frame_status_valid) begin
         status_held <= 1'b1;
         held_status <= frame_status;
@@ -151,12 +175,15 @@ module dsg_wr
     end
   end
 
-  assign status_valid = chan_xing_rst_n && (frame_status_valid || status_held);
+  assign status_valid = chan_open && (frame_status_valid || status_held);
   assign status = status_held ? held_status : frame_status;
 
 `ifndef SYNTHESIS
   stream_held_in_reset :
   assert property (@(posedge host_clk) !host_xing_rst_n |-> !s_axis_tready);
+
+  status_held_in_reset :
+  assert property (@(posedge clk) !chan_xing_rst_n |-> !status_valid);
 
   one_status_held :
   assert property (@(posedge clk) disable iff (!rst_n) status_held |-> !frame_status_valid);

@@ -12,10 +12,20 @@ module tb_wr;
 
   logic clk = 1'b0;
   logic host_clk = 1'b0;
-  logic rst_n = 1'b0;
-  logic host_rst_n = 1'b0;
-  logic chan_xing_rst_n = 1'b0;
-  logic host_xing_rst_n = 1'b0;
+  logic rst_n = 1'b1;
+  logic host_rst_n = 1'b1;
+  logic chan_xing_rst_n = 1'b1;
+  logic host_xing_rst_n = 1'b1;
+
+  // Enter reset by a falling edge, so that the registers that hold the stream
+  // and the status low are cleared before the first clock
+  initial begin
+    #1ps;
+    rst_n = 1'b0;
+    host_rst_n = 1'b0;
+    chan_xing_rst_n = 1'b0;
+    host_xing_rst_n = 1'b0;
+  end
 
   always #1.0 clk = ~clk;
   always #1.5 host_clk = ~host_clk;
