@@ -764,7 +764,11 @@ which the last postamble sample reaches the ADC port, the last beat is driven
 in clock P+13 (P+12 when a > 0), so you must keep the read gate high at the
 pin through clock P+10.
 
-``idle`` is high when the state is IDLE and ``read_gate`` is low.
+``idle`` is high in a clock in which the state is IDLE and ``read_gate`` is
+low. It is a register, written from the next state and from
+``read_gate_next``, the first stage of the top level's gate synchronizer,
+which holds in each clock the gate that ``read_gate`` shows in the next. It is
+low in the first clock after reset.
 
 Acquisition sweep
 -----------------

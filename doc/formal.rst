@@ -202,8 +202,10 @@ high, and that ``set_load`` is high only in the clock after one in which
 
 The harness ``chan_idle_formal`` joins ``dsg_regs_chan``, ``dsg_acq`` and
 ``dsg_wr_frame`` as ``dsg_top`` does, with ``chan_idle`` formed from both idle
-outputs. The gates, commits, equalizer outputs, correlator result and write
-data are free. The buffer answers every open with accept or refuse in the next
+outputs. The gates follow free inputs by one clock, as the synchronized gates
+follow the first stage of their synchronizer, and the sequencers read those
+inputs as the gates of the next clock. The commits, equalizer outputs,
+correlator result and write data are free. The buffer answers every open with accept or refuse in the next
 clock. A read sector is open while the read gate is high, and from the
 accepted open until ``cap_req`` carries ``close`` or ``last``. A write sector is
 open while the write gate is high, and from ``enc_start`` until its status is

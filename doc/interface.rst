@@ -856,7 +856,14 @@ Zone sets
 
 A zone set becomes active in the channel domain only while the channel is
 between sectors, which means both gates low, the read sequencer idle and the
-write path idle. Back-end parameters travel with each sector in its
+write path idle. ``chan_idle`` is the AND of two registers, the idle outputs
+of ``dsg_acq`` and ``dsg_wr``. Each is written from its sequencer's next state
+and from the first stage of the gate synchronizer, which holds the gate of the
+next clock, so ``chan_idle`` is high in exactly the clocks in which both
+sequencers are idle and both synchronized gates are low, except the first
+clock after a channel reset, in which it is low. A gate that the sequencer
+takes in clock t therefore always finds ``chan_idle`` low in clock t, and no
+``set_load`` follows in clock t+1. Back-end parameters travel with each sector in its
 descriptor, so sectors of two zones can be in the back end at once. A commit
 reloads the equalizer taps, the gain and the timing frequency from the zone's
 initial values. The detector reloads its adaptive set when the first pass of

@@ -135,3 +135,8 @@ The first preamble bits appear on ``wd_nrz`` with ``wd_valid`` in the third
 clock after the clock in which the write path sees the synchronized write gate
 high (the gate itself passes a two-flop synchronizer first). After the write
 gate falls mid-sector, ``wd_valid`` is low from the third clock on.
+
+``idle`` is high in a clock in which the framer is idle and the synchronized
+write gate is low. It is a register, written from the framer's next state and
+from ``write_gate_next``, the first stage of the gate synchronizer, and it is
+low in the first clock after reset.

@@ -14,6 +14,7 @@ module dsg_acq
     input  logic                                     rst_n,
     input  dsg_set_t                                 set,
     input  logic                                     read_gate,
+    input  logic                                     read_gate_next,
     input  logic                                     write_gate,
     input  logic                                     zone_busy,
     input  dsg_corr_t                                corr,
@@ -524,7 +525,17 @@ module dsg_acq
     end
   end
 
-  assign idle = (state == ST_IDLE) && !read_gate;
+  // Register idle from the next state and the gate of the next clock
+  // read_gate_next is the gate that read_gate shows one clock later, so the
+  // register equals the idle state of its own clock and no input reaches the
+  // port. It leaves reset low, because the gate of that clock is not known.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle <= 1'b0;
+    end else begin
+      idle <= (state_next == ST_IDLE) && !read_gate_next;
+    end
+  end
 
   // Inputs and bits that this unit does not read
   // verilator lint_off UNUSEDSIGNAL
@@ -598,6 +609,16 @@ module dsg_acq
   assert property (@(posedge clk) disable iff (!rst_n)
     (state == ST_WAIT) |-> (pos <= data_clock + POS_W'(DELAY)))
   else $error("first beat clock passed in WAIT");
+
+  a_idle_only_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> (state == ST_IDLE) && !read_gate)
+  else $error("idle while the sequencer or its gate is active");
+
+  a_idle_matches_state :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> (idle == ((state == ST_IDLE) && !read_gate)))
+  else $error("registered idle differs from the sequencer state");
 
   a_restore_with_close :
   assert property (@(posedge clk) disable iff (!rst_n) loop_ctl.restore |-> cap_req.close)

@@ -5,6 +5,7 @@ dsg_acq_table_pkg.sv
 dsg_ram_1rw.sv
 dsg_ram_1r1w.sv
 dsg_sync.sv
+dsg_gate_sync.sv
 dsg_reset_sync.sv
 dsg_cdc_fifo.sv
 dsg_cdc_bundle.sv

@@ -79,16 +79,19 @@ module dsg_top
   );
 
   // Gate synchronizers
+  logic read_gate_next;
+  logic write_gate_next;
   logic read_gate_sync;
   logic write_gate_sync;
 
-  dsg_sync #(
+  dsg_gate_sync #(
       .WIDTH(2)
   ) u_gate_sync (
-      .clk  (clk),
-      .rst_n(chan_rst_n),
-      .d    ({read_gate, write_gate}),
-      .q    ({read_gate_sync, write_gate_sync})
+      .clk   (clk),
+      .rst_n (chan_rst_n),
+      .d     ({read_gate, write_gate}),
+      .q_next({read_gate_next, write_gate_next}),
+      .q     ({read_gate_sync, write_gate_sync})
   );
 
   // Register file and zone table
@@ -239,25 +242,26 @@ module dsg_top
   dsg_acq #(
       .CFG(CFG)
   ) u_acq (
-      .clk       (clk),
-      .rst_n     (chan_rst_n),
-      .set       (active_set),
-      .read_gate (read_gate_sync),
-      .write_gate(write_gate_sync),
-      .zone_busy (zone_busy),
-      .corr      (corr),
-      .eq_valid  (eq_valid),
-      .eq_sample (eq_sample),
-      .eq_level  (eq_level),
-      .eq_err    (eq_err),
-      .eq_erasure(eq_erasure),
-      .loop_ctl  (loop_ctl),
-      .ref_valid (ref_valid),
-      .ref_level (ref_level),
-      .cap_req   (cap_req),
-      .cap_sample(cap_sample),
-      .cap_rsp   (cap_rsp),
-      .idle      (read_idle)
+      .clk           (clk),
+      .rst_n         (chan_rst_n),
+      .set           (active_set),
+      .read_gate     (read_gate_sync),
+      .read_gate_next(read_gate_next),
+      .write_gate    (write_gate_sync),
+      .zone_busy     (zone_busy),
+      .corr          (corr),
+      .eq_valid      (eq_valid),
+      .eq_sample     (eq_sample),
+      .eq_level      (eq_level),
+      .eq_err        (eq_err),
+      .eq_erasure    (eq_erasure),
+      .loop_ctl      (loop_ctl),
+      .ref_valid     (ref_valid),
+      .ref_level     (ref_level),
+      .cap_req       (cap_req),
+      .cap_sample    (cap_sample),
+      .cap_rsp       (cap_rsp),
+      .idle          (read_idle)
   );
 
   // Sector buffer and scheduler
@@ -380,6 +384,7 @@ module dsg_top
       .chan_xing_rst_n(chan_xing_rst_n),
       .set            (active_set),
       .write_gate     (write_gate_sync),
+      .write_gate_next(write_gate_next),
       .read_gate      (read_gate_sync),
       .zone_busy      (zone_busy),
       .wd_valid       (wd_valid),

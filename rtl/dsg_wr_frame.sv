@@ -10,6 +10,7 @@ module dsg_wr_frame
     input  logic                                    rst_n,
     input  dsg_set_t                                set,
     input  logic                                    write_gate,
+    input  logic                                    write_gate_next,
     input  logic                                    read_gate,
     input  logic                                    zone_busy,
     output logic                                    enc_start,
@@ -143,7 +144,22 @@ module dsg_wr_frame
   end
 
   assign enc_start = (state == WR_IDLE) && gate_rise && set.valid && !zone_busy && !read_gate;
-  assign idle = (state == WR_IDLE) && !write_gate;
+
+  // Register idle from the next state and the gate of the next clock
+  // write_gate_next is the gate that write_gate shows one clock later, so the
+  // register equals the idle state of its own clock and no input reaches the
+  // port. It leaves reset low, because the gate of that clock is not known.
+  logic idle_next;
+
+  assign idle_next = ((state == WR_IDLE) ? !gate_rise : !write_gate) && !write_gate_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle <= 1'b0;
+    end else begin
+      idle <= idle_next;
+    end
+  end
 
   // Fetch the next data word one clock before it is written
   assign fetch = (state == WR_SECTOR) && write_gate
@@ -295,6 +311,14 @@ module dsg_wr_frame
 
   fetch_only_in_sector :
   assert property (@(posedge clk) disable iff (!rst_n) word_ready |-> state == WR_SECTOR);
+
+  idle_only_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> (state == WR_IDLE) && !write_gate);
+
+  idle_matches_state :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> (idle == ((state == WR_IDLE) && !write_gate)));
 
   valid_follows_sector :
   assert property (@(posedge clk) disable iff (!rst_n) wd_valid |-> $past(cur_valid));

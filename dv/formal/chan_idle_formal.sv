@@ -8,8 +8,8 @@ module chan_idle_formal
     input logic                                       commit_valid,
     input dsg_set_t                                   commit_set,
     input logic                                       active_busy,
-    input logic                                       read_gate,
-    input logic                                       write_gate,
+    input logic                                       read_gate_next,
+    input logic                                       write_gate_next,
     input dsg_corr_t                                  corr,
     input logic                                       eq_valid,
     input logic      [DSG_SMALL.lanes-1:0][ EQ_W-1:0] eq_sample,
@@ -35,6 +35,16 @@ module chan_idle_formal
   end
 
   assign rst_n = started && !reset_in;
+
+  // Gates one clock after their free inputs, cleared with the reset as the
+  // gate synchronizer is
+  logic read_gate = 1'b0;
+  logic write_gate = 1'b0;
+
+  always_ff @(posedge clk) begin
+    read_gate  <= rst_n && read_gate_next;
+    write_gate <= rst_n && write_gate_next;
+  end
 
   // Channel-side register file, idle when both sequencers are
   dsg_set_t                  set;
@@ -74,25 +84,26 @@ module chan_idle_formal
   dsg_acq #(
       .CFG(CFG)
   ) u_acq (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .set       (set),
-      .read_gate (read_gate),
-      .write_gate(write_gate),
-      .zone_busy (zone_busy),
-      .corr      (corr),
-      .eq_valid  (eq_valid),
-      .eq_sample (eq_sample),
-      .eq_level  (eq_level),
-      .eq_err    (eq_err),
-      .eq_erasure(eq_erasure),
-      .loop_ctl  (loop_ctl),
-      .ref_valid (ref_valid),
-      .ref_level (ref_level),
-      .cap_req   (cap_req),
-      .cap_sample(cap_sample),
-      .cap_rsp   (cap_rsp),
-      .idle      (read_idle)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .set           (set),
+      .read_gate     (read_gate),
+      .read_gate_next(read_gate_next),
+      .write_gate    (write_gate),
+      .zone_busy     (zone_busy),
+      .corr          (corr),
+      .eq_valid      (eq_valid),
+      .eq_sample     (eq_sample),
+      .eq_level      (eq_level),
+      .eq_err        (eq_err),
+      .eq_erasure    (eq_erasure),
+      .loop_ctl      (loop_ctl),
+      .ref_valid     (ref_valid),
+      .ref_level     (ref_level),
+      .cap_req       (cap_req),
+      .cap_sample    (cap_sample),
+      .cap_rsp       (cap_rsp),
+      .idle          (read_idle)
   );
 
   // Buffer answer: accept or refuse in the clock after each open
@@ -130,25 +141,26 @@ module chan_idle_formal
   dsg_wr_frame #(
       .CFG(CFG)
   ) u_frame (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .set         (set),
-      .write_gate  (write_gate),
-      .read_gate   (read_gate),
-      .zone_busy   (zone_busy),
-      .enc_start   (enc_start),
-      .enc_abandon (enc_abandon),
-      .word_valid  (word_valid),
-      .word_ready  (word_ready),
-      .word_data   (word_data),
-      .short_sector(short_sector),
-      .bad_last    (bad_last),
-      .wd_valid    (wd_valid),
-      .wd_nrz      (wd_nrz),
-      .wd_precomp  (wd_precomp),
-      .idle        (write_idle),
-      .status_valid(status_valid),
-      .status      (status)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .set            (set),
+      .write_gate     (write_gate),
+      .write_gate_next(write_gate_next),
+      .read_gate      (read_gate),
+      .zone_busy      (zone_busy),
+      .enc_start      (enc_start),
+      .enc_abandon    (enc_abandon),
+      .word_valid     (word_valid),
+      .word_ready     (word_ready),
+      .word_data      (word_data),
+      .short_sector   (short_sector),
+      .bad_last       (bad_last),
+      .wd_valid       (wd_valid),
+      .wd_nrz         (wd_nrz),
+      .wd_precomp     (wd_precomp),
+      .idle           (write_idle),
+      .status_valid   (status_valid),
+      .status         (status)
   );
 
   // Sectors in progress as seen at the ports

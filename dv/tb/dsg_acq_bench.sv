@@ -34,6 +34,7 @@ module dsg_acq_bench
   logic                             rst_n;
   dsg_set_t                         set;
   logic                             read_gate;
+  logic                             read_gate_next;
   logic                             write_gate;
   logic                             zone_busy;
   dsg_corr_t                        corr;
@@ -53,25 +54,26 @@ module dsg_acq_bench
   dsg_acq #(
       .CFG(CFG)
   ) u_acq (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .set       (set),
-      .read_gate (read_gate),
-      .write_gate(write_gate),
-      .zone_busy (zone_busy),
-      .corr      (corr),
-      .eq_valid  (eq_valid),
-      .eq_sample (eq_sample),
-      .eq_level  (eq_level),
-      .eq_err    (eq_err),
-      .eq_erasure(eq_erasure),
-      .loop_ctl  (loop_ctl),
-      .ref_valid (ref_valid),
-      .ref_level (ref_level),
-      .cap_req   (cap_req),
-      .cap_sample(cap_sample),
-      .cap_rsp   (cap_rsp),
-      .idle      (idle)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .set           (set),
+      .read_gate     (read_gate),
+      .read_gate_next(read_gate_next),
+      .write_gate    (write_gate),
+      .zone_busy     (zone_busy),
+      .corr          (corr),
+      .eq_valid      (eq_valid),
+      .eq_sample     (eq_sample),
+      .eq_level      (eq_level),
+      .eq_err        (eq_err),
+      .eq_erasure    (eq_erasure),
+      .loop_ctl      (loop_ctl),
+      .ref_valid     (ref_valid),
+      .ref_level     (ref_level),
+      .cap_req       (cap_req),
+      .cap_sample    (cap_sample),
+      .cap_rsp       (cap_rsp),
+      .idle          (idle)
   );
 
   // Stream built by the scenario
@@ -167,7 +169,9 @@ module dsg_acq_bench
     c = cyc + 1;
     cyc <= c;
     rst_n <= !(c >= reset_at && c < reset_at + reset_len);
-    read_gate <= (c >= gate_on) && (c < gate_off);
+    // Form the gate one clock ahead, as the gate synchronizer's first stage does
+    read_gate_next <= (c + 1 >= gate_on) && (c + 1 < gate_off);
+    read_gate <= read_gate_next;
     write_gate <= write_gate_mode && (c >= gate_on - 3) && (c < gate_off);
     corr.valid <= 1'b1;
     corr.tone <= (c >= tone_from) && (c < gate_off);
@@ -197,6 +201,7 @@ module dsg_acq_bench
       eq_erasure <= '0;
       corr.in_phase <= '0;
       corr.quadrature <= '0;
+      read_gate_next <= (t + 1 >= 0 && t + 1 < vec_clocks) ? vec_gate[t+1] : 1'b0;
       if (t >= 0 && t < vec_clocks) begin
         read_gate  <= vec_gate[t];
         corr.valid <= vec_tone[t];

@@ -31,6 +31,8 @@ module tb_frontend;
 
   // Gates and set
   logic read_gate;
+  logic read_gate_next;
+  logic write_gate_next;
   logic read_gate_sync;
   logic write_gate_sync;
   dsg_set_t active_set;
@@ -73,13 +75,14 @@ module tb_frontend;
   int debug_to;
   int acq_limit_bits;
 
-  dsg_sync #(
+  dsg_gate_sync #(
       .WIDTH(2)
   ) u_gate_sync (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    ({read_gate, 1'b0}),
-      .q    ({read_gate_sync, write_gate_sync})
+      .clk   (clk),
+      .rst_n (rst_n),
+      .d     ({read_gate, 1'b0}),
+      .q_next({read_gate_next, write_gate_next}),
+      .q     ({read_gate_sync, write_gate_sync})
   );
 
   dsg_dfe #(
@@ -165,25 +168,26 @@ module tb_frontend;
   dsg_acq #(
       .CFG(CFG)
   ) u_acq (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .set       (active_set),
-      .read_gate (read_gate_sync),
-      .write_gate(write_gate_sync),
-      .zone_busy (1'b0),
-      .corr      (corr),
-      .eq_valid  (eq_valid),
-      .eq_sample (eq_sample),
-      .eq_level  (eq_level),
-      .eq_err    (eq_err),
-      .eq_erasure(eq_erasure),
-      .loop_ctl  (loop_ctl),
-      .ref_valid (ref_valid),
-      .ref_level (ref_level),
-      .cap_req   (cap_req),
-      .cap_sample(cap_sample),
-      .cap_rsp   (cap_rsp),
-      .idle      (read_idle)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .set           (active_set),
+      .read_gate     (read_gate_sync),
+      .read_gate_next(read_gate_next),
+      .write_gate    (write_gate_sync),
+      .zone_busy     (1'b0),
+      .corr          (corr),
+      .eq_valid      (eq_valid),
+      .eq_sample     (eq_sample),
+      .eq_level      (eq_level),
+      .eq_err        (eq_err),
+      .eq_erasure    (eq_erasure),
+      .loop_ctl      (loop_ctl),
+      .ref_valid     (ref_valid),
+      .ref_level     (ref_level),
+      .cap_req       (cap_req),
+      .cap_sample    (cap_sample),
+      .cap_rsp       (cap_rsp),
+      .idle          (read_idle)
   );
 
   // Accept every capture in the clock after it is asked for
