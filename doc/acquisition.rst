@@ -545,11 +545,11 @@ start and ``eq_err_thresh`` of the zone:
 sees them in clock m+1 and is in SEARCH in clock m+2, so ``locked`` rises in
 clock m+2.
 
-From lock until the preamble ends, ``dsg_acq`` drives the preamble's known
-levels. Lane l gets P[(l + q_lock) mod 4], and ``ref_valid`` is high for
-every lane in clock t+1 when the sequencer is in SEARCH in clock t and stays
-there, and ``eq_level`` matched that pattern in at least L-1 lanes in every
-clock from the first SEARCH clock through clock t. The first clock that
+From lock until the preamble ends, the eq outputs carry the preamble's known
+levels. Lane l gets P[(l + q_lock) mod 4], and every lane of the eq output of
+clock t+1 has a known level when the sequencer is in SEARCH in clock t and
+stays there, and ``eq_level`` matched that pattern in at least L-1 lanes in
+every clock from the first SEARCH clock through clock t. The first clock that
 misses ends the preamble levels for the sector, so they stop within a clock of
 the preamble's end and never reach the gap. The clock after the last matching
 clock may carry the first bits of SM1, and there the levels are the
@@ -732,7 +732,41 @@ counted from the first gap bit, and
 
 where prbs[i] is output bit i of the PRBS-7 generator of the sector format.
 The levels follow SM1's position, and SM2's window does not move them. When
-SM2 frames the data field no gap levels are driven.
+SM2 frames the data field no gap levels are driven. A read gate that is low
+in clock t ends the gap levels from the eq output of clock t+1 on.
+
+Known levels at the equalizer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dsg_acq`` drives the known levels one clock ahead of the eq output they
+apply to, and ``dsg_eq`` takes the last decision in the clock before that
+output, so that no input of either unit reaches one of its outputs in the
+same clock. In clock t, for the eq output of clock t+1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Source
+     - Content
+   * - ``ref_level``
+     - register
+     - the preamble pattern P[(l + q_lock) mod 4] before SM1 is taken, the
+       gap level of the output of clock t+1 after it
+   * - ``ref_valid``
+     - register
+     - the gap's ``ref_valid_l`` of the output of clock t+1, low outside the
+       gap
+   * - ``ref_preamble``
+     - register and the found flag of ``dsg_acq_sync``
+     - the sequencer is in SEARCH with the preamble levels running, takes no
+       mark and does not time out in clock t
+
+Lane l of the output of clock t+1 has a known level when ``read_gate`` is
+high in clock t and either ``ref_valid_l`` is high, or ``ref_preamble`` and
+``eq_valid`` are high and ``eq_level`` equals ``ref_level`` in at least L-1
+lanes in clock t. These are the known levels of the two sections above, in
+the same clocks.
 
 Capture
 -------

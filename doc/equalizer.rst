@@ -464,10 +464,10 @@ multiplies the newest sample.
    * - m+2
      - second sum: the groups summed to y_k
    * - m+3
-     - slicer, output registers written
+     - slicer, output registers and ``eq_err`` written
    * - m+4
-     - ``eq_sample``, ``eq_level``, ``eq_erasure`` and ``eq_valid``
-       (``dfe_valid`` of clock m) are out, and ``eq_err`` is formed
+     - ``eq_sample``, ``eq_level``, ``eq_err``, ``eq_erasure`` and
+       ``eq_valid`` (``dfe_valid`` of clock m) are out
 
 ::
 
@@ -507,16 +507,21 @@ of sample k in clock m+4 uses the target of the set in clock m.
 Slicer error
 ~~~~~~~~~~~~
 
-``dsg_acq`` drives ``ref_valid`` and ``ref_level`` from registers in the clock
-of the output they apply to, so ``eq_err`` is formed after the output
-registers, in clock m+4:
+``dsg_acq`` drives ``ref_valid``, ``ref_level`` and ``ref_preamble`` in clock
+m+3, one clock ahead of the output they apply to (see :doc:`acquisition`,
+section Known levels at the equalizer). At the end of clock m+3 the unit
+registers, for each lane, the flag ``known`` and the error of the output of
+clock m+4:
 
 ::
 
-   eq_err = sat_8(eq_sample - (ref_valid ? ref_level : eq_level))
+   known  = read_gate and (ref_valid or (ref_preamble and eq_valid and
+            eq_level equals ref_level in at least L-1 lanes))
+   eq_err = sat_8(eq_sample - (known ? ref_level : eq_level))
 
-Note that ``eq_err`` is therefore a subtract behind a register, and every unit
-that reads it must register it before further logic.
+In the first line every signal is that of clock m+3. In the second,
+``eq_sample`` and ``eq_level`` are those of clock m+4 and ``ref_level`` that
+of clock m+3, so ``eq_err`` leaves a register with the output it belongs to.
 
 Tap adaptation
 ~~~~~~~~~~~~~~
@@ -534,7 +539,7 @@ are
 
    en   = eq_valid and loop_ctl.gate and started and not loop_ctl.hold
           and not glb.eq_freeze and not ta_active and not runaway and not tone
-   keep_l = (ref_valid_l or loop_ctl.data_field) and not eq_erasure_l
+   keep_l = (known_l or loop_ctl.data_field) and not eq_erasure_l
    e_l  = keep_l ? eq_err_l : 0
    mu   = (gear_count >= eq_gear) ? eq_mu_trk : eq_mu_acq
 
@@ -923,7 +928,10 @@ first clock after reset, with L lanes:
    eq_valid erasure[0..L-1] eq_sample[0..L-1] eq_level[0..L-1]
    eq_err[0..L-1] acc[0..T-1] tone runaway
 
-The testbench drives each stimulus line in its clock, compares ``eq_valid``,
+``ref_valid`` and ``ref_level`` of a line are the known levels of the eq
+output of that clock. The testbench drives them one clock ahead, with
+``read_gate`` high and ``ref_preamble`` low, and drives the rest of each
+stimulus line in its clock. It compares ``eq_valid``,
 every ``acc[i]`` and the two guard flags in every clock, and compares the sample fields only where
 ``eq_valid`` is 1. ``eq_err`` is compared in the same clock, after the
 stimulus of that clock is applied. The vectors should cover both LMS modes,

@@ -229,7 +229,7 @@ Closed-loop model
 
 ``frontend.py`` runs the read front end one clock at a time, as the RTL
 does. In every clock it first takes the register outputs of each unit
-(``loop_ctl``, ``ref_valid`` and ``ref_level`` of ``dsg_acq``, the DFE output,
+(``loop_ctl`` of ``dsg_acq``, the known levels of the eq output, the DFE output,
 the codes of ``dsg_tim``, ``dsg_agc`` and ``dsg_dfe``), then forms the
 equalizer output and its slicer error, and then advances every unit with the
 inputs of that clock. The codes of the clock go to the front-end model, whose
@@ -296,7 +296,8 @@ folder holds:
    * - ``loop_<build>.txt``
      - per clock: the three codes, ``cap_req`` (open, beat, first, last,
        close, reason, sm2_framed), ``loop_ctl`` (locked, gate, start,
-       data_field, restore), ``ref_valid`` as a lane mask and the capture
+       data_field, restore), the known-level lanes of the eq output
+       (``known`` of ``dsg_eq``) as a lane mask and the capture
        lanes
    * - ``zone_<build>.txt``
      - the zone set as name and value lines, for the front-end testbench

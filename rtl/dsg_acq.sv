@@ -26,6 +26,7 @@ module dsg_acq
     output dsg_loop_ctl_t                            loop_ctl,
     output logic          [CFG.lanes-1:0]            ref_valid,
     output logic          [CFG.lanes-1:0][ EQ_W-1:0] ref_level,
+    output logic                                     ref_preamble,
     output cap_req_t                                 cap_req,
     output logic          [CFG.lanes-1:0][   EQ_W:0] cap_sample,
     input  cap_rsp_t                                 cap_rsp,
@@ -139,6 +140,7 @@ module dsg_acq
 
   // Sequencer state
   state_e                    state;
+  state_e                    state_next;
   logic                      gate_q;
   logic                      gate_rise;
   dsg_end_e                  refusal;
@@ -157,6 +159,7 @@ module dsg_acq
   logic                      gap_refs;
   logic     [   INDEX_W-1:0] gap_base;
   logic     [    PRBS_W-1:0] gap_ptr;
+  logic                      preamble_q;
 
   assign gate_rise = read_gate && !gate_q;
 
@@ -255,7 +258,29 @@ module dsg_acq
     end
   end
 
-  // Gap and SM2 levels after SM1
+  // Gap pointers of the next clock
+  logic               gap_refs_next;
+  logic [INDEX_W-1:0] gap_base_next;
+  logic [ PRBS_W-1:0] gap_ptr_next;
+
+  always_comb begin
+    gap_refs_next = gap_refs;
+    gap_base_next = gap_base;
+    gap_ptr_next  = gap_ptr;
+    if (sync_take) begin
+      gap_refs_next = !found_sm2;
+      gap_base_next = INDEX_W'((DELAY + 1) * LANES) - INDEX_W'(found_pos) - 1'b1;
+      gap_ptr_next  = PRBS_W'((DELAY + 1) * LANES) - PRBS_W'(found_pos) - 1'b1;
+    end else if (gap_refs) begin
+      gap_base_next = gap_base + INDEX_W'(LANES);
+      gap_ptr_next  = mod127(INDEX_W'(gap_ptr) + INDEX_W'(LANES));
+    end
+    if (state_next == ST_IDLE || (gap_refs && gap_base >= known_end)) begin
+      gap_refs_next = 1'b0;
+    end
+  end
+
+  // Gap and SM2 levels after SM1, for the eq output after next
   logic [LANES-1:0]           gap_valid;
   logic [LANES-1:0][EQ_W-1:0] gap_level;
 
@@ -265,8 +290,8 @@ module dsg_acq
       logic        [INDEX_W-1:0] index;
       logic signed [   PRBS_W:0] ptr;
       logic        [        4:0] sm2_index;
-      index = gap_base + INDEX_W'(j) - INDEX_W'(2);
-      ptr   = $signed({1'b0, gap_ptr}) + (PRBS_W + 1)'(j) - (PRBS_W + 1)'(2);
+      index = gap_base_next + INDEX_W'(j) - INDEX_W'(2);
+      ptr   = $signed({1'b0, gap_ptr_next}) + (PRBS_W + 1)'(j) - (PRBS_W + 1)'(2);
       if (ptr < 0) begin
         ptr = ptr + (PRBS_W + 1)'(ACQ_PRBS_PERIOD);
       end else if (ptr >= (PRBS_W + 1)'(ACQ_PRBS_PERIOD)) begin
@@ -280,7 +305,7 @@ module dsg_acq
       end
     end
     for (int l = 0; l < LANES; l++) begin
-      gap_valid[l] = gap_refs && ((gap_base + INDEX_W'(l)) < known_end);
+      gap_valid[l] = gap_refs_next && ((gap_base_next + INDEX_W'(l)) < known_end);
       gap_level[l] = bit_level[{bits[l+2], bits[l+1], bits[l]}];
     end
   end
@@ -303,7 +328,6 @@ module dsg_acq
   assign tone_ok = corr.valid && corr.tone && (tone_run >= TONE_RUN_W'(TONE_HOLD - 1));
 
   // Sequencer
-  state_e   state_next;
   cap_req_t req_next;
   logic     start_next;
   logic     restore_next;
@@ -407,6 +431,33 @@ module dsg_acq
   // Mark taken by the sequencer
   assign sync_take = (state == ST_SEARCH) && (state_next == ST_WAIT);
 
+  // Counter, lock rotation and preamble flag of the next clock
+  logic [GEAR_W-1:0] step_count_next;
+  logic [       1:0] lock_q_next;
+  logic              pre_refs_next;
+
+  always_comb begin
+    if (start_next || (state == ST_SETTLE && state_next == ST_SEARCH)) begin
+      step_count_next = '0;
+    end else if (step_count != '1) begin
+      step_count_next = step_count + 1'b1;
+    end else begin
+      step_count_next = step_count;
+    end
+    lock_q_next = (state == ST_SETTLE && lock_hit) ? lock_rot : lock_q;
+    pre_refs_next = (state == ST_SETTLE) ? lock_hit
+                                         : pre_refs && pre_match && (state_next == ST_SEARCH);
+  end
+
+  // Preamble levels after the next lock rotation
+  logic [LANES-1:0][EQ_W-1:0] pattern_next;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      pattern_next[l] = pre_level[(LANE_W'(l)+LANE_W'(lock_q_next))%4];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state       <= ST_IDLE;
@@ -431,6 +482,7 @@ module dsg_acq
       loop_ctl    <= '0;
       ref_valid   <= '0;
       ref_level   <= '0;
+      preamble_q  <= 1'b0;
     end else begin
       state  <= state_next;
       gate_q <= read_gate;
@@ -448,17 +500,11 @@ module dsg_acq
       end else if (tone_run != '1) begin
         tone_run <= tone_run + 1'b1;
       end
-      if (start_next || (state == ST_SETTLE && state_next == ST_SEARCH)) begin
-        step_count <= '0;
-      end else if (step_count != '1) begin
-        step_count <= step_count + 1'b1;
-      end
+      step_count <= step_count_next;
 
       // Record the lock rotation, and end the preamble levels at the first clock off the pattern
-      if (state == ST_SETTLE && lock_hit) begin
-        lock_q <= lock_rot;
-      end
-      pre_refs <= (state == ST_SETTLE) ? lock_hit : pre_refs && pre_match && (state_next == ST_SEARCH);
+      lock_q <= lock_q_next;
+      pre_refs <= pre_refs_next;
 
       // Place the data field
       if (state == ST_SEARCH && state_next == ST_WAIT) begin
@@ -466,9 +512,6 @@ module dsg_acq
         data_clock <= POS_W'(data_offset >> LANE_W);
         data_lane  <= data_offset[LANE_W-1:0];
         framed_sm2 <= found_sm2;
-        gap_refs   <= !found_sm2;
-        gap_base   <= INDEX_W'((DELAY + 1) * LANES) - INDEX_W'(found_pos) - 1'b1;
-        gap_ptr    <= PRBS_W'((DELAY + 1) * LANES) - PRBS_W'(found_pos) - 1'b1;
       end else begin
         // Move the data field to where SM2 was found around its expected end
         if (state == ST_WAIT && window_done && window_found) begin
@@ -476,14 +519,10 @@ module dsg_acq
                                      - (POS_W + LANE_W)'(2);
         end
         pos <= (pos != '1) ? pos + 1'b1 : pos;
-        if (gap_refs) begin
-          gap_base <= gap_base + INDEX_W'(LANES);
-          gap_ptr  <= mod127(INDEX_W'(gap_ptr) + INDEX_W'(LANES));
-        end
       end
-      if (state_next == ST_IDLE || (gap_refs && gap_base >= known_end)) begin
-        gap_refs <= 1'b0;
-      end
+      gap_refs <= gap_refs_next;
+      gap_base <= gap_base_next;
+      gap_ptr  <= gap_ptr_next;
 
       // Count beats
       if (req_next.first) begin
@@ -511,19 +550,16 @@ module dsg_acq
       loop_ctl.hold <= set.glb.loop_freeze;
       loop_ctl.restore <= restore_next;
 
-      // Known levels for the next eq output
-      if (state == ST_SEARCH && state_next == ST_SEARCH) begin
-        ref_valid <= {LANES{pre_refs && pre_match}};
-        ref_level <= pre_pattern;
-      end else if (gap_refs && state_next != ST_IDLE) begin
-        ref_valid <= gap_valid;
-        ref_level <= gap_level;
-      end else begin
-        ref_valid <= '0;
-        ref_level <= '0;
-      end
+      // Known levels for the eq output after next, one clock ahead of their use
+      ref_valid <= gap_valid;
+      ref_level <= gap_refs_next ? gap_level : pattern_next;
+      preamble_q <= (state_next == ST_SEARCH) && pre_refs_next && (step_count_next != sync_timeout);
     end
   end
+
+  // Preamble levels go on into the next output unless a mark is taken. The
+  // equalizer checks the gate and its own levels against the pattern.
+  assign ref_preamble = preamble_q && !found;
 
   // Register idle from the next state and the gate of the next clock
   // read_gate_next is the gate that read_gate shows one clock later, so the
@@ -619,6 +655,14 @@ module dsg_acq
       rst_n
   ) |-> (idle == ((state == ST_IDLE) && !read_gate)))
   else $error("registered idle differs from the sequencer state");
+
+  a_gap_in_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) gap_refs |-> (state == ST_WAIT))
+  else $error("gap levels outside WAIT");
+
+  a_preamble_pattern :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_preamble |-> (ref_level == pre_pattern))
+  else $error("preamble levels differ from the locked pattern");
 
   a_restore_with_close :
   assert property (@(posedge clk) disable iff (!rst_n) loop_ctl.restore |-> cap_req.close)

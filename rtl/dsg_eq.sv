@@ -15,8 +15,10 @@ module dsg_eq
     input  logic          [CFG.lanes-1:0][SMP_W-1:0] dfe_sample,
     input  logic          [CFG.lanes-1:0]            dfe_erasure,
     input  logic                                     ta_erase,
+    input  logic                                     read_gate,
     input  logic          [CFG.lanes-1:0]            ref_valid,
     input  logic          [CFG.lanes-1:0][ EQ_W-1:0] ref_level,
+    input  logic                                     ref_preamble,
     output logic                                     eq_valid,
     output logic          [CFG.lanes-1:0][ EQ_W-1:0] eq_sample,
     output logic          [CFG.lanes-1:0][ EQ_W-1:0] eq_level,
@@ -330,15 +332,45 @@ module dsg_eq
     end
   end
 
+  // Take the known level of the next output
+  // The reference arrives a clock ahead of its output. The preamble levels apply
+  // only if this output matched the pattern in all lanes but one, and no known
+  // level applies after the gate has fallen.
+  logic [LANES-1:0] known;
+  logic [LANES-1:0] known_next;
+
+  always_comb begin
+    int   misses;
+    logic preamble_ok;
+    misses = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (eq_level[lane] != ref_level[lane]) misses++;
+    end
+    preamble_ok = ref_preamble && eq_valid && (misses <= 1);
+    for (int lane = 0; lane < LANES; lane++) begin
+      known_next[lane] = read_gate && (preamble_ok || ref_valid[lane]);
+    end
+  end
+
+  // Register the outputs and the slicer error
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eq_valid  <= 1'b0;
       eq_sample <= '0;
       eq_level  <= '0;
+      eq_err    <= '0;
+      known     <= '0;
     end else begin
       eq_valid  <= fir_valid_3;
       eq_sample <= slice_sample;
       eq_level  <= slice_level;
+      known     <= known_next;
+      for (int lane = 0; lane < LANES; lane++) begin
+        logic signed [EQ_W:0] diff;
+        diff = (EQ_W + 1)'($signed(slice_sample[lane])) -
+            (EQ_W + 1)'($signed(known_next[lane] ? ref_level[lane] : slice_level[lane]));
+        eq_err[lane] <= ERR_W'(diff);
+      end
     end
   end
 
@@ -353,18 +385,6 @@ module dsg_eq
       .ta_erase   (ta_erase),
       .eq_erasure (eq_erasure)
   );
-
-  // Form the slicer error against the known or decided level. The known level
-  // arrives in the same clock as the output, so this subtract sits after the
-  // output registers and every reader registers eq_err first.
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      logic signed [EQ_W:0] diff;
-      diff = (EQ_W + 1)'($signed(eq_sample[lane])) -
-          (EQ_W + 1)'($signed(ref_valid[lane] ? ref_level[lane] : eq_level[lane]));
-      eq_err[lane] = ERR_W'(diff);
-    end
-  end
 
   // Delay the window to the error clock
   localparam int unsigned WINDOW_DELAY = 5;
@@ -401,7 +421,7 @@ module dsg_eq
       lms_live_1 <= lms_enable && !flush;
       lms_mu_1   <= mu_now;
       for (int lane = 0; lane < LANES; lane++) begin
-        if ((ref_valid[lane] || loop_ctl.data_field) && !eq_erasure[lane]) begin
+        if ((known[lane] || loop_ctl.data_field) && !eq_erasure[lane]) begin
           lms_err_1[lane] <= eq_err[lane];
         end else begin
           lms_err_1[lane] <= '0;

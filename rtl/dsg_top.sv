@@ -152,6 +152,7 @@ module dsg_top
   logic          [LANES-1:0]            eq_erasure;
   logic          [LANES-1:0]            ref_valid;
   logic          [LANES-1:0][ EQ_W-1:0] ref_level;
+  logic                                 ref_preamble;
   dsg_corr_t                            corr;
 
   dsg_dfe #(
@@ -178,23 +179,25 @@ module dsg_top
   dsg_eq #(
       .CFG(CFG)
   ) u_eq (
-      .clk        (clk),
-      .rst_n      (chan_rst_n),
-      .set        (active_set),
-      .set_load   (set_load),
-      .loop_ctl   (loop_ctl),
-      .ta_active  (ta_active),
-      .dfe_valid  (dfe_valid),
-      .dfe_sample (dfe_sample),
-      .dfe_erasure(dfe_erasure),
-      .ta_erase   (ta_erase),
-      .ref_valid  (ref_valid),
-      .ref_level  (ref_level),
-      .eq_valid   (eq_valid),
-      .eq_sample  (eq_sample),
-      .eq_level   (eq_level),
-      .eq_err     (eq_err),
-      .eq_erasure (eq_erasure)
+      .clk         (clk),
+      .rst_n       (chan_rst_n),
+      .set         (active_set),
+      .set_load    (set_load),
+      .loop_ctl    (loop_ctl),
+      .ta_active   (ta_active),
+      .dfe_valid   (dfe_valid),
+      .dfe_sample  (dfe_sample),
+      .dfe_erasure (dfe_erasure),
+      .ta_erase    (ta_erase),
+      .read_gate   (read_gate_sync),
+      .ref_valid   (ref_valid),
+      .ref_level   (ref_level),
+      .ref_preamble(ref_preamble),
+      .eq_valid    (eq_valid),
+      .eq_sample   (eq_sample),
+      .eq_level    (eq_level),
+      .eq_err      (eq_err),
+      .eq_erasure  (eq_erasure)
   );
 
   dsg_tim #(
@@ -258,6 +261,7 @@ module dsg_top
       .loop_ctl      (loop_ctl),
       .ref_valid     (ref_valid),
       .ref_level     (ref_level),
+      .ref_preamble  (ref_preamble),
       .cap_req       (cap_req),
       .cap_sample    (cap_sample),
       .cap_rsp       (cap_rsp),

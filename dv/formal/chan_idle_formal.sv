@@ -77,6 +77,7 @@ module chan_idle_formal
   dsg_loop_ctl_t                           loop_ctl;
   logic          [CFG.lanes-1:0]           ref_valid;
   logic          [CFG.lanes-1:0][EQ_W-1:0] ref_level;
+  logic                                    ref_preamble;
   dsg_cap_req_t                            cap_req;
   logic          [CFG.lanes-1:0][  EQ_W:0] cap_sample;
   dsg_cap_rsp_t                            cap_rsp;
@@ -100,6 +101,7 @@ module chan_idle_formal
       .loop_ctl      (loop_ctl),
       .ref_valid     (ref_valid),
       .ref_level     (ref_level),
+      .ref_preamble  (ref_preamble),
       .cap_req       (cap_req),
       .cap_sample    (cap_sample),
       .cap_rsp       (cap_rsp),

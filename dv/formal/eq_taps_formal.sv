@@ -21,8 +21,10 @@ module eq_taps_formal
     input logic          [CFG.lanes-1:0][SMP_W-1:0] dfe_sample,
     input logic          [CFG.lanes-1:0]            dfe_erasure,
     input logic                                     ta_erase,
+    input logic                                     read_gate,
     input logic          [CFG.lanes-1:0]            ref_valid,
-    input logic          [CFG.lanes-1:0][ EQ_W-1:0] ref_level
+    input logic          [CFG.lanes-1:0][ EQ_W-1:0] ref_level,
+    input logic                                     ref_preamble
 );
 
   localparam int unsigned TAPS = CFG.taps;
@@ -55,23 +57,25 @@ module eq_taps_formal
   dsg_eq #(
       .CFG(CFG)
   ) dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .set        (set),
-      .set_load   (set_load),
-      .loop_ctl   (loop_ctl),
-      .ta_active  (ta_active),
-      .dfe_valid  (dfe_valid),
-      .dfe_sample (dfe_sample),
-      .dfe_erasure(dfe_erasure),
-      .ta_erase   (ta_erase),
-      .ref_valid  (ref_valid),
-      .ref_level  (ref_level),
-      .eq_valid   (eq_valid),
-      .eq_sample  (eq_sample),
-      .eq_level   (eq_level),
-      .eq_err     (eq_err),
-      .eq_erasure (eq_erasure)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .set         (set),
+      .set_load    (set_load),
+      .loop_ctl    (loop_ctl),
+      .ta_active   (ta_active),
+      .dfe_valid   (dfe_valid),
+      .dfe_sample  (dfe_sample),
+      .dfe_erasure (dfe_erasure),
+      .ta_erase    (ta_erase),
+      .read_gate   (read_gate),
+      .ref_valid   (ref_valid),
+      .ref_level   (ref_level),
+      .ref_preamble(ref_preamble),
+      .eq_valid    (eq_valid),
+      .eq_sample   (eq_sample),
+      .eq_level    (eq_level),
+      .eq_err      (eq_err),
+      .eq_erasure  (eq_erasure)
   );
 
   // Tap update of this clock, read from the accumulator stage

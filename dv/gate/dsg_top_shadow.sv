@@ -54,7 +54,6 @@ module dsg_top
   // so they are taken from the RTL shadow that runs beside it
   dsg_cap_req_t                               cap_req;
   dsg_loop_ctl_t                              loop_ctl;
-  logic          [  LANES-1:0]                ref_valid;
   logic          [  LANES-1:0][       EQ_W:0] cap_sample;
 
   logic          [PHASE_W-1:0]                rtl_fe_phase;
@@ -151,8 +150,13 @@ module dsg_top
 
   assign cap_req    = u_rtl.cap_req;
   assign loop_ctl   = u_rtl.loop_ctl;
-  assign ref_valid  = u_rtl.ref_valid;
   assign cap_sample = u_rtl.cap_sample;
+
+  // Known levels of each eq output, under the equalizer's name in the RTL
+  if (1) begin : u_eq
+    logic [LANES-1:0] known;
+    assign known = u_rtl.u_eq.known;
+  end
 
   // Flag an output where the netlist differs from a known RTL value
   function automatic void compare(input string name, input logic [255:0] gates,

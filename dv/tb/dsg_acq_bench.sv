@@ -46,6 +46,7 @@ module dsg_acq_bench
   dsg_loop_ctl_t                    loop_ctl;
   logic          [L-1:0]            ref_valid;
   logic          [L-1:0][ EQ_W-1:0] ref_level;
+  logic                             ref_preamble;
   dsg_cap_req_t                     cap_req;
   logic          [L-1:0][   EQ_W:0] cap_sample;
   dsg_cap_rsp_t                     cap_rsp;
@@ -70,6 +71,7 @@ module dsg_acq_bench
       .loop_ctl      (loop_ctl),
       .ref_valid     (ref_valid),
       .ref_level     (ref_level),
+      .ref_preamble  (ref_preamble),
       .cap_req       (cap_req),
       .cap_sample    (cap_sample),
       .cap_rsp       (cap_rsp),
@@ -232,6 +234,7 @@ module dsg_acq_bench
 
   // Output monitor
   always @(negedge clk) begin
+    int misses;
     if (rst_n) begin
       if (cap_req.open) seen_open = cyc;
       if (cap_req.close) begin
@@ -259,11 +262,17 @@ module dsg_acq_bench
         if (cap_req.last) seen_last = cyc;
       end
 
-      // Known levels must match the stream wherever they are given
+      // Known levels must match the stream wherever the equalizer would take them
+      // for the next eq output: the preamble's only while this output matches it
+      misses = 0;
+      for (int l = 0; l < L; l++) begin
+        if (eq_level[l] != ref_level[l]) misses++;
+      end
       for (int l = 0; l < L; l++) begin
         int index;
-        index = (cyc - gate_on) * L + l;
-        if (ref_valid[l] && index >= 0 && index < stream_len) begin
+        index = (cyc + 1 - gate_on) * L + l;
+        if (read_gate && (ref_valid[l] || (ref_preamble && eq_valid && misses <= 1))
+            && index >= 0 && index < stream_len) begin
           if (stream_known[index]) begin
             ref_checked++;
             if (ref_level[l] != stream_true[index]) ref_errors++;

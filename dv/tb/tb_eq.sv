@@ -31,26 +31,28 @@ module tb_eq;
   end
 
   // Stimulus and results of both builds at the widest size
-  dsg_set_t                                 set_in     [BUILDS];
-  logic                                     set_load   [BUILDS];
-  dsg_loop_ctl_t                            loop_ctl   [BUILDS];
-  logic                                     ta_active  [BUILDS];
-  logic                                     ta_erase   [BUILDS];
-  logic                                     dfe_valid  [BUILDS];
-  logic          [MAX_LANES-1:0][SMP_W-1:0] dfe_sample [BUILDS];
-  logic          [MAX_LANES-1:0]            dfe_erasure[BUILDS];
-  logic          [MAX_LANES-1:0]            ref_valid  [BUILDS];
-  logic          [MAX_LANES-1:0][ EQ_W-1:0] ref_level  [BUILDS];
-  logic                                     eq_valid   [BUILDS];
-  logic          [MAX_LANES-1:0][ EQ_W-1:0] eq_sample  [BUILDS];
-  logic          [MAX_LANES-1:0][ EQ_W-1:0] eq_level   [BUILDS];
-  logic          [MAX_LANES-1:0][ERR_W-1:0] eq_err     [BUILDS];
-  logic          [MAX_LANES-1:0]            eq_erasure [BUILDS];
-  logic          [ MAX_TAPS-1:0][ACC_W-1:0] acc        [BUILDS];
-  logic                                     tone       [BUILDS];
-  logic                                     runaway    [BUILDS];
-  int unsigned                              lanes_of   [BUILDS];
-  int unsigned                              taps_of    [BUILDS];
+  dsg_set_t                                 set_in      [BUILDS];
+  logic                                     set_load    [BUILDS];
+  dsg_loop_ctl_t                            loop_ctl    [BUILDS];
+  logic                                     ta_active   [BUILDS];
+  logic                                     ta_erase    [BUILDS];
+  logic                                     dfe_valid   [BUILDS];
+  logic          [MAX_LANES-1:0][SMP_W-1:0] dfe_sample  [BUILDS];
+  logic          [MAX_LANES-1:0]            dfe_erasure [BUILDS];
+  logic          [MAX_LANES-1:0]            ref_valid   [BUILDS];
+  logic          [MAX_LANES-1:0][ EQ_W-1:0] ref_level   [BUILDS];
+  logic                                     ref_preamble[BUILDS];
+  logic                                     read_gate   [BUILDS];
+  logic                                     eq_valid    [BUILDS];
+  logic          [MAX_LANES-1:0][ EQ_W-1:0] eq_sample   [BUILDS];
+  logic          [MAX_LANES-1:0][ EQ_W-1:0] eq_level    [BUILDS];
+  logic          [MAX_LANES-1:0][ERR_W-1:0] eq_err      [BUILDS];
+  logic          [MAX_LANES-1:0]            eq_erasure  [BUILDS];
+  logic          [ MAX_TAPS-1:0][ACC_W-1:0] acc         [BUILDS];
+  logic                                     tone        [BUILDS];
+  logic                                     runaway     [BUILDS];
+  int unsigned                              lanes_of    [BUILDS];
+  int unsigned                              taps_of     [BUILDS];
 
   assign lanes_of[LARGE] = DSG_LARGE.lanes;
   assign lanes_of[SMALL] = DSG_SMALL.lanes;
@@ -60,45 +62,49 @@ module tb_eq;
   dsg_eq #(
       .CFG(DSG_LARGE)
   ) u_large (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .set        (set_in[LARGE]),
-      .set_load   (set_load[LARGE]),
-      .loop_ctl   (loop_ctl[LARGE]),
-      .ta_active  (ta_active[LARGE]),
-      .dfe_valid  (dfe_valid[LARGE]),
-      .dfe_sample (dfe_sample[LARGE][DSG_LARGE.lanes-1:0]),
-      .dfe_erasure(dfe_erasure[LARGE][DSG_LARGE.lanes-1:0]),
-      .ta_erase   (ta_erase[LARGE]),
-      .ref_valid  (ref_valid[LARGE][DSG_LARGE.lanes-1:0]),
-      .ref_level  (ref_level[LARGE][DSG_LARGE.lanes-1:0]),
-      .eq_valid   (eq_valid[LARGE]),
-      .eq_sample  (eq_sample[LARGE][DSG_LARGE.lanes-1:0]),
-      .eq_level   (eq_level[LARGE][DSG_LARGE.lanes-1:0]),
-      .eq_err     (eq_err[LARGE][DSG_LARGE.lanes-1:0]),
-      .eq_erasure (eq_erasure[LARGE][DSG_LARGE.lanes-1:0])
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .set         (set_in[LARGE]),
+      .set_load    (set_load[LARGE]),
+      .loop_ctl    (loop_ctl[LARGE]),
+      .ta_active   (ta_active[LARGE]),
+      .dfe_valid   (dfe_valid[LARGE]),
+      .dfe_sample  (dfe_sample[LARGE][DSG_LARGE.lanes-1:0]),
+      .dfe_erasure (dfe_erasure[LARGE][DSG_LARGE.lanes-1:0]),
+      .ta_erase    (ta_erase[LARGE]),
+      .read_gate   (read_gate[LARGE]),
+      .ref_valid   (ref_valid[LARGE][DSG_LARGE.lanes-1:0]),
+      .ref_level   (ref_level[LARGE][DSG_LARGE.lanes-1:0]),
+      .ref_preamble(ref_preamble[LARGE]),
+      .eq_valid    (eq_valid[LARGE]),
+      .eq_sample   (eq_sample[LARGE][DSG_LARGE.lanes-1:0]),
+      .eq_level    (eq_level[LARGE][DSG_LARGE.lanes-1:0]),
+      .eq_err      (eq_err[LARGE][DSG_LARGE.lanes-1:0]),
+      .eq_erasure  (eq_erasure[LARGE][DSG_LARGE.lanes-1:0])
   );
 
   dsg_eq #(
       .CFG(DSG_SMALL)
   ) u_small (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .set        (set_in[SMALL]),
-      .set_load   (set_load[SMALL]),
-      .loop_ctl   (loop_ctl[SMALL]),
-      .ta_active  (ta_active[SMALL]),
-      .dfe_valid  (dfe_valid[SMALL]),
-      .dfe_sample (dfe_sample[SMALL][DSG_SMALL.lanes-1:0]),
-      .dfe_erasure(dfe_erasure[SMALL][DSG_SMALL.lanes-1:0]),
-      .ta_erase   (ta_erase[SMALL]),
-      .ref_valid  (ref_valid[SMALL][DSG_SMALL.lanes-1:0]),
-      .ref_level  (ref_level[SMALL][DSG_SMALL.lanes-1:0]),
-      .eq_valid   (eq_valid[SMALL]),
-      .eq_sample  (eq_sample[SMALL][DSG_SMALL.lanes-1:0]),
-      .eq_level   (eq_level[SMALL][DSG_SMALL.lanes-1:0]),
-      .eq_err     (eq_err[SMALL][DSG_SMALL.lanes-1:0]),
-      .eq_erasure (eq_erasure[SMALL][DSG_SMALL.lanes-1:0])
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .set         (set_in[SMALL]),
+      .set_load    (set_load[SMALL]),
+      .loop_ctl    (loop_ctl[SMALL]),
+      .ta_active   (ta_active[SMALL]),
+      .dfe_valid   (dfe_valid[SMALL]),
+      .dfe_sample  (dfe_sample[SMALL][DSG_SMALL.lanes-1:0]),
+      .dfe_erasure (dfe_erasure[SMALL][DSG_SMALL.lanes-1:0]),
+      .ta_erase    (ta_erase[SMALL]),
+      .read_gate   (read_gate[SMALL]),
+      .ref_valid   (ref_valid[SMALL][DSG_SMALL.lanes-1:0]),
+      .ref_level   (ref_level[SMALL][DSG_SMALL.lanes-1:0]),
+      .ref_preamble(ref_preamble[SMALL]),
+      .eq_valid    (eq_valid[SMALL]),
+      .eq_sample   (eq_sample[SMALL][DSG_SMALL.lanes-1:0]),
+      .eq_level    (eq_level[SMALL][DSG_SMALL.lanes-1:0]),
+      .eq_err      (eq_err[SMALL][DSG_SMALL.lanes-1:0]),
+      .eq_erasure  (eq_erasure[SMALL][DSG_SMALL.lanes-1:0])
   );
 
   // Guard flags and tap accumulators seen from outside
@@ -134,6 +140,8 @@ module tb_eq;
     dfe_erasure[b] = '0;
     ref_valid[b]   = '0;
     ref_level[b]   = '0;
+    ref_preamble[b] = 1'b0;
+    read_gate[b]   = 1'b1;
   endtask
 
   task automatic apply_reset();
@@ -191,6 +199,8 @@ module tb_eq;
     int unsigned taps;
     int stream[$];
     int center;
+    logic [MAX_LANES-1:0] ref_valid_now;
+    logic [MAX_LANES-1:0][EQ_W-1:0] ref_level_now;
     lanes  = lanes_of[b];
     taps   = taps_of[b];
     center = (taps - 1) / 2;
@@ -203,7 +213,9 @@ module tb_eq;
     #1;
     set_load[b] = 1'b0;
     for (int clock = 0; clock < 400; clock++) begin
-      dfe_valid[b] = 1'b1;
+      ref_valid_now = ref_valid[b];
+      ref_level_now = ref_level[b];
+      dfe_valid[b]  = 1'b1;
       for (int lane = 0; lane < int'(lanes); lane++) begin
         int value;
         value = $urandom_range(127) - 64;
@@ -223,7 +235,7 @@ module tb_eq;
           index = (clock - 4) * int'(lanes) + lane - center;
           expected = stream[index];
           level = nearest_level(set_in[b].zone, expected);
-          reference = ref_valid[b][lane] ? int'($signed(ref_level[b][lane])) : level;
+          reference = ref_valid_now[lane] ? int'($signed(ref_level_now[lane])) : level;
           if (int'($signed(eq_sample[b][lane])) != expected) begin
             fail($sformatf(
                  "identity sample lane %0d got %0d expected %0d",
@@ -302,12 +314,30 @@ module tb_eq;
     return value;
   endfunction
 
+  // Read one stimulus line and drive only its known levels, or none at the end
+  task automatic read_ahead(input int fd, input int unsigned lanes, input int b);
+    int value;
+    ref_valid[b] = '0;
+    ref_level[b] = '0;
+    if ($fscanf(fd, "%d", value) != 1) return;
+    for (int field = 0; field < 9 + 2 * int'(lanes); field++) begin
+      void'(read_int(fd, "stimulus field"));
+    end
+    for (int lane = 0; lane < int'(lanes); lane++) begin
+      ref_valid[b][lane] = 1'(read_int(fd, "ref_valid"));
+    end
+    for (int lane = 0; lane < int'(lanes); lane++) begin
+      ref_level[b][lane] = EQ_W'(read_int(fd, "ref_level"));
+    end
+  endtask
+
   // Replay model vectors on one build
   task automatic run_vectors(input int b, input string name);
     int unsigned lanes;
     int unsigned taps;
     int sets_fd;
     int stim_fd;
+    int ahead_fd;
     int exp_fd;
     dsg_set_t sets[$];
     int line;
@@ -316,6 +346,7 @@ module tb_eq;
     taps = taps_of[b];
     sets_fd = $fopen({vec_dir, "/sets.txt"}, "r");
     stim_fd = $fopen({vec_dir, "/stim_", name, ".txt"}, "r");
+    ahead_fd = $fopen({vec_dir, "/stim_", name, ".txt"}, "r");
     exp_fd = $fopen({vec_dir, "/exp_", name, ".txt"}, "r");
     if (sets_fd == 0 || stim_fd == 0 || exp_fd == 0) begin
       $display("tb_eq: vector files for the %s build are missing in %s", name, vec_dir);
@@ -358,6 +389,9 @@ module tb_eq;
     set_in[b] = sets[0];
     apply_reset();
     line = 0;
+
+    // Drive the known levels one clock ahead of their output, from the next line
+    read_ahead(ahead_fd, lanes, b);
     while (1) begin
       int value;
       code = $fscanf(stim_fd, "%d", value);
@@ -381,11 +415,12 @@ module tb_eq;
         dfe_sample[b][lane] = SMP_W'(read_int(stim_fd, "sample"));
       end
       for (int lane = 0; lane < int'(lanes); lane++) begin
-        ref_valid[b][lane] = 1'(read_int(stim_fd, "ref_valid"));
+        void'(read_int(stim_fd, "ref_valid"));
       end
       for (int lane = 0; lane < int'(lanes); lane++) begin
-        ref_level[b][lane] = EQ_W'(read_int(stim_fd, "ref_level"));
+        void'(read_int(stim_fd, "ref_level"));
       end
+      read_ahead(ahead_fd, lanes, b);
       #1;
 
       // Compare this clock's results
@@ -494,6 +529,7 @@ module tb_eq;
       #1;
     end
     $fclose(stim_fd);
+    $fclose(ahead_fd);
     $fclose(exp_fd);
     if (line == 0) begin
       $display("tb_eq: no stimulus lines for the %s build", name);

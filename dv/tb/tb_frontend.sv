@@ -52,6 +52,7 @@ module tb_frontend;
   logic [LANES-1:0] eq_erasure;
   logic [LANES-1:0] ref_valid;
   logic [LANES-1:0][EQ_W-1:0] ref_level;
+  logic ref_preamble;
   dsg_corr_t corr;
   dsg_cap_req_t cap_req;
   dsg_cap_rsp_t cap_rsp;
@@ -109,23 +110,25 @@ module tb_frontend;
   dsg_eq #(
       .CFG(CFG)
   ) u_eq (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .set        (active_set),
-      .set_load   (set_load),
-      .loop_ctl   (loop_ctl),
-      .ta_active  (ta_active),
-      .dfe_valid  (dfe_valid),
-      .dfe_sample (dfe_sample),
-      .dfe_erasure(dfe_erasure),
-      .ta_erase   (ta_erase),
-      .ref_valid  (ref_valid),
-      .ref_level  (ref_level),
-      .eq_valid   (eq_valid),
-      .eq_sample  (eq_sample),
-      .eq_level   (eq_level),
-      .eq_err     (eq_err),
-      .eq_erasure (eq_erasure)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .set         (active_set),
+      .set_load    (set_load),
+      .loop_ctl    (loop_ctl),
+      .ta_active   (ta_active),
+      .dfe_valid   (dfe_valid),
+      .dfe_sample  (dfe_sample),
+      .dfe_erasure (dfe_erasure),
+      .ta_erase    (ta_erase),
+      .read_gate   (read_gate_sync),
+      .ref_valid   (ref_valid),
+      .ref_level   (ref_level),
+      .ref_preamble(ref_preamble),
+      .eq_valid    (eq_valid),
+      .eq_sample   (eq_sample),
+      .eq_level    (eq_level),
+      .eq_err      (eq_err),
+      .eq_erasure  (eq_erasure)
   );
 
   dsg_tim #(
@@ -184,6 +187,7 @@ module tb_frontend;
       .loop_ctl      (loop_ctl),
       .ref_valid     (ref_valid),
       .ref_level     (ref_level),
+      .ref_preamble  (ref_preamble),
       .cap_req       (cap_req),
       .cap_sample    (cap_sample),
       .cap_rsp       (cap_rsp),
@@ -319,7 +323,7 @@ module tb_frontend;
     line = {line, " err"};
     for (int l = 0; l < LANES; l++) line = {line, $sformatf(" %0d", $signed(eq_err[l]))};
     line = {line, " ref"};
-    for (int l = 0; l < LANES; l++) line = {line, $sformatf(" %0d", ref_valid[l])};
+    for (int l = 0; l < LANES; l++) line = {line, $sformatf(" %0d", u_eq.known[l])};
     line = {
       line,
       $sformatf(
@@ -382,7 +386,7 @@ module tb_frontend;
     got[12] = int'(loop_ctl.start);
     got[13] = int'(loop_ctl.data_field);
     got[14] = int'(loop_ctl.restore);
-    got[15] = int'(ref_valid);
+    got[15] = int'(u_eq.known);
     for (int l = 0; l < LANES; l++)
       got[LOOP_FIELDS+l] = cap_req.beat ? int'(cap_sample[l]) : expected[LOOP_FIELDS+l];
     bad = 0;

@@ -373,7 +373,7 @@ module tb_top;
     got[12] = int'(u_harness.u_dut.loop_ctl.start);
     got[13] = int'(u_harness.u_dut.loop_ctl.data_field);
     got[14] = int'(u_harness.u_dut.loop_ctl.restore);
-    got[15] = int'(u_harness.u_dut.ref_valid);
+    got[15] = int'(u_harness.u_dut.u_eq.known);
     for (int l = 0; l < LANES; l++) begin
       got[LOOP_FIELDS+l] = u_harness.u_dut.cap_req.beat ? int'(u_harness.u_dut.cap_sample[l])
           : expected[LOOP_FIELDS+l];
