@@ -457,7 +457,8 @@ multiplies the newest sample.
    * - Clock
      - Stage
    * - m
-     - ``dfe_sample`` in, products h[i] x (10 by 8 bits) registered
+     - ``dfe_sample`` in, products h[i] x (10 by 8 bits) registered, each
+       the sum of five rows that the radix-4 digits of h[i] select
    * - m+1
      - first sum: products in groups of four (taps 0-3, 4-7, 8 and up, the
        constant 128 in the last group)

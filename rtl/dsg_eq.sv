@@ -146,6 +146,32 @@ module dsg_eq
     end
   end
 
+  // Recode each tap into radix-4 digits
+  // The taps come from registers and the samples from the port late in the
+  // clock, so the digits are formed on the tap side and the sample only feeds
+  // the row selects of every product.
+  localparam int unsigned DIGITS = (TAP_W + 1) / 2;
+
+  logic [TAPS-1:0][DIGITS-1:0] digit_one;
+  logic [TAPS-1:0][DIGITS-1:0] digit_two;
+  logic [TAPS-1:0][DIGITS-1:0] digit_neg;
+
+  always_comb begin
+    for (int i = 0; i < TAPS; i++) begin
+      for (int d = 0; d < DIGITS; d++) begin
+        logic high;
+        logic mid;
+        logic low;
+        high = tap[i][2*d+1];
+        mid = tap[i][2*d];
+        low = (d == 0) ? 1'b0 : tap[i][2*d-1];
+        digit_one[i][d] = mid ^ low;
+        digit_two[i][d] = (high && !mid && !low) || (!high && mid && low);
+        digit_neg[i][d] = high;
+      end
+    end
+  end
+
   // Multiply
   logic                           fir_valid_1;
   product_t [LANES-1:0][TAPS-1:0] product;
@@ -158,7 +184,19 @@ module dsg_eq
       fir_valid_1 <= dfe_valid;
       for (int lane = 0; lane < LANES; lane++) begin
         for (int i = 0; i < TAPS; i++) begin
-          product[lane][i] <= PRODUCT_W'($signed(tap[i]) * $signed(window[HISTORY+lane-i]));
+          logic signed [PRODUCT_W-1:0] sum;
+          logic signed [PRODUCT_W-1:0] once;
+          sum  = '0;
+          once = PRODUCT_W'(window[HISTORY+lane-i]);
+          for (int d = 0; d < DIGITS; d++) begin
+            logic signed [PRODUCT_W-1:0] row;
+            row = digit_one[i][d] ? once : (digit_two[i][d] ? (once <<< 1) : '0);
+            if (digit_neg[i][d]) begin
+              row = ~row + PRODUCT_W'(1);
+            end
+            sum = sum + (row <<< (2 * d));
+          end
+          product[lane][i] <= sum;
         end
       end
     end
