@@ -535,6 +535,54 @@ was to be fixed in the RTL, not by an exception.
        clock adds both with the variance and prior terms at the scale of
        the product before the one shift. The branch metric latency did not
        change.
+   * - ``dsg_eq``: ``ref_valid``, ``ref_level`` to ``eq_err``
+     - the slicer error formed after the output registers from the known
+       level that ``dsg_acq`` drove in the same clock, a path from an input
+       to an output
+     - -248 ps large, -234 ps small by the estimate (``dsg_eq`` alone, with
+       70 % of the period at the outputs)
+     - Changed. ``dsg_acq`` drives the known levels one clock ahead from
+       registers, ``dsg_eq`` decides the known flag with its own
+       ``eq_level`` and ``read_gate`` and registers ``eq_err`` with the
+       outputs. Every ``eq_err`` value and every loop latency is the same.
+       ``eq_valid``, which missed by 5.5 ps from its fan-out, meets the
+       clock by +205 ps after this change without a register of its own.
+   * - ``dsg_eq``: ``dfe_sample`` to ``product``
+     - recoding of the late sample into radix-4 digits, fanned out to the
+       ten products, and the product sum
+     - -185 ps large, -31 ps small by the estimate, measured with the path
+       above failing
+     - Changed. The digits are formed from the tap registers and the sample
+       feeds only the row selects. With ideal clocks the worst product path
+       is -82 ps large and +42 ps small (-200 ps and -142 ps without the
+       change, after the change above), for about 6 % more area. No clock
+       was added.
+   * - ``dsg_fmt``: ``rec_valid`` to ``rec_take``
+     - the take formed from the buffer's valid in the same clock
+     - -44 ps by the estimate (``dsg_fmt`` alone)
+     - Changed. ``dsg_fmt`` drives ``rec_ready`` from its state and the
+       crossing flag, and the record is taken in a clock with
+       ``rec_ready`` and ``rec_valid`` high (see :doc:`buffer`, section
+       Records).
+   * - ``dsg_acq`` and ``dsg_wr``: ``read_gate``, ``write_gate`` to
+       ``idle``, ``host_xing_rst_n`` to ``s_axis_tready`` and
+       ``chan_xing_rst_n`` to ``status_valid``
+     - paths from cut inputs to outputs, untimed
+     - none, the inputs are cut
+     - Changed. ``idle`` is a register written from the next state and the
+       first stage of the gate synchronizer, and the stream and the write
+       status open one clock after their crossing reset, from registers
+       that the reset clears.
+
+After these changes, ``bash tools/synth.sh`` with 70 % of the period at the
+unit outputs gives, by the estimate, +24 ps for ``dsg_eq`` large, +7 ps for
+``dsg_eq`` small, +73 ps for ``dsg_acq``, +42 ps for ``dsg_fmt`` and 0 ps for
+``dsg_wr`` (large build), and no output of these units is reached from an
+input without a register. The gap levels of ``dsg_acq`` are now formed a
+clock earlier, from the mark decision of the clock and pointers stepped a
+clock ahead, and with ideal clocks its worst path runs from the sequencer
+state through that decision into ``ref_level`` (-128 ps, +73 ps by the
+estimate).
 
 The paths that fail in the unit runs of ``dsg_wr`` (from the zone set
 ``set``) and of ``dsg_eq`` (from ``dfe_sample``) start at a port

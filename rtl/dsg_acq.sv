@@ -259,23 +259,31 @@ module dsg_acq
   end
 
   // Gap pointers of the next clock
+  // The mark is taken and the gap levels end by the conditions that apply in
+  // SEARCH and WAIT alone, so that the gap levels do not wait for the whole
+  // next-state logic.
+  logic               gap_take;
+  logic [INDEX_W-1:0] gap_base_step;
+  logic [ PRBS_W-1:0] gap_ptr_step;
   logic               gap_refs_next;
   logic [INDEX_W-1:0] gap_base_next;
   logic [ PRBS_W-1:0] gap_ptr_next;
+
+  assign gap_take = (state == ST_SEARCH) && read_gate && found;
 
   always_comb begin
     gap_refs_next = gap_refs;
     gap_base_next = gap_base;
     gap_ptr_next  = gap_ptr;
-    if (sync_take) begin
+    if (gap_take) begin
       gap_refs_next = !found_sm2;
       gap_base_next = INDEX_W'((DELAY + 1) * LANES) - INDEX_W'(found_pos) - 1'b1;
       gap_ptr_next  = PRBS_W'((DELAY + 1) * LANES) - PRBS_W'(found_pos) - 1'b1;
     end else if (gap_refs) begin
-      gap_base_next = gap_base + INDEX_W'(LANES);
-      gap_ptr_next  = mod127(INDEX_W'(gap_ptr) + INDEX_W'(LANES));
+      gap_base_next = gap_base_step;
+      gap_ptr_next  = gap_ptr_step;
     end
-    if (state_next == ST_IDLE || (gap_refs && gap_base >= known_end)) begin
+    if (gap_refs && (!read_gate || gap_base >= known_end)) begin
       gap_refs_next = 1'b0;
     end
   end
@@ -460,29 +468,31 @@ module dsg_acq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state       <= ST_IDLE;
-      gate_q      <= 1'b1;
-      refusal     <= END_OK;
-      refusal_set <= 1'b0;
-      tone_count  <= '0;
-      tone_run    <= '0;
-      step_count  <= '0;
-      pos         <= '0;
-      data_clock  <= '0;
-      data_lane   <= '0;
-      beat_count  <= '0;
-      framed_sm2  <= 1'b0;
-      lock_q      <= '0;
-      pre_refs    <= 1'b0;
-      gap_refs    <= 1'b0;
-      gap_base    <= '0;
-      gap_ptr     <= '0;
-      cap_req     <= '0;
-      cap_sample  <= '0;
-      loop_ctl    <= '0;
-      ref_valid   <= '0;
-      ref_level   <= '0;
-      preamble_q  <= 1'b0;
+      state         <= ST_IDLE;
+      gate_q        <= 1'b1;
+      refusal       <= END_OK;
+      refusal_set   <= 1'b0;
+      tone_count    <= '0;
+      tone_run      <= '0;
+      step_count    <= '0;
+      pos           <= '0;
+      data_clock    <= '0;
+      data_lane     <= '0;
+      beat_count    <= '0;
+      framed_sm2    <= 1'b0;
+      lock_q        <= '0;
+      pre_refs      <= 1'b0;
+      gap_refs      <= 1'b0;
+      gap_base      <= '0;
+      gap_ptr       <= '0;
+      gap_base_step <= INDEX_W'(LANES);
+      gap_ptr_step  <= PRBS_W'(LANES);
+      cap_req       <= '0;
+      cap_sample    <= '0;
+      loop_ctl      <= '0;
+      ref_valid     <= '0;
+      ref_level     <= '0;
+      preamble_q    <= 1'b0;
     end else begin
       state  <= state_next;
       gate_q <= read_gate;
@@ -522,7 +532,11 @@ module dsg_acq
       end
       gap_refs <= gap_refs_next;
       gap_base <= gap_base_next;
-      gap_ptr  <= gap_ptr_next;
+      gap_ptr <= gap_ptr_next;
+
+      // Step the gap pointers a clock ahead, off the path to the gap levels
+      gap_base_step <= gap_base_next + INDEX_W'(LANES);
+      gap_ptr_step <= mod127(INDEX_W'(gap_ptr_next) + INDEX_W'(LANES));
 
       // Count beats
       if (req_next.first) begin
@@ -655,6 +669,18 @@ module dsg_acq
       rst_n
   ) |-> (idle == ((state == ST_IDLE) && !read_gate)))
   else $error("registered idle differs from the sequencer state");
+
+  a_gap_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (gap_base_step == gap_base + INDEX_W'(LANES))
+    && (gap_ptr_step == mod127(
+      INDEX_W'(gap_ptr) + INDEX_W'(LANES)
+  )))
+  else $error("stepped gap pointers differ");
+
+  a_gap_take :
+  assert property (@(posedge clk) disable iff (!rst_n) gap_take == sync_take)
+  else $error("gap levels taken apart from the mark");
 
   a_gap_in_wait :
   assert property (@(posedge clk) disable iff (!rst_n) gap_refs |-> (state == ST_WAIT))
