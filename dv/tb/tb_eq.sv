@@ -320,7 +320,7 @@ module tb_eq;
     ref_valid[b] = '0;
     ref_level[b] = '0;
     if ($fscanf(fd, "%d", value) != 1) return;
-    for (int field = 0; field < 9 + 2 * int'(lanes); field++) begin
+    for (int field = 0; field < 10 + 2 * int'(lanes); field++) begin
       void'(read_int(fd, "stimulus field"));
     end
     for (int lane = 0; lane < int'(lanes); lane++) begin
