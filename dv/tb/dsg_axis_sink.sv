@@ -224,13 +224,27 @@ module dsg_axis_sink #(
   assign errors          = error_count;
 
 `ifndef SYNTHESIS
+  // Remember a reset pulse until the next clock
+  // A pulse shorter than a clock falls between two edges, and a simulator that
+  // tests disable iff only at the clock would miss it, so the handshake checks
+  // also stand down on this flag.
+  logic reset_pulse = 1'b0;
+
+  always @(negedge rst_n) begin
+    reset_pulse = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    reset_pulse <= 1'b0;
+  end
+
   // Check the stream handshake
   property hold_valid;
-    @(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid;
+    @(posedge clk) disable iff (!rst_n || reset_pulse) tvalid && !tready |=> tvalid;
   endproperty
 
   property hold_payload;
-    @(posedge clk) disable iff (!rst_n) tvalid && !tready |=> $stable(
+    @(posedge clk) disable iff (!rst_n || reset_pulse) tvalid && !tready |=> $stable(
         tdata
     ) && $stable(
         tlast
