@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Vectors for the thermal asperities through dsg_top."""
 
+import argparse
 import functools
 import multiprocessing
 import pathlib
@@ -195,21 +196,32 @@ def build(args, snr_db=top_vectors.SECTOR_SNR_DB, zone_extra=None, settle_clocks
 
 
 def main(snr_db=top_vectors.SECTOR_SNR_DB, zone_extra=None, settle_clocks=0,
-         tag="asperity_vectors", seed=SEED):
-    out = pathlib.Path(sys.argv[1]).resolve()
+         tag="asperity_vectors"):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("out")
+    parser.add_argument("--seed", type=int, default=SEED, help="waveform seed base")
+    parser.add_argument("--model-only", action="store_true",
+                        help="exit with an error when a check fails in the model")
+    args = parser.parse_args()
+    out = pathlib.Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
+    seed = args.seed
     job = functools.partial(build, snr_db=snr_db, zone_extra=zone_extra,
                             settle_clocks=settle_clocks, seed=seed, tag=tag)
 
     # List the scenario of both builds, so that the testbench compares every read with the
     # model, and hand each build's failed model checks to its testbench
+    failed = 0
     with multiprocessing.Pool(2) as pool:
         for build_name, failures in pool.imap_unordered(job, [(out, eq_model.LARGE),
                                                               (out, eq_model.SMALL)]):
             for failure in failures:
                 print(f"{tag}: FAILED {failure}", flush=True)
             print(f"{tag}: {build_name}: {len(failures)} checks failed in the model", flush=True)
+            failed += len(failures)
     print(f"{tag}: wrote {out}")
+    if args.model_only and failed:
+        sys.exit(f"{tag}: {failed} checks failed in the model")
 
 
 if __name__ == "__main__":
