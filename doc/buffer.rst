@@ -241,10 +241,14 @@ has sent the status word. A record is finished in the clock after the event
 that ends its sector (the ``done`` of its last decoder run, a ``close``, a
 failed allocation or a reclaim), because the buffer registers the finished
 record before it enters the queue. ``rec_valid`` is high while the oldest
-record not yet taken is finished, so it can rise two clocks after that event,
-and ``rec_take`` takes it. ``rec_release`` is one pulse
-per status word sent, in order, and frees the oldest taken record and, if it
-has data, its entry.
+record not yet taken is finished, so it can rise two clocks after that event.
+``dsg_fmt`` raises ``rec_ready`` from its own registers while it is between
+records and the stream crossing is out of reset, and the record is taken in
+every clock in which both are high (``rec_take`` at the buffer).
+``rec_ready`` never depends on ``rec_valid`` in the same clock, so neither
+unit has a path from an input to an output. ``rec_release`` is one pulse per
+status word sent, in order, and frees the oldest taken record and, if it has
+data, its entry.
 
 .. list-table:: Record and status fields
    :header-rows: 1

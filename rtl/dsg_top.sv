@@ -79,16 +79,19 @@ module dsg_top
   );
 
   // Gate synchronizers
+  logic read_gate_next;
+  logic write_gate_next;
   logic read_gate_sync;
   logic write_gate_sync;
 
-  dsg_sync #(
+  dsg_gate_sync #(
       .WIDTH(2)
   ) u_gate_sync (
-      .clk  (clk),
-      .rst_n(chan_rst_n),
-      .d    ({read_gate, write_gate}),
-      .q    ({read_gate_sync, write_gate_sync})
+      .clk   (clk),
+      .rst_n (chan_rst_n),
+      .d     ({read_gate, write_gate}),
+      .q_next({read_gate_next, write_gate_next}),
+      .q     ({read_gate_sync, write_gate_sync})
   );
 
   // Register file and zone table
@@ -149,6 +152,7 @@ module dsg_top
   logic          [LANES-1:0]            eq_erasure;
   logic          [LANES-1:0]            ref_valid;
   logic          [LANES-1:0][ EQ_W-1:0] ref_level;
+  logic                                 ref_preamble;
   dsg_corr_t                            corr;
 
   dsg_dfe #(
@@ -175,23 +179,25 @@ module dsg_top
   dsg_eq #(
       .CFG(CFG)
   ) u_eq (
-      .clk        (clk),
-      .rst_n      (chan_rst_n),
-      .set        (active_set),
-      .set_load   (set_load),
-      .loop_ctl   (loop_ctl),
-      .ta_active  (ta_active),
-      .dfe_valid  (dfe_valid),
-      .dfe_sample (dfe_sample),
-      .dfe_erasure(dfe_erasure),
-      .ta_erase   (ta_erase),
-      .ref_valid  (ref_valid),
-      .ref_level  (ref_level),
-      .eq_valid   (eq_valid),
-      .eq_sample  (eq_sample),
-      .eq_level   (eq_level),
-      .eq_err     (eq_err),
-      .eq_erasure (eq_erasure)
+      .clk         (clk),
+      .rst_n       (chan_rst_n),
+      .set         (active_set),
+      .set_load    (set_load),
+      .loop_ctl    (loop_ctl),
+      .ta_active   (ta_active),
+      .dfe_valid   (dfe_valid),
+      .dfe_sample  (dfe_sample),
+      .dfe_erasure (dfe_erasure),
+      .ta_erase    (ta_erase),
+      .read_gate   (read_gate_sync),
+      .ref_valid   (ref_valid),
+      .ref_level   (ref_level),
+      .ref_preamble(ref_preamble),
+      .eq_valid    (eq_valid),
+      .eq_sample   (eq_sample),
+      .eq_level    (eq_level),
+      .eq_err      (eq_err),
+      .eq_erasure  (eq_erasure)
   );
 
   dsg_tim #(
@@ -239,25 +245,27 @@ module dsg_top
   dsg_acq #(
       .CFG(CFG)
   ) u_acq (
-      .clk       (clk),
-      .rst_n     (chan_rst_n),
-      .set       (active_set),
-      .read_gate (read_gate_sync),
-      .write_gate(write_gate_sync),
-      .zone_busy (zone_busy),
-      .corr      (corr),
-      .eq_valid  (eq_valid),
-      .eq_sample (eq_sample),
-      .eq_level  (eq_level),
-      .eq_err    (eq_err),
-      .eq_erasure(eq_erasure),
-      .loop_ctl  (loop_ctl),
-      .ref_valid (ref_valid),
-      .ref_level (ref_level),
-      .cap_req   (cap_req),
-      .cap_sample(cap_sample),
-      .cap_rsp   (cap_rsp),
-      .idle      (read_idle)
+      .clk           (clk),
+      .rst_n         (chan_rst_n),
+      .set           (active_set),
+      .read_gate     (read_gate_sync),
+      .read_gate_next(read_gate_next),
+      .write_gate    (write_gate_sync),
+      .zone_busy     (zone_busy),
+      .corr          (corr),
+      .eq_valid      (eq_valid),
+      .eq_sample     (eq_sample),
+      .eq_level      (eq_level),
+      .eq_err        (eq_err),
+      .eq_erasure    (eq_erasure),
+      .loop_ctl      (loop_ctl),
+      .ref_valid     (ref_valid),
+      .ref_level     (ref_level),
+      .ref_preamble  (ref_preamble),
+      .cap_req       (cap_req),
+      .cap_sample    (cap_sample),
+      .cap_rsp       (cap_rsp),
+      .idle          (read_idle)
   );
 
   // Sector buffer and scheduler
@@ -276,6 +284,7 @@ module dsg_top
   dsg_res_wr_t                   dec_res_wr;
   logic                          rec_valid;
   dsg_rec_t                      rec;
+  logic                          rec_ready;
   logic                          rec_take;
   logic                          rec_release;
   dsg_res_rd_t                   fmt_res_rd;
@@ -342,6 +351,9 @@ module dsg_top
       .res_wr  (dec_res_wr)
   );
 
+  // Take a record when the formatter is ready and the buffer offers one
+  assign rec_take = rec_ready & rec_valid;
+
   // Output formatter and read stream
   dsg_fmt #(
       .CFG(CFG)
@@ -351,7 +363,7 @@ module dsg_top
       .chan_xing_rst_n(chan_xing_rst_n),
       .rec_valid      (rec_valid),
       .rec            (rec),
-      .rec_take       (rec_take),
+      .rec_ready      (rec_ready),
       .rec_release    (rec_release),
       .res_rd         (fmt_res_rd),
       .res_data       (fmt_res_data),
@@ -376,6 +388,7 @@ module dsg_top
       .chan_xing_rst_n(chan_xing_rst_n),
       .set            (active_set),
       .write_gate     (write_gate_sync),
+      .write_gate_next(write_gate_next),
       .read_gate      (read_gate_sync),
       .zone_busy      (zone_busy),
       .wd_valid       (wd_valid),

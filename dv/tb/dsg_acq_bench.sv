@@ -34,6 +34,7 @@ module dsg_acq_bench
   logic                             rst_n;
   dsg_set_t                         set;
   logic                             read_gate;
+  logic                             read_gate_next;
   logic                             write_gate;
   logic                             zone_busy;
   dsg_corr_t                        corr;
@@ -45,6 +46,7 @@ module dsg_acq_bench
   dsg_loop_ctl_t                    loop_ctl;
   logic          [L-1:0]            ref_valid;
   logic          [L-1:0][ EQ_W-1:0] ref_level;
+  logic                             ref_preamble;
   dsg_cap_req_t                     cap_req;
   logic          [L-1:0][   EQ_W:0] cap_sample;
   dsg_cap_rsp_t                     cap_rsp;
@@ -53,25 +55,27 @@ module dsg_acq_bench
   dsg_acq #(
       .CFG(CFG)
   ) u_acq (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .set       (set),
-      .read_gate (read_gate),
-      .write_gate(write_gate),
-      .zone_busy (zone_busy),
-      .corr      (corr),
-      .eq_valid  (eq_valid),
-      .eq_sample (eq_sample),
-      .eq_level  (eq_level),
-      .eq_err    (eq_err),
-      .eq_erasure(eq_erasure),
-      .loop_ctl  (loop_ctl),
-      .ref_valid (ref_valid),
-      .ref_level (ref_level),
-      .cap_req   (cap_req),
-      .cap_sample(cap_sample),
-      .cap_rsp   (cap_rsp),
-      .idle      (idle)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .set           (set),
+      .read_gate     (read_gate),
+      .read_gate_next(read_gate_next),
+      .write_gate    (write_gate),
+      .zone_busy     (zone_busy),
+      .corr          (corr),
+      .eq_valid      (eq_valid),
+      .eq_sample     (eq_sample),
+      .eq_level      (eq_level),
+      .eq_err        (eq_err),
+      .eq_erasure    (eq_erasure),
+      .loop_ctl      (loop_ctl),
+      .ref_valid     (ref_valid),
+      .ref_level     (ref_level),
+      .ref_preamble  (ref_preamble),
+      .cap_req       (cap_req),
+      .cap_sample    (cap_sample),
+      .cap_rsp       (cap_rsp),
+      .idle          (idle)
   );
 
   // Stream built by the scenario
@@ -167,7 +171,9 @@ module dsg_acq_bench
     c = cyc + 1;
     cyc <= c;
     rst_n <= !(c >= reset_at && c < reset_at + reset_len);
-    read_gate <= (c >= gate_on) && (c < gate_off);
+    // Form the gate one clock ahead, as the gate synchronizer's first stage does
+    read_gate_next <= (c + 1 >= gate_on) && (c + 1 < gate_off);
+    read_gate <= read_gate_next;
     write_gate <= write_gate_mode && (c >= gate_on - 3) && (c < gate_off);
     corr.valid <= 1'b1;
     corr.tone <= (c >= tone_from) && (c < gate_off);
@@ -197,6 +203,7 @@ module dsg_acq_bench
       eq_erasure <= '0;
       corr.in_phase <= '0;
       corr.quadrature <= '0;
+      read_gate_next <= (t + 1 >= 0 && t + 1 < vec_clocks) ? vec_gate[t+1] : 1'b0;
       if (t >= 0 && t < vec_clocks) begin
         read_gate  <= vec_gate[t];
         corr.valid <= vec_tone[t];
@@ -227,6 +234,7 @@ module dsg_acq_bench
 
   // Output monitor
   always @(negedge clk) begin
+    int misses;
     if (rst_n) begin
       if (cap_req.open) seen_open = cyc;
       if (cap_req.close) begin
@@ -254,11 +262,17 @@ module dsg_acq_bench
         if (cap_req.last) seen_last = cyc;
       end
 
-      // Known levels must match the stream wherever they are given
+      // Known levels must match the stream wherever the equalizer would take them
+      // for the next eq output: the preamble's only while this output matches it
+      misses = 0;
+      for (int l = 0; l < L; l++) begin
+        if (eq_level[l] != ref_level[l]) misses++;
+      end
       for (int l = 0; l < L; l++) begin
         int index;
-        index = (cyc - gate_on) * L + l;
-        if (ref_valid[l] && index >= 0 && index < stream_len) begin
+        index = (cyc + 1 - gate_on) * L + l;
+        if (read_gate && (ref_valid[l] || (ref_preamble && eq_valid && misses <= 1))
+            && index >= 0 && index < stream_len) begin
           if (stream_known[index]) begin
             ref_checked++;
             if (ref_level[l] != stream_true[index]) ref_errors++;

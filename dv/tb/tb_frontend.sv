@@ -31,6 +31,8 @@ module tb_frontend;
 
   // Gates and set
   logic read_gate;
+  logic read_gate_next;
+  logic write_gate_next;
   logic read_gate_sync;
   logic write_gate_sync;
   dsg_set_t active_set;
@@ -50,6 +52,7 @@ module tb_frontend;
   logic [LANES-1:0] eq_erasure;
   logic [LANES-1:0] ref_valid;
   logic [LANES-1:0][EQ_W-1:0] ref_level;
+  logic ref_preamble;
   dsg_corr_t corr;
   dsg_cap_req_t cap_req;
   dsg_cap_rsp_t cap_rsp;
@@ -73,13 +76,14 @@ module tb_frontend;
   int debug_to;
   int acq_limit_bits;
 
-  dsg_sync #(
+  dsg_gate_sync #(
       .WIDTH(2)
   ) u_gate_sync (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    ({read_gate, 1'b0}),
-      .q    ({read_gate_sync, write_gate_sync})
+      .clk   (clk),
+      .rst_n (rst_n),
+      .d     ({read_gate, 1'b0}),
+      .q_next({read_gate_next, write_gate_next}),
+      .q     ({read_gate_sync, write_gate_sync})
   );
 
   dsg_dfe #(
@@ -106,23 +110,25 @@ module tb_frontend;
   dsg_eq #(
       .CFG(CFG)
   ) u_eq (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .set        (active_set),
-      .set_load   (set_load),
-      .loop_ctl   (loop_ctl),
-      .ta_active  (ta_active),
-      .dfe_valid  (dfe_valid),
-      .dfe_sample (dfe_sample),
-      .dfe_erasure(dfe_erasure),
-      .ta_erase   (ta_erase),
-      .ref_valid  (ref_valid),
-      .ref_level  (ref_level),
-      .eq_valid   (eq_valid),
-      .eq_sample  (eq_sample),
-      .eq_level   (eq_level),
-      .eq_err     (eq_err),
-      .eq_erasure (eq_erasure)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .set         (active_set),
+      .set_load    (set_load),
+      .loop_ctl    (loop_ctl),
+      .ta_active   (ta_active),
+      .dfe_valid   (dfe_valid),
+      .dfe_sample  (dfe_sample),
+      .dfe_erasure (dfe_erasure),
+      .ta_erase    (ta_erase),
+      .read_gate   (read_gate_sync),
+      .ref_valid   (ref_valid),
+      .ref_level   (ref_level),
+      .ref_preamble(ref_preamble),
+      .eq_valid    (eq_valid),
+      .eq_sample   (eq_sample),
+      .eq_level    (eq_level),
+      .eq_err      (eq_err),
+      .eq_erasure  (eq_erasure)
   );
 
   dsg_tim #(
@@ -165,25 +171,27 @@ module tb_frontend;
   dsg_acq #(
       .CFG(CFG)
   ) u_acq (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .set       (active_set),
-      .read_gate (read_gate_sync),
-      .write_gate(write_gate_sync),
-      .zone_busy (1'b0),
-      .corr      (corr),
-      .eq_valid  (eq_valid),
-      .eq_sample (eq_sample),
-      .eq_level  (eq_level),
-      .eq_err    (eq_err),
-      .eq_erasure(eq_erasure),
-      .loop_ctl  (loop_ctl),
-      .ref_valid (ref_valid),
-      .ref_level (ref_level),
-      .cap_req   (cap_req),
-      .cap_sample(cap_sample),
-      .cap_rsp   (cap_rsp),
-      .idle      (read_idle)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .set           (active_set),
+      .read_gate     (read_gate_sync),
+      .read_gate_next(read_gate_next),
+      .write_gate    (write_gate_sync),
+      .zone_busy     (1'b0),
+      .corr          (corr),
+      .eq_valid      (eq_valid),
+      .eq_sample     (eq_sample),
+      .eq_level      (eq_level),
+      .eq_err        (eq_err),
+      .eq_erasure    (eq_erasure),
+      .loop_ctl      (loop_ctl),
+      .ref_valid     (ref_valid),
+      .ref_level     (ref_level),
+      .ref_preamble  (ref_preamble),
+      .cap_req       (cap_req),
+      .cap_sample    (cap_sample),
+      .cap_rsp       (cap_rsp),
+      .idle          (read_idle)
   );
 
   // Accept every capture in the clock after it is asked for
@@ -315,7 +323,7 @@ module tb_frontend;
     line = {line, " err"};
     for (int l = 0; l < LANES; l++) line = {line, $sformatf(" %0d", $signed(eq_err[l]))};
     line = {line, " ref"};
-    for (int l = 0; l < LANES; l++) line = {line, $sformatf(" %0d", ref_valid[l])};
+    for (int l = 0; l < LANES; l++) line = {line, $sformatf(" %0d", u_eq.known[l])};
     line = {
       line,
       $sformatf(
@@ -378,7 +386,7 @@ module tb_frontend;
     got[12] = int'(loop_ctl.start);
     got[13] = int'(loop_ctl.data_field);
     got[14] = int'(loop_ctl.restore);
-    got[15] = int'(ref_valid);
+    got[15] = int'(u_eq.known);
     for (int l = 0; l < LANES; l++)
       got[LOOP_FIELDS+l] = cap_req.beat ? int'(cap_sample[l]) : expected[LOOP_FIELDS+l];
     bad = 0;
