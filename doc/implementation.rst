@@ -58,15 +58,60 @@ shows the recovery checks at the reset pins far late. Until placement, you
 should read only the timing of the data pins. From placement on, recovery and
 removal are timed like any other check.
 
-Units are synthesized alone with ``syn/dsg_unit.sdc``. It creates the same
-clocks on the unit's own ``clk`` and ``host_clk`` ports, places the APB4,
-stream, ``irq``, ``stat`` and ``host_*`` ports in the host domain and every
-other port in the channel domain, and gives each port the top level's 40%
-budget. It cuts the same resets and gates, and the crossing resets
-``chan_xing_rst_n`` and ``host_xing_rst_n`` with them. Between two units that
-budget is pessimistic, because most unit outputs (the active zone set ``set``
-among them) come straight from a register. A path that starts at such a port can fail alone and pass at the
-top level, so the top-level run is the one that decides.
+Units are synthesized and laid out alone with ``syn/dsg_unit.sdc``. It
+creates the same clocks on the unit's own ``clk`` and ``host_clk`` ports,
+places the APB4, stream, ``irq``, ``stat`` and ``host_*`` ports in the host
+domain and every other port in the channel domain, and cuts the same resets
+and gates as the top level, and the crossing resets ``chan_xing_rst_n`` and
+``host_xing_rst_n`` with them. Its port budgets differ from those of the top
+level, because both ends of a path between two units are units:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Maximum delay
+     - Minimum delay
+     - Left inside the unit
+   * - Input
+     - 40% of the period (888.8 ps)
+     - 20 ps
+     - 60% behind the port
+   * - Output
+     - 70% of the period (1,555.4 ps)
+     - 20 ps
+     - 30% ahead of the port
+
+The two ends of a path between units therefore use 90% of the period, and
+10% is left for the route between them. A unit output must come from a
+register or close to it. A combinational path from an input port to an
+output port of the same unit fails, as it should, because at the top level
+it would join two budgets of 60% and 30% to a third.
+
+Every port delay of a unit is measured from the clock at a reference pin,
+not from the ideal clock edge. The reference pin of each clock is the clock
+pin of the unit's register on that clock whose full name sorts first, and
+``make pnr-report`` names it. Until the clock tree is built, the reference
+pin sees the ideal edge, so synthesis and placement time the ports against
+that edge. From clock-tree synthesis on, every stage propagates the clock to
+that pin at each corner, so the port delays move with the tree at the slow
+and at the fast corner alike and no latency is carried from one corner to
+the other. At the top level the registers on both sides of a unit port sit
+at leaves of the same clock tree, and a budget against the ideal edge would
+take the tree's insertion delay from every output path and add it to the
+hold requirement of every input. Across the macro-sized dies of ``dsg_sbuf``
+and ``dsg_ldpc`` that delay is about half a nanosecond.
+
+A virtual clock with a network latency does not serve here, because the
+layout propagates every clock from clock-tree synthesis on and the latency
+then drops out. A source latency would survive, but it is one value for
+both corners. Synthesis reads ``-reference_pin`` as the clock at that pin
+and warns that it does so. Each layout stage writes the constraints back
+with the reference pin in place.
+
+The top level keeps its own budgets of 40% at every port. Its ports face
+the analog front end, the write driver and the host, not another unit, and
+the block has not been laid out whole.
 
 Running synthesis
 -----------------
@@ -818,7 +863,8 @@ take a part of it, name the runs:
    * - ``make pnr-report``
      - Prints one line per run: whether every net is routed, the router's DRC
        count, the worst setup slack at WC and the worst hold slack at WC and
-       BC.
+       BC. Below it, each clock's reference pin and the clock's insertion
+       delay at that pin at WC and BC.
      - the terminal
    * - ``make equivalence``
      - Proves each routed netlist equal to its RTL.
@@ -854,12 +900,15 @@ second attempt at a unit can set its own ``CORE_UTILIZATION`` and
 
 After the flow's final report, ``syn/layout/signoff_report.tcl`` writes
 ``6_signoff.rpt`` into the run's reports. It counts the signal nets with two
-or more pins and no wire, and gives the worst slack of each path group at
-each corner from the extracted parasitics. ``make pnr-report``
+or more pins and no wire, names the reference pin of each clock's port
+delays as the constraints in use give it, gives the clock's early and late
+arrival at that pin at each corner, and gives the worst slack of each path
+group at each corner from the extracted parasitics. ``make pnr-report``
 (``syn/layout/signoff_summary.py``) reads that file, the router's DRC count
 and the final constraints. It fails a run whose report, section or clock is
-missing, whose line it cannot read, whose clock is not 2,222 ps, or that has
-an unrouted net, a DRC or a negative slack.
+missing, whose line it cannot read, whose clock is not 2,222 ps, that has a
+port delay without a reference pin or a clock with more than one, or that
+has an unrouted net, a DRC or a negative slack.
 
 Equivalence
 ~~~~~~~~~~~

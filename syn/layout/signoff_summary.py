@@ -68,29 +68,80 @@ def drc_count(logs):
 def check_clocks(sdc):
     if not sdc.exists():
         raise Missing(f"no {sdc.name}")
-    periods = re.findall(r"create_clock\b.*-period\s+([0-9.]+)", sdc.read_text())
+    text = sdc.read_text()
+    periods = re.findall(r"create_clock\b.*-period\s+([0-9.]+)", text)
     if not periods:
         raise Missing(f"no clock in {sdc.name}")
     for period in periods:
         if abs(float(period) - PERIOD_PS) > 0.5:
             raise Missing(f"clock of {period} ps in {sdc.name}, not {PERIOD_PS}")
+    clocks = set()
+    for line in text.splitlines():
+        if re.match(r"set_(input|output)_delay\s", line):
+            match = re.search(r"-clock \[get_clocks \{([^}]+)\}\]", line)
+            if not match:
+                raise Missing(f"port delay without a clock in {sdc.name}")
+            clocks.add(match.group(1))
+    return sorted(clocks)
+
+
+def reference(parts, clock):
+    key = f"reference {clock}"
+    if key not in parts:
+        raise Missing(f"no section '{key}'")
+    counts = {}
+    pins = []
+    for line in parts[key]:
+        word, _, value = line.strip().partition(" ")
+        if word == "pin":
+            pins.append(value)
+        elif word in ("port_delays", "without_reference", "pins") and value.isdigit():
+            counts[word] = int(value)
+        else:
+            raise Missing(f"line not understood in '{key}': {line.strip()}")
+    if set(counts) != {"port_delays", "without_reference", "pins"}:
+        raise Missing(f"'{key}' lacks its counts")
+    if counts["without_reference"]:
+        raise Missing(f"{counts['without_reference']} port delays of {clock} without a reference pin")
+    if counts["pins"] != 1 or len(pins) != 1:
+        raise Missing(f"{clock} has {len(pins)} reference pins, not one")
+    return pins[0]
+
+
+def insertion(parts, clock, corner):
+    key = f"insertion {clock} {corner}"
+    if key not in parts:
+        raise Missing(f"no section '{key}'")
+    for line in parts[key]:
+        match = re.fullmatch(r"\s*\(" + re.escape(clock) + r" \^\) r (-?[0-9.]+):(-?[0-9.]+) f \S+\s*",
+                             line)
+        if match:
+            return float(match.group(1)), float(match.group(2))
+    raise Missing(f"no rising arrival of {clock} in '{key}'")
 
 
 def summarize(layout):
     design = layout.name
     base = Path("asap7") / design / "base"
-    check_clocks(layout / "results" / base / "6_final.sdc")
+    clocks = check_clocks(layout / "results" / base / "6_final.sdc")
     parts = sections(layout / "reports" / base / "6_signoff.rpt")
     nets, unrouted = routing(parts)
     drc = drc_count(layout / "logs" / base)
     setup_wc = worst_slack(parts, "setup WC")
     hold_wc = worst_slack(parts, "hold WC")
     hold_bc = worst_slack(parts, "hold BC")
+    references = []
+    for clock in clocks:
+        pin = reference(parts, clock)
+        early_wc, late_wc = insertion(parts, clock, "WC")
+        early_bc, late_bc = insertion(parts, clock, "BC")
+        references.append(f"  {clock:8} reference {pin}, insertion WC {early_wc:.1f} to {late_wc:.1f}, "
+                          f"BC {early_bc:.1f} to {late_bc:.1f}")
     met = unrouted == 0 and drc == 0 and min(setup_wc, hold_wc, hold_bc) >= 0
     routed = "routed" if unrouted == 0 else f"{unrouted} of {nets} nets unrouted"
     line = (f"{design:28} {routed:>22}  drc {drc:<5} setup WC {setup_wc:+8.1f}  "
             f"hold WC {hold_wc:+7.1f}  hold BC {hold_bc:+7.1f}  {'met' if met else 'MISSED'}")
-    return line, met
+    return "\n".join([line] + references), met
 
 
 def layout_folder(run):
@@ -112,7 +163,7 @@ def main():
     if not layouts:
         print("signoff: no layout found")
         return 1
-    print(f"signoff: {len(layouts)} layouts at {PERIOD_PS} ps (450 MHz), slacks in ps")
+    print(f"signoff: {len(layouts)} layouts at {PERIOD_PS} ps (450 MHz), slacks and clock insertion delays in ps")
     failed = 0
     for layout in layouts:
         try:
