@@ -103,4 +103,39 @@ foreach clock {clk host_clk} {
     report_checks -path_count 5 -to [get_clocks $clock] > $out_dir/paths_$clock.txt
   }
 }
+
+# List failing paths that start or end at a port, with ideal clocks
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+set input_names [dict create]
+foreach port $inputs {
+  dict set input_names [get_full_name $port] 1
+}
+if {[llength $inputs] > 0} {
+  report_checks -from $inputs -slack_max 0 -path_count 1000000 -format end > $out_dir/ports_from.txt
+} else {
+  close [open $out_dir/ports_from.txt w]
+}
+if {[llength $outputs] > 0} {
+  report_checks -to $outputs -slack_max 0 -path_count 1000000 -format end > $out_dir/ports_to.txt
+} else {
+  close [open $out_dir/ports_to.txt w]
+}
+
+# Name every input that reaches an output without a register between them
+set channel [open $out_dir/ports_through.txt w]
+puts $channel "# output <- inputs in its fan-in with no register between"
+foreach port $outputs {
+  set starts {}
+  foreach start [get_fanin -to $port -startpoints_only] {
+    set name [get_full_name $start]
+    if {[dict exists $input_names $name]} {
+      lappend starts $name
+    }
+  }
+  if {[llength $starts] > 0} {
+    puts $channel "[get_full_name $port] <- [join [lsort -unique $starts] { }]"
+  }
+}
+close $channel
 puts "synth: done, reports in $out_dir"
