@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Simulate a netlist from X in poppy with the ASAP7 cell models
 # Usage: gatesim.sh x NETLIST TOP OUT_DIR [OUTPUTS]   (OUTPUTS comma separated, all by default)
-#        gatesim.sh top NETLIST OUT_DIR VECTOR_DIR [PLUSARGS ..]   (small build, tb_top)
+#        gatesim.sh top NETLIST OUT_DIR VECTOR_DIR [PLUSARGS ..]   (tb_top; GATE_BUILD large or small, small by default)
 set -uo pipefail
 
 mode=$1; shift
@@ -48,6 +48,11 @@ case $mode in
     ;;
   top)
     netlist=$(realpath -m "$1"); out=$(realpath -m "$2"); vectors=$(realpath -m "$3"); shift 3
+    build=${GATE_BUILD:-small}
+    case $build in
+      large|small) ;;
+      *) echo "gatesim: unknown build $build" >&2; exit 1 ;;
+    esac
     if [ ! -s "$netlist" ]; then
       echo "gatesim: no netlist $netlist" >&2
       exit 1
@@ -72,13 +77,13 @@ case $mode in
           dsg_top.sv) echo "$out/dsg_top_rtl.sv" ;;
           *) echo "$root/rtl/$line" ;;
         esac
-      done < "$root/rtl/dsg_small.f"
+      done < "$root/rtl/dsg_$build.f"
       echo "$root/dv/gate/dsg_top_shadow.sv"
       for file in dsg_fe_model.sv dsg_axis_sink.sv dsg_axis_source.sv dsg_top_harness.sv tb_top.sv; do
         echo "$root/dv/tb/$file"
       done
     } > "$out/gate_top.f"
-    echo "gatesim: tb_top on the netlist of dsg_top, log in $out/top.log"
+    echo "gatesim: tb_top on the $build netlist of dsg_top, log in $out/top.log"
     cd "$out"
     poppy sim -f gate_top.f --top tb_top -nospecify --seed 1 "+vec=$vectors" "$@" > top.log 2>&1
     judge $? top.log "tb_top on the netlist"
