@@ -136,11 +136,13 @@ GATE_OUTPUTS ?= fe_phase,fe_gain,fe_pole,wd_valid,wd_nrz,wd_precomp,s_axis_tread
 gate-x:
 	$(call GATE_SIM,x $(GATE_NETLIST) $(GATE_TOP) build/gate/x_$(GATE_TOP) $(GATE_OUTPUTS))
 
-# Run the top_loop_small vectors through tb_top on the small-build top netlist,
-# beside an RTL shadow (outside CI)
+# Run the top_loop vectors of one build through tb_top on its top netlist,
+# beside an RTL shadow, by default the small build (outside CI)
+GATE_BUILD   ?= small
+GATE_TOP_RUN  = build/gate/top_loop$(if $(filter small,$(GATE_BUILD)),_small)
 gate-top:
-	$(PYTHON) dv/model/top_vectors.py build/gate/top_loop_small/vec
-	$(call GATE_SIM,top $(GATE_NETLIST) build/gate/top_loop_small build/gate/top_loop_small/vec)
+	$(PYTHON) dv/model/top_vectors.py $(GATE_TOP_RUN)/vec
+	GATE_BUILD=$(GATE_BUILD) $(call GATE_SIM,top $(GATE_NETLIST) $(GATE_TOP_RUN) $(GATE_TOP_RUN)/vec)
 
 # Check that the generated code table matches its generator
 codegen:
