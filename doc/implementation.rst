@@ -139,6 +139,11 @@ writes into ``build/syn/<build>/<name>/``:
      - the latest paths by the estimate of the layout
    * - ``endpoints.txt``, ``paths.txt``, ``paths_clk.txt``, ``paths_host_clk.txt``
      - the worst endpoints and paths, timed with ideal clocks
+   * - ``ports_from.txt``, ``ports_to.txt``
+     - every endpoint that a failing path from an input port reaches, and
+       every output port that a failing path ends at, with ideal clocks
+   * - ``ports_through.txt``
+     - each output with the inputs that reach it through logic alone
    * - ``synth.log``
      - the log
 
@@ -838,9 +843,12 @@ Sign-off flow
 Each unit is laid out alone from its own synthesis, under the unit
 constraints and at 450 MHz, and then proved equal to its RTL. A run is named
 ``<build>:<unit>``, and each run works in its own folder. The list
-``PNR_RUNS`` holds every unit that ``make synth`` synthesizes for the large
-build and the sign-sign equalizer of the small build (``small:dsg_eq``). To
-take a part of it, name the runs:
+``PNR_RUNS`` holds fourteen runs: every unit that ``make synth``
+synthesizes for the large build, with ``dsg_det`` taken at two engines
+(``large:dsg_det+engines=2``), the detector's set (``large:dsg_det_set``)
+and the sign-sign equalizer of the small build (``small:dsg_eq``). The
+section How each unit is taken below gives the reason for the detector. To
+take a part of the list, name the runs:
 
 .. code-block:: sh
 
