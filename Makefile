@@ -106,17 +106,21 @@ PNR_CORES ?= 2
 RUN_BUILD  = $${run%%:*}
 RUN_UNIT   = $${run\#*:}
 
-# Synthesize each sign-off run alone
+# Synthesize each sign-off run alone. Every run is taken, and the target fails
+# at the end if a run stopped or its build's summary failed, so that a unit
+# that misses the estimate still reaches layout under make -k.
 pnr-synth:
-	@for run in $(PNR_RUNS); do \
-	  $(call SYNTHESIZE,$(RUN_BUILD) $(RUN_UNIT)) || exit 1; \
-	done
+	@failed=""; for run in $(PNR_RUNS); do \
+	  $(call SYNTHESIZE,$(RUN_BUILD) $(RUN_UNIT)) || failed="$$failed $$run"; \
+	done; \
+	echo "pnr-synth: synthesis or the summary of its build failed after:$${failed:- none}"; test -z "$$failed"
 
 # Lay out each sign-off run in turn, each in its own folder
 pnr:
-	@for run in $(PNR_RUNS); do \
-	  NUM_CORES=$(PNR_CORES) $(call LAYOUT,$(RUN_UNIT),$(RUN_BUILD)) || exit 1; \
-	done
+	@failed=""; for run in $(PNR_RUNS); do \
+	  NUM_CORES=$(PNR_CORES) $(call LAYOUT,$(RUN_UNIT),$(RUN_BUILD)) || failed="$$failed $$run"; \
+	done; \
+	echo "pnr: failed:$${failed:- none}"; test -z "$$failed"
 
 # Print routing, DRC and slack of each laid-out run at 450 MHz
 pnr-report:
