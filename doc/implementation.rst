@@ -854,6 +854,9 @@ take a part of the list, name the runs:
 
    make pnr-synth pnr pnr-report equivalence PNR_RUNS="large:dsg_agc large:dsg_dfe"
 
+Use ``make -k`` to lay out and prove the runs whose synthesis misses the
+estimate as well.
+
 .. list-table::
    :header-rows: 1
 
@@ -862,11 +865,13 @@ take a part of the list, name the runs:
      - Output
    * - ``make pnr-synth``
      - Synthesizes each run alone and keeps the inner stages that guide the
-       proof.
+       proof. It takes every run and fails at the end if a run stopped or
+       the summary of its build failed.
      - ``build/syn/<build>/<name>/``
    * - ``make pnr``
      - Lays out each run in turn, from the floorplan to the merged GDS, on
-       ``PNR_CORES`` threads (2 by default).
+       ``PNR_CORES`` threads (2 by default), and fails at the end if a run
+       did not finish.
      - ``build/syn/layout/<name>_<build>/``
    * - ``make pnr-report``
      - Prints one line per run: whether every net is routed, the router's DRC
@@ -882,9 +887,10 @@ take a part of the list, name the runs:
        outputs after reset.
      - ``build/gate/x_<top>/``
    * - ``make gate-top``
-     - Runs the ``top_loop_small`` vectors through ``tb_top`` on the
-       small-build top netlist.
-     - ``build/gate/top_loop_small/``
+     - Runs the ``top_loop`` vectors of one build through ``tb_top`` on
+       that build's top netlist, the small build unless ``GATE_BUILD`` is
+       ``large``.
+     - ``build/gate/top_loop_small/``, ``build/gate/top_loop/``
 
 A large unit can also be taken at a reduced size of the same RTL, through
 its configuration, or sub-unit by sub-unit. ``large:dsg_det+engines=2`` is
@@ -935,8 +941,8 @@ refused job, a difference or no answer within the budget (``EQ_WALL_S``,
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make gate-x`` runs the synthesized netlist of the small-build ``dsg_top``
-(``GATE_NETLIST``) with the ASAP7 RVT cell models and the RAM macro models,
+``make gate-x`` runs the synthesized netlist of the small-build ``dsg_top``,
+or the one that ``GATE_NETLIST`` names, with the ASAP7 RVT cell models and the RAM macro models,
 without timing, and every flop starting at X. It holds the inputs at zero
 and both resets low for 16 clocks, releases them, and after 64 clocks checks
 for 64 clocks that every listed output is 0 or 1. The list is ``fe_phase``,
@@ -946,13 +952,15 @@ An unknown bit fails the run. ``GATE_TOP`` and ``GATE_OUTPUTS`` take another
 netlist, where an empty list checks every output.
 
 ``make gate-top`` writes the ``top_loop_small`` vectors and runs ``tb_top``
-with ``dsg_top`` replaced by ``dv/gate/dsg_top_shadow.sv``. That module runs
+with ``dsg_top`` replaced by ``dv/gate/dsg_top_shadow.sv``. With
+``GATE_BUILD=large`` and the large netlist in ``GATE_NETLIST`` it runs the
+``top_loop`` vectors of the large build in the same way. That module runs
 the netlist and a copy of the RTL on the same inputs. The testbench's port
 checks see the netlist. Its probes of the capture request and the loop
 controls read the RTL copy, because the netlist no longer names those
 signals. The module also fails the run on every output where the netlist
 differs from a known RTL value. Synthesize the top first with
-``bash tools/synth.sh small dsg_top``.
+``bash tools/synth.sh small dsg_top`` (or ``large``).
 
 How each unit is taken
 ~~~~~~~~~~~~~~~~~~~~~~
