@@ -21,9 +21,13 @@ if [ ! -s "$netlist" ]; then
   exit 1
 fi
 
-# Seed the flow's synthesis results so that make starts at the floorplan
+# Clear the previous layout of the run, so that no report of an earlier
+# attempt outlives a failed one
 work=$root/build/syn/layout/${folder}_$build
 results=$work/results/asap7/${folder}_$build/base
+rm -rf "$work"
+
+# Seed the flow's synthesis results so that make starts at the floorplan
 mkdir -p "$results"
 cp "$netlist" "$results/1_2_yosys.v"
 cp "$root/syn/dsg_unit.sdc" "$results/1_2_yosys.sdc"
