@@ -111,26 +111,32 @@ synth:
 	$(call SYNTHESIZE,small)
 
 # Sign-off runs, each BUILD:UNIT, where UNIT may name a reduced size such as
-# dsg_det+engines=2 or a sub-unit such as dsg_det_engine (outside CI)
+# dsg_det+engines=2 or a sub-unit such as dsg_det_engine (outside CI). The
+# detector is taken at two engines and by its set, because the whole of it is
+# too large to lay out flat.
 PNR_LARGE ?= dsg_reset_bridge dsg_regs dsg_dfe dsg_eq dsg_tim dsg_agc dsg_acq dsg_sbuf \
-             dsg_det dsg_ldpc dsg_fmt dsg_wr
+             dsg_det+engines=2 dsg_det_set dsg_ldpc dsg_fmt dsg_wr
 PNR_SMALL ?= dsg_eq
 PNR_RUNS  ?= $(addprefix large:,$(PNR_LARGE)) $(addprefix small:,$(PNR_SMALL))
 PNR_CORES ?= 2
 RUN_BUILD  = $${run%%:*}
 RUN_UNIT   = $${run\#*:}
 
-# Synthesize each sign-off run alone
+# Synthesize each sign-off run alone. Every run is taken, and the target fails
+# at the end if a run stopped or its build's summary failed, so that a unit
+# that misses the estimate still reaches layout under make -k.
 pnr-synth:
-	@for run in $(PNR_RUNS); do \
-	  $(call SYNTHESIZE,$(RUN_BUILD) $(RUN_UNIT)) || exit 1; \
-	done
+	@failed=""; for run in $(PNR_RUNS); do \
+	  $(call SYNTHESIZE,$(RUN_BUILD) $(RUN_UNIT)) || failed="$$failed $$run"; \
+	done; \
+	echo "pnr-synth: synthesis or the summary of its build failed after:$${failed:- none}"; test -z "$$failed"
 
 # Lay out each sign-off run in turn, each in its own folder
 pnr:
-	@for run in $(PNR_RUNS); do \
-	  NUM_CORES=$(PNR_CORES) $(call LAYOUT,$(RUN_UNIT),$(RUN_BUILD)) || exit 1; \
-	done
+	@failed=""; for run in $(PNR_RUNS); do \
+	  NUM_CORES=$(PNR_CORES) $(call LAYOUT,$(RUN_UNIT),$(RUN_BUILD)) || failed="$$failed $$run"; \
+	done; \
+	echo "pnr: failed:$${failed:- none}"; test -z "$$failed"
 
 # Print routing, DRC and slack of each laid-out run at 450 MHz
 pnr-report:
@@ -152,11 +158,13 @@ GATE_OUTPUTS ?= fe_phase,fe_gain,fe_pole,wd_valid,wd_nrz,wd_precomp,s_axis_tread
 gate-x:
 	$(call GATE_SIM,x $(GATE_NETLIST) $(GATE_TOP) build/gate/x_$(GATE_TOP) $(GATE_OUTPUTS))
 
-# Run the top_loop_small vectors through tb_top on the small-build top netlist,
-# beside an RTL shadow (outside CI)
+# Run the top_loop vectors of one build through tb_top on its top netlist,
+# beside an RTL shadow, by default the small build (outside CI)
+GATE_BUILD   ?= small
+GATE_TOP_RUN  = build/gate/top_loop$(if $(filter small,$(GATE_BUILD)),_small)
 gate-top:
-	$(PYTHON) dv/model/top_vectors.py build/gate/top_loop_small/vec
-	$(call GATE_SIM,top $(GATE_NETLIST) build/gate/top_loop_small build/gate/top_loop_small/vec)
+	$(PYTHON) dv/model/top_vectors.py $(GATE_TOP_RUN)/vec
+	GATE_BUILD=$(GATE_BUILD) $(call GATE_SIM,top $(GATE_NETLIST) $(GATE_TOP_RUN) $(GATE_TOP_RUN)/vec)
 
 # Check that the generated code table matches its generator
 codegen:
