@@ -312,6 +312,20 @@ def cases(cfg):
                    and c.record["s2"] == c.sm2_end and c.record["start"] == true_start(c)))
     out.append(corrected)
 
+    # Best windows two bits after the first hit and in the eq clock after it
+    def shifted_lead(marks):
+        return lambda seed: Case(cfg, "best", zone=noisy, marks=marks, sigma=4.0, seed=seed,
+                                 lead=seed % L)
+
+    out.append(search_seed(cfg, "best_window_two_bits_on",
+                           shifted_lead({"sm1": 0x0FF0, "sm2": 0x71D9}),
+                           lambda c: c.record["mark"] == 1
+                           and c.record["s1"] - c.record["first"] == 2))
+    out.append(search_seed(cfg, "best_window_next_clock",
+                           shifted_lead({"sm1": 0xFF0F, "sm2": 0x71D9}),
+                           lambda c: c.record["mark"] == 1 and c.record["first"] % L
+                           + c.record["s1"] - c.record["first"] >= L))
+
     # The preamble's 1100 pattern running into SM1 for eight bits, and a mark whose first
     # twelve bits continue it, which the search takes inside the preamble
     zone = {"sync_tol": 2, "sync_margin": 10}
