@@ -20,6 +20,7 @@ dsg_eq_erase.sv
 dsg_eq.sv
 dsg_tim.sv
 dsg_agc.sv
+dsg_acq_sync.sv
 dsg_acq.sv
 dsg_sbuf_recq.sv
 dsg_sbuf_order.sv

@@ -8,7 +8,8 @@ import sys
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
-from model import backend, code, eq_model, frontend, records, regmap, waveform  # noqa: E402
+from model import backend, code, eq_model, frontend, records, regmap, sync_defaults  # noqa: E402
+from model import waveform  # noqa: E402
 
 SEED = 9100
 ZONE_INDEX = 3
@@ -27,7 +28,8 @@ def default_zone(lanes, preamble_len=200):
         taps = PR4_TAPS[1:9] + [0, 0]
     return {
         "g0": 8, "g1": 0, "g2": -8,
-        "preamble_len": preamble_len, "gap_len": 64, "sync_tol": 2, "sync_timeout": 400,
+        "preamble_len": preamble_len, "gap_len": 64, "sync_tol": sync_defaults.SYNC_TOL,
+        "sync_margin": sync_defaults.SYNC_MARGIN, "sync_timeout": 400,
         "iter_local": 4, "iter_global": 2, "ldpc_offset": 1,
         "tap_init": taps,
         "eq_mu_acq": 10, "eq_mu_trk": 12, "eq_leak": 0, "eq_gear": 400,
@@ -45,8 +47,8 @@ def default_zone(lanes, preamble_len=200):
 
 
 def default_glb():
-    return {"sm1": 0xA5C3, "sm2": 0x3C5A, "sm_len": 16, "eq_freeze": 0, "loop_freeze": 0,
-            "ta_enable": 0}
+    return {"sm1": sync_defaults.SM1, "sm2": sync_defaults.SM2, "sm_len": sync_defaults.SM_LEN,
+            "eq_freeze": 0, "loop_freeze": 0, "ta_enable": 0}
 
 
 class Scenario:
@@ -85,13 +87,14 @@ class Scenario:
         return self.model.events
 
 
-ZONE_FIELDS = ("g0", "g1", "g2", "preamble_len", "gap_len", "sync_tol", "sync_timeout",
-               "iter_local", "iter_global", "ldpc_offset", "eq_mu_acq", "eq_mu_trk", "eq_leak",
-               "eq_gear", "eq_err_thresh", "eq_err_limit", "gain_init", "agc_acq", "agc_trk",
-               "agc_gear", "tim_kp_acq", "tim_kp_trk", "tim_ki_acq", "tim_ki_trk", "tim_gear",
-               "tim_freq", "dfe_acq", "dfe_trk", "asym_a", "ta_level", "ta_clip_count",
-               "ta_release", "ta_hold", "pole_code", "pole_ta", "ta_retrip", "ta_gap_step",
-               "tone_window", "tone_miss", "tone_hyst")
+ZONE_FIELDS = ("g0", "g1", "g2", "preamble_len", "gap_len", "sync_tol", "sync_margin",
+               "sync_timeout", "iter_local", "iter_global", "ldpc_offset", "eq_mu_acq",
+               "eq_mu_trk", "eq_leak", "eq_gear", "eq_err_thresh", "eq_err_limit", "gain_init",
+               "agc_acq", "agc_trk", "agc_gear", "tim_kp_acq", "tim_kp_trk", "tim_ki_acq",
+               "tim_ki_trk", "tim_gear", "tim_freq", "dfe_acq", "dfe_trk", "asym_a", "ta_level",
+               "ta_clip_count", "ta_release", "ta_hold", "pole_code", "pole_ta", "ta_retrip",
+               "ta_gap_step", "tone_window", "tone_miss", "tone_hyst")
+
 GLB_FIELDS = ("sm1", "sm2", "sm_len", "eq_freeze", "loop_freeze", "ta_enable")
 
 
@@ -100,7 +103,7 @@ def write_zone(path, zone, glb):
     with open(path, "w") as handle:
         for name in ZONE_FIELDS:
             value = (eq_model.zone_field(zone, name) if name in eq_model.TONE_DEFAULTS
-                     else zone.get(name, 0))
+                     else zone.get(name, regmap.SYNC_DEFAULTS.get(name, 0)))
             handle.write(f"{name} {value}\n")
         for i, value in enumerate(zone["tap_init"]):
             handle.write(f"tap_init{i} {value}\n")
@@ -191,25 +194,41 @@ class VectorError(Exception):
     """A scenario that the model shows to be unusable; raised so that worker pools end."""
 
 
-def run_builds(out, build, names, tag):
+def guarded(job):
+    """Run one build's writer, handing back the model's objection instead of raising it."""
+    build, args = job
+    try:
+        return build(args)
+    except VectorError as error:
+        return ("large" if args[1]["lanes"] == 8 else "small", error)
+
+
+def run_builds(out, build, names, tag, partial=False):
     """Run build(out, cfg) for both builds in two processes and list the scenarios.
 
     build returns the build's name, or the name and its own lists as a dict of
-    list name and scenario names.
+    list name and scenario names. With partial, which takes the first form only,
+    a build that the model shows to be unusable gets no scenario list, so its
+    testbench fails, while the other build's list is still written.
     """
-    jobs = [(out, eq_model.LARGE), (out, eq_model.SMALL)]
-    try:
-        with multiprocessing.Pool(2) as pool:
-            for result in pool.imap_unordered(build, jobs):
-                if isinstance(result, tuple):
-                    build_name, lists = result
-                    for list_name, scenarios in lists.items():
-                        with open(out / f"{list_name}_{build_name}.txt", "w") as handle:
-                            handle.write("\n".join(scenarios) + "\n")
-                else:
-                    write_list(out, result, names)
-    except VectorError as error:
-        sys.exit(f"{tag}: {error}")
+    jobs = [(build, (out, eq_model.LARGE)), (build, (out, eq_model.SMALL))]
+    failed = []
+    with multiprocessing.Pool(2) as pool:
+        for result in pool.imap_unordered(guarded, jobs):
+            if isinstance(result, tuple) and isinstance(result[1], VectorError):
+                if not partial:
+                    sys.exit(f"{tag}: {result[1]}")
+                (out / f"scenarios_{result[0]}.txt").unlink(missing_ok=True)
+                failed.append(str(result[1]))
+            elif isinstance(result, tuple):
+                build_name, lists = result
+                for list_name, scenarios in lists.items():
+                    with open(out / f"{list_name}_{build_name}.txt", "w") as handle:
+                        handle.write("\n".join(scenarios) + "\n")
+            else:
+                write_list(out, result, names)
+    for error in failed:
+        print(f"{tag}: {error}; no scenario list is written for that build, so its test fails")
     print(f"{tag}: wrote {out}")
 
 
