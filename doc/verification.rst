@@ -795,12 +795,12 @@ Asperity results
 ~~~~~~~~~~~~~~~~
 
 The figures below are the writers' model runs (``asperity_vectors.py`` and
-``asperity_21db_vectors.py``, printed in each test's vector log), with the
-sync search on the decided levels. In every run that was made, the design
-equalled the model in every clock, so ``tb_top`` printed the same erasures
-for each captured sector. Each cell gives the equalizer outputs that the
-asperity marked over the read, then the erased samples of the slot (the data
-field and postamble), which also hold single clipped samples, each marking T
+``asperity_21db_vectors.py``, printed in each test's vector log) with the
+sync search on the equalized samples. In every run, the design equalled the
+model in every clock, so ``tb_top`` printed the same erasures for each
+captured sector. Each cell gives the equalizer outputs that the asperity
+marked over the read, then the erased samples of the slot (the data field
+and postamble). The slot also holds single clipped samples, each marking T
 outputs.
 
 .. list-table:: Marked outputs and slot erasures per asperity
@@ -815,23 +815,23 @@ outputs.
    * - slow, data field
      - 241, 241
      - 162, 162
-     - 231, 231
+     - 247, 247
      - 159, 159
    * - fast, gap
      - 133, 0
      - 109, 0
-     - 173, 10
+     - 163, 10
      - 110, 0
    * - tall, SM1
      - 385, 0
-     - 325, 0
-     - 337, 0
-     - 341, 8
+     - 325, 262 (fails)
+     - 337, 71 (fails)
+     - 341, 278 (fails)
    * - fast, preamble
-     - 126, 0
-     - 106, 0
-     - 186, 40
-     - 129, 8
+     - 105, 0
+     - 99, 0
+     - 175, 30
+     - 107, 0
    * - low, data field
      - 105, 105
      - 71, 71
@@ -843,48 +843,53 @@ At 30 dB the erase state of the fast and low asperities lasts 9 clocks
 in two runs. ``ta_active`` then stays high for 128 to 152 clocks (large) or
 279 to 328 clocks (small) without erasures. The slow asperity's first span
 erases samples 11,981 to 12,101 of the slot (large, 30 dB), from 19 samples
-ahead of the asperity. Every sector that is captured decodes, the read with
-the asperity on SM1 is framed by SM2, and no fast, tall or low asperity
-re-trips: the pole code rises to ``pole_ta`` once and returns to 4 at the
-release.
+ahead of the asperity. No fast, tall or low asperity re-trips: the pole code
+rises to ``pole_ta`` once and returns to 4 at the release.
+
+The read with the tall asperity on SM1 fails in three of the four runs. The
+search ignores the erasure flags, and the samples that the asperity marks
+give a false SM2 match while SM1 is still unseen, 8 clocks after SM1 begins
+(small build, 30 dB) or 28 clocks after (large build, 21 dB). The data field
+is then placed 124 clocks (small) or 38 clocks (large) early, its first 254
+or 71 samples are erased, and the sector does not decode.
 
 The slow asperity cannot return at once to ``pole_code`` 4. With ``pole_ta``
 12 the highpass has followed the offset by the release, and at code 4 it
 then lets through up to about half of the offset left at the release. Even
 with the longest hold, ``ta_hold`` 63 (4,032 samples), and ``ta_retrip`` 0
-the detector re-trips 2,664 samples after the release (large, 30 dB). With ``ta_level`` 24 and the same hold it does not
-re-trip, but the clipped samples of the residual offset leave 1,151 slot
-erasures at 30 dB and 1,613 at 21 dB, where the sector fails (large build).
-The tests therefore set ``ta_retrip`` 1, and the slow asperity re-trips once
-and returns one code per hold time (pole codes 4, 12, 4, 12, 11 to 4),
-with 231 slot erasures at 21 dB (large), and decodes. The writer requires
-exactly that sequence for the slow asperity and a single rise and return for
-the others.
+the detector re-trips 2,664 samples after the release (large, 30 dB). With
+``ta_level`` 24 and the same hold it does not re-trip, but the clipped samples
+of the residual offset leave 1,151 slot erasures at 30 dB and 1,613 at 21 dB,
+where the sector fails (large build, search on decided levels). The tests
+therefore set ``ta_retrip`` 1, and the slow asperity re-trips once and
+returns one code per hold time (pole codes 4, 12, 4, 12, 11 to 4), with 247
+slot erasures at 21 dB (large), and decodes. The writer requires exactly that
+sequence for the slow asperity and a single rise and return for the others.
 
-In the large build at 21 dB the fifth read is not captured: the search on
-decided levels misses both 16-bit marks, with more than ``sync_tol`` wrong
-levels in each, with or without the asperity, and a false SM2 match 38
-clocks after the true SM2 places the data field that much late, so the gate
-falls 31 beats before the capture ends (``END_GATE_DROP``). ``tb_top`` runs
-all five reads and compares them, and then fails the row on the writer's
-failed check.
+In the large build at 21 dB the fifth read is not captured. The search misses
+SM1, which comes long before the asperity, and takes a false SM1 match 61
+clocks after the true one, near the end of the gap. SM2 is not found where that
+match puts it, so the data field is placed 62 clocks late and the gate falls
+56 beats before the capture ends (``END_GATE_DROP``). ``tb_top`` runs all five reads and compares them, and
+then fails the row on the writer's failed checks.
 
 The five reads on the waveforms of seed base 9600 (``make asperity-seeds``,
-model only, 21 dB) give three failures. In the large build the slow
-asperity's sector fails to decode with 236 slot erasures (the same read
-without its asperity decodes in two global iterations), and the read with the
-preamble asperity is framed late and ends with ``END_GATE_DROP``. In the
-small build the read with the asperity on SM1 ends with a sync timeout,
-because SM2 is missed too. The other seven reads decode.
+model only, 21 dB) give two failures. In the large build the slow asperity's
+sector fails to decode with 236 slot erasures (the same read without its
+asperity decodes in two global iterations, search on decided levels). In the
+small build the read with the asperity on SM1 is framed early by a false SM2
+match in the asperity, as above, and fails with 247 slot erasures. The other
+eight reads decode, the read with the asperity on SM1 in the large build
+framed by SM2.
 
-In ``top_asperity_swap_21db`` the gate falls 109 clocks (large) and 214
+In ``top_asperity_swap_21db`` the gate falls 110 clocks (large) and 215
 clocks (small) into the hold, with the pole at 12. ``ta_active`` falls with
 the gate, the pole steps down one code every 8 clocks and reaches 4 after 57
 clocks, and the read of zone 4 starts at its ``pole_code`` 5 with every loop
 free. Its clean sector decodes in both builds. The sector with the asperity
 decodes in the large build and fails in the small build with 87 slot
 erasures. The same small-build sector without the asperity decodes only in
-its second global iteration.
+its second global iteration (search on decided levels).
 
 Design review row 3 (the tone guard acts on decision-directed data only) is
 covered at the top level by ``top_corner`` and ``top_corner_small`` at
