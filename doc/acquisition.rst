@@ -589,20 +589,22 @@ Errors and counts
 ~~~~~~~~~~~~~~~~~
 
 ``dsg_acq_sync`` keeps the ``eq_sample`` history of the last L + 32 samples,
-written at the end of every clock with ``eq_valid`` high. h[a] is the sample
-a samples before the newest, so h[0] is lane L-1 of the newest eq clock. For
-every end lane o = 0 .. L-1 of eq clock m and both marks:
+with the ``eq_erasure`` flag of each, written at the end of every clock with
+``eq_valid`` high. h[a] is the sample a samples before the newest, so h[0] is
+lane L-1 of the newest eq clock, and x[a] is its erasure flag. For every end
+lane o = 0 .. L-1 of eq clock m and both marks:
 
 .. code-block:: none
 
-   err[o][j]  = j < n and |h[(L - 1 - o) + j] - exp[j]| > sync_margin
+   err[o][j]  = j < n and (x[(L - 1 - o) + j]
+                           or |h[(L - 1 - o) + j] - exp[j]| > sync_margin)
    count[o]   = sum over j = 0 .. 31 of err[o][j]
    hit[o]     = count[o] <= sync_tol
 
 The difference is taken at full width, without saturation. count[o] belongs
 to the window whose last sample is lane o of clock m. A sample exactly
 ``sync_margin`` from its expected value is not an error, and one a code
-farther is.
+farther is. A marked sample is an error whatever its value.
 
 Positions are counted in samples from lane 0 of the clock of the first hit,
 m. Position e stands for the window that ends at lane e mod L of eq clock
@@ -710,8 +712,11 @@ SM2's position therefore corrects an SM1 placed one or two bits off, and a
 missed SM1 costs nothing if SM2 is seen. If neither mark is found before the
 timeout, the sector ends with ``END_SYNC_TIMEOUT``.
 
-The search compares samples only and ignores the erasure flags. An asperity
-on SM1 is therefore treated as any other run of errors. When both marks are
+Every sample that ``eq_erasure`` marks counts as an error. The samples of an
+asperity swing through every level, so a window inside them would otherwise
+be taken for a mark by chance, which moves the data field by tens of clocks.
+An asperity on SM1 therefore costs SM1, and SM2 frames the sector. When both
+marks are
 missed, a copy of SM2 within ``sync_tol`` in the data field frames the sector
 at the wrong place if it comes before the timeout, and the read then ends
 with ``END_GATE_DROP``. Keep ``sync_timeout`` short enough that the search
