@@ -716,10 +716,9 @@ Every sample that ``eq_erasure`` marks counts as an error. The samples of an
 asperity swing through every level, so a window inside them would otherwise
 be taken for a mark by chance, which moves the data field by tens of clocks.
 An asperity on SM1 therefore costs SM1, and SM2 frames the sector. When both
-marks are
-missed, a copy of SM2 within ``sync_tol`` in the data field frames the sector
-at the wrong place if it comes before the timeout, and the read then ends
-with ``END_GATE_DROP``. Keep ``sync_timeout`` short enough that the search
+marks are missed, a copy of SM2 within ``sync_tol`` in the data field frames
+the sector at the wrong place if it comes before the timeout, and the read
+then ends with ``END_GATE_DROP``. Keep ``sync_timeout`` short enough that the search
 ends soon after SM2 has passed.
 
 Gap levels after SM1
