@@ -990,17 +990,19 @@ followed by one line per clock:
         <sync_timeout> <eq_err_thresh>
    marks <sm1> <sm2> <sm_len>
    expect <mark> <lock> <found> <s1> <s2> <start> <sm2_framed> <close> <reason>
-   <gate> <tone> <eq_sample> <eq_level>
+   <gate> <tone> <eq_sample> <eq_level> <eq_erasure>
 
 The zone line is one line in the file. Numbers are decimal except ``sm1``,
 ``sm2``, ``eq_sample`` and ``eq_level``, which are hexadecimal.
 ``eq_sample`` and ``eq_level`` hold L signed 7-bit values, lane l at bits
-7l+6 .. 7l. Clock 0 is the first stimulus line, and sample index c L + l is
+7l+6 .. 7l, and ``eq_erasure`` holds L flags, lane l at bit l, in
+hexadecimal. Clock 0 is the first stimulus line, and sample index c L + l is
 lane l of clock c. The testbench resets the unit before every case, makes
 the set valid at least four clocks before clock 0 with every other zone and
 global field 0, and drives ``read_gate`` and ``corr.tone`` (with
 ``corr.valid``) from the line, ``eq_valid`` high, ``eq_err`` as
-``eq_sample`` - ``eq_level``, ``eq_erasure`` and ``write_gate`` low, and
+``eq_sample`` - ``eq_level``, ``eq_erasure`` from the line, ``write_gate``
+low, and
 accepts every ``open`` in the next clock. After the last line it holds the
 gate low for 8 clocks. In ``expect``, ``mark`` is 0 (none), 1 or 2 for the
 mark taken in SEARCH, ``lock`` is the first clock with ``loop_ctl.locked``,
