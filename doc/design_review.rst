@@ -6,7 +6,9 @@ only the requirements and the plan, and it was read again later for cases
 where requests meet, resets and error paths. Each row gives a failing case
 found on the plan, its severity, the fix now in the design, and the test or
 run that covers it. A row whose test does not exist yet says so. Row 21
-was found by a top-level test and not on the plan.
+was found by a top-level test and not on the plan. Rows 22 to 26 come from
+a later review of the changed sync search, asperity handling and unit
+constraints, made on the same terms.
 
 .. list-table::
    :header-rows: 1
@@ -220,3 +222,86 @@ was found by a top-level test and not on the plan.
        ``top_asperity_21db`` and ``top_asperity_21db_small`` at 21 dB (one
        rise and one fall of the pole code for each of five asperities);
        ``dfe`` (the release against the testbench's own detector)
+   * - 22
+     - Port delays are measured from a virtual clock with latency. The
+       clock-tree step propagates every clock, the virtual one included, so
+       from then on the ports of ``dsg_sbuf`` are again timed from the ideal
+       edge. Written as source latency instead, the latency survives but is
+       one value for both corners, so the fast corner shows false hold
+       failures on outputs and false slack on inputs.
+     - serious
+     - Every port delay of the unit constraints is measured from a reference
+       pin, the clock pin of a register of the unit, which is propagated at
+       each corner. The Implementation chapter, section Constraints, says how
+       the pin is chosen.
+     - ``make pnr`` of all fourteen unit runs under the changed constraints;
+       ``make pnr-report`` prints the reference pin and its insertion delay
+       at each corner beside the slacks (Implementation chapter, section
+       Layout results)
+   * - 23
+     - A 4x asperity on the data field. The moving average falls below the
+       detection threshold while the offset is still about that large, so
+       the erasures stop early, and neither the samples before detection nor
+       the FIR outputs that a marked sample touches are marked. Tens to a
+       hundred confident wrong samples per asperity reach the detector and
+       its level and predictor sums.
+     - serious
+     - Samples are erased from detection until the average first falls below
+       the release threshold, and clipped samples always. The mark is widened
+       backwards by the averaging window and forwards by the FIR span on a
+       copy of the flags that travels with the samples. The offset loop runs
+       again once detection ends, and marked samples never enter an
+       adaptation sum (Offset correction and equalizer chapter, section
+       Thermal asperities).
+     - ``top_asperity`` and ``top_asperity_small`` at 30 dB and
+       ``top_asperity_21db`` and ``top_asperity_21db_small`` at 21 dB, each
+       printing every asperity's erased span and comparing every captured
+       erasure flag with the reference model (rows that fail are listed in
+       the known issues with their cause); ``eq`` (erase spans driven inside
+       and outside an asperity); ``make asperity-seeds`` (seed base 9600,
+       model only); the assertions ``assert_offset_sum_unmarked``
+       (``dsg_dfe``), ``assert_lms_sum_unmarked`` (``dsg_eq``),
+       ``a_gain_sum_unmarked`` (``dsg_agc``), ``a_ted_sum_unmarked``
+       (``dsg_tim``) and ``assert_sum_unerased`` (``dsg_det_stats``) in
+       every test that runs those units
+   * - 24
+     - An asperity in the last 1,000 bits of a sector in zone 3, and the next
+       sector in zone 4 back to back. The hold runs through the gap, the zone
+       swap happens mid-hold, and the next gate rises with every loop held, so
+       its gain and phase steps cannot act and it times out on clean media.
+     - serious
+     - An asperity ends with its read gate. When the gate falls, the loops
+       are freed and the pole steps back to the normal code in the gap.
+     - ``top_asperity_swap_21db`` and ``top_asperity_swap_21db_small``: an
+       asperity in the last 1,000 bits of a sector, a zone swap and a clean
+       sector back to back at 21 dB, which acquires from the normal pole with
+       the loops free and decodes
+   * - 25
+     - Target (1, 0, -1) and a 16-bit mark. A window one bit early differs
+       from the samples by one level spacing in about six positions, which a
+       margin of 0.75 spacing lets through about one time in five, so with a
+       tolerance of 2 a few reads in 200 are framed one bit early and fail
+       their CRC after the full iteration bound.
+     - serious
+     - On a hit, the search takes the best window within two bits either
+       side. SM2 is searched around where SM1 puts it and places the data
+       field when found. Marks and margin are chosen from the false-hit
+       probability at every shift (Acquisition chapter, section Sync search).
+     - ``acq_sync`` (windows one bit early and one late under noise, an SM1
+       placement corrected by SM2, the margin's edges, every mark length);
+       ``make sync-reads`` (1,000 reads of each build at 21 dB);
+       ``make acquisition`` (SM1 found in every read of the sweep). The
+       default marks and margin come from ``dv/model/mark_false_match.py``
+   * - 26
+     - With 40% input and 40% output delays, each end of a path between two
+       units may use 60% of the period. Two units that each pass alone make
+       a 120% path at the top level, and a combinational feedthrough can
+       reach 140%.
+     - serious
+     - Every input gets 40% and every output 70% of the period, so the two
+       ends add up to 90% and leave 10% for the route. A path from an input
+       port to an output port fails, and the ones the RTL had were removed.
+     - ``make pnr`` of every unit under the changed constraints, and
+       ``make pnr-synth``, whose ``ports_through.txt`` names each output that
+       an input reaches through logic alone (none after the fixes in
+       ``dsg_eq``, ``dsg_acq``, ``dsg_fmt`` and ``dsg_wr``)
