@@ -211,6 +211,7 @@ module dsg_acq
       .set         (set),
       .eq_valid    (eq_valid),
       .eq_sample   (eq_sample),
+      .eq_erasure  (eq_erasure),
       .search      (state == ST_SEARCH),
       .take        (sync_take),
       .track       (state == ST_WAIT),

@@ -13,6 +13,7 @@ module dsg_acq_sync
     input  dsg_set_t                                 set,
     input  logic                                     eq_valid,
     input  logic     [      CFG.lanes-1:0][EQ_W-1:0] eq_sample,
+    input  logic     [      CFG.lanes-1:0]           eq_erasure,
     input  logic                                     search,
     input  logic                                     take,
     input  logic                                     track,
@@ -139,29 +140,33 @@ module dsg_acq_sync
     end
   end
 
-  // Sample history, newest first
-  logic signed [EQ_W-1:0] hist     [HIST_SAMPLES];
-  logic                   search_1;
+  // Sample history with its erasure flags, newest first
+  logic signed [        EQ_W-1:0] hist        [HIST_SAMPLES];
+  logic        [HIST_SAMPLES-1:0] hist_erased;
+  logic                           search_1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hist     <= '{default: '0};
-      search_1 <= 1'b0;
+      hist        <= '{default: '0};
+      hist_erased <= '0;
+      search_1    <= 1'b0;
     end else begin
       search_1 <= eq_valid && search;
       if (eq_valid) begin
         for (int a = 0; a < HIST_SAMPLES; a++) begin
           if (a < LANES) begin
-            hist[a] <= eq_sample[LANES-1-a];
+            hist[a]        <= eq_sample[LANES-1-a];
+            hist_erased[a] <= eq_erasure[LANES-1-a];
           end else begin
-            hist[a] <= hist[a-LANES];
+            hist[a]        <= hist[a-LANES];
+            hist_erased[a] <= hist_erased[a-LANES];
           end
         end
       end
     end
   end
 
-  // Errors outside the margin, per mark, end lane and mark bit
+  // Erased samples and errors outside the margin, per mark, end lane and mark bit
   logic [MARK_MAX-1:0] err      [2][LANES];
   logic                search_2;
 
@@ -176,7 +181,8 @@ module dsg_acq_sync
           for (int j = 0; j < MARK_MAX; j++) begin
             logic signed [BOUND_W-1:0] sample;
             sample = BOUND_W'(hist[LANES-1-o+j]);
-            err[k][o][j] <= mark_mask[j] && (sample < bound_low[k][j] || sample > bound_high[k][j]);
+            err[k][o][j] <= mark_mask[j] && (hist_erased[LANES-1-o+j]
+                || sample < bound_low[k][j] || sample > bound_high[k][j]);
           end
         end
       end
@@ -414,6 +420,12 @@ module dsg_acq_sync
       assert property (@(posedge clk) disable iff (!rst_n)
         search_3 |-> (count[k][o] <= COUNT_W'(mark_len)))
       else $error("error count above the mark length");
+
+      a_erased_error :
+      assert property (@(posedge clk) disable iff (!rst_n) ($past(
+          mark_mask & hist_erased[LANES-1-o+:MARK_MAX]
+      ) & ~err[k][o]) == '0)
+      else $error("erased sample in the mark not counted as an error");
     end
   end
 `endif
