@@ -132,6 +132,7 @@ module dsg_acq_bench
   bit                     vec_tone        [VEC_CLOCKS_MAX];
   logic [L-1:0][EQ_W-1:0] vec_sample      [VEC_CLOCKS_MAX];
   logic [L-1:0][EQ_W-1:0] vec_level       [VEC_CLOCKS_MAX];
+  logic [L-1:0]           vec_erasure     [VEC_CLOCKS_MAX];
   int                     vec_start;
   int                     vec_gap;
   int                     vec_len;
@@ -200,7 +201,6 @@ module dsg_acq_bench
       int t;
       t = c - vec_clock0;
       write_gate <= 1'b0;
-      eq_erasure <= '0;
       corr.in_phase <= '0;
       corr.quadrature <= '0;
       read_gate_next <= (t + 1 >= 0 && t + 1 < vec_clocks) ? vec_gate[t+1] : 1'b0;
@@ -210,6 +210,7 @@ module dsg_acq_bench
         corr.tone  <= vec_tone[t];
         eq_sample  <= vec_sample[t];
         eq_level   <= vec_level[t];
+        eq_erasure <= vec_erasure[t];
         for (int l = 0; l < L; l++) begin
           eq_err[l] <= ERR_W'(int'($signed(vec_sample[t][l])) - int'($signed(vec_level[t][l])));
         end
@@ -220,6 +221,7 @@ module dsg_acq_bench
         eq_sample  <= '0;
         eq_level   <= '0;
         eq_err     <= '0;
+        eq_erasure <= '0;
       end
     end
   end
@@ -316,7 +318,8 @@ module dsg_acq_bench
           if (vec_start < 0) begin
             got_beat_errors++;
           end else if (index < vec_clocks * L) begin
-            if (cap_sample[l] !== {1'b0, vec_sample[index/L][index%L]}) got_beat_errors++;
+            if (cap_sample[l] !== {vec_erasure[index/L][index%L], vec_sample[index/L][index%L]})
+              got_beat_errors++;
           end
         end
         got_beats++;
@@ -440,15 +443,19 @@ module dsg_acq_bench
         int tone;
         logic [L*EQ_W-1:0] sample_bits;
         logic [L*EQ_W-1:0] level_bits;
-        if ($fscanf(fd, "%d %d %h %h", gate, tone, sample_bits, level_bits) != 4) begin
+        logic [L-1:0] erasure_bits;
+        if ($fscanf(
+                fd, "%d %d %h %h %h", gate, tone, sample_bits, level_bits, erasure_bits
+            ) != 5) begin
           check(1'b0, $sformatf("%s: bad stimulus line %0d", label, t));
           vec_clocks = t;
           break;
         end
-        vec_gate[t]   = gate != 0;
-        vec_tone[t]   = tone != 0;
+        vec_gate[t] = gate != 0;
+        vec_tone[t] = tone != 0;
         vec_sample[t] = sample_bits;
-        vec_level[t]  = level_bits;
+        vec_level[t] = level_bits;
+        vec_erasure[t] = erasure_bits;
       end
 
       // Set of the case
@@ -535,6 +542,10 @@ module dsg_acq_bench
       stream_sample[i] = stream_true[i] + EQ_W'(next_random() % (2 * MARGIN + 1) - MARGIN);
       stream_era[i]    = (next_random() % 16) == 0;
     end
+
+    // Keep both marks unmarked, because the search counts every marked sample as an error
+    for (int i = preamble_last + 1; i <= sm1_last; i++) stream_era[i] = 1'b0;
+    for (int i = sm2_last - sm_len + 1; i <= sm2_last; i++) stream_era[i] = 1'b0;
   endtask
 
   // Move n samples of a mark beyond the margin, spread over it
@@ -543,6 +554,13 @@ module dsg_acq_bench
       int index;
       index = last - (e * 5 + 1) % sm_len;
       stream_sample[index] = stream_true[index] + EQ_W'(DAMAGE);
+    end
+  endtask
+
+  // Mark n samples of a mark as erasures at their own values, spread over it
+  task automatic erase_mark(input int last, input int sm_len, input int count);
+    for (int e = 0; e < count; e++) begin
+      stream_era[last-(e*5+1)%sm_len] = 1'b1;
     end
   endtask
 
@@ -771,6 +789,14 @@ module dsg_acq_bench
     damage_mark(sm1_last, sm_len, 3);
     damage_mark(sm2_last, sm_len, 3);
     run_sector("both marks with three errors", EXPECT_CLOSE, NEVER, END_SYNC_TIMEOUT, NEVER);
+
+    // Marked samples are errors whatever their values
+    build_stream(2, 256, 128, sm_len, sm1, sm2);
+    erase_mark(sm1_last, sm_len, 2);
+    run_sector("sm1 with two marked samples at tolerance 2", EXPECT_SM1, 5, END_OK, NEVER);
+    build_stream(2, 256, 128, sm_len, sm1, sm2);
+    erase_mark(sm1_last, sm_len, 3);
+    run_sector("sm1 with three marked samples", EXPECT_SM2, 5, END_OK, NEVER);
 
     // Timeout at its exact clock
     sm_len = 32;
