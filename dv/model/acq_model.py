@@ -339,13 +339,17 @@ def mark_expectation(zone, glb, which):
     return [eq_model.target_level(*g, (b[j + 2], b[j + 1], b[j])) for j in range(n)]
 
 
-def sync_errors(history, lanes, exp, margin):
-    """Error count of the window ending at each lane of the newest clock in history."""
+def sync_errors(history, marked, lanes, exp, margin):
+    """Error count of the window ending at each lane of the newest clock in history.
+
+    A sample marked as an erasure is an error whatever its value.
+    """
     n = len(exp)
     counts = []
     for o in range(lanes):
         base = lanes - 1 - o
-        counts.append(sum(int(abs(history[base + j] - exp[j]) > margin) for j in range(n)))
+        counts.append(sum(int(bool(marked[base + j]) or abs(history[base + j] - exp[j]) > margin)
+                          for j in range(n)))
     return counts
 
 
@@ -368,6 +372,7 @@ class SyncSearch:
         self.lanes = lanes
         self.lane_log = lanes.bit_length() - 1
         self.history = [0] * (lanes + 32)
+        self.marked = [0] * (lanes + 32)
         self.history_flag = 0
         self.errors = None
         self.counts = None
@@ -387,7 +392,7 @@ class SyncSearch:
         self.armed = None
         self.window = None
 
-    def step(self, t, zone, glb, searched, eq_valid, eq_sample):
+    def step(self, t, zone, glb, searched, eq_valid, eq_sample, eq_erasure=None):
         """End of clock t: every register takes its next value."""
         L = self.lanes
         exp = (mark_expectation(zone, glb, 1), mark_expectation(zone, glb, 2))
@@ -428,9 +433,11 @@ class SyncSearch:
         copy = self.counts
         counts = self.errors
         errors = (t - 1, self.history_flag,
-                  [sync_errors(self.history, L, exp[k], margin) for k in range(2)])
+                  [sync_errors(self.history, self.marked, L, exp[k], margin) for k in range(2)])
         if eq_valid:
             self.history = list(reversed(eq_sample)) + self.history[:32]
+            flags = [0] * L if eq_erasure is None else [int(bool(x)) for x in eq_erasure]
+            self.marked = list(reversed(flags)) + self.marked[:32]
         self.history_flag = int(bool(searched and eq_valid))
 
         self.choice = choice
@@ -441,8 +448,10 @@ class SyncSearch:
         self.errors = errors
 
 
-def search_stream(zone, glb, lanes, stream, search_from=0):
+def search_stream(zone, glb, lanes, stream, search_from=0, marks=None):
     """Search a stream of eq samples, one list of lanes a clock, from clock search_from on.
+
+    marks, where given, holds the eq_erasure flags of each clock in the same form.
 
     Returns the mark taken (0, 1 or 2), the sample index of its chosen end, SM2's
     chosen end (in its window after SM1, or by the search) and the sample index of
@@ -453,7 +462,9 @@ def search_stream(zone, glb, lanes, stream, search_from=0):
     result = {"mark": 0, "position": None, "sm2": None, "start": None}
     taken = None
     idle = [[0] * lanes] * 8
-    for t, samples in enumerate(list(stream) + idle):
+    stream = list(stream)
+    flags = [[0] * lanes] * len(stream) if marks is None else list(marks)
+    for t, (samples, marked) in enumerate(zip(stream + idle, flags + idle)):
         if taken is None and search.choice is not None:
             taken = search.choice
             base = taken["m"] * lanes
@@ -468,7 +479,8 @@ def search_stream(zone, glb, lanes, stream, search_from=0):
                 result.update(sm2=taken["m"] * lanes + search.window["s2"],
                               start=taken["m"] * lanes + search.window["s2"] + 1)
             search.window = None
-        search.step(t, zone, glb, taken is None and t >= search_from, t < len(stream), samples)
+        search.step(t, zone, glb, taken is None and t >= search_from, t < len(stream), samples,
+                    marked)
     return result
 
 
@@ -679,7 +691,8 @@ class Acq:
         if nxt == IDLE or s == IDLE:
             self.sync.disarm()
         self.sync.window = None
-        self.sync.step(t, zone, glb, s == SEARCH, eq["eq_valid"], eq["eq_sample"])
+        self.sync.step(t, zone, glb, s == SEARCH, eq["eq_valid"], eq["eq_sample"],
+                       eq["eq_erasure"])
 
         # Keep six clocks of eq outputs for the beats
         self.eq_keep.append((t, list(eq["eq_sample"]), list(eq["eq_erasure"])))
