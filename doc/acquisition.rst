@@ -970,8 +970,10 @@ Unit tests
        the model, each against the model's expected results: samples exactly
        at the margin and one code beyond it, tolerance 0 and above, every
        mark length, a window one bit early and one late under noise, an SM1
-       hit corrected by SM2, and the preamble's 1100 pattern running into
-       the mark
+       hit corrected by SM2, the preamble's 1100 pattern running into the
+       mark, and samples marked in ``eq_erasure`` (marked samples at their
+       expected values as a window's only errors, at the tolerance, under and
+       over it, a marked run over SM1, and a marked copy of SM2 in the gap)
    * - ``tim_agc``
      - ``dsg_tim`` and ``dsg_agc`` alone with a driven input: the 63-code
        limit, both gain rails, the gearshift at the zone's count, restore and

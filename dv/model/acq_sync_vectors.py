@@ -10,14 +10,16 @@ section Unit tests. Each case is four header lines and one line a clock:
        <eq_err_thresh>
   marks <sm1> <sm2> <sm_len>
   expect <mark> <lock> <found> <s1> <s2> <start> <sm2_framed> <close> <reason>
-  <gate> <tone> <eq_sample> <eq_level>
+  <gate> <tone> <eq_sample> <eq_level> <eq_erasure>
 
-The zone line is one line in the file. sm1, sm2, eq_sample and eq_level are
-hexadecimal, the rest decimal. eq_sample and eq_level hold L signed 7-bit
-values, lane l at bits 7l+6..7l. Clock 0 is the first stimulus line and sample
+The zone line is one line in the file. sm1, sm2, eq_sample, eq_level and
+eq_erasure are hexadecimal, the rest decimal. eq_sample and eq_level hold L
+signed 7-bit values, lane l at bits 7l+6..7l, and eq_erasure holds L flags,
+lane l at bit l. Clock 0 is the first stimulus line and sample
 c L + l is lane l of clock c. The testbench
 resets the unit before a case, drives the set valid with every other field 0,
-eq_valid high, eq_err as eq_sample - eq_level, eq_erasure and write_gate low,
+eq_valid high, eq_err as eq_sample - eq_level, eq_erasure from the line,
+write_gate low,
 accepts every open, and holds the gate low for 8 clocks after the last line.
 Every case ends with the gate low for at least four lines, so nothing of the
 sector happens after them. Expected values are the model's: mark taken in
@@ -75,6 +77,7 @@ class Case:
                                        for k in range(2, self.bits.size)], dtype=np.int64)
         noise = np.rint(rng.normal(0.0, sigma, self.bits.size)).astype(np.int64) if sigma else 0
         self.samples = self.true + noise
+        self.marked = np.zeros(self.bits.size, dtype=np.int64)
 
         # Gate through SM2 and a few beats; longer when the search must time out
         self.gate_off = self.sm2_end // self.lanes + 18
@@ -98,6 +101,13 @@ class Case:
         """Put the sample of mark bit j offset codes from its expected value."""
         self.samples[self.mark_index(which, j)] = self.expected_sample(which, j) + offset
 
+    def mark_erased(self, which, positions, values=None):
+        """Mark mark bits as erasures, at their expected values or at the given ones."""
+        for k, j in enumerate(positions):
+            index = self.mark_index(which, j)
+            self.marked[index] = 1
+            self.samples[index] = self.expected_sample(which, j) if values is None else values[k]
+
     def damage(self, which, count, offset=None):
         """Make count positions of a mark errors, spread over it."""
         n = self.glb["sm_len"]
@@ -115,6 +125,10 @@ class Case:
         if samples.size < count:
             samples = np.concatenate([samples, np.zeros(count - samples.size, np.int64)])
         samples = samples[:count].reshape(self.clocks, L)
+        marked = self.marked[:count]
+        if marked.size < count:
+            marked = np.concatenate([marked, np.zeros(count - marked.size, np.int64)])
+        marked = marked.reshape(self.clocks, L)
         levels = np.vectorize(lambda e: eq_model.slice_level(int(e), *g))(samples)
         acq = acq_model.Acq(self.cfg)
         lock = close = -1
@@ -133,11 +147,12 @@ class Case:
                 sm2_framed = out["sm2_framed"]
             sample = [int(v) for v in samples[c]]
             level = [int(v) for v in levels[c]]
+            erasure = [int(v) for v in marked[c]]
             eq = {"eq_valid": 1, "eq_sample": sample, "eq_level": level,
-                  "eq_err": [s - v for s, v in zip(sample, level)], "eq_erasure": [0] * L}
+                  "eq_err": [s - v for s, v in zip(sample, level)], "eq_erasure": erasure}
             corr = {"valid": 1, "tone": tone, "in_phase": 0, "quadrature": 0}
             acq.step(self.zone, self.glb, gate, 0, 0, 1, corr, eq)
-            lines.append(f"{gate} {tone} {pack(sample)} {pack(level)}")
+            lines.append(f"{gate} {tone} {pack(sample)} {pack(level)} {flags(erasure)}")
         if acq.state != acq_model.IDLE:
             raise ValueError(f"{self.name}: the sector is still open after the last line")
 
@@ -152,7 +167,7 @@ class Case:
         # The plain search from the lock clock must agree with the sequencer
         if lock >= 0:
             plain = acq_model.search_stream(self.zone, self.glb, L, samples.tolist(),
-                                            search_from=lock)
+                                            search_from=lock, marks=marked.tolist())
             want = (record["mark"], record["s1"] if record["mark"] == 1 else record["s2"],
                     record["s2"], record["start"])
             got = tuple(-1 if v is None else v
@@ -181,6 +196,10 @@ def pack(values):
     return f"{word:x}"
 
 
+def flags(values):
+    return f"{sum(int(v) << lane for lane, v in enumerate(values)):x}"
+
+
 def require(case, condition, what):
     if not condition:
         raise ValueError(f"{case.name}: {what}: {case.record}")
@@ -198,8 +217,9 @@ def counts_around(case, which, shifts):
     samples = np.clip(case.samples, SAMPLE_MIN, SAMPLE_MAX)
     out = {}
     for s in shifts:
-        window = samples[end + s - np.arange(exp.size)]
-        out[s] = int(np.sum(np.abs(window - exp) > case.zone["sync_margin"]))
+        index = end + s - np.arange(exp.size)
+        out[s] = int(np.sum((case.marked[index] != 0)
+                            | (np.abs(samples[index] - exp) > case.zone["sync_margin"])))
     return out
 
 
@@ -334,6 +354,61 @@ def cases(cfg):
     case = Case(cfg, "preamble_like_sm1", zone=zone, marks={"sm1": 0xCCC5}, sigma=3.0, seed=90)
     out.append(require(case.run(), case.record["mark"] == 1 and case.record["s1"] < case.sm1_end,
                        "SM1 taken in the preamble"))
+
+    # Marked samples at their expected values: tol of them hit, one more misses, on SM1
+    # and in SM2's window
+    for tol in (0, 1, 2, 3):
+        zone = {"sync_tol": tol, "sync_margin": 8}
+        spread = [(e * 5 + 1) % 16 for e in range(tol + 1)]
+        case = Case(cfg, f"tol{tol}_sm1_marked_at_tol", zone=zone, seed=100 + tol)
+        case.mark_erased(1, spread[:tol])
+        out.append(require(case.run(), case.record["mark"] == 1
+                           and case.record["s1"] == case.sm1_end, "SM1 taken"))
+        case = Case(cfg, f"tol{tol}_sm1_marked_over_tol", zone=zone, seed=110 + tol)
+        case.mark_erased(1, spread)
+        out.append(require(case.run(), case.record["mark"] == 2
+                           and case.record["start"] == true_start(case), "SM1 missed"))
+        case = Case(cfg, f"tol{tol}_sm2_window_marked_over_tol", zone=zone, seed=120 + tol)
+        case.mark_erased(2, spread)
+        out.append(require(case.run(), case.record["mark"] == 1 and case.record["s2"] == -1,
+                           "SM2 missed in its window"))
+        if tol:
+            case = Case(cfg, f"tol{tol}_sm1_marked_under_tol", zone=zone, seed=130 + tol)
+            case.mark_erased(1, spread[:tol - 1])
+            out.append(require(case.run(), case.record["mark"] == 1
+                               and case.record["s1"] == case.sm1_end, "SM1 taken"))
+
+    # A marked run over SM1 whose samples swing through every level, SM2 found by the search
+    swing = [(-1) ** k * (8 + 8 * k) for k in range(8)]
+    for tol, run_from in ((0, 4), (2, 0), (2, 8)):
+        case = Case(cfg, f"sm1_marked_run_{run_from}_tol{tol}",
+                    zone={"sync_tol": tol, "sync_margin": 8}, seed=140 + run_from)
+        case.mark_erased(1, range(run_from, run_from + 8), swing)
+        out.append(require(case.run(), case.record["mark"] == 2
+                           and case.record["s2"] == case.sm2_end
+                           and case.record["start"] == true_start(case), "SM2 by the search"))
+
+    # A marked run that matches SM2 exactly, in the gap after a missed SM1; without the
+    # flags the search takes it
+    for tol in (0, 2):
+        case = Case(cfg, f"sm2_copy_marked_in_gap_tol{tol}",
+                    zone={"sync_tol": tol, "sync_margin": 8}, seed=150 + tol)
+        case.damage(1, tol + 1)
+        n = case.glb["sm_len"]
+        exp2 = acq_model.mark_expectation(case.zone, case.glb, 2)
+        copy_end = case.sm1_end + 30
+        for j in range(n):
+            case.samples[copy_end - j] = exp2[j]
+            case.marked[copy_end - j] = 1
+        flagged = case.marked.copy()
+        case.marked[:] = 0
+        case.run()
+        require(case, case.record["mark"] == 2 and case.record["s2"] == copy_end,
+                "copy taken without the flags")
+        case.marked = flagged
+        out.append(require(case.run(), case.record["mark"] == 2
+                           and case.record["s2"] == case.sm2_end
+                           and case.record["start"] == true_start(case), "SM2 at its place"))
 
     # Copies of SM2 in the gap after SM1 are never looked at
     case = Case(cfg, "sm2_copies_in_gap", seed=95)
