@@ -948,7 +948,8 @@ Each unit carries concurrent assertions that are checked in simulation:
 * ``dsg_acq_sync``: a found mark is taken only in SEARCH, at most one mark
   is taken per sector, the SM2 window is armed only by a taken SM1 and
   decided only in WAIT, a chosen position lies within two bits after the
-  first hit, and every count is at most the mark length.
+  first hit, every count is at most the mark length, and a marked position
+  within the mark length is always counted as an error.
 
 Unit tests
 ----------
