@@ -797,7 +797,8 @@ Asperity results
 
 The figures below are the writers' model runs (``asperity_vectors.py`` and
 ``asperity_21db_vectors.py``, printed in each test's vector log) with the
-sync search on the equalized samples. In every run, the design equalled the
+sync search on the equalized samples, which counts every marked sample as an
+error. In every run, the design equalled the
 model in every clock, so ``tb_top`` printed the same erasures for each
 captured sector. Each cell gives the equalizer outputs that the asperity
 marked over the read, then the erased samples of the slot (the data field
@@ -825,14 +826,14 @@ outputs.
      - 110, 0
    * - tall, SM1
      - 385, 0
-     - 325, 262 (fails)
-     - 337, 71 (fails)
-     - 341, 278 (fails)
+     - 325, 0
+     - 337, 0
+     - 341, 8
    * - fast, preamble
      - 105, 0
      - 99, 0
      - 175, 30
-     - 107, 0
+     - 123, 8
    * - low, data field
      - 105, 105
      - 71, 71
@@ -847,12 +848,11 @@ erases samples 11,981 to 12,101 of the slot (large, 30 dB), from 19 samples
 ahead of the asperity. No fast, tall or low asperity re-trips: the pole code
 rises to ``pole_ta`` once and returns to 4 at the release.
 
-The read with the tall asperity on SM1 fails in three of the four runs. The
-search ignores the erasure flags, and the samples that the asperity marks
-give a false SM2 match while SM1 is still unseen, 8 clocks after SM1 begins
-(small build, 30 dB) or 28 clocks after (large build, 21 dB). The data field
-is then placed 124 clocks (small) or 38 clocks (large) early, its first 254
-or 71 samples are erased, and the sector does not decode.
+The read with the tall asperity on SM1 is framed by SM2 and decodes in all
+four runs. Every sample that the asperity marks counts as a sync error, so
+no window inside the asperity is taken for a mark. At 21 dB the reads with
+the asperity in the preamble are framed by SM2 as well, in both builds, and
+decode.
 
 The slow asperity cannot return at once to ``pole_code`` 4. With ``pole_ta``
 12 the highpass has followed the offset by the release, and at code 4 it
