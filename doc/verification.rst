@@ -875,13 +875,11 @@ match puts it, so the data field is placed 62 clocks late and the gate falls
 then fails the row on the writer's failed checks.
 
 The five reads on the waveforms of seed base 9600 (``make asperity-seeds``,
-model only, 21 dB) give two failures. In the large build the slow asperity's
+model only, 21 dB) give one failure. In the large build the slow asperity's
 sector fails to decode with 236 slot erasures (the same read without its
-asperity decodes in two global iterations, search on decided levels). In the
-small build the read with the asperity on SM1 is framed early by a false SM2
-match in the asperity, as above, and fails with 247 slot erasures. The other
-eight reads decode, the read with the asperity on SM1 in the large build
-framed by SM2.
+asperity decodes in two global iterations, search on decided levels). The
+other nine reads decode, the read with the asperity on SM1 framed by SM2 in
+both builds.
 
 In ``top_asperity_swap_21db`` the gate falls 110 clocks (large) and 215
 clocks (small) into the hold, with the pole at 12. ``ta_active`` falls with
