@@ -97,8 +97,8 @@ the tests that run the feature (see `dv/tests.list`).
   read at the normal pole code with erasures only from detection to the first
   quiet window, each with one rise and one return of the pole code (the slow
   one after a re-trip, in single steps), at 30 dB (`top_asperity`) and at
-  21 dB (`top_asperity_21db`; three of the four rows are known issues, where
-  the sync search frames the read with the asperity on SM1 early), an
+  21 dB (`top_asperity_21db`, whose large-build row is a known issue: its
+  fifth read misses SM1 before the asperity and is framed late), an
   asperity that ends with its read gate before a zone swap
   (`top_asperity_swap_21db`), the 0.125, 0.375 and 0.25 tone sequence and a
   runaway defect (`top_corner`), the tone sequence at 21 dB with the guard's
@@ -234,5 +234,6 @@ beside its rows.
 `make equivalence`, `make gate-x`, `make gate-top`, `make detection`,
 `make detection-float`,
 `make detection-noprediction`, `make throughput`, `make acquisition`,
-`make sync-reads` and `make equalization` run outside CI. The house tools
+`make sync-reads`, `make asperity-seeds` and `make equalization` run outside
+CI. The house tools
 behind these steps are described in `tools/README.rst`.
