@@ -191,6 +191,15 @@ unit constraints time the ports against the ideal clock edge
 (`make gate-x`) and passes `top_loop_small`, its record equal to the model's
 (`make gate-top`). No build of the whole design has been laid out.
 
+The `make throughput` rows were measured before the buffer registered its
+finished records and the decoder its start, which add a clock to each record
+and each decoder run; they were not run again on this RTL. The `make test`
+rows of the small build's schedule (`throughput_small`,
+`throughput_iter_small`) and `throughput_iter` pass on it, each sector's end
+checked against the schedule model with the new clocks. The `make tone-guard`
+row was measured before the asperity and port changes of the equalizer and
+was not run again.
+
 The detection figures compare the fixed-point and floating-point models of
 the same algorithm on sectors read through the Lorentzian channel and the
 front-end model, and the CI shows on a few sectors that the RTL equals the
