@@ -164,10 +164,14 @@ described under Sign-off flow below.
 Results
 -------
 
-Both builds were synthesized on the final RTL with ``tools/synth.sh``, the
-script that ``make synth`` runs, whole and unit by unit: ``dsg_top`` and
-each of the twelve units of each build. The runs were started one build or a
-few units at a time rather than as one ``make synth`` call, on the same RTL.
+Both builds were synthesized with ``tools/synth.sh``, the script that
+``make synth`` runs, whole and unit by unit: ``dsg_top`` and each of the
+twelve units of each build. The runs were started one build or a few units
+at a time rather than as one ``make synth`` call, on the same RTL. They came
+before the RTL of the sign-off runs (commit ``d1477c5``) and before the unit
+port budgets of the Constraints section, so the unit rows below were timed
+with 40% at every port from the ideal clock edge. The units under the
+present constraints are given with the layout results under Sign-off flow.
 Slacks are in picoseconds at the slow corner. The estimate is the figure that
 the target checks. The ideal-clock columns give the worst path of each clock
 as timed with ideal clocks and no buffering. Every array of more than 4,096
@@ -1027,233 +1031,348 @@ die at 45% utilization.
 Layout results
 ~~~~~~~~~~~~~~
 
-The RTL has not changed since commit ``7207cc4``, on which the first six
-runs below were made, so every row is on the final RTL. Each unit was
-synthesized with ``bash tools/synth.sh <build> <unit>`` (the unit step of
-``make pnr-synth``), laid out on two threads (``make pnr``, four threads for
-the second attempt at ``dsg_ldpc``), read back with ``make pnr-report`` and
-proved with ``make equivalence``. Several runs shared the machine with other
-jobs, so the times are only a guide. Slacks are in picoseconds at 450 MHz.
+Every run below was synthesized, laid out and proved on the RTL of commit
+``d1477c5``, under the unit constraints of the Constraints section. Each run
+was started as ``make -k pnr-synth pnr equivalence PNR_RUNS=<run>`` with
+``PNR_CORES=2``, four runs at a time on a shared machine, and
+``make pnr-report`` read all fourteen at the end. Every run took the
+layout settings of ``syn/layout/config.mk`` at its first attempt. Slacks are
+in picoseconds at 450 MHz. The insertion delay is the latest arrival of the
+clock's rising edge at the run's reference pin, at WC and at BC, in
+picoseconds, given for each clock where a unit has two.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
-     - Cells, macros (synthesis)
-     - Layout time
-     - Nets, router DRC
      - Setup, WC
      - Hold, WC
      - Hold, BC
+     - Reference insertion, WC/BC
+     - Nets, router DRC
      - Proof
+     - RTL
    * - ``large:dsg_reset_bridge``
-     - 32, 0
-     - 70 s
+     - +513.6
+     - +64.0
+     - +24.3
+     - clk 28/14; host_clk 29/15
      - all routed, 0
-     - +1,153.5
-     - +64.2
-     - +24.5
-     - equivalent (1 s)
-   * - ``large:dsg_agc``
-     - 1,224, 0
-     - 73 s
-     - all routed, 0
-     - +551.1
-     - +12.2
-     - +10.4
-     - equivalent (5 s)
-   * - ``large:dsg_dfe``
-     - 3,161, 0
-     - 87 s
-     - all routed, 0
-     - +613.4
-     - +29.8
-     - +16.7
-     - equivalent (7 s)
-   * - ``large:dsg_tim``
-     - 6,639, 0
-     - 96 s
-     - all routed, 0
-     - +280.3
-     - +44.1
-     - +17.1
-     - equivalent (49 s)
-   * - ``large:dsg_fmt``
-     - 5,094, 0
-     - 88 s
-     - all routed, 0
-     - +305.8
-     - +25.4
-     - +14.4
-     - equivalent (3 s)
+     - equivalent (2 s)
+     - ``d1477c5``
    * - ``large:dsg_regs``
-     - 8,502, 2
-     - 115 s
+     - +423.7
+     - +17.1
+     - +16.1
+     - clk 105/67; host_clk 143/86
      - all routed, 0
-     - +267.9
-     - +56.9
-     - +24.0
-     - equivalent (4 s)
-   * - ``large:dsg_acq``
-     - 13,970, 0
-     - 117 s
-     - all routed, 0
-     - +370.2
-     - +57.5
-     - +13.5
-     - equivalent (13 s)
-   * - ``large:dsg_eq``
-     - 32,959, 0
-     - 174 s
-     - all routed, 0
-     - +43.0
-     - +49.6
-     - +21.9
-     - equivalent (20 s)
-   * - ``small:dsg_eq``
-     - 11,866, 0
-     - 117 s
-     - all routed, 0
-     - +47.5
-     - +52.2
-     - +21.3
-     - equivalent (12 s)
-   * - ``large:dsg_wr``
-     - 43,991, 0
-     - 188 s
-     - all routed, 0
-     - +288.2
-     - +59.6
-     - +27.9
-     - equivalent (16 s)
-   * - ``large:dsg_det+engines=2``
-     - 304,773, 0
-     - 1,494 s
-     - all routed, 0
-     - +181.9
-     - +34.9
+     - equivalent (10 s)
+     - ``d1477c5``
+   * - ``large:dsg_dfe``
+     - +414.3
      - +12.3
-     - equivalent (362 s)
-   * - ``large:dsg_det_set``, first attempt
-     - 89,211, 0
-     - 664 s
+     - +14.4
+     - 91/51
      - all routed, 0
-     - -14.6
+     - equivalent (19 s)
+     - ``d1477c5``
+   * - ``large:dsg_eq``
      - +65.5
-     - +27.3
-     - equivalent (29 s)
-   * - ``large:dsg_det_set``, second attempt, density 0.70
-     - 89,211, 0
-     - 634 s
+     - +20.8
+     - +16.0
+     - 177/107
      - all routed, 0
-     - +15.6
-     - +64.1
-     - +28.6
-     - equivalent (45 s)
-   * - ``large:dsg_sbuf``, first attempt
-     - 20,530, 92
-     - 1,265 s
+     - equivalent (58 s)
+     - ``d1477c5``
+   * - ``small:dsg_eq``
+     - +203.4
+     - +19.0
+     - +17.7
+     - 126/78
      - all routed, 0
-     - -331.9
-     - -554.0
-     - -366.2
-     - equivalent (43 s)
-   * - ``large:dsg_sbuf``, second attempt, utilization 60%
-     - 20,530, 92
-     - 983 s
+     - equivalent (47 s)
+     - ``d1477c5``
+   * - ``large:dsg_tim``
+     - +242.8
+     - +14.4
+     - +12.2
+     - 89/56
      - all routed, 0
-     - -215.9
-     - -482.4
-     - -306.1
+     - equivalent (91 s)
+     - ``d1477c5``
+   * - ``large:dsg_agc``
+     - +483.2
+     - +18.0
+     - +17.6
+     - 68/36
+     - all routed, 0
+     - equivalent (6 s)
+     - ``d1477c5``
+   * - ``large:dsg_acq``
+     - +340.0
+     - +13.5
+     - +12.1
+     - 140/86
+     - all routed, 0
+     - equivalent (32 s)
+     - ``d1477c5``
+   * - ``large:dsg_sbuf``
+     - -46.5
+     - -29.1
+     - -1.6
+     - 981/562
+     - all routed, 0
      - equivalent (12 s)
-   * - ``large:dsg_ldpc``, first attempt
-     - 227,110, 93
-     - 3,104 s
+     - ``d1477c5``
+   * - ``large:dsg_det+engines=2``
+     - +360.2
+     - +29.2
+     - +13.4
+     - 370/218
      - all routed, 0
-     - -94.0
-     - +49.4
-     - -0.9
-     - equivalent (151 s)
-   * - ``large:dsg_ldpc``, second attempt, utilization 60%
-     - 227,110, 93
-     - 1,586 s (four threads)
+     - equivalent (440 s)
+     - ``d1477c5``
+   * - ``large:dsg_det_set``
+     - +336.3
+     - +5.9
+     - +9.3
+     - 280/170
      - all routed, 0
-     - -65.1
-     - -490.0
-     - -290.2
-     - equivalent (129 s)
+     - equivalent (101 s)
+     - ``d1477c5``
+   * - ``large:dsg_det_engine``
+     - -
+     - -
+     - -
+     - -
+     - not placed (section How each unit is taken)
+     - not run
+     - -
+   * - ``large:dsg_ldpc``
+     - +238.4
+     - +17.0
+     - +4.4
+     - 482/292
+     - all routed, 0
+     - equivalent (215 s)
+     - ``d1477c5``
+   * - ``large:dsg_fmt``
+     - +272.7
+     - +25.7
+     - +18.1
+     - clk 92/56; host_clk 67/37
+     - all routed, 0
+     - equivalent (4 s)
+     - ``d1477c5``
+   * - ``large:dsg_wr``
+     - +148.2
+     - +38.4
+     - +23.9
+     - clk 171/109; host_clk 87/54
+     - all routed, 0
+     - equivalent (28 s)
+     - ``d1477c5``
 
-Every net of every run is routed with no router DRC, and every routed
-netlist is proved equal to its RTL, the RAM macros of ``dsg_regs``,
-``dsg_sbuf`` and ``dsg_ldpc`` compared at their pins. The proof of
-``dsg_regs`` has one constant with X bits in its reference, which the proof
-treats as free, so the netlist had to agree for every value of it.
+``dsg_sbuf`` misses at its output ports, and its routed netlist is proved
+equal to its RTL. Setup at WC misses by 46.5 ps on the path from the row
+select register of a sample slot's RAM
+(``u_mem.g_slot[0].u_samples.g_macro.read_row[0]``) through the read
+multiplexer to ``det_smp_data``, which leaves the unit without a register
+of its own and so has only 30% of the period ahead of the port. Hold misses
+by 29.1 ps at WC and 1.6 ps at BC on the paths from the extrinsic RAM
+macros to ``det_ext_data``. The clock tree reaches those macros at about
+505 ps at WC, nearly 500 ps before the reference register
+(``u_mem.assembly[0]``, 981 ps), so their read data must be held until
+20 ps after the reference edge, and the hold buffers on these outputs did
+not close the difference. The run took 3,113 s, and no second attempt was
+made.
 
-All units without RAM macros but ``dsg_det_set`` meet 450 MHz at the first
-attempt. ``dsg_det_set`` missed setup by 14.6 ps on a path from its ``sums``
-port, which carries the full input budget although at the top level it comes
-from the engines' registers, and met it at a placement density of 0.70
-(``PLACE_DENSITY=0.70`` in the environment of the layout step). The same path
-runs from register to register in the two-engine detector, which meets
-450 MHz with +181.9 ps.
+Every other run meets 450 MHz with every net routed, no router DRC and
+positive setup and hold at both corners, and every routed netlist is proved
+equal to its RTL, the RAM macros of ``dsg_regs``, ``dsg_sbuf`` and
+``dsg_ldpc`` compared at their pins. The insertion delay at the reference
+pin is 1.6 to 2 times as long at WC as at BC in every run (482 ps against
+292 ps in ``dsg_ldpc``), so one latency for both corners would have shifted
+every port of ``dsg_ldpc`` by about 190 ps at one of them. While the port
+delays referred to the ideal edge, ``dsg_ldpc`` missed hold at BC and
+``dsg_sbuf`` missed it by up to 554 ps. ``dsg_ldpc`` now meets, and the
+worst hold of ``dsg_sbuf`` is -29.1 ps.
 
-The two units with RAM macros, ``dsg_sbuf`` and ``dsg_ldpc``, miss. Their
-macros set the die (nearly all of ``dsg_sbuf``'s 226,558 µm² of synthesized
-area is macros), and the
-clock tree that reaches every macro and register across it is deep. In the
-first attempt at ``dsg_sbuf`` the clock reaches the macros about 565 ps after
-the clock port, while the port constraints of ``syn/dsg_unit.sdc`` refer to
-the ideal clock edge: an input changes 20 ps after it, and an output must
-settle 889 ps before the next. Every input path into a macro therefore needs
-over half a nanosecond of hold buffers, and the hold repair stopped at its
-buffer limit after 18,650 buffers, while the output paths start half a nanosecond late
-and miss setup (``res_data``, -331.9 ps). ``dsg_ldpc`` shows the same on a
-smaller scale: its input ``chn_data`` misses setup by 94.0 ps through the
-hold buffers that were added for it, and one register-to-macro path misses
-hold at the fast corner by 0.9 ps. The second attempts,
-on a die at 60% utilization, did not close either. ``dsg_sbuf`` improved on
-every figure (the macros' clock at about 503 ps, -215.9 ps setup and
--482.4 ps hold), while ``dsg_ldpc`` traded setup (-65.1 ps) for hold
-(-490.0 ps at WC, its registers clocked about 625 ps after the port). The
-best figures are those of the second attempt at ``dsg_sbuf`` and the first
-at ``dsg_ldpc``. At the top level the
-neighbours of these ports sit at the leaves of the same clock tree, so the
-unit budget against an ideal edge does not describe the block. Giving the
-port delays of such units the unit's own clock insertion delay is a change
-of the unit constraints, so it was not made.
+The layout times were 84 s (``dsg_tim``) to 241 s for the units without
+macros, 581 s for ``dsg_det_set``, 1,797 s for ``dsg_det+engines=2``,
+2,539 s for ``dsg_ldpc`` and 3,113 s for ``dsg_sbuf``, with the machine
+loaded well beyond its eight cores, so they are only a guide.
+
+The same fourteen runs were synthesized by ``make pnr-synth`` in the same
+calls, each through ``bash tools/synth.sh <build> <unit>``, on the same RTL. Slacks
+are in picoseconds at the slow corner, by the estimate and with ideal
+clocks, the worse of the two clocks where a unit has both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Macros
+     - Estimate
+     - Ideal clocks
+     - Worst path with ideal clocks
+   * - ``large:dsg_reset_bridge``
+     - 32
+     - 0
+     - +453
+     - +553
+     - ``u_chan_core.chain[1]`` to ``chan_rst_n``
+   * - ``large:dsg_regs``
+     - 8,752
+     - 2
+     - +35
+     - +25
+     - ``stat_valid`` to ``u_host.record_count[31]``
+   * - ``large:dsg_dfe``
+     - 3,338
+     - 0
+     - +12
+     - -57
+     - ``asym_coef[1]`` to ``dfe_sample[16]``
+   * - ``large:dsg_eq``
+     - 35,458
+     - 0
+     - +24
+     - -82
+     - ``dfe_sample[2]`` to ``product[17]``
+   * - ``small:dsg_eq``
+     - 12,730
+     - 0
+     - +7
+     - +42
+     - ``dfe_sample[0]`` to ``product[16]``
+   * - ``large:dsg_tim``
+     - 6,784
+     - 0
+     - +12
+     - +24
+     - ``int_shift[2]`` to ``freq[2]``
+   * - ``large:dsg_agc``
+     - 1,229
+     - 0
+     - +321
+     - +256
+     - ``gain_shift[0]`` to ``gain_acc[1]``
+   * - ``large:dsg_acq``
+     - 23,193
+     - 0
+     - +73
+     - -128
+     - ``state[1]`` to ``ref_level[16]``
+   * - ``large:dsg_sbuf``
+     - 21,090
+     - 92
+     - -12 (missed)
+     - -254
+     - ``u_sched.slot_desc[404]`` to ``u_sched.slot_state[0]``
+   * - ``large:dsg_det+engines=2``
+     - 310,305
+     - 0
+     - +7
+     - -167
+     - ``u_set.sums_q[445]`` to ``u_set.step_q[216]``
+   * - ``large:dsg_det_set``
+     - 95,431
+     - 0
+     - +6
+     - -83
+     - ``sums_q[75]`` to ``step_q[36]``
+   * - ``large:dsg_ldpc``
+     - 227,328
+     - 93
+     - +3
+     - +109
+     - ``req[143]`` to ``u_issue.issue_pos[0]``
+   * - ``large:dsg_fmt``
+     - 5,076
+     - 0
+     - +42
+     - +272
+     - ``u_chan.sub[1]`` to ``u_chan.crc[15]``
+   * - ``large:dsg_wr``
+     - 44,253
+     - 0
+     - +0
+     - -100
+     - ``set[541]`` to ``u_frame.data_word[19]``
+
+No output of any run is reached from an input through logic alone
+(``ports_through.txt``). ``make pnr-synth`` fails on ``dsg_sbuf``, which
+misses the estimate by 12 ps on the scheduler's path from the slot
+descriptors to the slot states. Most negative ideal-clock figures start at
+a register (``dsg_det``'s statistics sums into the step registers,
+``dsg_acq``'s state into the gap levels, ``dsg_dfe``'s correction stage), and
+those of ``dsg_eq`` and ``dsg_wr`` start at an input port with its full
+budget (``dfe_sample``, ``set``). Every layout above but that of
+``dsg_sbuf`` meets.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-The small build's ``dsg_top`` was synthesized on the final RTL (1,295,183
-cells, 158 RAM macros, the row of the synthesis table above) and run in the
+Both builds of ``dsg_top`` were synthesized on the RTL of commit
+``6af09cf`` with ``bash tools/synth.sh <build> dsg_top`` (the ``dsg_top``
+step of ``make synth``) on two threads, and their netlists were run in the
 simulator with the ASAP7 RVT cell models and the RAM macro models, without
-timing:
+timing. The RTL changed after these runs, up to the commit ``d1477c5`` of
+the layouts, and the top netlists were not synthesized and run again on it.
+The wall times below are those of a shared machine.
 
-- ``make gate-x`` started every flop at X, held both resets for 16 clocks,
-  and found ``fe_phase``, ``fe_gain``, ``fe_pole``, ``wd_valid``,
-  ``wd_nrz``, ``wd_precomp``, ``s_axis_tready``, ``m_axis_tvalid``,
-  ``pready``, ``pslverr`` and ``irq`` known in each of the 64 clocks it
-  checks after 64 clocks out of reset. It passed.
-- ``make gate-top`` ran the ``top_loop_small`` vectors through ``tb_top`` on
-  the netlist. The checks at the ports, which see the netlist, passed over
-  the 9,387 compared clocks, and the record on the read stream, with its
-  1,023 data words, matched the model's. The probes of the capture beats and
-  the loop controls read the RTL copy beside the netlist, because the
-  netlist no longer names those signals, and they matched the model too
-  (lock after 112 bits, framed by SM1). The netlist's outputs never differed
-  from a known value of the RTL copy. It passed.
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Large build
+     - Small build
+   * - Synthesis of ``dsg_top``
+     - 2,216,938 cells, 187 macros, +1 ps by the estimate, -131 ps
+       (``clk``) and -314 ps (``host_clk``) with ideal clocks, 401 s
+     - 1,295,183 cells, 158 macros, +2 ps by the estimate, -208 ps
+       (``clk``) and -75 ps (``host_clk``) with ideal clocks, 191 s
+   * - ``make gate-x``
+     - passed, 14 s
+     - passed, 14 s
+   * - ``make gate-top``
+     - passed, 165 s (``GATE_BUILD=large``)
+     - passed, 151 s
+
+``make gate-x`` started every flop at X, held both resets for 16 clocks, and
+found ``fe_phase``, ``fe_gain``, ``fe_pole``, ``wd_valid``, ``wd_nrz``,
+``wd_precomp``, ``s_axis_tready``, ``m_axis_tvalid``, ``pready``,
+``pslverr`` and ``irq`` known in each of the 64 clocks that it checks after
+64 clocks out of reset, in both builds.
+
+``make gate-top`` ran the ``top_loop`` vectors of each build through
+``tb_top`` on its netlist. The checks at the ports, which see the netlist,
+passed over the 4,734 compared clocks of the large build and the 9,387 of
+the small build, and the record on the read stream, with its 1,023 data
+words, matched the model's in both. The probes of the capture beats and the
+loop controls read the RTL copy beside the netlist, and they matched the
+model too (lock after 176 bits in the large build and 112 in the small,
+framed by SM1). The netlist's outputs never differed from a known value of
+the RTL copy.
+
+The small run took 151 s, ten times its X run, so the large one, with 1.7
+times the cells and half the compared clocks, was expected to take a few
+minutes. It took 165 s.
 
 What was not run
 ----------------
 
-- No build of the whole design was laid out, and the large build's
-  ``dsg_top`` netlist was neither simulated nor proved equal to its RTL.
+- No build of the whole design was laid out. The top netlists of both
+  builds were simulated on the RTL of commit ``6af09cf``, not on the RTL of
+  the layouts, and never proved equal to their RTL as a whole.
 - ``dsg_det`` was laid out only at two engines and by its set, and
-  ``dsg_det_engine`` alone could not be placed. ``dsg_sbuf`` and
-  ``dsg_ldpc`` miss 450 MHz after two attempts each (table above).
+  ``dsg_det_engine`` alone could not be placed. ``dsg_sbuf`` misses 450 MHz
+  at its first attempt, and no second attempt was made (table above).
 - Equivalence was proved unit by unit on the routed netlists, never on the
   top-level netlist. The proofs check neither clock-domain crossings nor
   glitches on clocks and resets. Gate-level simulation runs without timing.
-- The small ``dsg_eq`` misses the synthesis estimate by 2 ps when
-  synthesized alone, so ``make synth`` fails on that row.
+- ``make synth`` was not run again under the present unit constraints. Its
+  unit rows above come from the earlier budgets, and ``make pnr-synth``
+  fails on ``dsg_sbuf``, which misses the estimate by 12 ps.

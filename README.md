@@ -151,43 +151,46 @@ from the `dsg_top` step of `make synth`.
 | Line and branch coverage of the RTL, both builds | 90 % | 99.0 % of lines, 97.6 % of branch arms | `make coverage` after `make test` |
 | Cover points of the test plan, both builds | every point reached or excluded | 64 of 64 reached, none excluded | `make coverage` after `make test` |
 | Large build at 450 MHz, slow corner, synthesis estimate | met | +1 ps (-131 ps with ideal clocks), 2,216,938 cells, 187 RAM macros | `make synth` (`dsg_top` step) |
-| Small build at 450 MHz, slow corner, synthesis estimate | met | +2 ps (-208 ps with ideal clocks), 1,295,183 cells, 158 RAM macros; the small `dsg_eq` alone misses by 2 ps from a port with its full input budget | `make synth` (`dsg_top` and unit steps) |
-| Layout of each unit at 450 MHz, WC and BC corners (table below) | routed, no DRC, no negative slack | 12 of the 14 runs met, every net routed with no router DRC in every run; `dsg_sbuf` and `dsg_ldpc` missed after two attempts | `make pnr-report` after `make pnr` |
+| Small build at 450 MHz, slow corner, synthesis estimate | met | +2 ps (-208 ps with ideal clocks), 1,295,183 cells, 158 RAM macros | `make synth` (`dsg_top` step) |
+| Each sign-off run synthesized alone under the unit constraints, slow corner | not stated | 13 of 14 met by the estimate, `dsg_sbuf` misses by 12 ps; no output is reached from an input through logic alone | `make pnr-synth` |
+| Layout of each unit at 450 MHz, WC and BC corners (table below) | routed, no DRC, no negative slack | 13 of the 14 runs met at the first attempt, every net routed with no router DRC in every run; `dsg_sbuf` missed (-46.5 ps setup, -29.1 ps hold) | `make pnr-report` after `make pnr` |
 | The routed netlists against their RTL | proved equal | every run proved equal | `make equivalence` |
-| Small-build `dsg_top` netlist started from X | every control output known after reset | all 11 known | `make gate-x` |
-| Small-build `dsg_top` netlist, one sector decoded | records equal to the model's | passed, with no output difference from the RTL | `make gate-top` |
+| `dsg_top` netlist of each build started from X | every control output known after reset | all 11 known in both builds | `make gate-x` |
+| `dsg_top` netlist of each build, one sector decoded | records equal to the model's | passed in both builds, with no output difference from the RTL | `make gate-top`, `make gate-top GATE_BUILD=large` |
 
 Each unit was laid out alone at 450 MHz from its own synthesis, under the
 unit constraints, at the slow (WC) and fast (BC) corners (`make pnr`, read
 back by `make pnr-report`), and its routed netlist was proved equal to its
-RTL (`make equivalence`). Slacks are in ps, setup at WC and the worse hold of
-the two corners.
+RTL (`make equivalence`). Every run is on the RTL of commit `d1477c5`, at
+its first attempt. Slacks and the clock's insertion delay at the reference
+pin of the port delays are in ps.
 
-| Unit | Taken as | Setup | Hold | Result |
-| --- | --- | --- | --- | --- |
-| `dsg_reset_bridge` | whole, large build | +1,153.5 | +24.5 | met, proved equal |
-| `dsg_regs` | whole, large build | +267.9 | +24.0 | met, proved equal |
-| `dsg_dfe` | whole, large build | +613.4 | +16.7 | met, proved equal |
-| `dsg_eq` | whole, large build | +43.0 | +21.9 | met, proved equal |
-| `dsg_eq` | whole, small build (sign-sign) | +47.5 | +21.3 | met, proved equal |
-| `dsg_tim` | whole, large build | +280.3 | +17.1 | met, proved equal |
-| `dsg_agc` | whole, large build | +551.1 | +10.4 | met, proved equal |
-| `dsg_acq` | whole, large build | +370.2 | +13.5 | met, proved equal |
-| `dsg_sbuf` | whole, large build, second attempt at 60 % utilization | -215.9 | -482.4 | missed, proved equal |
-| `dsg_det` | reduced size, two engines of the large build (`dsg_det+engines=2`) | +181.9 | +12.3 | met, proved equal |
-| `dsg_det_set` | sub-unit, large build, second attempt at density 0.70 | +15.6 | +28.6 | met, proved equal |
-| `dsg_det_engine` | sub-unit, large build | - | - | not placed: 14,440 port bits, 7,912 pin positions |
-| `dsg_ldpc` | whole, large build, first attempt (the second, at 60 % utilization, missed hold by more) | -94.0 | -0.9 | missed, proved equal |
-| `dsg_fmt` | whole, large build | +305.8 | +14.4 | met, proved equal |
-| `dsg_wr` | whole, large build | +288.2 | +27.9 | met, proved equal |
+| Run | Setup, WC | Hold, WC | Hold, BC | Reference insertion, WC/BC | Nets, router DRC | Proof | RTL |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `large:dsg_reset_bridge` | +513.6 | +64.0 | +24.3 | clk 28/14; host_clk 29/15 | all routed, 0 | equivalent (2 s) | `d1477c5` |
+| `large:dsg_regs` | +423.7 | +17.1 | +16.1 | clk 105/67; host_clk 143/86 | all routed, 0 | equivalent (10 s) | `d1477c5` |
+| `large:dsg_dfe` | +414.3 | +12.3 | +14.4 | 91/51 | all routed, 0 | equivalent (19 s) | `d1477c5` |
+| `large:dsg_eq` | +65.5 | +20.8 | +16.0 | 177/107 | all routed, 0 | equivalent (58 s) | `d1477c5` |
+| `small:dsg_eq` | +203.4 | +19.0 | +17.7 | 126/78 | all routed, 0 | equivalent (47 s) | `d1477c5` |
+| `large:dsg_tim` | +242.8 | +14.4 | +12.2 | 89/56 | all routed, 0 | equivalent (91 s) | `d1477c5` |
+| `large:dsg_agc` | +483.2 | +18.0 | +17.6 | 68/36 | all routed, 0 | equivalent (6 s) | `d1477c5` |
+| `large:dsg_acq` | +340.0 | +13.5 | +12.1 | 140/86 | all routed, 0 | equivalent (32 s) | `d1477c5` |
+| `large:dsg_sbuf` | -46.5 | -29.1 | -1.6 | 981/562 | all routed, 0 | equivalent (12 s) | `d1477c5` |
+| `large:dsg_det+engines=2` | +360.2 | +29.2 | +13.4 | 370/218 | all routed, 0 | equivalent (440 s) | `d1477c5` |
+| `large:dsg_det_set` | +336.3 | +5.9 | +9.3 | 280/170 | all routed, 0 | equivalent (101 s) | `d1477c5` |
+| `large:dsg_det_engine` | - | - | - | - | not placed | not run | - |
+| `large:dsg_ldpc` | +238.4 | +17.0 | +4.4 | 482/292 | all routed, 0 | equivalent (215 s) | `d1477c5` |
+| `large:dsg_fmt` | +272.7 | +25.7 | +18.1 | clk 92/56; host_clk 67/37 | all routed, 0 | equivalent (4 s) | `d1477c5` |
+| `large:dsg_wr` | +148.2 | +38.4 | +23.9 | clk 171/109; host_clk 87/54 | all routed, 0 | equivalent (28 s) | `d1477c5` |
 
-Every net of every run is routed with no router DRC. `dsg_sbuf` and
-`dsg_ldpc` miss because their macros make a large die, whose clock tree
-reaches the macros about half a nanosecond after the clock port, while the
-unit constraints time the ports against the ideal clock edge
-(`doc/implementation.rst`, section Sign-off flow). The small build's
-`dsg_top` netlist leaves reset with every control output known
-(`make gate-x`) and passes `top_loop_small`, its record equal to the model's
+Every net of every run is routed with no router DRC. `dsg_sbuf` misses at
+its output ports: `det_smp_data` leaves a RAM read multiplexer without a
+register, and the clock tree reaches the extrinsic RAM macros behind
+`det_ext_data` nearly 500 ps before the reference register, so hold at
+those ports misses too (`doc/implementation.rst`, section Sign-off flow).
+Both builds' `dsg_top` netlists, synthesized on the RTL of commit `6af09cf`,
+leave reset with every control output known (`make gate-x`) and pass
+`top_loop` and `top_loop_small`, each record equal to the model's
 (`make gate-top`). No build of the whole design has been laid out.
 
 The detection figures compare the fixed-point and floating-point models of
