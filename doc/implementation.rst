@@ -1032,7 +1032,12 @@ Layout results
 ~~~~~~~~~~~~~~
 
 Every run below was synthesized, laid out and proved on the RTL of commit
-``d1477c5``, under the unit constraints of the Constraints section. Each run
+``d1477c5``, under the unit constraints of the Constraints section, except
+``large:dsg_acq``. Its sync search was changed after that commit to count
+marked samples as errors, and it was synthesized, laid out (326 s) and
+proved again on the RTL of commit ``9992780`` with
+``make pnr-synth pnr pnr-report equivalence PNR_RUNS=large:dsg_acq``. On
+``d1477c5`` it had met with +340.0 ps setup and +12.1 ps hold at BC. Each run
 was started as ``make -k pnr-synth pnr equivalence PNR_RUNS=<run>`` with
 ``PNR_CORES=2``, four runs at a time on a shared machine, and
 ``make pnr-report`` read all fourteen at the end. Every run took the
@@ -1109,13 +1114,13 @@ picoseconds, given for each clock where a unit has two.
      - equivalent (6 s)
      - ``d1477c5``
    * - ``large:dsg_acq``
-     - +340.0
-     - +13.5
-     - +12.1
-     - 140/86
+     - +283.6
+     - +21.3
+     - +16.7
+     - 143/90
      - all routed, 0
-     - equivalent (32 s)
-     - ``d1477c5``
+     - equivalent (73 s)
+     - ``9992780``
    * - ``large:dsg_sbuf``
      - -46.5
      - -29.1

@@ -163,7 +163,8 @@ Each unit was laid out alone at 450 MHz from its own synthesis, under the
 unit constraints, at the slow (WC) and fast (BC) corners (`make pnr`, read
 back by `make pnr-report`), and its routed netlist was proved equal to its
 RTL (`make equivalence`). Every run is on the RTL of commit `d1477c5`, at
-its first attempt. Slacks and the clock's insertion delay at the reference
+its first attempt, except `dsg_acq`, laid out again on `9992780` after its
+sync search began to count marked samples as errors. Slacks and the clock's insertion delay at the reference
 pin of the port delays are in ps.
 
 | Run | Setup, WC | Hold, WC | Hold, BC | Reference insertion, WC/BC | Nets, router DRC | Proof | RTL |
@@ -175,7 +176,7 @@ pin of the port delays are in ps.
 | `small:dsg_eq` | +203.4 | +19.0 | +17.7 | 126/78 | all routed, 0 | equivalent (47 s) | `d1477c5` |
 | `large:dsg_tim` | +242.8 | +14.4 | +12.2 | 89/56 | all routed, 0 | equivalent (91 s) | `d1477c5` |
 | `large:dsg_agc` | +483.2 | +18.0 | +17.6 | 68/36 | all routed, 0 | equivalent (6 s) | `d1477c5` |
-| `large:dsg_acq` | +340.0 | +13.5 | +12.1 | 140/86 | all routed, 0 | equivalent (32 s) | `d1477c5` |
+| `large:dsg_acq` | +283.6 | +21.3 | +16.7 | 143/90 | all routed, 0 | equivalent (73 s) | `9992780` |
 | `large:dsg_sbuf` | -46.5 | -29.1 | -1.6 | 981/562 | all routed, 0 | equivalent (12 s) | `d1477c5` |
 | `large:dsg_det+engines=2` | +360.2 | +29.2 | +13.4 | 370/218 | all routed, 0 | equivalent (440 s) | `d1477c5` |
 | `large:dsg_det_set` | +336.3 | +5.9 | +9.3 | 280/170 | all routed, 0 | equivalent (101 s) | `d1477c5` |
