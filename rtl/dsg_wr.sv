@@ -181,11 +181,13 @@ module dsg_wr
   assign status = status_held ? held_status : frame_status;
 
 `ifndef SYNTHESIS
+  // Check from the second clock of a reset, because a crossing reset that starts low from a
+  // random start has no falling edge and clears the open flags only at its first clock
   stream_held_in_reset :
-  assert property (@(posedge host_clk) !host_xing_rst_n |-> !s_axis_tready);
+  assert property (@(posedge host_clk) !host_xing_rst_n |=> host_xing_rst_n || !s_axis_tready);
 
   status_held_in_reset :
-  assert property (@(posedge clk) !chan_xing_rst_n |-> !status_valid);
+  assert property (@(posedge clk) !chan_xing_rst_n |=> chan_xing_rst_n || !status_valid);
 
   one_status_held :
   assert property (@(posedge clk) disable iff (!rst_n) status_held |-> !frame_status_valid);

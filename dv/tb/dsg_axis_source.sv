@@ -179,12 +179,16 @@ module dsg_axis_source #(
 
 `ifndef SYNTHESIS
   // Check that the port is closed in reset
-  // Sample on the clock only, because TREADY falls in the same instant as the reset edge.
+  // Sample on the clock only, because TREADY falls in the same instant as the reset edge. Skip
+  // the first clock of the run, in which a random start behind a reset net that starts low is
+  // still being cleared.
+  bit clocked = 1'b0;
   always @(posedge clk) begin
-    if (!rst_n && tready) begin
+    if (!rst_n && clocked && tready) begin
       $display("dsg_axis_source: ERROR TREADY high in reset");
       error_count++;
     end
+    clocked = 1'b1;
   end
 `endif
 

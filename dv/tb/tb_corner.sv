@@ -196,11 +196,15 @@ module tb_corner;
   endtask
 
   // Check the ports closed while the logic behind them is in reset, skipping the host clock in
-  // which the testbench drives the host reset low
+  // which the testbench drives the host reset low. Skip the first host clock of the run for
+  // s_axis_tready, whose flag behind a crossing reset that starts low from a random start clears
+  // only at that clock.
+  bit host_clocked = 1'b0;
   always @(posedge host_clk) begin
-    if (!rst_n && s_axis_tready) flag("s_axis_tready high while rst_n is low");
+    if (!rst_n && host_clocked && s_axis_tready) flag("s_axis_tready high while rst_n is low");
     if (!host_rst_n && !host_rst_n_before && pready) flag("pready high while host_rst_n is low");
     host_rst_n_before = host_rst_n;
+    host_clocked = 1'b1;
   end
 
   // The testbench moves rst_n only between a falling edge and the next rising edge. Skip the
