@@ -22,8 +22,8 @@ PHASE_OFFSET = waveform.OVERSAMPLE * START_BIT
 # Random bits before each preamble and after each postamble
 LEAD_BITS = 128
 TAIL_BITS = 1024
-# The gate must stay high through clock P+9, where P is the last postamble clock
-GATE_HOLD_CLOCKS = 10
+# The gate must stay high through clock P+10, where P is the last postamble clock
+GATE_HOLD_CLOCKS = 11
 MODEL_LEAD = frontend.LEAD_CLOCKS
 DIGEST_MASK = 0xFFFFFFFF
 
