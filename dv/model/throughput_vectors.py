@@ -36,11 +36,11 @@ HARD_GLOBAL = 6
 HARD_BURST_START = 9000
 HARD_BURSTS = {
     "large": (800, 790, 810, 780, 820, 770, 830),
-    "small": (778, 776, 779, 774, 781, 773, 783),
+    "small": (763, 778, 776, 779, 774, 781, 773, 783),
 }
 HARD_LEAD = 2
 # Hard sectors that need four or five global iterations
-FEWER_BURSTS = {4: (760, 750, 765, 755, 745), 5: (775, 773, 771, 769, 767)}
+FEWER_BURSTS = {4: (760, 750, 765, 755, 745), 5: (775, 773, 771, 769, 767, 781)}
 
 # Host clocks of the runs: the testbench's default in the CI, and those of make throughput
 CI_HOST_MHZ = 180
