@@ -202,7 +202,9 @@ rows of the small build's schedule (`throughput_small`,
 `throughput_iter_small`) and `throughput_iter` pass on it, each sector's end
 checked against the schedule model with the new clocks. The `make tone-guard`
 row was measured before the asperity and port changes of the equalizer and
-was not run again.
+was not run again. The `make synth` rows of `dsg_top` and the gate-level rows
+(`make gate-x`, `make gate-top`) come from the RTL of commit `6af09cf`,
+before this RTL's port, buffer, sync and asperity changes.
 
 The detection figures compare the fixed-point and floating-point models of
 the same algorithm on sectors read through the Lorentzian channel and the
