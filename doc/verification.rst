@@ -1536,19 +1536,23 @@ seed 1, on the commit that adds the first-access steps of ``tb_corner``.
      - Make target
    * - Lines of the RTL
      - 90 %
-     - 3,753 of 3,790 (99.0 %)
+     - 4,088 of 4,130 (99.0 %)
      - ``make coverage``
    * - Branch arms of the RTL
      - 90 %
-     - 1,319 of 1,351 (97.6 %)
+     - 1,420 of 1,458 (97.4 %)
      - ``make coverage``
    * - Cover points of the test plan, both builds
      - every point reached or excluded
-     - 64 of 64 reached, none excluded
+     - 63 of 64 reached, none excluded; ``host_reset_gate`` is a known
+       issue
      - ``make coverage``
 
-Of the 32 line and branch points never reached, 15 are the ``return`` arms
-above. The others are:
+Of the 38 line and branch points never reached, 15 are the ``return`` arms
+above. The list below was last read point by point before the sync search
+moved into ``dsg_acq_sync``, whose mark-length and ``mod127`` arms now
+appear there too, and ``build/coverage/missed.txt`` gives every current
+point. The others are:
 
 - saturation arms that no test drives to their limit: the corrected sample
   in ``dsg_dfe``, the frequency register in ``dsg_tim``, the branch metric in

@@ -149,8 +149,8 @@ from the `dsg_top` step of `make synth`.
 | The same with the default zone's PR4 taps | not stated | large: 10 miss SM1, 1 misses both, none misplaced; small: 2 miss SM1, none misplaced | `make sync-reads` |
 | Equalizer MSE over the Wiener optimum, PW50/T 2.0, 25 dB | within 0.5 dB | 0.23 dB large, 0.25 dB small (zone taps trained on another sector) | `make equalization` |
 | Tone guard on random data, 20 sectors per build, 21 dB | never holds | held in 0 of 92,410 data clocks (large) and 0 of 184,725 (small) | `make tone-guard` |
-| Line and branch coverage of the RTL, both builds | 90 % | 99.0 % of lines, 97.6 % of branch arms | `make coverage` after `make test` |
-| Cover points of the test plan, both builds | every point reached or excluded | 64 of 64 reached, none excluded | `make coverage` after `make test` |
+| Line and branch coverage of the RTL, both builds | 90 % | 99.0 % of lines, 97.4 % of branch arms | `make coverage` after `make test` |
+| Cover points of the test plan, both builds | every point reached or excluded | 63 of 64 reached, none excluded; `host_reset_gate` is a known issue (missed) | `make coverage` after `make test` |
 | Large build at 450 MHz, slow corner, synthesis estimate | met | +1 ps (-131 ps with ideal clocks), 2,216,938 cells, 187 RAM macros | `make synth` (`dsg_top` step) |
 | Small build at 450 MHz, slow corner, synthesis estimate | met | +2 ps (-208 ps with ideal clocks), 1,295,183 cells, 158 RAM macros | `make synth` (`dsg_top` step) |
 | Each sign-off run synthesized alone under the unit constraints, slow corner | not stated | 13 of 14 met by the estimate, `dsg_sbuf` misses by 12 ps; no output is reached from an input through logic alone | `make pnr-synth` |
