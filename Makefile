@@ -51,10 +51,11 @@ elab:
 formal:
 	TMPDIR=/tmp $(PYTHON) dv/formal/run_formal.py
 
-# Run every mutant of the table against the test that should catch it, and
-# prove the equivalent mutants beside them
+# Prove the equivalent mutants, then run every mutant of the table against the
+# test that should catch it
 mutants:
-	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --prove --prove-jobs 5 --prove-timeout 2400
+	TMPDIR=/tmp $(PYTHON) dv/mutants/prove_equivalent.py --jobs 5 --timeout 2400
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
 
 # Measure the detection target over 200 sectors (outside CI)
 DETECTION_JOBS ?= 3

@@ -1356,8 +1356,10 @@ must be proved equal to the original by eqy (``dv/mutants/prove_equivalent.py``
 and ``equivalent.list``) or waived in ``waived.list``, and the table allows
 two waivers in all.
 
-``make mutants`` runs the proofs beside the rows, which run one per core at a
-time, each within 900 s. A row takes its test's vectors from the cache in
+``make mutants`` runs the proofs first, five at a time within 2,400 s each,
+and then the rows, one per core at a time, each within 900 s. Run beside the
+rows, the longest proof (M28) had proved fewer than a quarter of its
+partitions after ten minutes, too slow for its limit. A row takes its test's vectors from the cache in
 ``build/vectors`` that ``make test`` fills, as long as the writer's sources
 and every file and environment variable that it read are unchanged in the
 row's copy. Otherwise the row runs the writer again. A row whose vectors

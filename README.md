@@ -244,7 +244,8 @@ vectors there, and `make mutants` takes its tests' vectors from it. An entry is
 used only while the writer's sources and every file and environment variable
 that it read are unchanged, and the writer runs again otherwise, so you can
 also run `make mutants` alone. `make mutants` runs the equivalence proofs
-beside its rows.
+first and then its rows, because the longest proof runs too slowly for its
+limit while the rows share the machine.
 `make synth`, `make pnr-synth`, `make pnr`, `make pnr-report`,
 `make equivalence`, `make gate-x`, `make gate-top`, `make detection`,
 `make detection-float`,
