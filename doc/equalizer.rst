@@ -732,11 +732,11 @@ saw, to show the margin to ``tone_miss``.
      - Fewest misses in a window
      - Target
    * - Large
-     - 0 of 92,410
-     - 33.0/64
+     - 0 of 92,440
+     - 33.2/64
      - 0
    * - Small
-     - 0 of 184,725
+     - 0 of 184,760
      - 28.5/64
      - 0
 

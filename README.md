@@ -148,7 +148,7 @@ from the `dsg_top` step of `make synth`.
 | Sync marks over 1,000 reads of each build, 16-bit marks, PW50/T 2.5, 21 dB (zone taps trained on another sector) | no read misses both marks or misplaces its data field, at most 10 miss SM1 | no read misses a mark or misplaces its data field, in either build | `make sync-reads` |
 | The same with the default zone's PR4 taps | not stated | large: 10 miss SM1, 1 misses both, none misplaced; small: 2 miss SM1, none misplaced | `make sync-reads` |
 | Equalizer MSE over the Wiener optimum, PW50/T 2.0, 25 dB | within 0.5 dB | 0.23 dB large, 0.25 dB small (zone taps trained on another sector) | `make equalization` |
-| Tone guard on random data, 20 sectors per build, 21 dB | never holds | held in 0 of 92,410 data clocks (large) and 0 of 184,725 (small) | `make tone-guard` |
+| Tone guard on random data, 20 sectors per build, 21 dB | never holds | held in 0 of 92,440 data clocks (large) and 0 of 184,760 (small) | `make tone-guard` |
 | Line and branch coverage of the RTL, both builds | 90 % | 99.0 % of lines, 97.4 % of branch arms | `make coverage` after `make test` |
 | Cover points of the test plan, both builds | every point reached or excluded | 63 of 64 reached, none excluded; `host_reset_gate` is a known issue (missed) | `make coverage` after `make test` |
 | Large build at 450 MHz, slow corner, synthesis estimate | met | +1 ps (-131 ps with ideal clocks), 2,216,938 cells, 187 RAM macros | `make synth` (`dsg_top` step) |
@@ -201,8 +201,7 @@ and each decoder run; they were not run again on this RTL. The `make test`
 rows of the small build's schedule (`throughput_small`,
 `throughput_iter_small`) and `throughput_iter` pass on it, each sector's end
 checked against the schedule model with the new clocks. The `make tone-guard`
-row was measured before the asperity and port changes of the equalizer and
-was not run again. The `make synth` rows of `dsg_top` and the gate-level rows
+row was measured on the model of commit `76cebd1`. The `make synth` rows of `dsg_top` and the gate-level rows
 (`make gate-x`, `make gate-top`) come from the RTL of commit `6af09cf`,
 before this RTL's port, buffer, sync and asperity changes.
 
