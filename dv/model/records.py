@@ -180,6 +180,15 @@ class Scenario:
             self.records.append(aborted_packet(cut_seq))
         self.seq = 0
 
+    def gate_through_reset(self):
+        """A read gate still high when the channel leaves a reset of either domain.
+
+        The sector it was capturing is aborted and gives no record. The gate counts as one
+        that rises just after the release, and it is refused because no zone set is valid
+        yet. Call it after the reset's own rule has restarted the numbering.
+        """
+        return self.missed(0, END_NO_ZONE)
+
     def write(self, path):
         write_records(path, self.records)
 

@@ -9,6 +9,10 @@ SM_LEN_MAX = 32
 CLOCK_BITS = 8
 PRECOMP_CODES = 8
 
+# WR_STATUS flags
+REFUSED = 0x01
+DONE = 0x10
+
 
 def _get(settings, name):
     if isinstance(settings, dict):
@@ -80,3 +84,15 @@ def underrun_sector(host_words, zone, glb, first_missing):
     bits[data_start(zone, glb) + 32 * int(first_missing):] = 0
     precomp = zone["precomp"] if isinstance(zone, dict) else zone.precomp
     return bits, precomp_codes(bits, precomp)
+
+
+def host_reset_status(gate_held):
+    """WR_COUNT and WR_STATUS after a host reset, before any later write gate.
+
+    The reset clears both registers, and a sector on the write port stops at once and ends
+    with no status. A write gate still high when the channel leaves reset counts as a gate
+    that rises just after the release, and it is refused because no zone set is valid yet.
+    """
+    if gate_held:
+        return 1, REFUSED
+    return 0, 0
