@@ -24,6 +24,7 @@ module tb_corner;
   localparam int FILL_CLOCKS = 100;
   localparam int FIRST_WORDS = 24;
   localparam int PULSE_PS = 300;
+  localparam int GATE_MARGIN = 16;
   localparam longint WATCHDOG = 4000000;
 
   // Register addresses
@@ -111,6 +112,7 @@ module tb_corner;
   // Reset monitors
   int apb_waits;
   logic host_rst_n_before;
+  longint gate_clocks = 0;
 
   // Read stream monitor
   int packet_beats;
@@ -220,6 +222,11 @@ module tb_corner;
   always @(negedge clk) begin
     if (!host_rst_n && !host_rst_n_before && wd_valid)
       flag("wd_valid high while host_rst_n is low");
+  end
+
+  // Count the channel clocks since either gate last was low
+  always @(posedge clk) begin
+    gate_clocks <= (read_gate || write_gate) ? gate_clocks + 1 : 0;
   end
 
   // Count the APB wait states
@@ -592,6 +599,77 @@ module tb_corner;
     join
   endtask
 
+  // Host reset alone under a gate that must be high for GATE_MARGIN channel clocks before the
+  // reset falls, through the reset and for GATE_MARGIN channel clocks after its release, so
+  // that the channel sees the reset with the gate high at any clock phase
+  task automatic host_reset_held(input int hold, input logic [31:0] addr, input logic [31:0] value,
+                                 input logic [31:0] mask);
+    longint start;
+    longint high_before;
+    @(negedge clk);
+    start = clock_count;
+    high_before = gate_clocks;
+    if (high_before < GATE_MARGIN)
+      flag($sformatf(
+           "gate high for %0d clocks before the host reset, expected %0d", high_before, GATE_MARGIN
+           ));
+    @(negedge host_clk);
+    $display("tb_corner: host reset for %0d host clocks under a gate high for %0d clocks", hold,
+             high_before);
+    host_rst_n = 1'b0;
+    repeat (hold) @(negedge host_clk);
+    host_rst_n = 1'b1;
+    fork
+      first_read(addr[APB_ADDR_W-1:0], value, mask, 1'b0);
+      first_beats(1'b0);
+      begin
+        repeat (GATE_MARGIN) @(posedge clk);
+        @(negedge clk);
+        if (gate_clocks - high_before != clock_count - start)
+          flag("gate fell during the host reset or just after it");
+        else
+          $display("tb_corner: gate high for %0d clocks from before the host reset", gate_clocks);
+      end
+    join
+  endtask
+
+  // Play one waveform under the read gate with the host reset held from read clock
+  // reset_cycle
+  task automatic read_host_reset(input int r, input int reset_cycle, input int hold,
+                                 input logic [31:0] addr, input logic [31:0] value,
+                                 input logic [31:0] mask);
+    if (reset_cycle - gate_rise[r] < GATE_MARGIN || gate_fall[r] <= reset_cycle)
+      fail($sformatf(
+           "host reset in read clock %0d lies outside the gate of waveform %0d", reset_cycle, r));
+    fork
+      read_sector(r, -1);
+      begin
+        while (!read_gate) @(negedge clk);
+        repeat (reset_cycle - gate_rise[r]) @(negedge clk);
+        host_reset_held(hold, addr, value, mask);
+      end
+    join
+  endtask
+
+  // Write one sector and hold the host reset after clocks clocks, with the write gate kept
+  // high through it and for held clocks after it
+  task automatic write_host_reset(input int s, input int clocks, input int hold, input int held,
+                                  input logic [31:0] addr, input logic [31:0] value,
+                                  input logic [31:0] mask);
+    bit started;
+    $display("tb_corner: writing sector %0d, host reset under the gate after %0d clocks", s,
+             clocks);
+    start_write(s, started);
+    if (!started) return;
+    repeat (clocks) @(posedge clk);
+    if (!wd_valid) flag($sformatf("sector %0d ended before the reset", s));
+    host_reset_held(hold, addr, value, mask);
+    repeat (held) @(posedge clk);
+    write_gate <= 1'b0;
+    @(posedge clk);
+    check_write(s, 1'b1);
+  endtask
+
   // Host reset with the source kept out of it, offering the next sector's first word
   // through the reset and in the first host clock after it
   task automatic host_reset_offer(input int hold);
@@ -753,6 +831,19 @@ module tb_corner;
       end else if (op == "enable") begin
         if ($fscanf(fd, "%d", arg[0]) != 1) fail("bad enable step");
         source_enable = arg[0] != 0;
+      end else if (op == "read_host_reset") begin
+        if ($fscanf(
+                fd, "%d %d %d %h %h %h", arg[0], arg[1], arg[2], addr, value, mask
+            ) != 6 || arg[0] >= wave_count)
+          fail("bad read_host_reset step");
+        read_host_reset(arg[0], arg[1], arg[2], addr, value, mask);
+      end else if (op == "write_host_reset") begin
+        int held;
+        if ($fscanf(
+                fd, "%d %d %d %d %h %h %h", arg[0], arg[1], arg[2], held, addr, value, mask
+            ) != 7 || arg[0] >= sector_count)
+          fail("bad write_host_reset step");
+        write_host_reset(arg[0], arg[1], arg[2], held, addr, value, mask);
       end else if (op == "host_reset_offer") begin
         if ($fscanf(fd, "%d", arg[0]) != 1) fail("bad host_reset_offer step");
         host_reset_offer(arg[0]);
