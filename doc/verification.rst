@@ -985,6 +985,18 @@ the next one on the list. A prep script writes a step file,
        After a channel reset the host side is live, so the read's setup
        phase is also driven at the release and meets the first host clock
        edge, and the read must complete without a wait state
+   * - ``read_host_reset W CLOCK HOLD A V M``
+     - play waveform W under the read gate and hold the host reset for HOLD
+       host clocks from read clock CLOCK, then read register A and check both
+       streams as ``host_reset`` does. The gate must be high for 16 channel
+       clocks before the reset falls, through the reset, and for 16 channel
+       clocks after its release, so the channel sees the reset under the gate
+       at any clock phase
+   * - ``write_host_reset S CLOCKS HOLD HELD A V M``
+     - ``write S`` with the host reset held for HOLD host clocks after CLOCKS
+       clocks, the write gate kept high under the same rule and for HELD
+       clocks after the release. The bits before the reset are compared, and
+       no bit may follow them
    * - ``host_reset_offer HOLD``
      - with the source stopped between sectors, hold the host reset for HOLD
        host clocks while the source stays out of it and offers the next
@@ -1041,6 +1053,17 @@ counts of decoded records are not checked.
        After each reset: an APB read, a write-stream beat that is not
        accepted yet, the read stream, and a gate in the first clock, then the
        registers, counters and epochs
+   * - ``reset_host_gate``, ``reset_host_gate_small``
+     - A host reset in mid-capture with the read gate high through it and
+       long after it: the sector gives no record, the gate counts as one
+       that rises after the release and gives a record with no data
+       (``END_NO_ZONE``, sequence 0), and the sector read again after the
+       commit is decoded with sequence 1. A host reset in mid-sector with the
+       write gate high through it and for 200 clocks after it: the bits
+       before the reset match the model, nothing is written after it, the
+       gate is refused (``WR_COUNT`` 1, ``refused``) and the next sector is
+       written whole. After each reset the registers read their reset values,
+       and the first APB read waits for the slave's release
    * - ``reset_first_write``, ``reset_first_write_small``
      - a write gate in the first channel clock after a channel reset and
        after a host reset, each refused with its status, and a write-stream
@@ -1319,7 +1342,7 @@ the acquisition chapter on their own.
      - ``reset``
    * - ``host_reset_gate``, ``host_reset_stream``
      - the same for the host reset alone
-     - ``reset``
+     - ``reset_host_gate``, ``reset`` (``host_reset_stream``)
    * - ``chan_first_apb``, ``chan_first_write_beat``
      - ``PSEL``, or ``s_axis_tvalid``, in the first host clock after the
        channel reset alone
@@ -1549,6 +1572,12 @@ seed 1, on the commit that adds the first-access steps of ``tb_corner``.
      - 63 of 64 reached, none excluded; ``host_reset_gate`` is a known
        issue
      - ``make coverage``
+
+The rows ``reset_host_gate`` and ``reset_host_gate_small`` were added after
+this count. Their Verilator coverage alone, judged by
+``dv/coverage/report.py --only``, reaches ``host_reset_gate`` in both builds,
+but ``make coverage`` has not been run over the whole suite since, so the
+point is still listed as a known issue.
 
 Of the 38 line and branch points never reached, 15 are the ``return`` arms
 above. The list below was last read point by point before the sync search

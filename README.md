@@ -111,7 +111,8 @@ the tests that run the feature (see `dv/tests.list`).
   `top_zone_inner_21db`, `loopback_21db`, each with a `_small` row).
 - Each reset alone in mid-traffic on both streams, with an access in the first
   cycle after each (`reset`, `reset_small`, `write_dry`, `reset_first_write`,
-  `write_dry_overlap`).
+  `write_dry_overlap`), and a host reset under a read gate and under a write
+  gate held high through it (`reset_host_gate`, `reset_host_gate_small`).
 - Start from a random state: every flop and memory word of `dsg_top`,
   `dsg_sbuf`, `dsg_det` or `dsg_ldpc` starts from a random value on a fixed
   seed under both simulators, with the vectors and checks of the original test
