@@ -709,8 +709,14 @@ r is the sample of codeword bit 0, counted from lane 0 of eq clock m.
      - 1
 
 SM2's position therefore corrects an SM1 placed one or two bits off, and a
-missed SM1 costs nothing if SM2 is seen. If neither mark is found before the
-timeout, the sector ends with ``END_SYNC_TIMEOUT``.
+missed SM1 costs nothing if SM2 is seen before any other window is taken for
+SM1. The default marks were chosen against a gap of 64 bits. The PRBS-7 gap
+repeats every 127 bits, and from bit 112 after SM1's place it holds windows
+whose levels differ from SM1's in five positions by one level spacing. At 21 dB
+such a window is taken for SM1 in about one read in ten that missed SM1, and
+the data field is then placed in the gap. Keep ``gap_len`` below 112 bits with
+the default marks. If neither mark is found before the timeout, the sector
+ends with ``END_SYNC_TIMEOUT``.
 
 Every sample that ``eq_erasure`` marks counts as an error. The samples of an
 asperity swing through every level, so a window inside them would otherwise
