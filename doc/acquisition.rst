@@ -712,9 +712,11 @@ SM2's position therefore corrects an SM1 placed one or two bits off, and a
 missed SM1 costs nothing if SM2 is seen before any other window is taken for
 SM1. The default marks were chosen against a gap of 64 bits. The PRBS-7 gap
 repeats every 127 bits, and from bit 112 after SM1's place it holds windows
-whose levels differ from SM1's in five positions by one level spacing. At 21 dB
-such a window is taken for SM1 in about one read in ten that missed SM1, and
-the data field is then placed in the gap. Keep ``gap_len`` below 112 bits with
+whose levels differ from SM1's in five positions by one level spacing, at
+bits 112, 239, 366 and 493. At 21 dB each such window is taken for SM1 in 5 to
+10 % of the reads that missed SM1, and the data field is then placed in the
+gap. In the model, four of the five reads that missed SM1 in 1,001 reads with
+a 512-bit gap were framed there. Keep ``gap_len`` below 112 bits with
 the default marks. If neither mark is found before the timeout, the sector
 ends with ``END_SYNC_TIMEOUT``.
 
