@@ -60,9 +60,11 @@ request that is dropped.
 
 Each memory is a separate macro per slot or entry: the samples (256-bit words,
 32 samples a word), the channel LLRs and the extrinsic LLRs (1,536-bit words,
-one block column a word), and the results (128 words of 256 bits). A read
-presented in clock n returns its word in clock n+1, and a write takes effect at
-the end of the clock it is presented in.
+one block column a word), and the results (128 words of 256 bits). A write
+takes effect at the end of the clock it is presented in. A read presented in
+clock n returns its word in clock n+1, except the detector's sample and
+extrinsic reads, whose words the buffer registers once more and returns in
+clock n+2 (``det_smp_data``, ``det_ext_data``).
 
 Capture
 -------
@@ -373,7 +375,7 @@ The schedules below are replayed clock by clock by the schedule model
 sector in the large build and 9,216 in the small, with back-to-back sectors
 whose first beats come every T and whose captures last T clocks. A detector
 pass takes 2,470 clocks in the large build and 4,774 in the small (the large
-build's budget with the segment doubled, above the 4,727 clocks measured), and a
+build's budget with the segment doubled, above the 4,738 clocks measured), and a
 decoder run of four local iterations takes 290 + 4 x 650 = 2,890 clocks. A
 record is taken for the stream once it is finished and the one before it has
 streamed, at 1,024 clocks a record (a 450 MHz host clock). A pass or run is

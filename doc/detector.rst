@@ -404,15 +404,17 @@ clock:
 The first word of an engine other than engine 0 is entered at sample 16 and
 LLR 208, because ``b0 - 48`` is 16 samples into a sample word and 208 LLRs
 into a block column. Both kinds of request leave the detector through a
-register, so the data reaches the engine two clocks after its fetch clock.
+register, and the buffer registers the word it has read before it drives
+``smp_data`` or ``ext_data``, so the data reaches the engine three clocks
+after its fetch clock.
 
 Engine ``e`` presents block column ``c`` for writing in clock
-``t0 + e + i + 16``, where ``i`` is the step index of the column's last bit
+``t0 + e + i + 17``, where ``i`` is the step index of the column's last bit
 plus 48. Requests of one kind from different engines therefore fall in clocks
 whose offsets modulo 32 (samples) or 256 (LLRs) differ, so no two meet, and an
-assertion checks this. The clock of ``rsp.done`` comes ``ENGINES + SEG + 121``
-clocks after the clock of ``req.start``, which is 2,441 clocks in the large
-build and 4,737 in the small build.
+assertion checks this. The clock of ``rsp.done`` comes ``ENGINES + SEG + 122``
+clocks after the clock of ``req.start``, which is 2,442 clocks in the large
+build and 4,738 in the small build.
 
 Pipeline
 --------
@@ -425,37 +427,38 @@ Clock  Work
 =====  ====================================================================
 0      step counter, sample and extrinsic requests
 1      request register towards the slot memories
-2      sample and prior taken from the returned word or the shift register
-3-9    branch metric unit: noise, predictor product, rounding and bias,
+2      slot memory read, read data register of the buffer
+3      sample and prior taken from the returned word or the shift register
+4-10   branch metric unit: noise, predictor product, rounding and bias,
        clipping, square, the products of the square with the low and high
        halves of the inverse variance, and their sum with the variance and
        prior terms
-10     add, compare, select and normalization
-11     history exchange, best state of each group of four
-12     best state, oldest history entries registered
-13     soft output and prior removal, hard decision into the statistics
-14     assembly register, statistics pattern and noise samples
-15     complete word offered to the write port register, predictor products
-16     channel-LLR write at the port, prediction error
-17     statistics products of the low and high halves of the noise samples
+11     add, compare, select and normalization
+12     history exchange, best state of each group of four
+13     best state, oldest history entries registered
+14     soft output and prior removal, hard decision into the statistics
+15     assembly register, statistics pattern and noise samples
+16     complete word offered to the write port register, predictor products
+17     channel-LLR write at the port, prediction error
+18     statistics products of the low and high halves of the noise samples
        and of the error
-18     statistics products, pattern decode
-19     statistics sums
-20     sums of the engine before added in (last step only)
+19     statistics products, pattern decode
+20     statistics sums
+21     sums of the engine before added in (last step only)
 =====  ====================================================================
 
 The prior and the sample of a bit are held in 58-stage delay lines from clock
-3 of their own step to clock 13 of the step 48 later. The sums of the last
-engine are complete in clock 21 of its last step. They are shifted in clock
-21, added to the running values and clipped in clock 22, and the new
-variances are normalized in clock 23. In clock 24 the inverse variances and
-log-variances are formed and the running set is written, so ``rsp.done``
-follows in clock 25.
+4 of their own step to clock 14 of the step 48 later. The sums of the last
+engine are complete in clock 22 of its last step, and the set registers them
+in that clock. They are shifted in clock 23, added to the running values and
+clipped in clock 24, and the new variances are normalized in clock 25. In
+clock 26 the inverse variances and log-variances are formed and the running
+set is written, so ``rsp.done`` follows in clock 27.
 
 The pass set is formed from the running set or the slot copy in the second
 clock after the start, and the slot copy is written in the same clock. Engine
-0 first reads the pass set two clocks later. Each engine also keeps its own
-copy of the inverse variances, loaded in clock 3 of its first step, so that
+0 first reads the pass set three clocks later. Each engine also keeps its own
+copy of the inverse variances, loaded in clock 4 of its first step, so that
 the fan-out of the pass set to every engine is not in the clock of the
 weighting multiply.
 
@@ -484,7 +487,7 @@ ideal-clock slack times the netlist as written.
 ==============================  ==============  ==============
 Figure                          Large build     Small build
 ==============================  ==============  ==============
-Pass, ``req.start`` to done     2,441 clocks    4,737 clocks
+Pass, ``req.start`` to done     2,442 clocks    4,738 clocks
 Budget                          2,470 clocks
 Cells                           1,826,936       941,337
 Registers                       325,350         169,908
