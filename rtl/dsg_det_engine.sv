@@ -41,12 +41,14 @@ module dsg_det_engine
   localparam int unsigned LLR_OFFSET = (CIRC - WARMUP % CIRC) % CIRC;
 
   // Pipeline stages, counted from the fetch clock
-  localparam int unsigned ST_SAMPLE = 2;
-  localparam int unsigned ST_BMU = 3;
-  localparam int unsigned ST_ACS = 10;
-  localparam int unsigned ST_SOVA = 11;
-  localparam int unsigned ST_SELECT = 13;
-  localparam int unsigned ST_ASSEMBLE = 14;
+  // The request register of dsg_det and the read data register of the buffer come before
+  // the sample stage.
+  localparam int unsigned ST_SAMPLE = 3;
+  localparam int unsigned ST_BMU = 4;
+  localparam int unsigned ST_ACS = 11;
+  localparam int unsigned ST_SOVA = 12;
+  localparam int unsigned ST_SELECT = 14;
+  localparam int unsigned ST_ASSEMBLE = 15;
   localparam int unsigned PRIOR_DELAY = WARMUP + ST_SELECT - ST_BMU;
   localparam int unsigned GATHER_FROM = 2 * WARMUP + 4;
 

@@ -90,17 +90,22 @@ module tb_det;
     end
   end
 
-  // Serve the slot memories one clock after each request
+  // Serve the slot memories two clocks after each request, as the buffer does
+  logic [SMP_WORD_W-1:0] smp_word;
+  logic [LLR_WORD_W-1:0] ext_word;
+
   always @(posedge clk) begin
-    smp_data <= 'x;
-    ext_data <= 'x;
+    smp_word <= 'x;
+    ext_word <= 'x;
+    smp_data <= smp_word;
+    ext_data <= ext_word;
     if (smp_rd.valid) begin
       if (smp_rd.slot != slot || 32'(smp_rd.addr) >= SMP_WORDS) begin
         $error("tb_det: sample read of slot %0d word %0d out of the grant", smp_rd.slot,
                smp_rd.addr);
         errors++;
       end else begin
-        smp_data <= smp_mem[smp_rd.addr];
+        smp_word <= smp_mem[smp_rd.addr];
       end
     end
     if (ext_rd.valid) begin
@@ -108,7 +113,7 @@ module tb_det;
         $error("tb_det: prior read of slot %0d column %0d not expected", ext_rd.slot, ext_rd.col);
         errors++;
       end else begin
-        ext_data <= pri_mem[ext_rd.col];
+        ext_word <= pri_mem[ext_rd.col];
       end
     end
     if (chn_wr.valid) begin

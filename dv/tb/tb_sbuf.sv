@@ -148,12 +148,12 @@ module tb_sbuf;
   int          det_len;
   int          det_seq;
   int          det_gi;
-  bit          det_chk_smp;
-  int          det_chk_smp_addr;
-  bit          det_chk_ext;
-  int          det_chk_ext_col;
-  int          det_chk_seq;
-  int          det_chk_gi;
+  bit          det_chk_smp       [2];
+  int          det_chk_smp_addr  [2];
+  bit          det_chk_ext       [2];
+  int          det_chk_ext_col   [2];
+  int          det_chk_seq       [2];
+  int          det_chk_gi        [2];
   int          hard_seq = -1;
   dsg_rec_t    hard_rec;
 
@@ -165,29 +165,38 @@ module tb_sbuf;
       det_chn_wr <= '0;
       det_run = 1'b0;
       det_finishing = 1'b0;
-      det_chk_smp = 1'b0;
-      det_chk_ext = 1'b0;
+      det_chk_smp = '{default: 1'b0};
+      det_chk_ext = '{default: 1'b0};
     end else begin
-      // Check the words read in the clock before
+      // Check the words read two clocks before
       // Compare with !== so that a word the memory never wrote (X) fails too
-      if (det_chk_smp && det_smp_data !== sample_word(det_chk_seq, det_chk_smp_addr)) begin
+      if (det_chk_smp[1] && det_smp_data !== sample_word(det_chk_seq[1], det_chk_smp_addr[1])) begin
         fail($sformatf(
-             "detector read sample word %0d of seq %0d wrong", det_chk_smp_addr, det_chk_seq));
-      end
-      if (det_chk_ext && det_ext_data[35:0] !== tag(det_chk_seq, det_chk_gi, det_chk_ext_col)) begin
-        fail($sformatf(
-             "detector read extrinsic column %0d of seq %0d iteration %0d wrong",
-             det_chk_ext_col,
-             det_chk_seq,
-             det_chk_gi
+             "detector read sample word %0d of seq %0d wrong", det_chk_smp_addr[1], det_chk_seq[1]
              ));
       end
-      det_chk_smp = det_smp_rd.valid;
-      det_chk_smp_addr = int'(det_smp_rd.addr);
-      det_chk_ext = det_ext_rd.valid;
-      det_chk_ext_col = int'(det_ext_rd.col);
-      det_chk_seq = det_seq;
-      det_chk_gi = det_gi;
+      if (det_chk_ext[1] && det_ext_data[35:0] !== tag(
+              det_chk_seq[1], det_chk_gi[1], det_chk_ext_col[1]
+          )) begin
+        fail($sformatf(
+             "detector read extrinsic column %0d of seq %0d iteration %0d wrong",
+             det_chk_ext_col[1],
+             det_chk_seq[1],
+             det_chk_gi[1]
+             ));
+      end
+      det_chk_smp[1] = det_chk_smp[0];
+      det_chk_smp_addr[1] = det_chk_smp_addr[0];
+      det_chk_ext[1] = det_chk_ext[0];
+      det_chk_ext_col[1] = det_chk_ext_col[0];
+      det_chk_seq[1] = det_chk_seq[0];
+      det_chk_gi[1] = det_chk_gi[0];
+      det_chk_smp[0] = det_smp_rd.valid;
+      det_chk_smp_addr[0] = int'(det_smp_rd.addr);
+      det_chk_ext[0] = det_ext_rd.valid;
+      det_chk_ext_col[0] = int'(det_ext_rd.col);
+      det_chk_seq[0] = det_seq;
+      det_chk_gi[0] = det_gi;
 
       det_rsp.done <= 1'b0;
       det_smp_rd.valid <= 1'b0;
@@ -197,8 +206,8 @@ module tb_sbuf;
         det_run = 1'b0;
         det_finishing = 1'b0;
         det_rsp.busy <= 1'b0;
-        det_chk_smp = 1'b0;
-        det_chk_ext = 1'b0;
+        det_chk_smp = '{default: 1'b0};
+        det_chk_ext = '{default: 1'b0};
       end else if (det_req.start) begin
         if (det_run || det_finishing) begin
           fail("detector started while busy");
