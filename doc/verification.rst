@@ -506,7 +506,7 @@ and buffer chapters, where they are computed from the budgets.
      - about 3 T (450 MHz) and 40 T (125 MHz)
 
 The hard sector is done sooner than the budgets predict, because a detector
-pass and a decoder run of four local iterations take 2,441 and 2,657 clocks
+pass and a decoder run of four local iterations take 2,442 and 2,657 clocks
 in the unit testbenches against budgets of 2,470 and 2,890, and its
 neighbours converge in one local iteration. Its backlog is therefore about
 seven records instead of ten, and it drains at the rate the buffer chapter

@@ -27,7 +27,7 @@ NEW_SNR_DB = (22.0, 22.0, 22.0)
 TIMEOUT_SLACK = 200
 
 # Pass and run lengths from the detector and decoder chapters
-DET_PASS_EXTRA = 120
+DET_PASS_EXTRA = 121
 RUN_LOAD = 297
 RUN_ITER = 590
 

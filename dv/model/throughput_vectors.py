@@ -47,7 +47,7 @@ CI_HOST_MHZ = 180
 FULL_HOST_MHZ = (450, 125)
 # Detector pass and decoder run lengths measured by det_small, det and ldpc, with which the
 # schedule model's outcome must be the same as at the budgets
-MEASURED_PASS = {"large": 2440, "small": 4736}
+MEASURED_PASS = {"large": 2441, "small": 4737}
 MEASURED_RUN = (297, 590)
 
 # Sectors that exhaust their iterations carry a stretch the decoder never corrects

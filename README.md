@@ -132,8 +132,8 @@ from the `dsg_top` step of `make synth`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Detector pass, large build | at most 2,470 clocks | 2,441 clocks | `make test` (`det`) |
-| Detector pass, small build | not stated separately | 4,737 clocks | `make test` (`det_small`) |
+| Detector pass, large build | at most 2,470 clocks | 2,442 clocks | `make test` (`det`) |
+| Detector pass, small build | not stated separately | 4,738 clocks | `make test` (`det_small`) |
 | Decoder iteration | at most 650 clocks | 590 clocks (one bank stall) | `make test` (`ldpc`) |
 | Decoder run of 4 iterations | at most 2,890 clocks | 2,657 clocks | `make test` (`ldpc`) |
 | Back-to-back sectors at the top zone, large build, host 450 and 125 MHz | never stall | gate period 4,679 clocks, records every 4,679 (4,676 to 4,681 at 125 MHz), worst latency 4,377 and 7,048 clocks, none dropped | `make throughput` |
