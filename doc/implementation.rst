@@ -1033,18 +1033,28 @@ Layout results
 
 Every run below was synthesized, laid out and proved on the RTL of commit
 ``d1477c5``, under the unit constraints of the Constraints section, except
-``large:dsg_acq``. Its sync search was changed after that commit to count
-marked samples as errors, and it was synthesized, laid out (326 s) and
-proved again on the RTL of commit ``9992780`` with
+``large:dsg_acq``, ``large:dsg_sbuf`` and ``large:dsg_det+engines=2``. The
+sync search of ``dsg_acq`` was changed after that commit to count marked
+samples as errors, and it was synthesized, laid out (326 s) and proved again
+on the RTL of commit ``9992780`` with
 ``make pnr-synth pnr pnr-report equivalence PNR_RUNS=large:dsg_acq``. On
-``d1477c5`` it had met with +340.0 ps setup and +12.1 ps hold at BC. Each run
-was started as ``make -k pnr-synth pnr equivalence PNR_RUNS=<run>`` with
-``PNR_CORES=2``, four runs at a time on a shared machine, and
-``make pnr-report`` read all fourteen at the end. Every run took the
-layout settings of ``syn/layout/config.mk`` at its first attempt. Slacks are
-in picoseconds at 450 MHz. The insertion delay is the latest arrival of the
-clock's rising edge at the run's reference pin, at WC and at BC, in
-picoseconds, given for each clock where a unit has two.
+``d1477c5`` it had met with +340.0 ps setup and +12.1 ps hold at BC. The
+buffer then registered the detector's read data, which moved every engine
+stage after the sample stage by one clock, and ``large:dsg_sbuf`` (second
+attempt) and ``large:dsg_det+engines=2`` were synthesized, laid out and
+proved again on the RTL of commit ``719f616``, each with
+``make -k pnr-synth pnr equivalence PNR_RUNS=<run>``, with ``PNR_CORES=3``
+for ``dsg_sbuf`` and 2 for the detector, both at once, and read back with
+``make pnr-report`` on both runs. The first attempt of ``dsg_sbuf`` is given
+below the table. ``large:dsg_det_set`` was not run again, because neither its
+RTL nor the timing of its ports changed. The other runs were started as
+``make -k pnr-synth pnr equivalence PNR_RUNS=<run>`` with ``PNR_CORES=2``,
+four runs at a time on a shared machine, and ``make pnr-report`` read all
+fourteen at the end. Every run took the layout settings of
+``syn/layout/config.mk``. Slacks are in picoseconds at 450 MHz. The
+insertion delay is the latest arrival of the clock's rising edge at the
+run's reference pin, at WC and at BC, in picoseconds, given for each clock
+where a unit has two.
 
 .. list-table::
    :header-rows: 1
@@ -1122,21 +1132,21 @@ picoseconds, given for each clock where a unit has two.
      - equivalent (73 s)
      - ``9992780``
    * - ``large:dsg_sbuf``
-     - -46.5
-     - -29.1
-     - -1.6
-     - 981/562
+     - -37.1
+     - +31.1
+     - +27.5
+     - 880/516
      - all routed, 0
-     - equivalent (12 s)
-     - ``d1477c5``
+     - equivalent (21 s)
+     - ``719f616``
    * - ``large:dsg_det+engines=2``
-     - +360.2
-     - +29.2
-     - +13.4
-     - 370/218
+     - +379.9
+     - +10.3
+     - +8.1
+     - 350/210
      - all routed, 0
-     - equivalent (440 s)
-     - ``d1477c5``
+     - equivalent (192 s)
+     - ``719f616``
    * - ``large:dsg_det_set``
      - +336.3
      - +5.9
@@ -1178,19 +1188,30 @@ picoseconds, given for each clock where a unit has two.
      - equivalent (28 s)
      - ``d1477c5``
 
-``dsg_sbuf`` misses at its output ports, and its routed netlist is proved
-equal to its RTL. Setup at WC misses by 46.5 ps on the path from the row
-select register of a sample slot's RAM
+``dsg_sbuf`` still misses setup at one output port at its second attempt,
+and its routed netlist is proved equal to its RTL. At the first attempt, on
+``d1477c5``, setup at WC missed by 46.5 ps on the path from the row select
+register of a sample slot's RAM
 (``u_mem.g_slot[0].u_samples.g_macro.read_row[0]``) through the read
-multiplexer to ``det_smp_data``, which leaves the unit without a register
-of its own and so has only 30% of the period ahead of the port. Hold misses
-by 29.1 ps at WC and 1.6 ps at BC on the paths from the extrinsic RAM
-macros to ``det_ext_data``. The clock tree reaches those macros at about
-505 ps at WC, nearly 500 ps before the reference register
-(``u_mem.assembly[0]``, 981 ps), so their read data must be held until
-20 ps after the reference edge, and the hold buffers on these outputs did
-not close the difference. The run took 3,113 s, and no second attempt was
-made.
+multiplexer to ``det_smp_data``, which then left the unit without a register
+and so had only 30% of the period ahead of the port. Hold missed by 29.1 ps
+at WC and 1.6 ps at BC on the paths from the extrinsic RAM macros to
+``det_ext_data``, because the clock tree reached those macros about 500 ps
+before the reference register (``u_mem.assembly[0]``, 981 ps) and the hold
+buffers did not close the difference. That run took 3,113 s.
+
+For the second attempt ``det_smp_data`` and ``det_ext_data`` leave from
+registers of their own, and both meet setup and hold at both corners. Hold
+now meets by +31.1 ps at WC and +27.5 ps at BC. Setup at WC misses by
+37.1 ps at ``res_data``, the result read towards ``dsg_fmt``, on the path
+from the row select register of a result entry's RAM
+(``u_mem.g_entry[2].u_result.g_macro.read_row``) through the entry read
+multiplexer to the port. 75 of the 256 bits of ``res_data`` miss, and no
+other endpoint does. The decoder's read, ``dec_chn_data``, built the same
+way, meets by 7.1 ps. These two endpoint figures were read from the routed
+database with its extracted parasitics in a separate timing run, because
+``make pnr-report`` gives only the worst slack of each corner. The run took
+944 s on three threads.
 
 Every other run meets 450 MHz with every net routed, no router DRC and
 positive setup and hold at both corners, and every routed netlist is proved
@@ -1200,17 +1221,20 @@ pin is 1.6 to 2 times as long at WC as at BC in every run (482 ps against
 292 ps in ``dsg_ldpc``), so one latency for both corners would have shifted
 every port of ``dsg_ldpc`` by about 190 ps at one of them. While the port
 delays referred to the ideal edge, ``dsg_ldpc`` missed hold at BC and
-``dsg_sbuf`` missed it by up to 554 ps. ``dsg_ldpc`` now meets, and the
-worst hold of ``dsg_sbuf`` is -29.1 ps.
+``dsg_sbuf`` missed it by up to 554 ps. Both now meet hold at both corners.
 
-The layout times were 84 s (``dsg_tim``) to 241 s for the units without
-macros, 581 s for ``dsg_det_set``, 1,797 s for ``dsg_det+engines=2``,
-2,539 s for ``dsg_ldpc`` and 3,113 s for ``dsg_sbuf``, with the machine
-loaded well beyond its eight cores, so they are only a guide.
+The layout times of the runs on ``d1477c5`` were 84 s (``dsg_tim``) to
+241 s for the units without macros, 581 s for ``dsg_det_set``, 1,797 s for
+``dsg_det+engines=2``, 2,539 s for ``dsg_ldpc`` and 3,113 s for
+``dsg_sbuf``, with the machine loaded well beyond its eight cores. On
+``719f616`` ``dsg_sbuf`` took 944 s on three threads and
+``dsg_det+engines=2`` 1,127 s on two, beside simulations on the same
+machine. The times are only a guide.
 
 The same fourteen runs were synthesized by ``make pnr-synth`` in the same
-calls, each through ``bash tools/synth.sh <build> <unit>``, on the same RTL. Slacks
-are in picoseconds at the slow corner, by the estimate and with ideal
+calls, each through ``bash tools/synth.sh <build> <unit>``, on the same RTL
+as their layout (``719f616`` for ``dsg_sbuf`` and ``dsg_det+engines=2``).
+Slacks are in picoseconds at the slow corner, by the estimate and with ideal
 clocks, the worse of the two clocks where a unit has both.
 
 .. list-table::
@@ -1271,17 +1295,17 @@ clocks, the worse of the two clocks where a unit has both.
      - -128
      - ``state[1]`` to ``ref_level[16]``
    * - ``large:dsg_sbuf``
-     - 21,090
+     - 24,812
      - 92
-     - -12 (missed)
-     - -254
-     - ``u_sched.slot_desc[404]`` to ``u_sched.slot_state[0]``
+     - +1
+     - -152
+     - ``cap_req[7]`` to ``u_sched.slot_state[0]``
    * - ``large:dsg_det+engines=2``
-     - 310,305
+     - 311,176
      - 0
-     - +7
-     - -167
-     - ``u_set.sums_q[445]`` to ``u_set.step_q[216]``
+     - +3
+     - -111
+     - ``u_set.sums_q[371]`` to ``u_set.step_q[180]``
    * - ``large:dsg_det_set``
      - 95,431
      - 0
@@ -1308,10 +1332,18 @@ clocks, the worse of the two clocks where a unit has both.
      - ``set[541]`` to ``u_frame.data_word[19]``
 
 No output of any run is reached from an input through logic alone
-(``ports_through.txt``). ``make pnr-synth`` fails on ``dsg_sbuf``, which
-misses the estimate by 12 ps on the scheduler's path from the slot
-descriptors to the slot states. Most negative ideal-clock figures start at
-a register (``dsg_det``'s statistics sums into the step registers,
+(``ports_through.txt``). On ``d1477c5`` ``make pnr-synth`` failed on
+``dsg_sbuf``, which missed the estimate by 12 ps on the scheduler's path
+from the slot descriptors to the slot states (21,090 cells, -254 ps with
+ideal clocks). On ``719f616`` it meets the estimate by 1 ps, and its worst
+path by the estimate is the result read into ``res_data``, the port that
+misses in its layout. Its worst ideal-clock path starts at the ``cap_req``
+port with its full input budget. Its ``make pnr-synth`` call still ended in a
+failure, because the summary of the large build, which the detector's call
+wrote as well, was read while the detector's synthesis had no results yet.
+The summary written at the end of the detector's call passes both runs.
+Most other negative ideal-clock figures
+start at a register (``dsg_det``'s statistics sums into the step registers,
 ``dsg_acq``'s state into the gap levels, ``dsg_dfe``'s correction stage), and
 those of ``dsg_eq`` and ``dsg_wr`` start at an input port with its full
 budget (``dfe_sample``, ``set``). Every layout above but that of
@@ -1374,10 +1406,11 @@ What was not run
   the layouts, and never proved equal to their RTL as a whole.
 - ``dsg_det`` was laid out only at two engines and by its set, and
   ``dsg_det_engine`` alone could not be placed. ``dsg_sbuf`` misses 450 MHz
-  at its first attempt, and no second attempt was made (table above).
+  at its second attempt by 37.1 ps of setup at ``res_data`` (table above).
+  ``dsg_det_set`` and the eleven other units were not laid out again on
+  ``719f616``. Their figures come from the RTL named in their rows.
 - Equivalence was proved unit by unit on the routed netlists, never on the
   top-level netlist. The proofs check neither clock-domain crossings nor
   glitches on clocks and resets. Gate-level simulation runs without timing.
 - ``make synth`` was not run again under the present unit constraints. Its
-  unit rows above come from the earlier budgets, and ``make pnr-synth``
-  fails on ``dsg_sbuf``, which misses the estimate by 12 ps.
+  unit rows above come from the earlier budgets.
