@@ -62,9 +62,10 @@ Each memory is a separate macro per slot or entry: the samples (256-bit words,
 32 samples a word), the channel LLRs and the extrinsic LLRs (1,536-bit words,
 one block column a word), and the results (128 words of 256 bits). A write
 takes effect at the end of the clock it is presented in. A read presented in
-clock n returns its word in clock n+1, except the detector's sample and
-extrinsic reads, whose words the buffer registers once more and returns in
-clock n+2 (``det_smp_data``, ``det_ext_data``).
+clock n returns its word in clock n+2 at every read port (``det_smp_data``,
+``det_ext_data``, ``dec_chn_data`` and ``res_data``). The memory gives the word
+in clock n+1, and the buffer registers it once more after the read
+multiplexer, so that every read data port leaves from a register.
 
 Capture
 -------
@@ -304,16 +305,21 @@ Read stream
 -----------
 
 ``dsg_fmt`` takes the oldest finished record once the stream crossing is out of
-reset. For a record with data it reads the 128 entry words in order, two ahead
-of use, and splits each into eight 32-bit words, word w being bits 32w+31 to
-32w of the sector's information bits. It descrambles every word with the
-sector LFSR (32 steps a clock), runs the CRC-32 over words 0 to 1,022 (32 bits
-a clock), pushes those 1,023 words into the stream FIFO, and compares word
-1,023 with the inverted CRC. The status word follows with ``TLAST``:
-``crc_ok`` is the comparison, ``aborted`` is 0, and ``error`` is set unless
-``has_data``, ``crc_ok`` and ``converged`` are all set. A record with no data
-is the status word alone. The channel side pushes one word a clock while the
-FIFO has room.
+reset. For a record with data it reads the 128 entry words in order and splits
+each into eight 32-bit words, word w being bits 32w+31 to 32w of the sector's
+information bits. The entry words wait in a buffer of two. A read is issued
+only while the full buffer words and the reads in flight number fewer than two,
+and each word is written into the buffer when it arrives, two clocks after its
+read. The first data word is ready in the fourth clock after the record is
+taken. Because an entry word lasts eight clocks and the next one arrives within
+three, the reads never hold back the words. The channel side descrambles every
+word with the sector LFSR (32 steps a clock), runs the CRC-32 over words 0 to
+1,022 (32 bits a clock), pushes those 1,023 words into the stream FIFO, and
+compares word 1,023 with the inverted CRC. The status word follows with
+``TLAST``: ``crc_ok`` is the comparison, ``aborted`` is 0, and ``error`` is set
+unless ``has_data``, ``crc_ok`` and ``converged`` are all set. A record with no
+data is the status word alone. The channel side pushes one word a clock while
+the FIFO has room.
 
 The FIFO (33 bits, 16 words) carries each word with its ``TLAST`` into the host
 domain. The host side drives ``m_axis_*`` from its own output register, so
