@@ -21,6 +21,8 @@ module dsg_fmt_chan
   localparam int unsigned WORDS_PER_RES = RES_WORD_W / AXIS_W;
   localparam int unsigned SUB_W = $clog2(WORDS_PER_RES);
   localparam int unsigned WORD_IDX_W = $clog2(HOST_WORDS + 1) + 1;
+  localparam int unsigned READ_LATENCY = 2;
+  localparam int unsigned HELD_W = 3;
   localparam logic [15:0] LFSR_SEED = 16'hACE1;
   localparam logic [31:0] CRC_POLY = 32'hEDB88320;
 
@@ -61,28 +63,29 @@ module dsg_fmt_chan
     return next;
   endfunction
 
-  fmt_state_e                                   state;
-  dsg_rec_t                                     cur;
-  logic        [          15:0]                 lfsr;
-  logic        [          31:0]                 crc;
-  logic                                         crc_ok;
-  logic        [WORD_IDX_W-1:0]                 word_idx;
-  logic        [  RES_ADDR_W:0]                 rd_addr;
-  logic                                         rd_inflight;
-  logic        [           1:0][RES_WORD_W-1:0] buffer;
-  logic        [           1:0]                 buf_full;
-  logic                                         buf_head;
-  logic                                         buf_tail;
-  logic        [     SUB_W-1:0]                 sub;
+  fmt_state_e                                     state;
+  dsg_rec_t                                       cur;
+  logic        [            15:0]                 lfsr;
+  logic        [            31:0]                 crc;
+  logic                                           crc_ok;
+  logic        [  WORD_IDX_W-1:0]                 word_idx;
+  logic        [    RES_ADDR_W:0]                 rd_addr;
+  logic        [READ_LATENCY-1:0]                 rd_inflight;
+  logic        [             1:0][RES_WORD_W-1:0] buffer;
+  logic        [             1:0]                 buf_full;
+  logic                                           buf_head;
+  logic                                           buf_tail;
+  logic        [       SUB_W-1:0]                 sub;
 
-  logic                                         have_word;
-  logic        [    AXIS_W-1:0]                 plain;
-  logic                                         crc_word_now;
-  logic                                         word_step;
-  logic                                         pop;
-  logic                                         issue;
-  logic                                         take;
-  dsg_status_t                                  status;
+  logic                                           have_word;
+  logic        [      AXIS_W-1:0]                 plain;
+  logic                                           crc_word_now;
+  logic                                           word_step;
+  logic                                           pop;
+  logic                                           issue;
+  logic        [      HELD_W-1:0]                 held;
+  logic                                           take;
+  dsg_status_t                                    status;
 
   assign have_word = buf_full[buf_head];
   assign plain = buffer[buf_head][sub*AXIS_W+:AXIS_W] ^ scramble_key(lfsr);
@@ -117,8 +120,13 @@ module dsg_fmt_chan
   assign word_step = (state == FMT_DATA) && have_word &&
       (crc_word_now || (fifo_valid && fifo_ready));
   assign pop = word_step && (sub == SUB_W'(WORDS_PER_RES - 1));
+
+  // Count full words and reads in flight, so that a read has a place when it arrives
+  assign held = HELD_W'(buf_full[0]) + HELD_W'(buf_full[1]) + HELD_W'(rd_inflight[0]) +
+      HELD_W'(rd_inflight[1]);
   assign issue = (state == FMT_DATA) && (rd_addr < (RES_ADDR_W + 1)'(RES_WORDS)) &&
-      ((2'(buf_full[0]) + 2'(buf_full[1]) + 2'(rd_inflight)) < 2'd2);
+      (held < HELD_W'(2));
+
   // Offer to take from registers alone, so that rec_valid reaches no output
   assign rec_ready = (state == FMT_IDLE) && xing_ready;
   assign take = rec_ready && rec_valid;
@@ -139,13 +147,13 @@ module dsg_fmt_chan
       crc_ok <= 1'b0;
       word_idx <= '0;
       rd_addr <= '0;
-      rd_inflight <= 1'b0;
+      rd_inflight <= '0;
       buf_full <= '0;
       buf_head <= 1'b0;
       buf_tail <= 1'b0;
       sub <= '0;
     end else begin
-      rd_inflight <= issue;
+      rd_inflight <= {rd_inflight[0], issue};
 
       // Take the oldest record
       if (take) begin
@@ -163,7 +171,7 @@ module dsg_fmt_chan
       if (issue) begin
         rd_addr <= rd_addr + (RES_ADDR_W + 1)'(1);
       end
-      if (rd_inflight) begin
+      if (rd_inflight[READ_LATENCY-1]) begin
         buf_full[buf_tail] <= 1'b1;
         buf_tail <= ~buf_tail;
       end
@@ -193,7 +201,7 @@ module dsg_fmt_chan
   end
 
   always_ff @(posedge clk) begin
-    if (rd_inflight) begin
+    if (rd_inflight[READ_LATENCY-1]) begin
       buffer[buf_tail] <= res_data;
     end
   end
@@ -203,7 +211,12 @@ module dsg_fmt_chan
   assert property (@(posedge clk) disable iff (!rst_n) take |=> !rec_ready);
 
   buffer_never_overflows :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_inflight |-> !buf_full[buf_tail]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_inflight[READ_LATENCY-1] |-> !buf_full[buf_tail]);
+
+  words_never_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state == FMT_DATA) && (word_idx != '0) |-> have_word);
 
   data_only_with_entry :
   assert property (@(posedge clk) disable iff (!rst_n) res_rd.valid |-> cur.has_data);

@@ -134,39 +134,48 @@ module dsg_sbuf_mem
 
   logic [SMP_WORD_W-1:0] det_smp_word;
   logic [LLR_WORD_W-1:0] det_ext_word;
+  logic [LLR_WORD_W-1:0] dec_chn_word;
+  logic [RES_WORD_W-1:0] res_word;
 
   always_comb begin
     det_smp_word = '0;
     det_ext_word = '0;
-    dec_chn_data = '0;
+    dec_chn_word = '0;
     for (int k = 0; k < SLOTS; k++) begin
       for (int part = 0; part < SMP_PARTS; part++) begin
         det_smp_word[part*SMP_PART_W+:SMP_PART_W] |=
             det_smp_pick[part][k] ? smp_rdata[k][part*SMP_PART_W+:SMP_PART_W] : '0;
       end
       det_ext_word |= det_ext_pick[k] ? ext_rdata[k] : '0;
-      dec_chn_data |= dec_chn_pick[k] ? chn_rdata[k] : '0;
+      dec_chn_word |= dec_chn_pick[k] ? chn_rdata[k] : '0;
     end
-    res_data = '0;
+    res_word = '0;
     for (int e = 0; e < RESULTS; e++) begin
-      res_data |= res_pick[e] ? res_rdata[e] : '0;
+      res_word |= res_pick[e] ? res_rdata[e] : '0;
     end
   end
 
-  // Register the detector's read data
-  // The sample and prior words leave from flops of their own, a clock after the macro read.
-  // Their macros sit far from the ports, and the clock tree reaches the extrinsic macros long
-  // before the registers that time the ports, so a direct path misses setup and hold there.
+  // Register every read port
+  // Each word leaves from flops of its own, a clock after the macro read. A direct path from a
+  // row select inside a RAM wrapper through the source select misses setup at the port, and the
+  // clock tree reaches the extrinsic macros long before the registers that time the ports, which
+  // misses hold there.
   logic det_smp_read_q;
   logic det_ext_read_q;
+  logic dec_chn_read_q;
+  logic res_read_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       det_smp_read_q <= 1'b0;
       det_ext_read_q <= 1'b0;
+      dec_chn_read_q <= 1'b0;
+      res_read_q     <= 1'b0;
     end else begin
       det_smp_read_q <= det_smp_rd.valid;
       det_ext_read_q <= det_ext_rd.valid;
+      dec_chn_read_q <= dec_chn_rd.valid;
+      res_read_q     <= res_rd.valid;
     end
   end
 
@@ -176,6 +185,12 @@ module dsg_sbuf_mem
     end
     if (det_ext_read_q) begin
       det_ext_data <= det_ext_word;
+    end
+    if (dec_chn_read_q) begin
+      dec_chn_data <= dec_chn_word;
+    end
+    if (res_read_q) begin
+      res_data <= res_word;
     end
   end
 
