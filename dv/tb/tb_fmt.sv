@@ -102,18 +102,21 @@ module tb_fmt;
   end
 
   // Record source in place of the buffer
-  dsg_rec_t    src_q[$];
-  int unsigned src_gap = 0;
-  dsg_rec_t    current;
-  int unsigned taken = 0;
-  int unsigned released = 0;
-  logic [SEQ_W-1:0] next_seq = '0;
+  dsg_rec_t                     src_q         [$];
+  int unsigned                  src_gap = 0;
+  dsg_rec_t                     current;
+  logic                         read_q;
+  logic        [RES_WORD_W-1:0] read_word;
+  int unsigned                  taken = 0;
+  int unsigned                  released = 0;
+  logic        [     SEQ_W-1:0] next_seq = '0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       src_q.delete();
       taken = 0;
       released = 0;
+      read_q <= 1'b0;
     end else begin
       if (src_gap != 0) begin
         src_gap--;
@@ -130,11 +133,15 @@ module tb_fmt;
           fail($sformatf("release %0d with only %0d records taken", released, taken));
         end
       end
+
+      // Answer each read two clocks later, and with X in every other clock
+      read_q   <= res_rd.valid;
+      res_data <= read_q ? read_word : 'x;
       if (res_rd.valid) begin
         if (!current.has_data || res_rd.entry != current.entry) begin
           fail($sformatf("read of entry %0d while sending entry %0d", res_rd.entry, current.entry));
         end
-        res_data <= entries[32'(res_rd.entry)*RES_WORDS+32'(res_rd.addr)];
+        read_word <= entries[32'(res_rd.entry)*RES_WORDS+32'(res_rd.addr)];
       end
     end
 

@@ -274,10 +274,10 @@ module tb_sbuf;
   int         dec_seq;
   int         dec_gi;
   int         dec_local;
-  bit         dec_chk;
-  int         dec_chk_col;
-  int         dec_chk_seq;
-  int         dec_chk_gi;
+  bit         dec_chk    [2];
+  int         dec_chk_col[2];
+  int         dec_chk_seq[2];
+  int         dec_chk_gi [2];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -286,20 +286,27 @@ module tb_sbuf;
       dec_ext_wr <= '0;
       dec_res_wr <= '0;
       dec_phase = DEC_IDLE;
-      dec_chk   = 1'b0;
+      dec_chk   = '{default: 1'b0};
     end else begin
-      if (dec_chk && dec_chn_data[35:0] !== tag(dec_chk_seq, dec_chk_gi, dec_chk_col)) begin
+      // Check the words read two clocks before
+      if (dec_chk[1] && dec_chn_data[35:0] !== tag(
+              dec_chk_seq[1], dec_chk_gi[1], dec_chk_col[1]
+          )) begin
         fail($sformatf(
              "decoder read channel column %0d of seq %0d iteration %0d wrong",
-             dec_chk_col,
-             dec_chk_seq,
-             dec_chk_gi
+             dec_chk_col[1],
+             dec_chk_seq[1],
+             dec_chk_gi[1]
              ));
       end
-      dec_chk = dec_chn_rd.valid;
-      dec_chk_col = int'(dec_chn_rd.col);
-      dec_chk_seq = dec_seq;
-      dec_chk_gi = dec_gi;
+      dec_chk[1] = dec_chk[0];
+      dec_chk_col[1] = dec_chk_col[0];
+      dec_chk_seq[1] = dec_chk_seq[0];
+      dec_chk_gi[1] = dec_chk_gi[0];
+      dec_chk[0] = dec_chn_rd.valid;
+      dec_chk_col[0] = int'(dec_chn_rd.col);
+      dec_chk_seq[0] = dec_seq;
+      dec_chk_gi[0] = dec_gi;
 
       dec_rsp.done <= 1'b0;
       dec_rsp.aborted <= 1'b0;
@@ -308,7 +315,7 @@ module tb_sbuf;
       dec_res_wr.valid <= 1'b0;
       if (dec_req.cancel && dec_phase inside {DEC_LOAD, DEC_ITER}) begin
         dec_phase = DEC_ABORT;
-        dec_chk   = 1'b0;
+        dec_chk   = '{default: 1'b0};
       end
       case (dec_phase)
         DEC_IDLE: begin
@@ -387,9 +394,9 @@ module tb_sbuf;
   bit       out_reading;
   int       out_k;
   dsg_rec_t out_rec;
-  bit       out_chk;
-  int       out_chk_addr;
-  dsg_rec_t out_chk_rec;
+  bit       out_chk         [2];
+  int       out_chk_addr    [2];
+  dsg_rec_t out_chk_rec     [2];
   int       release_due     [$];
   int       records_out = 0;
 
@@ -400,23 +407,29 @@ module tb_sbuf;
       res_rd <= '0;
       out_delay = 0;
       out_reading = 1'b0;
-      out_chk = 1'b0;
+      out_chk = '{default: 1'b0};
       release_due.delete();
     end else begin
-      if (out_chk) begin
-        if (res_data[35:0] !== tag(out_chk_rec.seq, out_chk_rec.global_iters, out_chk_addr)) begin
+      // Check the words read two clocks before
+      if (out_chk[1]) begin
+        if (res_data[35:0] !== tag(
+                out_chk_rec[1].seq, out_chk_rec[1].global_iters, out_chk_addr[1]
+            )) begin
           fail($sformatf(
                "seq %0d result word %0d is %09h, expected iteration %0d",
-               out_chk_rec.seq,
-               out_chk_addr,
+               out_chk_rec[1].seq,
+               out_chk_addr[1],
                res_data[35:0],
-               out_chk_rec.global_iters
+               out_chk_rec[1].global_iters
                ));
         end
       end
-      out_chk = res_rd.valid;
-      out_chk_addr = int'(res_rd.addr);
-      out_chk_rec = out_rec;
+      out_chk[1] = out_chk[0];
+      out_chk_addr[1] = out_chk_addr[0];
+      out_chk_rec[1] = out_chk_rec[0];
+      out_chk[0] = res_rd.valid;
+      out_chk_addr[0] = int'(res_rd.addr);
+      out_chk_rec[0] = out_rec;
 
       rec_take <= 1'b0;
       rec_release <= 1'b0;
