@@ -188,7 +188,8 @@ pulse.
        of ``rsp.done``.
    * - ``chn_rd``
      - One read per clock, columns 0 to 143, during the load and again
-       during the write-back. Data arrive one clock later.
+       during the write-back. The word of a read arrives in the second
+       clock after the read.
    * - ``ext_wr``, ``res_wr``
      - Column c of both is written in the same clock, columns 0 to 143 in
        order, one per clock. ``res_wr`` is written for columns 0 to 127
@@ -277,6 +278,11 @@ next layer.
      - minimum update
      -
 
+The load writes each column into the APP memory three clocks after its
+channel read. The write-back reads each APP column one clock after the
+channel column, so that both words reach ``dsg_ldpc_wb`` in the same clock
+and neither has to be held in a register.
+
 The compressed messages of a layer are read with its first circulant and
 written one clock after its last circulant leaves stage 5. The offset is
 taken off both minima before they are stored, so that forming a message only
@@ -356,17 +362,17 @@ with the replay.
    * - Interval
      - Clocks
    * - Load, from the clock of ``req.start`` to the first issue
-     - 147
+     - 148
    * - One iteration, from its first issue to the first issue of the next
      - 590, of which 1 is a bank stall
    * - Write-back, from the last APP write to ``rsp.done``
-     - 151
+     - 152
    * - Whole run of L iterations
-     - 297 + 590 L
+     - 299 + 590 L
 
 The iteration is 546 issue clocks, the 545 circulants and the one stall,
 followed by 44 clocks in which the last layer's write-back drains. A run of
-four iterations therefore takes 2,657 clocks against a budget of 2,890.
+four iterations therefore takes 2,659 clocks against a budget of 2,890.
 
 Unit test vectors
 -----------------

@@ -506,7 +506,7 @@ and buffer chapters, where they are computed from the budgets.
      - about 3 T (450 MHz) and 40 T (125 MHz)
 
 The hard sector is done sooner than the budgets predict, because a detector
-pass and a decoder run of four local iterations take 2,442 and 2,657 clocks
+pass and a decoder run of four local iterations take 2,442 and 2,659 clocks
 in the unit testbenches against budgets of 2,470 and 2,890, and its
 neighbours converge in one local iteration. Its backlog is therefore about
 seven records instead of ten, and it drains at the rate the buffer chapter
@@ -777,7 +777,7 @@ one). Five of them also run at 21 dB (see below).
 The writer of ``top_zone_swap_busy`` finds the overlap by replaying the
 buffer's schedule with ``schedule.py`` over the captured sectors. The replay
 takes the first beats from the closed-loop model, a detector pass of
-``ENGINES + SEG + 120`` clocks, and a decoder run of 297 + 590 L clocks for
+``ENGINES + SEG + 120`` clocks, and a decoder run of 299 + 590 L clocks for
 the L local iterations that the back-end model gives each run. It prints the
 passes and runs of every sector, the sectors that still iterate over the
 commit window, the read that is not captured and the later passes of zone 3
