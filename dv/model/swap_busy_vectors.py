@@ -28,7 +28,7 @@ TIMEOUT_SLACK = 200
 
 # Pass and run lengths from the detector and decoder chapters
 DET_PASS_EXTRA = 121
-RUN_LOAD = 297
+RUN_LOAD = 299
 RUN_ITER = 590
 
 # The sink takes a word in 80 % of the 180 MHz host clocks

@@ -48,7 +48,7 @@ FULL_HOST_MHZ = (450, 125)
 # Detector pass and decoder run lengths measured by det_small, det and ldpc, with which the
 # schedule model's outcome must be the same as at the budgets
 MEASURED_PASS = {"large": 2441, "small": 4737}
-MEASURED_RUN = (297, 590)
+MEASURED_RUN = (299, 590)
 
 # Sectors that exhaust their iterations carry a stretch the decoder never corrects
 EXHAUST_BURST = 3000
