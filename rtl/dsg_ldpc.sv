@@ -53,9 +53,11 @@ module dsg_ldpc
   logic      [  COL_IDX_W-1:0]            load1_col;
   logic                                   load2_valid;
   logic      [  COL_IDX_W-1:0]            load2_col;
-  logic      [ APP_BANK_W-1:0]            load2_bank;
-  logic      [ APP_ADDR_W-1:0]            load2_addr;
-  app_word_t                              load2_data;
+  logic                                   load3_valid;
+  logic      [  COL_IDX_W-1:0]            load3_col;
+  logic      [ APP_BANK_W-1:0]            load3_bank;
+  logic      [ APP_ADDR_W-1:0]            load3_addr;
+  app_word_t                              load3_data;
 
   // Issue
   logic      [     EDGE_W-1:0]            issue_edge;
@@ -131,6 +133,8 @@ module dsg_ldpc
   logic                                   wb_rd;
   logic                                   wb1_valid;
   logic      [  COL_IDX_W-1:0]            wb1_col;
+  logic                                   wb2_valid;
+  logic      [  COL_IDX_W-1:0]            wb2_col;
   logic                                   wb_out_valid;
   logic      [  COL_IDX_W-1:0]            wb_out_col;
   logic      [       CIRC-1:0][LLR_W-1:0] wb_out_ext;
@@ -200,7 +204,7 @@ module dsg_ldpc
           if (abort) begin
             state       <= ST_DONE;
             run_aborted <= 1'b1;
-          end else if (load2_valid && (32'(load2_col) == CODE_COLS - 1)) begin
+          end else if (load3_valid && (32'(load3_col) == CODE_COLS - 1)) begin
             state <= ST_ITER;
           end
         end
@@ -241,10 +245,13 @@ module dsg_ldpc
       load1_col   <= '0;
       load2_valid <= 1'b0;
       load2_col   <= '0;
+      load3_valid <= 1'b0;
+      load3_col   <= '0;
     end else if (flush) begin
       load_col    <= '0;
       load1_valid <= 1'b0;
       load2_valid <= 1'b0;
+      load3_valid <= 1'b0;
     end else begin
       if (load_rd) begin
         load_col <= load_col + 1'b1;
@@ -253,15 +260,18 @@ module dsg_ldpc
       load1_col   <= load_col;
       load2_valid <= load1_valid;
       load2_col   <= load1_col;
+      load3_valid <= load2_valid;
+      load3_col   <= load2_col;
     end
   end
 
+  // Capture the channel word, which arrives in the second clock after its read
   always_ff @(posedge clk) begin
-    if (load1_valid) begin
-      load2_bank <= APP_BANK_W'(APP_BANK[table_col(load1_col)]);
-      load2_addr <= APP_ADDR_W'(APP_ADDR[table_col(load1_col)]);
+    if (load2_valid) begin
+      load3_bank <= APP_BANK_W'(APP_BANK[table_col(load2_col)]);
+      load3_addr <= APP_ADDR_W'(APP_ADDR[table_col(load2_col)]);
       for (int i = 0; i < CIRC; i++) begin
-        load2_data[i] <= APP_W'($signed(chn_data[i*LLR_W+:LLR_W]));
+        load3_data[i] <= APP_W'($signed(chn_data[i*LLR_W+:LLR_W]));
       end
     end
   end
@@ -506,16 +516,16 @@ module dsg_ldpc
     app_rd_addr  = cand.addr;
     if (issue) begin
       app_rd_valid = 1'b1;
-    end else if (wb_rd) begin
+    end else if (wb1_valid) begin
       app_rd_valid = 1'b1;
-      app_rd_bank  = APP_BANK_W'(APP_BANK[table_col(wb_col)]);
-      app_rd_addr  = APP_ADDR_W'(APP_ADDR[table_col(wb_col)]);
+      app_rd_bank  = APP_BANK_W'(APP_BANK[table_col(wb1_col)]);
+      app_rd_addr  = APP_ADDR_W'(APP_ADDR[table_col(wb1_col)]);
     end
-    if (load2_valid) begin
+    if (load3_valid) begin
       app_wr_valid = 1'b1;
-      app_wr_bank  = load2_bank;
-      app_wr_addr  = load2_addr;
-      app_wr_data  = load2_data;
+      app_wr_bank  = load3_bank;
+      app_wr_addr  = load3_addr;
+      app_wr_data  = load3_data;
     end else begin
       app_wr_valid = wr4.valid;
       app_wr_bank  = wr4.bank;
@@ -596,6 +606,8 @@ module dsg_ldpc
   );
 
   // Write-back reads
+  // Read each APP column one clock after its channel column, so that both words arrive in the
+  // same clock and neither needs a 2,048-bit holding register.
   assign wb_rd = (state == ST_WB) && (32'(wb_col) < CODE_COLS);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -603,10 +615,13 @@ module dsg_ldpc
       wb_col     <= '0;
       wb1_valid  <= 1'b0;
       wb1_col    <= '0;
+      wb2_valid  <= 1'b0;
+      wb2_col    <= '0;
       wb_started <= 1'b0;
     end else if (flush || (state == ST_DONE)) begin
       wb_col     <= '0;
       wb1_valid  <= 1'b0;
+      wb2_valid  <= 1'b0;
       wb_started <= 1'b0;
     end else begin
       if (wb_rd) begin
@@ -614,6 +629,8 @@ module dsg_ldpc
       end
       wb1_valid <= wb_rd;
       wb1_col   <= wb_col;
+      wb2_valid <= wb1_valid;
+      wb2_col   <= wb1_col;
       if (wb_out_valid) begin
         wb_started <= 1'b1;
       end
@@ -624,8 +641,8 @@ module dsg_ldpc
       .clk         (clk),
       .rst_n       (rst_n),
       .flush       (flush),
-      .in_valid    (wb1_valid),
-      .in_col      (wb1_col),
+      .in_valid    (wb2_valid),
+      .in_col      (wb2_col),
       .in_app      (app_rd_data),
       .in_chn      (chn_data),
       .out_valid   (wb_out_valid),
@@ -684,7 +701,9 @@ module dsg_ldpc
   writeback_after_drain :
   assert property (@(posedge clk) disable iff (!rst_n) (state == ST_WB) |-> (pending == '0));
   load_and_iterate_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) load2_valid |-> !wr4.valid);
+  assert property (@(posedge clk) disable iff (!rst_n) load3_valid |-> !wr4.valid);
+  writeback_app_read_free :
+  assert property (@(posedge clk) disable iff (!rst_n) wb1_valid |-> !issue);
 `endif
 
 endmodule
