@@ -18,6 +18,8 @@ module tb_ldpc;
   dsg_dec_rsp_t                      rsp;
   dsg_llr_rd_t                       chn_rd;
   logic            [ LLR_WORD_W-1:0] chn_data;
+  logic                              chn_rd_q;
+  logic            [ LLR_WORD_W-1:0] chn_word;
   dsg_llr_wr_t                       ext_wr;
   dsg_res_wr_t                       res_wr;
 
@@ -85,10 +87,15 @@ module tb_ldpc;
     end
   end
 
-  // Slot memory answers one clock after the request
+  // Slot memory answers in the second clock after the request, from a register loaded in
+  // the clock after it
   always @(posedge clk) begin
+    chn_rd_q <= chn_rd.valid;
     if (chn_rd.valid) begin
-      chn_data <= chn_mem[chn_rd.col];
+      chn_word <= chn_mem[chn_rd.col];
+    end
+    if (chn_rd_q) begin
+      chn_data <= chn_word;
     end
   end
 
