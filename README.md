@@ -135,7 +135,7 @@ from the `dsg_top` step of `make synth`.
 | Detector pass, large build | at most 2,470 clocks | 2,442 clocks | `make test` (`det`) |
 | Detector pass, small build | not stated separately | 4,738 clocks | `make test` (`det_small`) |
 | Decoder iteration | at most 650 clocks | 590 clocks (one bank stall) | `make test` (`ldpc`) |
-| Decoder run of 4 iterations | at most 2,890 clocks | 2,657 clocks | `make test` (`ldpc`) |
+| Decoder run of 4 iterations | at most 2,890 clocks | 2,659 clocks | `make test` (`ldpc`) |
 | Back-to-back sectors at the top zone, large build, host 450 and 125 MHz | never stall | gate period 4,679 clocks, records every 4,679 (4,676 to 4,681 at 125 MHz), worst latency 4,377 and 7,048 clocks, none dropped | `make throughput` |
 | One sector of six global iterations among one-pass neighbours, large build | no neighbour dropped | 6 iterations, 56 of 56 records with data, record 7.3 T (7.9 T at 125 MHz) after its last sample, backlog drained in 1.8 T (24.1 T) | `make throughput` |
 | The same in the small build (three slots, six entries), hard sector of 4, 5 and 6 iterations among 9 neighbours, host 180 MHz | not stated | 4 keep every neighbour, with 5 one neighbour and with 6 two end without a slot, each as the schedule model predicts (`make throughput` measured the same at 450 MHz) | `make test` (`throughput_iter_small`, `throughput_small`) |
