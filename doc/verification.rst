@@ -777,7 +777,7 @@ one). Five of them also run at 21 dB (see below).
 The writer of ``top_zone_swap_busy`` finds the overlap by replaying the
 buffer's schedule with ``schedule.py`` over the captured sectors. The replay
 takes the first beats from the closed-loop model, a detector pass of
-``ENGINES + SEG + 120`` clocks, and a decoder run of 299 + 590 L clocks for
+``ENGINES + SEG + 122`` clocks from ``req.start`` to ``rsp.done``, and a decoder run of 299 + 590 L clocks for
 the L local iterations that the back-end model gives each run. It prints the
 passes and runs of every sector, the sectors that still iterate over the
 commit window, the read that is not captured and the later passes of zone 3
