@@ -166,17 +166,18 @@ Results
 
 Both builds were synthesized with ``tools/synth.sh``, the script that
 ``make synth`` runs, whole and unit by unit: ``dsg_top`` and each of the
-twelve units of each build. The runs were started one build or a few units
-at a time rather than as one ``make synth`` call, on the same RTL. They came
-before the RTL of the sign-off runs (commit ``d1477c5``) and before the unit
-port budgets of the Constraints section, so the unit rows below were timed
-with 40% at every port from the ideal clock edge. The units under the
-present constraints are given with the layout results under Sign-off flow.
-Slacks are in picoseconds at the slow corner. The estimate is the figure that
-the target checks. The ideal-clock columns give the worst path of each clock
-as timed with ideal clocks and no buffering. Every array of more than 4,096
-bits was placed in macros in every run. Only four arrays, in the two stream
-FIFOs and the encoder (the largest 4,096 bits), were built from flip-flops.
+twelve units of each build, under the unit constraints of the Constraints
+section. ``dsg_top``, ``dsg_sbuf``, ``dsg_det``, ``dsg_ldpc`` and ``dsg_fmt``
+were synthesized on the RTL of commit ``2f1031e``. The other eight units were
+synthesized on commit ``76cebd1``, and their RTL is the same in ``2f1031e``.
+The runs were started one build, or a few units, at a time rather than as one
+``make synth`` call, and the summary of each build passed over all thirteen
+rows. Slacks are in picoseconds at the slow corner. The estimate is the
+figure that the target checks. The ideal-clock columns give the worst path of
+each clock as timed with ideal clocks and no buffering. Every array of more
+than 4,096 bits was placed in macros in every run. Only four arrays, in the
+two stream FIFOs and the encoder (the largest 4,096 bits), were built from
+flip-flops.
 
 Large build:
 
@@ -192,109 +193,109 @@ Large build:
      - ``clk``, ideal
      - ``host_clk``, ideal
    * - ``dsg_top``
-     - 2,216,938
-     - 404,226
-     - 693,740
+     - 2,248,197
+     - 413,260
+     - 698,588
      - 187
-     - +1
-     - -131
-     - -314
+     - +40
+     - -111
+     - +98
    * - ``dsg_reset_bridge``
      - 32
      - 15
      - 7
      - 0
-     - +1120
-     - +1220
-     - +1232
+     - +453
+     - +553
+     - +565
    * - ``dsg_regs``
-     - 8,502
-     - 2,645
-     - 2,109
+     - 8,752
+     - 2,677
+     - 2,131
      - 2
-     - +10
-     - +783
-     - -6
+     - +35
+     - +548
+     - +25
    * - ``dsg_dfe``
-     - 3,161
-     - 505
-     - 499
+     - 3,338
+     - 493
+     - 513
      - 0
-     - +7
-     - -76
+     - +12
+     - -57
      - none
    * - ``dsg_eq``
-     - 32,959
-     - 5,183
-     - 5,334
+     - 35,458
+     - 5,269
+     - 5,696
      - 0
-     - +10
-     - -144
+     - +24
+     - -82
      - none
    * - ``dsg_tim``
-     - 6,639
-     - 823
-     - 964
+     - 6,784
+     - 832
+     - 979
      - 0
-     - +25
-     - +6
+     - +12
+     - +24
      - none
    * - ``dsg_agc``
-     - 1,224
+     - 1,229
      - 209
      - 185
      - 0
-     - +309
-     - +255
+     - +321
+     - +256
      - none
    * - ``dsg_acq``
-     - 13,970
-     - 2,036
-     - 2,106
+     - 23,120
+     - 3,190
+     - 3,472
      - 0
-     - +57
-     - +65
+     - +27
+     - -118
      - none
    * - ``dsg_sbuf``
-     - 20,530
-     - 2,277
-     - 226,558
+     - 28,642
+     - 5,972
+     - 228,066
      - 92
-     - +48
-     - -466
+     - +34
+     - +54
      - none
    * - ``dsg_det``
-     - 1,837,957
-     - 340,153
-     - 268,444
+     - 1,856,373
+     - 344,150
+     - 270,803
      - 0
-     - +44
-     - -22
+     - +52
+     - -66
      - none
    * - ``dsg_ldpc``
-     - 227,110
-     - 41,930
-     - 178,078
+     - 230,431
+     - 41,962
+     - 178,362
      - 93
-     - +301
-     - +171
+     - +2
+     - +246
      - none
    * - ``dsg_fmt``
-     - 5,094
-     - 1,336
-     - 773
+     - 5,084
+     - 1,337
+     - 774
      - 0
-     - +4
-     - +141
-     - +455
+     - +16
+     - +148
+     - +490
    * - ``dsg_wr``
-     - 43,991
-     - 7,315
-     - 6,116
+     - 44,253
+     - 7,318
+     - 6,096
      - 0
-     - +11
-     - -340
-     - +403
+     - +0
+     - -100
+     - +395
 
 Small build:
 
@@ -310,133 +311,129 @@ Small build:
      - ``clk``, ideal
      - ``host_clk``, ideal
    * - ``dsg_top``
-     - 1,295,183
-     - 237,359
-     - 493,538
+     - 1,315,947
+     - 246,314
+     - 497,233
      - 158
-     - +2
-     - -208
-     - -75
+     - +10
+     - -134
+     - +45
    * - ``dsg_reset_bridge``
      - 32
      - 15
      - 7
      - 0
-     - +1120
-     - +1220
-     - +1232
+     - +453
+     - +553
+     - +565
    * - ``dsg_regs``
-     - 8,986
-     - 2,645
-     - 2,129
+     - 8,628
+     - 2,677
+     - 2,125
      - 2
-     - +63
-     - +823
-     - -86
+     - +3
+     - +548
+     - -149
    * - ``dsg_dfe``
-     - 1,927
-     - 347
-     - 309
+     - 2,112
+     - 350
+     - 327
      - 0
-     - +35
-     - -13
+     - +72
+     - -3
      - none
    * - ``dsg_eq``
-     - 11,866
-     - 2,210
-     - 1,957
+     - 12,730
+     - 2,258
+     - 2,088
      - 0
-     - -2 (missed)
-     - -115
+     - +7
+     - +42
      - none
    * - ``dsg_tim``
-     - 5,307
-     - 744
-     - 774
+     - 5,362
+     - 749
+     - 780
      - 0
-     - +66
-     - +20
+     - +14
+     - -37
      - none
    * - ``dsg_agc``
-     - 1,014
+     - 1,024
      - 172
      - 151
      - 0
-     - +269
-     - +212
+     - +266
+     - +239
      - none
    * - ``dsg_acq``
-     - 9,650
-     - 1,478
-     - 1,469
+     - 15,822
+     - 2,547
+     - 2,461
      - 0
-     - +52
-     - +57
+     - +86
+     - +7
      - none
    * - ``dsg_sbuf``
-     - 14,255
-     - 2,108
-     - 160,809
+     - 25,348
+     - 5,790
+     - 162,484
      - 63
-     - +3
-     - -214
+     - +10
+     - +80
      - none
    * - ``dsg_det``
-     - 955,676
-     - 177,332
-     - 139,140
+     - 972,689
+     - 181,267
+     - 141,533
      - 0
-     - +6
-     - -116
+     - +45
+     - -84
      - none
    * - ``dsg_ldpc``
-     - 227,110
-     - 41,930
-     - 178,078
+     - 230,431
+     - 41,962
+     - 178,362
      - 93
-     - +301
-     - +171
+     - +2
+     - +246
      - none
    * - ``dsg_fmt``
-     - 5,094
-     - 1,336
-     - 773
+     - 5,084
+     - 1,337
+     - 774
      - 0
-     - +4
-     - +141
-     - +455
+     - +16
+     - +148
+     - +490
    * - ``dsg_wr``
-     - 42,975
-     - 7,292
-     - 6,187
+     - 44,513
+     - 7,295
+     - 6,078
      - 0
-     - +1
-     - -17
-     - +362
+     - +8
+     - +17
+     - +383
 
-Both builds of ``dsg_top`` meet 450 MHz by the estimate, the large build by
-1 ps and the small build by 2 ps. Synthesis spends the time that it does not
-need on area, so these small margins say little about a single path. With
-ideal clocks the worst ``clk`` path of both builds runs from the registered
-asymmetry coefficient of ``dsg_dfe`` through its correction stage into
-``dfe_sample`` (-131 ps large, -208 ps small), and the worst ``host_clk``
-path from ``paddr`` into the zone-table copy and read of ``dsg_regs``
-(-314 ps large, -75 ps small).
-
-The small build's ``dsg_eq`` misses the estimate by 2 ps when synthesized
-alone, so ``make synth`` fails on that row. Its worst path starts at the
-``dfe_sample`` port with the full input budget. At the top level that port is
-a register of ``dsg_dfe``, the small ``dsg_top`` meets the estimate, and the
-unit's own layout below meets 450 MHz with +47.5 ps. Most other negative
-ideal-clock figures of the unit runs start at ports with the full input
-budget (``set`` in ``dsg_wr``, ``cap_req`` in ``dsg_sbuf``, ``sums`` in
-``dsg_det_set``, ``sums_in`` in ``dsg_det_engine``, ``dfe_sample`` in
-``dsg_eq`` and ``paddr`` in ``dsg_regs``). Those that run between registers
-are the correction stage of ``dsg_dfe`` (-76 ps large, -13 ps small), the
-statistics sums into the step registers of ``dsg_det`` (-22 ps large) and an
-engine's merge flag into its statistics sums (-116 ps small). ``dsg_fmt`` and ``dsg_ldpc`` take the build
-configuration but use none of its fields, so their figures are the same in
-both builds.
+Every run of both builds meets 450 MHz by the estimate, so ``make synth``
+passes. ``dsg_top`` meets by 40 ps in the large build and by 10 ps in the
+small build, and its latest path by the estimate runs from an engine's merge
+flag into its statistics sums in both builds. Synthesis spends the time that
+it does not need on area, so these margins say little about a single path.
+With ideal clocks the worst ``clk`` path of ``dsg_top`` runs inside the FIR
+of ``dsg_eq`` (-111 ps large, -134 ps small) and the worst ``host_clk`` path
+from ``paddr`` into the zone-table copy of ``dsg_regs`` (+98 ps large, +45 ps
+small). Most negative ideal-clock figures of the unit runs start at ports with
+the full input budget (``set`` in ``dsg_wr``, ``dfe_sample`` in ``dsg_eq``
+and ``stat_valid`` in the small ``dsg_regs``). Those that run between
+registers are the gap levels of ``dsg_acq`` (-118 ps large), the correction
+stage of ``dsg_dfe`` (-57 ps large), the statistics sums into the step
+registers of ``dsg_det`` (-66 ps large, -84 ps small) and the frequency
+register of the small ``dsg_tim`` (-37 ps). ``dsg_fmt`` and ``dsg_ldpc`` take
+the build configuration but use none of its fields, so their figures are the
+same in both builds. The small build's ``dsg_eq``, which missed the estimate by
+2 ps before its products were formed from radix-4 digits, now meets it by
+7 ps.
 
 Critical paths
 --------------
@@ -1352,12 +1349,11 @@ budget (``dfe_sample``, ``set``). Every layout above but that of
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-Both builds of ``dsg_top`` were synthesized on the RTL of commit
-``6af09cf`` with ``bash tools/synth.sh <build> dsg_top`` (the ``dsg_top``
-step of ``make synth``) on two threads, and their netlists were run in the
-simulator with the ASAP7 RVT cell models and the RAM macro models, without
-timing. The RTL changed after these runs, up to the commit ``d1477c5`` of
-the layouts, and the top netlists were not synthesized and run again on it.
+Both builds of ``dsg_top`` were synthesized on the RTL of commit ``2f1031e``
+with ``bash tools/synth.sh <build> dsg_top`` (the ``dsg_top`` step of
+``make synth``) on two threads, and their netlists were run in the simulator
+with the ASAP7 RVT cell models and the RAM macro models, without timing. This
+is the RTL of the last layouts of ``dsg_sbuf``, ``dsg_fmt`` and ``dsg_ldpc``.
 The wall times below are those of a shared machine.
 
 .. list-table::
@@ -1367,16 +1363,16 @@ The wall times below are those of a shared machine.
      - Large build
      - Small build
    * - Synthesis of ``dsg_top``
-     - 2,216,938 cells, 187 macros, +1 ps by the estimate, -131 ps
-       (``clk``) and -314 ps (``host_clk``) with ideal clocks, 401 s
-     - 1,295,183 cells, 158 macros, +2 ps by the estimate, -208 ps
-       (``clk``) and -75 ps (``host_clk``) with ideal clocks, 191 s
+     - 2,248,197 cells, 187 macros, +40 ps by the estimate, -111 ps
+       (``clk``) and +98 ps (``host_clk``) with ideal clocks, 510 s
+     - 1,315,947 cells, 158 macros, +10 ps by the estimate, -134 ps
+       (``clk``) and +45 ps (``host_clk``) with ideal clocks, 334 s
    * - ``make gate-x``
-     - passed, 14 s
-     - passed, 14 s
+     - passed
+     - passed
    * - ``make gate-top``
-     - passed, 165 s (``GATE_BUILD=large``)
-     - passed, 151 s
+     - passed, about 290 s (``GATE_BUILD=large``)
+     - passed, about 150 s
 
 ``make gate-x`` started every flop at X, held both resets for 16 clocks, and
 found ``fe_phase``, ``fe_gain``, ``fe_pole``, ``wd_valid``, ``wd_nrz``,
@@ -1394,16 +1390,12 @@ model too (lock after 176 bits in the large build and 112 in the small,
 framed by SM1). The netlist's outputs never differed from a known value of
 the RTL copy.
 
-The small run took 151 s, ten times its X run, so the large one, with 1.7
-times the cells and half the compared clocks, was expected to take a few
-minutes. It took 165 s.
-
 What was not run
 ----------------
 
 - No build of the whole design was laid out. The top netlists of both
-  builds were simulated on the RTL of commit ``6af09cf``, not on the RTL of
-  the layouts, and never proved equal to their RTL as a whole.
+  builds were simulated on the RTL of commit ``2f1031e`` and never proved
+  equal to their RTL as a whole.
 - ``dsg_det`` was laid out only at two engines and by its set, and
   ``dsg_det_engine`` alone could not be placed. ``dsg_sbuf`` misses 450 MHz
   at its second attempt by 37.1 ps of setup at ``res_data`` (table above).
@@ -1412,5 +1404,6 @@ What was not run
 - Equivalence was proved unit by unit on the routed netlists, never on the
   top-level netlist. The proofs check neither clock-domain crossings nor
   glitches on clocks and resets. Gate-level simulation runs without timing.
-- ``make synth`` was not run again under the present unit constraints. Its
-  unit rows above come from the earlier budgets.
+- ``make synth`` was not run as one call. Its rows were run a build or a few
+  units at a time, on two commits whose RTL is the same for each unit (see
+  Results).
