@@ -152,8 +152,8 @@ from the `dsg_top` step of `make synth`.
 | Tone guard on random data, 20 sectors per build, 21 dB | never holds | held in 0 of 92,440 data clocks (large) and 0 of 184,760 (small) | `make tone-guard` |
 | Line and branch coverage of the RTL, both builds | 90 % | 99.0 % of lines, 97.4 % of branch arms | `make coverage` after `make test` |
 | Cover points of the test plan, both builds | every point reached or excluded | 63 of 64 reached, none excluded; `host_reset_gate` is a known issue (missed) | `make coverage` after `make test` |
-| Large build at 450 MHz, slow corner, synthesis estimate | met | +1 ps (-131 ps with ideal clocks), 2,216,938 cells, 187 RAM macros | `make synth` (`dsg_top` step) |
-| Small build at 450 MHz, slow corner, synthesis estimate | met | +2 ps (-208 ps with ideal clocks), 1,295,183 cells, 158 RAM macros | `make synth` (`dsg_top` step) |
+| Large build at 450 MHz, slow corner, synthesis estimate | met | +40 ps (-111 ps with ideal clocks), 2,248,197 cells, 187 RAM macros; every unit row met | `make synth` |
+| Small build at 450 MHz, slow corner, synthesis estimate | met | +10 ps (-134 ps with ideal clocks), 1,315,947 cells, 158 RAM macros; every unit row met | `make synth` |
 | Each sign-off run synthesized alone under the unit constraints, slow corner | not stated | 14 of 14 met by the estimate (`dsg_sbuf` +1 ps, where it had missed by 12 ps before its read data registers); no output is reached from an input through logic alone | `make pnr-synth` |
 | Layout of each unit at 450 MHz, WC and BC corners (table below) | routed, no DRC, no negative slack | 13 of the 14 runs met, every net routed with no router DRC in every run; `dsg_sbuf` missed at its second attempt (-37.1 ps setup at `res_data`, hold met; -46.5 ps setup and -29.1 ps hold at the first) | `make pnr-report` after `make pnr` |
 | The routed netlists against their RTL | proved equal | every run proved equal | `make equivalence` |
@@ -194,7 +194,7 @@ registers `det_smp_data` and `det_ext_data`, which missed setup and hold at
 its first attempt, and both meet. It still misses setup by 37.1 ps at
 `res_data`, whose result read multiplexer leaves the unit without a
 register (`doc/implementation.rst`, section Sign-off flow).
-Both builds' `dsg_top` netlists, synthesized on the RTL of commit `6af09cf`,
+Both builds' `dsg_top` netlists, synthesized on the RTL of commit `2f1031e`,
 leave reset with every control output known (`make gate-x`) and pass
 `top_loop` and `top_loop_small`, each record equal to the model's
 (`make gate-top`). No build of the whole design has been laid out.
@@ -205,9 +205,10 @@ and each decoder run; they were not run again on this RTL. The `make test`
 rows of the small build's schedule (`throughput_small`,
 `throughput_iter_small`) and `throughput_iter` pass on it, each sector's end
 checked against the schedule model with the new clocks. The `make tone-guard`
-row was measured on the model of commit `76cebd1`. The `make synth` rows of `dsg_top` and the gate-level rows
-(`make gate-x`, `make gate-top`) come from the RTL of commit `6af09cf`,
-before this RTL's port, buffer, sync and asperity changes.
+row was measured on the model of commit `76cebd1`. The `make synth` rows
+come from the RTL of commit `2f1031e` (`dsg_top`, `dsg_sbuf`, `dsg_det`,
+`dsg_ldpc`, `dsg_fmt`) and of `76cebd1`, whose RTL is the same for the other
+units.
 
 The detection figures compare the fixed-point and floating-point models of
 the same algorithm on sectors read through the Lorentzian channel and the
