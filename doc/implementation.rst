@@ -1031,10 +1031,18 @@ die at 45% utilization.
 Layout results
 ~~~~~~~~~~~~~~
 
-Every run below was synthesized, laid out and proved on the RTL of commit
-``d1477c5``, under the unit constraints of the Constraints section, except
-``large:dsg_acq``, ``large:dsg_sbuf`` and ``large:dsg_det+engines=2``. The
-sync search of ``dsg_acq`` was changed after that commit to count marked
+Every run below was synthesized, laid out and proved under the unit
+constraints of the Constraints section, on the RTL of the commit named in its
+row. The runs on ``d1477c5`` were started as
+``make -k pnr-synth pnr equivalence PNR_RUNS=<run>`` with ``PNR_CORES=2``,
+four runs at a time on a shared machine, and ``make pnr-report`` read all
+fourteen at the end. Every run took the layout settings of
+``syn/layout/config.mk``. Slacks are in picoseconds at 450 MHz. The
+insertion delay is the latest arrival of the clock's rising edge at the
+run's reference pin, at WC and at BC, in picoseconds, given for each clock
+where a unit has two.
+
+The sync search of ``dsg_acq`` was changed after ``d1477c5`` to count marked
 samples as errors, and it was synthesized, laid out (326 s) and proved again
 on the RTL of commit ``9992780`` with
 ``make pnr-synth pnr pnr-report equivalence PNR_RUNS=large:dsg_acq``. On
@@ -1045,16 +1053,21 @@ attempt) and ``large:dsg_det+engines=2`` were synthesized, laid out and
 proved again on the RTL of commit ``719f616``, each with
 ``make -k pnr-synth pnr equivalence PNR_RUNS=<run>``, with ``PNR_CORES=3``
 for ``dsg_sbuf`` and 2 for the detector, both at once, and read back with
-``make pnr-report`` on both runs. The first attempt of ``dsg_sbuf`` is given
-below the table. ``large:dsg_det_set`` was not run again, because neither its
-RTL nor the timing of its ports changed. The other runs were started as
-``make -k pnr-synth pnr equivalence PNR_RUNS=<run>`` with ``PNR_CORES=2``,
-four runs at a time on a shared machine, and ``make pnr-report`` read all
-fourteen at the end. Every run took the layout settings of
-``syn/layout/config.mk``. Slacks are in picoseconds at 450 MHz. The
-insertion delay is the latest arrival of the clock's rising edge at the
-run's reference pin, at WC and at BC, in picoseconds, given for each clock
-where a unit has two.
+``make pnr-report`` on both runs. ``large:dsg_det_set`` was not run again,
+because neither its RTL nor the timing of its ports changed.
+
+The buffer then registered its other two read ports, ``dec_chn_data`` and
+``res_data``, so that ``dsg_fmt`` reads its result words two clocks deep and
+``dsg_ldpc`` takes its channel word in the second clock after its read.
+``large:dsg_sbuf`` (third attempt), ``large:dsg_fmt`` and ``large:dsg_ldpc``
+were synthesized on the RTL of commit ``2f1031e`` in one call of
+``make -k pnr-synth PNR_RUNS="large:dsg_sbuf large:dsg_fmt large:dsg_ldpc"``,
+laid out by one ``make -k pnr PNR_RUNS=<run> PNR_CORES=2`` call per run, the
+three at once, and read back and proved in one call of
+``make -k pnr-report equivalence`` on the three runs.
+``large:dsg_det+engines=2`` was not run again on ``2f1031e``, because
+neither the detector's RTL nor the timing of its ports changed after
+``719f616``. The earlier attempts of ``dsg_sbuf`` are given below the table.
 
 .. list-table::
    :header-rows: 1
@@ -1132,13 +1145,13 @@ where a unit has two.
      - equivalent (73 s)
      - ``9992780``
    * - ``large:dsg_sbuf``
-     - -37.1
-     - +31.1
-     - +27.5
-     - 880/516
+     - +167.1
+     - +36.7
+     - +25.7
+     - 910/538
      - all routed, 0
-     - equivalent (21 s)
-     - ``719f616``
+     - equivalent (11 s)
+     - ``2f1031e``
    * - ``large:dsg_det+engines=2``
      - +379.9
      - +10.3
@@ -1164,21 +1177,21 @@ where a unit has two.
      - not run
      - -
    * - ``large:dsg_ldpc``
-     - +238.4
-     - +17.0
-     - +4.4
-     - 482/292
+     - +178.2
+     - +26.6
+     - +7.4
+     - 559/347
      - all routed, 0
-     - equivalent (215 s)
-     - ``d1477c5``
+     - equivalent (155 s)
+     - ``2f1031e``
    * - ``large:dsg_fmt``
      - +272.7
-     - +25.7
-     - +18.1
-     - clk 92/56; host_clk 67/37
+     - +25.5
+     - +19.6
+     - clk 89/55; host_clk 74/40
      - all routed, 0
-     - equivalent (4 s)
-     - ``d1477c5``
+     - equivalent (2 s)
+     - ``2f1031e``
    * - ``large:dsg_wr``
      - +148.2
      - +38.4
@@ -1188,10 +1201,19 @@ where a unit has two.
      - equivalent (28 s)
      - ``d1477c5``
 
-``dsg_sbuf`` still misses setup at one output port at its second attempt,
-and its routed netlist is proved equal to its RTL. At the first attempt, on
-``d1477c5``, setup at WC missed by 46.5 ps on the path from the row select
-register of a sample slot's RAM
+``dsg_sbuf`` meets at its third attempt, with every read data port leaving
+from a register. Setup meets by 167.1 ps at WC, on the path from the record
+queue's take sequence register (``u_recq.take_seq[1]``) through logic to
+``rec[5]``. Synthesis gave its worst path by the estimate from the same
+register to ``rec[6]``. Hold meets by 36.7 ps at WC and 25.7 ps at BC. A
+timing run on the routed database with its extracted parasitics, outside
+the make targets, gives the worst setup slack at WC of each read data port
+as +388.0 ps at ``dec_chn_data``, +396.4 ps at ``res_data``, +414.4 ps at
+``det_ext_data`` and +485.2 ps at ``det_smp_data``, and their worst hold
+slack at BC as +45.2 ps or more. The run took 502 s on two threads.
+
+At the first attempt, on ``d1477c5``, setup at WC missed by 46.5 ps on the
+path from the row select register of a sample slot's RAM
 (``u_mem.g_slot[0].u_samples.g_macro.read_row[0]``) through the read
 multiplexer to ``det_smp_data``, which then left the unit without a register
 and so had only 30% of the period ahead of the port. Hold missed by 29.1 ps
@@ -1200,26 +1222,32 @@ at WC and 1.6 ps at BC on the paths from the extrinsic RAM macros to
 before the reference register (``u_mem.assembly[0]``, 981 ps) and the hold
 buffers did not close the difference. That run took 3,113 s.
 
-For the second attempt ``det_smp_data`` and ``det_ext_data`` leave from
-registers of their own, and both meet setup and hold at both corners. Hold
-now meets by +31.1 ps at WC and +27.5 ps at BC. Setup at WC misses by
-37.1 ps at ``res_data``, the result read towards ``dsg_fmt``, on the path
-from the row select register of a result entry's RAM
+At the second attempt, on ``719f616``, ``det_smp_data`` and
+``det_ext_data`` left from registers of their own, and both met setup and
+hold at both corners, with hold met by 31.1 ps at WC and 27.5 ps at BC.
+Setup at WC missed by 37.1 ps at ``res_data``, the result read towards
+``dsg_fmt``, which then left the unit without a register, on the path from
+the row select register of a result entry's RAM
 (``u_mem.g_entry[2].u_result.g_macro.read_row``) through the entry read
-multiplexer to the port. 75 of the 256 bits of ``res_data`` miss, and no
-other endpoint does. The decoder's read, ``dec_chn_data``, built the same
-way, meets by 7.1 ps. These two endpoint figures were read from the routed
-database with its extracted parasitics in a separate timing run, because
-``make pnr-report`` gives only the worst slack of each corner. The run took
-944 s on three threads.
+multiplexer to the port. 75 of the 256 bits of ``res_data`` missed, and no
+other endpoint did. The decoder's read, ``dec_chn_data``, built the same
+way, met by 7.1 ps. These endpoint figures were read from the routed
+database in a separate timing run, because ``make pnr-report`` gives only
+the worst slack of each corner. That run took 944 s on three threads.
+
+``dsg_ldpc`` meets with 60.2 ps less setup slack than on ``d1477c5``
+(+178.2 ps). In the same kind of timing run its worst setup path runs from
+the state register (``state[0]``) through the read address logic to
+``chn_rd[0]``, which leaves the decoder without a register. ``dsg_fmt`` meets with the same setup slack
+as on ``d1477c5`` (+272.7 ps), at ``rec_release``.
 
 Every other run meets 450 MHz with every net routed, no router DRC and
 positive setup and hold at both corners, and every routed netlist is proved
 equal to its RTL, the RAM macros of ``dsg_regs``, ``dsg_sbuf`` and
 ``dsg_ldpc`` compared at their pins. The insertion delay at the reference
-pin is 1.6 to 2 times as long at WC as at BC in every run (482 ps against
-292 ps in ``dsg_ldpc``), so one latency for both corners would have shifted
-every port of ``dsg_ldpc`` by about 190 ps at one of them. While the port
+pin is 1.6 to 2 times as long at WC as at BC in every run (559 ps against
+347 ps in ``dsg_ldpc``), so one latency for both corners would have shifted
+every port of ``dsg_ldpc`` by about 210 ps at one of them. While the port
 delays referred to the ideal edge, ``dsg_ldpc`` missed hold at BC and
 ``dsg_sbuf`` missed it by up to 554 ps. Both now meet hold at both corners.
 
@@ -1229,11 +1257,15 @@ The layout times of the runs on ``d1477c5`` were 84 s (``dsg_tim``) to
 ``dsg_sbuf``, with the machine loaded well beyond its eight cores. On
 ``719f616`` ``dsg_sbuf`` took 944 s on three threads and
 ``dsg_det+engines=2`` 1,127 s on two, beside simulations on the same
-machine. The times are only a guide.
+machine. On ``2f1031e`` ``dsg_fmt`` took 51 s, ``dsg_sbuf`` 502 s and
+``dsg_ldpc`` 835 s, each on two threads and the three at once, on a machine
+loaded beyond its eight cores. The times are only a guide.
 
-The same fourteen runs were synthesized by ``make pnr-synth`` in the same
-calls, each through ``bash tools/synth.sh <build> <unit>``, on the same RTL
-as their layout (``719f616`` for ``dsg_sbuf`` and ``dsg_det+engines=2``).
+The same fourteen runs were synthesized by ``make pnr-synth``, each through
+``bash tools/synth.sh <build> <unit>``, on the same RTL as their layout
+(``719f616`` for ``dsg_det+engines=2`` and ``2f1031e`` for ``dsg_sbuf``,
+``dsg_fmt`` and ``dsg_ldpc``), except ``dsg_acq``, whose row was not
+updated from its synthesis on ``9992780``.
 Slacks are in picoseconds at the slow corner, by the estimate and with ideal
 clocks, the worse of the two clocks where a unit has both.
 
@@ -1295,11 +1327,11 @@ clocks, the worse of the two clocks where a unit has both.
      - -128
      - ``state[1]`` to ``ref_level[16]``
    * - ``large:dsg_sbuf``
-     - 24,812
+     - 28,642
      - 92
-     - +1
-     - -152
-     - ``cap_req[7]`` to ``u_sched.slot_state[0]``
+     - +34
+     - +54
+     - ``cap_req[7]`` to ``u_sched.slot_state[2]``
    * - ``large:dsg_det+engines=2``
      - 311,176
      - 0
@@ -1313,17 +1345,17 @@ clocks, the worse of the two clocks where a unit has both.
      - -83
      - ``sums_q[75]`` to ``step_q[36]``
    * - ``large:dsg_ldpc``
-     - 227,328
+     - 230,431
      - 93
-     - +3
-     - +109
-     - ``req[143]`` to ``u_issue.issue_pos[0]``
+     - +2
+     - +246
+     - ``state[0]`` to ``chn_rd[1]``
    * - ``large:dsg_fmt``
-     - 5,076
+     - 5,084
      - 0
-     - +42
-     - +272
-     - ``u_chan.sub[1]`` to ``u_chan.crc[15]``
+     - +16
+     - +148
+     - ``u_chan.sub[0]`` to ``u_chan.crc[20]``
    * - ``large:dsg_wr``
      - 44,253
      - 0
@@ -1335,19 +1367,20 @@ No output of any run is reached from an input through logic alone
 (``ports_through.txt``). On ``d1477c5`` ``make pnr-synth`` failed on
 ``dsg_sbuf``, which missed the estimate by 12 ps on the scheduler's path
 from the slot descriptors to the slot states (21,090 cells, -254 ps with
-ideal clocks). On ``719f616`` it meets the estimate by 1 ps, and its worst
-path by the estimate is the result read into ``res_data``, the port that
-misses in its layout. Its worst ideal-clock path starts at the ``cap_req``
-port with its full input budget. Its ``make pnr-synth`` call still ended in a
-failure, because the summary of the large build, which the detector's call
-wrote as well, was read while the detector's synthesis had no results yet.
-The summary written at the end of the detector's call passes both runs.
+ideal clocks). On ``719f616`` it met the estimate by 1 ps, with the result
+read into ``res_data`` as its worst path by the estimate and -152 ps with
+ideal clocks. On ``2f1031e``, with every read data port registered, it meets
+the estimate by 34 ps and the clock by 54 ps with ideal clocks. Its worst
+path by the estimate runs from the record queue into ``rec``, and its worst
+ideal-clock path still starts at the ``cap_req`` port with its full input
+budget. The ``make pnr-synth`` call of its three runs passed.
+``dsg_ldpc`` meets the estimate by 2 ps, on the path from its state to the
+``chn_rd`` read address.
 Most other negative ideal-clock figures
 start at a register (``dsg_det``'s statistics sums into the step registers,
 ``dsg_acq``'s state into the gap levels, ``dsg_dfe``'s correction stage), and
 those of ``dsg_eq`` and ``dsg_wr`` start at an input port with its full
-budget (``dfe_sample``, ``set``). Every layout above but that of
-``dsg_sbuf`` meets.
+budget (``dfe_sample``, ``set``). Every layout above meets.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
@@ -1405,10 +1438,13 @@ What was not run
   builds were simulated on the RTL of commit ``6af09cf``, not on the RTL of
   the layouts, and never proved equal to their RTL as a whole.
 - ``dsg_det`` was laid out only at two engines and by its set, and
-  ``dsg_det_engine`` alone could not be placed. ``dsg_sbuf`` misses 450 MHz
-  at its second attempt by 37.1 ps of setup at ``res_data`` (table above).
-  ``dsg_det_set`` and the eleven other units were not laid out again on
-  ``719f616``. Their figures come from the RTL named in their rows.
+  ``dsg_det_engine`` alone could not be placed. Only ``dsg_sbuf``,
+  ``dsg_fmt`` and ``dsg_ldpc`` were laid out on ``2f1031e``, and
+  ``dsg_det+engines=2`` was last laid out on ``719f616``. ``dsg_det_set``
+  and the other nine runs were not laid out again after ``d1477c5``
+  (``dsg_acq`` after ``9992780``). Their figures come from the RTL named in
+  their rows. The RTL of those units has not changed since their runs,
+  except for assertions in ``dsg_wr`` that synthesis does not read.
 - Equivalence was proved unit by unit on the routed netlists, never on the
   top-level netlist. The proofs check neither clock-domain crossings nor
   glitches on clocks and resets. Gate-level simulation runs without timing.

@@ -154,9 +154,9 @@ from the `dsg_top` step of `make synth`.
 | Cover points of the test plan, both builds | every point reached or excluded | 63 of 64 reached, none excluded; `host_reset_gate` is a known issue (missed) | `make coverage` after `make test` |
 | Large build at 450 MHz, slow corner, synthesis estimate | met | +1 ps (-131 ps with ideal clocks), 2,216,938 cells, 187 RAM macros | `make synth` (`dsg_top` step) |
 | Small build at 450 MHz, slow corner, synthesis estimate | met | +2 ps (-208 ps with ideal clocks), 1,295,183 cells, 158 RAM macros | `make synth` (`dsg_top` step) |
-| Each sign-off run synthesized alone under the unit constraints, slow corner | not stated | 14 of 14 met by the estimate (`dsg_sbuf` +1 ps, where it had missed by 12 ps before its read data registers); no output is reached from an input through logic alone | `make pnr-synth` |
-| Layout of each unit at 450 MHz, WC and BC corners (table below) | routed, no DRC, no negative slack | 13 of the 14 runs met, every net routed with no router DRC in every run; `dsg_sbuf` missed at its second attempt (-37.1 ps setup at `res_data`, hold met; -46.5 ps setup and -29.1 ps hold at the first) | `make pnr-report` after `make pnr` |
-| The routed netlists against their RTL | proved equal | every run proved equal | `make equivalence` |
+| Each sign-off run synthesized alone under the unit constraints, slow corner | not stated | 14 of 14 met by the estimate, the closest `dsg_wr` by 0 ps and `dsg_ldpc` by 2 ps (`dsg_sbuf` by 34 ps, where it had missed by 12 ps before its read data registers); no output is reached from an input through logic alone | `make pnr-synth` |
+| Layout of each unit at 450 MHz, WC and BC corners (table below) | routed, no DRC, no negative slack | 14 of the 14 runs met, every net routed with no router DRC in every run; `dsg_sbuf` met at its third attempt (+167.1 ps setup, +25.7 ps hold at BC), after missing by 37.1 ps of setup at `res_data` at the second and by 46.5 ps of setup and 29.1 ps of hold at the first | `make pnr-report` after `make pnr` |
+| The routed netlists against their RTL | proved equal | 14 of the 14 runs proved equal | `make equivalence` |
 | `dsg_top` netlist of each build started from X | every control output known after reset | all 11 known in both builds | `make gate-x` |
 | `dsg_top` netlist of each build, one sector decoded | records equal to the model's | passed in both builds, with no output difference from the RTL | `make gate-top`, `make gate-top GATE_BUILD=large` |
 
@@ -165,11 +165,14 @@ unit constraints, at the slow (WC) and fast (BC) corners (`make pnr`, read
 back by `make pnr-report`), and its routed netlist was proved equal to its
 RTL (`make equivalence`). Every run is on the RTL of commit `d1477c5`, at
 its first attempt, except `dsg_acq`, laid out again on `9992780` after its
-sync search began to count marked samples as errors, and `dsg_sbuf` (second
-attempt) and `dsg_det+engines=2`, laid out again on `719f616` after the
-buffer began to register the detector's read data. The other rows were not
-run again on that RTL. Slacks and the clock's insertion delay at the reference
-pin of the port delays are in ps.
+sync search began to count marked samples as errors, `dsg_det+engines=2`,
+laid out again on `719f616` after the buffer began to register the
+detector's read data, and `dsg_sbuf` (third attempt), `dsg_fmt` and
+`dsg_ldpc`, laid out again on `2f1031e` after every read data port of the
+buffer began to leave from a register. The other rows were not run again on
+that RTL, and their units' RTL has not changed since their runs except for
+assertions in `dsg_wr` that synthesis does not read. Slacks and the clock's
+insertion delay at the reference pin of the port delays are in ps.
 
 | Run | Setup, WC | Hold, WC | Hold, BC | Reference insertion, WC/BC | Nets, router DRC | Proof | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -181,19 +184,20 @@ pin of the port delays are in ps.
 | `large:dsg_tim` | +242.8 | +14.4 | +12.2 | 89/56 | all routed, 0 | equivalent (91 s) | `d1477c5` |
 | `large:dsg_agc` | +483.2 | +18.0 | +17.6 | 68/36 | all routed, 0 | equivalent (6 s) | `d1477c5` |
 | `large:dsg_acq` | +283.6 | +21.3 | +16.7 | 143/90 | all routed, 0 | equivalent (73 s) | `9992780` |
-| `large:dsg_sbuf` | -37.1 | +31.1 | +27.5 | 880/516 | all routed, 0 | equivalent (21 s) | `719f616` |
+| `large:dsg_sbuf` | +167.1 | +36.7 | +25.7 | 910/538 | all routed, 0 | equivalent (11 s) | `2f1031e` |
 | `large:dsg_det+engines=2` | +379.9 | +10.3 | +8.1 | 350/210 | all routed, 0 | equivalent (192 s) | `719f616` |
 | `large:dsg_det_set` | +336.3 | +5.9 | +9.3 | 280/170 | all routed, 0 | equivalent (101 s) | `d1477c5` |
 | `large:dsg_det_engine` | - | - | - | - | not placed | not run | - |
-| `large:dsg_ldpc` | +238.4 | +17.0 | +4.4 | 482/292 | all routed, 0 | equivalent (215 s) | `d1477c5` |
-| `large:dsg_fmt` | +272.7 | +25.7 | +18.1 | clk 92/56; host_clk 67/37 | all routed, 0 | equivalent (4 s) | `d1477c5` |
+| `large:dsg_ldpc` | +178.2 | +26.6 | +7.4 | 559/347 | all routed, 0 | equivalent (155 s) | `2f1031e` |
+| `large:dsg_fmt` | +272.7 | +25.5 | +19.6 | clk 89/55; host_clk 74/40 | all routed, 0 | equivalent (2 s) | `2f1031e` |
 | `large:dsg_wr` | +148.2 | +38.4 | +23.9 | clk 171/109; host_clk 87/54 | all routed, 0 | equivalent (28 s) | `d1477c5` |
 
-Every net of every run is routed with no router DRC. `dsg_sbuf` now
-registers `det_smp_data` and `det_ext_data`, which missed setup and hold at
-its first attempt, and both meet. It still misses setup by 37.1 ps at
-`res_data`, whose result read multiplexer leaves the unit without a
-register (`doc/implementation.rst`, section Sign-off flow).
+Every net of every run is routed with no router DRC, and every run meets
+at both corners. `dsg_sbuf` missed setup and hold at `det_smp_data` and
+`det_ext_data` at its first attempt and setup at `res_data` at its second,
+each while that port left the unit through the read multiplexer. Every read
+data port of the buffer now leaves from a register. The implementation
+chapter, section Sign-off flow, gives the paths and the earlier figures.
 Both builds' `dsg_top` netlists, synthesized on the RTL of commit `6af09cf`,
 leave reset with every control output known (`make gate-x`) and pass
 `top_loop` and `top_loop_small`, each record equal to the model's
