@@ -361,9 +361,9 @@ testbench reads ``OVERRUN_COUNT``, ``RECORD_COUNT`` and ``ERROR_COUNT``.
 The zone is the one of the top-level tests (target (8, 0, -8), 200-bit
 preamble, 64-bit gap, 16-bit marks) with ``iter_local`` 4 and
 ``iter_global`` 6. Its detector fields stay 0. The waveform is PW50/T 2.5 at
-30 dB SNR, and 128 random bits precede every preamble. The gate falls ten
+30 dB SNR, and 128 random bits precede every preamble. The gate falls eleven
 clocks after the last postamble sample, so the sector period at the read gate
-is 4,679 clocks in the large build and 9,348 in the small build, against T of
+is 4,680 clocks in the large build and 9,349 in the small build, against T of
 4,608 and 9,216. The sink holds ``TREADY`` high except where a case stalls it.
 
 The hard sector has a stretch of its data field, from data bit 9,000, written
@@ -463,22 +463,22 @@ and buffer chapters, where they are computed from the budgets.
      - Small, host 125 MHz
      - Requirement or reference
    * - Sector period at the read gate (clocks)
-     - 4,679
-     - 4,679
-     - 9,348
-     - 9,348
+     - 4,680
+     - 4,680
+     - 9,349
+     - 9,349
      - at least T (4,608 or 9,216 clocks)
    * - Interval between records, least and most (clocks)
-     - 4,679 and 4,679
-     - 4,676 and 4,681
-     - 9,348 and 9,348
+     - 4,680 and 4,680
+     - 4,677 and 4,681
+     - 9,349 and 9,349
      - 9,346 and 9,351
      - the sector period, with no sector dropped or stalled
    * - Worst latency of a sector that converges in one pass (clocks)
-     - 4,377
-     - 7,048
-     - 6,673
-     - 9,345
+     - 4,386
+     - 7,057
+     - 6,682
+     - 9,354
      - steady from sector to sector
    * - Global iterations of the hard sector
      - 6
@@ -490,7 +490,7 @@ and buffer chapters, where they are computed from the budgets.
      - 7.3 T
      - 7.9 T
      - 6.6 T
-     - 6.8 T
+     - 6.9 T
      - done about 10 T after capture
    * - Records with data and with ``END_NO_SLOT`` in ``hard``
      - 56 and 0
@@ -499,7 +499,7 @@ and buffer chapters, where they are computed from the budgets.
      - 28 and 2
      - every sector decoded
    * - Backlog drain after the hard record
-     - 1.8 T
+     - 2.8 T
      - 24.1 T
      - 0.6 T
      - 3.3 T
@@ -522,9 +522,9 @@ every neighbour, with the hard record 4.5 T after the sector's last sample,
 and five loses one, so four global iterations is the most that the small
 build gives one sector at its top zone without losing a neighbour, as the
 interface chapter states. These two cases were not run at 125 MHz. The
-figures of this table were measured before ``make throughput`` compared the
-lost sectors with the schedule model, and that comparison has not been run
-at full length.
+sectors that end without a slot in ``hard``, ``hard4`` and ``hard5`` are the
+ones that the schedule model predicts, in every case run. The table was
+measured on the RTL of commit ``2f1031e``.
 
 The CI forms of the small build, ten sectors at a 180 MHz host clock, end as
 the schedule model predicts in both simulators:

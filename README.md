@@ -137,8 +137,8 @@ from the `dsg_top` step of `make synth`.
 | Detector pass, small build | not stated separately | 4,738 clocks | `make test` (`det_small`) |
 | Decoder iteration | at most 650 clocks | 590 clocks (one bank stall) | `make test` (`ldpc`) |
 | Decoder run of 4 iterations | at most 2,890 clocks | 2,659 clocks | `make test` (`ldpc`) |
-| Back-to-back sectors at the top zone, large build, host 450 and 125 MHz | never stall | gate period 4,679 clocks, records every 4,679 (4,676 to 4,681 at 125 MHz), worst latency 4,377 and 7,048 clocks, none dropped | `make throughput` |
-| One sector of six global iterations among one-pass neighbours, large build | no neighbour dropped | 6 iterations, 56 of 56 records with data, record 7.3 T (7.9 T at 125 MHz) after its last sample, backlog drained in 1.8 T (24.1 T) | `make throughput` |
+| Back-to-back sectors at the top zone, large build, host 450 and 125 MHz | never stall | gate period 4,680 clocks, records every 4,680 (4,677 to 4,681 at 125 MHz), worst latency 4,386 and 7,057 clocks, none dropped | `make throughput` |
+| One sector of six global iterations among one-pass neighbours, large build | no neighbour dropped | 6 iterations, 56 of 56 records with data, record 7.3 T (7.9 T at 125 MHz) after its last sample, backlog drained in 2.8 T (24.1 T) | `make throughput` |
 | The same in the small build (three slots, six entries), hard sector of 4, 5 and 6 iterations among 9 neighbours, host 180 MHz | not stated | 4 keep every neighbour, with 5 one neighbour and with 6 two end without a slot, each as the schedule model predicts (`make throughput` measured the same at 450 MHz) | `make test` (`throughput_iter_small`, `throughput_small`) |
 | Failed sectors of 200, fixed point with prediction, PW50/T 2.5, 18 dB, jitter | no more than twice floating point (8) | 4 (met) | `make detection` |
 | Failed sectors of the same 200, floating point | reference | 4 | `make detection-float` |
@@ -203,12 +203,9 @@ leave reset with every control output known (`make gate-x`) and pass
 `top_loop` and `top_loop_small`, each record equal to the model's
 (`make gate-top`). No build of the whole design has been laid out.
 
-The `make throughput` rows were measured before the buffer registered its
-finished records and the decoder its start, which add a clock to each record
-and each decoder run; they were not run again on this RTL. The `make test`
-rows of the small build's schedule (`throughput_small`,
-`throughput_iter_small`) and `throughput_iter` pass on it, each sector's end
-checked against the schedule model with the new clocks. The `make tone-guard`
+The `make throughput` rows were measured on the RTL of commit `2f1031e`,
+every figure met, with the sectors that end without a slot in the small
+build equal to the schedule model's. The `make tone-guard`
 row was measured on the model of commit `76cebd1`. The `make synth` rows
 come from the RTL of commit `2f1031e` (`dsg_top`, `dsg_sbuf`, `dsg_det`,
 `dsg_ldpc`, `dsg_fmt`) and of `76cebd1`, whose RTL is the same for the other
