@@ -1549,7 +1549,7 @@ Measured coverage
 ~~~~~~~~~~~~~~~~~
 
 The figures below were measured by ``make coverage`` after ``make test`` on
-seed 1, on the commit that adds the first-access steps of ``tb_corner``.
+seed 1, on commit ``e511825``.
 
 .. list-table::
    :header-rows: 1
@@ -1561,25 +1561,22 @@ seed 1, on the commit that adds the first-access steps of ``tb_corner``.
      - Make target
    * - Lines of the RTL
      - 90 %
-     - 4,088 of 4,130 (99.0 %)
+     - 4,118 of 4,160 (99.0 %)
      - ``make coverage``
    * - Branch arms of the RTL
      - 90 %
-     - 1,420 of 1,458 (97.4 %)
+     - 1,431 of 1,468 (97.5 %)
      - ``make coverage``
    * - Cover points of the test plan, both builds
      - every point reached or excluded
-     - 63 of 64 reached, none excluded; ``host_reset_gate`` is a known
-       issue
+     - 64 of 64 reached, none excluded
      - ``make coverage``
 
-The rows ``reset_host_gate`` and ``reset_host_gate_small`` were added after
-this count. Their Verilator coverage alone, judged by
-``dv/coverage/report.py --only``, reaches ``host_reset_gate`` in both builds,
-but ``make coverage`` has not been run over the whole suite since, so the
-point is still listed as a known issue.
+``host_reset_gate`` is reached by ``reset_host_gate`` and
+``reset_host_gate_small``, which hold a gate high on both sides of a host
+reset.
 
-Of the 38 line and branch points never reached, 15 are the ``return`` arms
+Of the 37 line and branch points never reached, 15 are the ``return`` arms
 above. The list below was last read point by point before the sync search
 moved into ``dsg_acq_sync``, whose mark-length and ``mod127`` arms now
 appear there too, and ``build/coverage/missed.txt`` gives every current

@@ -150,8 +150,8 @@ from the `dsg_top` step of `make synth`.
 | The same with the default zone's PR4 taps | not stated | large: 10 miss SM1, 1 misses both, none misplaced; small: 2 miss SM1, none misplaced | `make sync-reads` |
 | Equalizer MSE over the Wiener optimum, PW50/T 2.0, 25 dB | within 0.5 dB | 0.23 dB large, 0.25 dB small (zone taps trained on another sector) | `make equalization` |
 | Tone guard on random data, 20 sectors per build, 21 dB | never holds | held in 0 of 92,440 data clocks (large) and 0 of 184,760 (small) | `make tone-guard` |
-| Line and branch coverage of the RTL, both builds | 90 % | 99.0 % of lines, 97.4 % of branch arms | `make coverage` after `make test` |
-| Cover points of the test plan, both builds | every point reached or excluded | 63 of 64 reached, none excluded; `host_reset_gate` is a known issue (missed) | `make coverage` after `make test` |
+| Line and branch coverage of the RTL, both builds | 90 % | 99.0 % of lines, 97.5 % of branch arms | `make coverage` after `make test` |
+| Cover points of the test plan, both builds | every point reached or excluded | 64 of 64 reached, none excluded | `make coverage` after `make test` |
 | Large build at 450 MHz, slow corner, synthesis estimate | met | +40 ps (-111 ps with ideal clocks), 2,248,197 cells, 187 RAM macros; every unit row met | `make synth` |
 | Small build at 450 MHz, slow corner, synthesis estimate | met | +10 ps (-134 ps with ideal clocks), 1,315,947 cells, 158 RAM macros; every unit row met | `make synth` |
 | Each sign-off run synthesized alone under the unit constraints, slow corner | not stated | 14 of 14 met by the estimate, the closest `dsg_wr` by 0 ps and `dsg_ldpc` by 2 ps (`dsg_sbuf` by 34 ps, where it had missed by 12 ps before its read data registers); no output is reached from an input through logic alone | `make pnr-synth` |
