@@ -221,6 +221,36 @@ equalization figures rest on zone taps trained on a separate sector
 (`doc/acquisition.rst`, `doc/equalizer.rst`). Synthesis, layout and
 equivalence results are in `doc/implementation.rst`.
 
+## Release 1.0
+
+This is release 1.0 of Dashoguz-PRML. Its RTL is that of commit `2f1031e`.
+
+- Every feature of the specification is in the RTL and runs through
+  `dsg_top` in the tests named under Features. Nothing is tied off.
+- Every one of the fourteen sign-off runs meets 450 MHz at the slow and fast
+  corners with every net routed and no router DRC, and every routed netlist is
+  proved equal to its RTL (`make pnr`, `make pnr-report`, `make equivalence`,
+  table above). The RTL of each run equals this release's for synthesis: the
+  later changes to `dsg_wr` are assertions only. `dsg_det` is laid out at two
+  engines and by its set, because the whole unit is past the size of one
+  layout. `make synth` meets the estimate in every row of both builds, and
+  both `dsg_top` netlists leave reset with every control output known and
+  decode `top_loop` equal to the model (`make gate-x`, `make gate-top`).
+- No known issue is a data corruption or a hang. The four listed rows that
+  fail (`top_asperity_21db`, `top_sync_21db`, `top_zone_swap_busy_21db` and
+  its small-build row) are reads whose sync search takes a window of the gap
+  or of random data for a mark. Each such sector is placed late and ends
+  with a record that has no data and the reason `END_GATE_DROP`, and the
+  sectors after it run on. A sector framed only a few bits off would reach
+  the decoder, fail to converge or fail its CRC, and carry the error flag in
+  its status word. The other entries of `dv/known_issues.list` are thin
+  margins, runs not made and weaknesses found by reasoning.
+- Every target is given in the table of measured results with its make
+  target. The misses are the detection target on one of three sets of 200
+  sectors (5 against 2, `make detection DETECTION_SEED=193000`), the 21 dB
+  rows above, and the ten-minute aim of `make ci`, which runs for about 45
+  minutes. The block is laid out unit by unit, not whole.
+
 ## Known issues
 
 `dv/known_issues.list` is the one list of failing tests, missed targets and
