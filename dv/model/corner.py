@@ -1,5 +1,8 @@
 """Step files of the corner-case testbench."""
 
+import pathlib
+import sys
+
 import numpy as np
 
 from . import code, records, regmap, waveform, write_model
@@ -149,3 +152,13 @@ class Plan:
 
 def host_words(rng, count):
     return [code.random_host_words(rng) for _ in range(count)]
+
+
+def write_builds(tag, build_plan):
+    """Write the plan of each build into the folder named on the command line."""
+    out = pathlib.Path(sys.argv[1]).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    for build, lanes in (("large", 8), ("small", 4)):
+        print(f"{tag}: modelling the {build} build")
+        build_plan(out, build, lanes)
+    print(f"{tag}: wrote {out}")

@@ -55,12 +55,7 @@ def build_plan(out, build, lanes):
 
 
 def main():
-    out = pathlib.Path(sys.argv[1]).resolve()
-    out.mkdir(parents=True, exist_ok=True)
-    for build, lanes in (("large", 8), ("small", 4)):
-        print(f"dry_vectors: modelling the {build} build")
-        build_plan(out, build, lanes)
-    print(f"dry_vectors: wrote {out}")
+    corner.write_builds("dry_vectors", build_plan)
 
 
 if __name__ == "__main__":

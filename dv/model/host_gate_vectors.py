@@ -77,12 +77,7 @@ def build_plan(out, build, lanes):
 
 
 def main():
-    out = pathlib.Path(sys.argv[1]).resolve()
-    out.mkdir(parents=True, exist_ok=True)
-    for build, lanes in (("large", 8), ("small", 4)):
-        print(f"host_gate_vectors: modelling the {build} build")
-        build_plan(out, build, lanes)
-    print(f"host_gate_vectors: wrote {out}")
+    corner.write_builds("host_gate_vectors", build_plan)
 
 
 if __name__ == "__main__":
