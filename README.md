@@ -249,7 +249,7 @@ This is release 1.0 of Dashoguz-PRML. Its RTL is that of commit `2f1031e`.
   target. The misses are the detection target on one of three sets of 200
   sectors (5 against 2, `make detection DETECTION_SEED=193000`), the 21 dB
   rows above, and the ten-minute aim of `make ci`: `.ci/run` took 36.5
-  minutes on a fresh clone of the release commit. The block is laid out unit by unit, not whole.
+  minutes on a fresh clone of commit `31abc63`, whose RTL is the release's. The block is laid out unit by unit, not whole.
 
 ## Known issues
 
