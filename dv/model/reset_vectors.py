@@ -231,12 +231,7 @@ def read_gate_clock(plan, wave):
 
 
 def main():
-    out = pathlib.Path(sys.argv[1]).resolve()
-    out.mkdir(parents=True, exist_ok=True)
-    for build, lanes in (("large", 8), ("small", 4)):
-        print(f"reset_vectors: modelling the {build} build")
-        build_plan(out, build, lanes)
-    print(f"reset_vectors: wrote {out}")
+    corner.write_builds("reset_vectors", build_plan)
 
 
 if __name__ == "__main__":
