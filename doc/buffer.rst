@@ -166,9 +166,13 @@ ended in the clock of ``first``:
 * Its sample part goes to the writer at once.
 * A detector pass on it is cancelled (``det_req.cancel`` in the next clock).
 * A decoder run on it is cancelled (``dec_req.cancel`` in the next clock). If
-  the write-back has started, the decoder finishes it. Until the run ends, the
-  slot's LLR part stays with the decoder and the new sector is not ready for
-  the detector.
+  the decoder's write-back has started by the clock of the cancel, the
+  decoder finishes the run. With the write-back interval of :doc:`decoder`
+  this is the case when the reclaim comes 149 clocks or fewer before the
+  clock of the run's ``done``. Otherwise the run ends with ``done`` and
+  ``aborted`` two clocks after the reclaim. Until the run ends, the slot's
+  LLR part stays with the decoder and the new sector is not ready for the
+  detector.
 * Its record carries the decisions of its last complete global iteration, with
   ``partial`` set and reason ``END_OK``, when its entry is valid. When the
   entry never became valid, the record has no data and reason
@@ -617,9 +621,12 @@ iteration, during its second pass. Because first passes and first runs go
 ahead, no sector leaves without data. Once the captures stop, the last sectors
 of the burst take all six iterations, and they set the worst latency.
 
-In these two tables, 12 sectors come back to back. A cancelled decoder run
-ends two clocks after the reclaim, unless it is within 151 clocks of its end,
-where its write-back has started and it finishes.
+In these two tables, 12 sectors come back to back (``python3
+dv/model/schedule.py --case exhaust --sectors 12 --policy lend --verbose``).
+In the large build every decoder run that a reclaim cancels still had 216
+clocks or more to go before its ``done``, so none was in its write-back and
+each ends two clocks after the reclaim. In the small build every reclaim
+falls in a detector pass.
 
 .. list-table:: Every sector exhausts its iterations, large build
    :header-rows: 1

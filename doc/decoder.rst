@@ -207,7 +207,10 @@ begun. From the next clock the decoder makes no memory request,
 and in that clock ``rsp.done`` pulses with ``rsp.aborted`` set. A cancel in
 or after the clock in which ``rsp.writeback`` is high is ignored, so a
 started write-back always finishes and the result entry always holds one
-complete iteration's decisions.
+complete iteration's decisions. Counted back from the clock in which
+``rsp.done`` would pulse without the cancel, a cancel therefore ends the run
+only when it comes earlier than the write-back interval given under
+`Run time`_.
 
 Hardware
 --------
@@ -353,8 +356,8 @@ A run takes the load, the iterations and the write-back. The budget at the
 top zone is 290 + 650 L clocks for L local iterations, with every stall
 counted. The generator replays the pipeline of one iteration clock by clock
 with the stall rule above and reports its length. ``--check`` fails if it
-exceeds 650 clocks. The figures below were measured by ``tb_ldpc`` and agree
-with the replay.
+exceeds 650 clocks. The figures below were measured by ``tb_ldpc`` (``make
+test``, tests ``ldpc`` and ``ldpc_cancel``) and agree with the replay.
 
 .. list-table::
    :header-rows: 1
@@ -367,6 +370,9 @@ with the replay.
      - 590, of which 1 is a bank stall
    * - Write-back, from the last APP write to ``rsp.done``
      - 152
+   * - Write-back interval, from the first write-back write (``rsp.writeback``
+       rising) to ``rsp.done``
+     - 148
    * - Whole run of L iterations
      - 299 + 590 L
 
@@ -397,7 +403,12 @@ pulses ``req.cancel`` ``CANCEL_AT`` clocks after the ``req.start`` pulse,
 which must fall before the write-back, and the testbench then expects
 ``rsp.done`` with ``rsp.aborted`` and no write. Mode 2 pulses ``req.cancel``
 in the clock of write-back write number ``CANCEL_AT`` (0 is the first), and
-the run must finish normally.
+the run must finish normally. Modes 4 and 5 pulse ``req.cancel`` ``CANCEL_AT``
+clocks before the clock in which ``rsp.done`` pulsed when the testbench ran
+the same case without a cancel, which it does first. In mode 4 the run must
+finish in that clock with the case's results. In mode 5 ``rsp.done`` must
+pulse with ``rsp.aborted`` in the clock after the cancel, and no write may
+occur.
 
 For each case the folder also holds three files of hexadecimal lines, most
 significant digit first, readable by ``$readmemh``:
@@ -424,6 +435,10 @@ iterations, a codeword whose last wrong bit flips in the last allowed
 iteration (converged, with ``LOCAL_ITERS`` equal to the limit), a word that
 does not converge, the two kinds of cancel, and two codewords that stop
 early after exactly two and three iterations under a limit of eight.
+The cases of modes 4 and 5 are written by
+``dv/model/ldpc_cancel_vectors.py`` for the test ``ldpc_cancel``, which places
+a cancel 152 to 146 clocks before the end of a run and takes the expected
+outcome from the schedule model of :doc:`buffer`.
 
 You run the test with ``python3 dv/run_tests.py --only ldpc``, which writes
 the vectors and runs the testbench in the simulator and in Verilator. Besides
@@ -433,4 +448,6 @@ runs the first case twice more: once
 cancelled in the clock of its first write-back read, where the run must end
 without a write, and once with a reset 400 clocks after the start and a new
 start in the first clock after the reset. It prints the length of every
-iteration and of the whole run and fails if either exceeds its budget.
+iteration and of the whole run and fails if either exceeds its budget. For
+every run that ends normally it also prints the clocks from the rise of
+``rsp.writeback`` to ``rsp.done``.

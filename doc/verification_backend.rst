@@ -111,6 +111,44 @@ fixed seed.
      - a cancel in the clock of the sixth write-back write, which must be
        ignored
 
+The test ``ldpc_cancel`` runs ``tb_ldpc`` on the cases of
+``ldpc_cancel_vectors.py``, which place a decoder cancel on each of the seven
+clocks from 152 to 146 before the end of a run, from four clocks before the
+first write-back write to two clocks after it. The bench is
+the decoder's own testbench, so the outcome of every cancel is that of
+``dsg_ldpc``. The buffer testbench's decoder stand-in has a write-back only
+as long as its scaled entries and cannot show it.
+
+.. list-table:: Cancels near the end of a run
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - Content
+   * - ``cancel_end152`` to ``cancel_end146``
+     - one noisy codeword (Eb/N0 4.2 dB, limit 8, four iterations), run once
+       without a cancel to find the clock of its ``rsp.done`` and once with
+       ``req.cancel`` 152 to 146 clocks before that clock
+
+The expected outcome comes from the schedule model of :doc:`buffer`, never
+from the decoder. For each distance the writer replays four sectors of the
+large build that fill the slots and keep iterating, and a fifth whose first
+beat reclaims sector 0 in the clock before the cancel, once on the sector's
+first run and once on its second. The model ends the run when the cancel
+comes 149 to 152 clocks before its ``done``. The testbench then expects
+``rsp.done`` with ``rsp.aborted`` in the clock after the cancel and no write,
+and in the model the sector leaves with no data (first run) or with the
+decisions of its first run and ``partial`` set (second run). The model lets
+the run finish when the cancel comes 146 to 148 clocks before its ``done``.
+The testbench then expects the run to end in the clock of the uncancelled
+``rsp.done`` with every extrinsic and result word equal to the decoder model,
+and in the model the sector leaves with the decisions of that run and
+``partial`` set. The testbench checks the decoder's side of each outcome. The
+sector's record is the model's and is not simulated in this test. The
+testbench also fails if the cancel is not placed at its distance, and it
+prints the clocks from the rise of ``rsp.writeback`` to ``rsp.done``, 148 in
+every complete run.
+
 .. list-table:: Detector single-pass cases (large and small build)
    :header-rows: 1
    :widths: 22 78

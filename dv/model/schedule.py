@@ -10,7 +10,7 @@ PERIOD = {"large": 4608, "small": 9216}
 DET_PASS = {"large": 2470, "small": 2470 + 2304}
 RUN_BASE = 290
 RUN_ITER = 650
-WRITEBACK = 151
+WRITEBACK = 148  # first write-back write to done
 SLOTS = {"large": 4, "small": 3}
 RESULTS = {"large": 12, "small": 6}
 RECORD_WORDS = 1024
@@ -45,6 +45,14 @@ class Sector:
     done: int = -1
     outcome: str = ""
     leave: int = -1
+
+
+def run_finishes(end, cancel):
+    """Whether a decoder run ending at clock end finishes despite a cancel in clock cancel.
+
+    The decoder ignores a cancel from the clock of its first write-back write on.
+    """
+    return end - cancel <= WRITEBACK
 
 
 class Replay:
@@ -205,9 +213,9 @@ class Replay:
             self.det = None
             self.det_free = clock + 1 + DET_QUIET
         if victim.state == "on_dec":
-            # A run in its write-back finishes, another one ends two clocks after the cancel
+            # Cancel in the next clock, which ends the run in the clock after it
             victim.state = "orphan"
-            if self.dec_end - clock > WRITEBACK:
+            if not run_finishes(self.dec_end, clock + 1):
                 victim.runs[-1][1] = clock + 2
                 self.dec = None
                 self.dec_free = clock + 3

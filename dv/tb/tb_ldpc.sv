@@ -11,6 +11,8 @@ module tb_ldpc;
   localparam int unsigned ITER_BUDGET = 650;
   localparam int unsigned RUN_BASE = 290;
   localparam int unsigned NAME_CHARS = 32;
+  localparam int unsigned MODE_END_FINISH = 4;
+  localparam int unsigned MODE_END_ABORT = 5;
 
   logic                              clk;
   logic                              rst_n;
@@ -37,6 +39,11 @@ module tb_ldpc;
   longint unsigned                   start_cycle;
   longint unsigned                   done_cycle;
   longint unsigned                   first_issue_cycle;
+  longint unsigned                   first_wb_cycle;
+  longint unsigned                   cancel_cycle;
+  longint unsigned                   end_cancel_cycle;
+  logic                              end_cancel_armed;
+  int unsigned                       last_run_clocks;
   longint unsigned                   iter_end_cycle       [       16];
   int unsigned                       iter_ends;
   int unsigned                       writes;
@@ -109,6 +116,12 @@ module tb_ldpc;
     if (rst_n && run_open) begin
       if (u_dut.issue && (first_issue_cycle == 0)) begin
         first_issue_cycle = cycle;
+      end
+      if (rsp.writeback && (first_wb_cycle == 0)) begin
+        first_wb_cycle = cycle;
+      end
+      if (req.cancel && (cancel_cycle == 0)) begin
+        cancel_cycle = cycle;
       end
       if (u_dut.iter_end && (iter_ends < 16)) begin
         iter_end_cycle[iter_ends] = cycle;
@@ -189,6 +202,10 @@ module tb_ldpc;
     end
     if (cancel_countdown == 1) begin
       req.cancel <= 1'b1;
+    end
+    if (end_cancel_armed && (cycle == end_cancel_cycle)) begin
+      req.cancel       <= 1'b1;
+      end_cancel_armed <= 1'b0;
     end
     if (cancel_countdown > 0) begin
       cancel_countdown <= cancel_countdown - 1;
@@ -309,6 +326,8 @@ module tb_ldpc;
       res_got[c]   = '0;
     end
     first_issue_cycle = 0;
+    first_wb_cycle    = 0;
+    cancel_cycle      = 0;
     iter_ends         = 0;
     writes            = 0;
     next_ext_col      = 0;
@@ -322,7 +341,8 @@ module tb_ldpc;
   task automatic run_case(input string dir, input string name, input int unsigned iter_local,
                           input int unsigned offset, input int unsigned mode,
                           input int unsigned cancel_at, input int unsigned exp_iters,
-                          input int unsigned exp_converged, input int unsigned reset_at = 0);
+                          input int unsigned exp_converged, input int unsigned reset_at = 0,
+                          input int unsigned ref_clocks = 0);
     int unsigned errors_at_start;
     int unsigned run_clocks;
     int unsigned last;
@@ -351,6 +371,8 @@ module tb_ldpc;
     wb_cancel_at         = cancel_at;
     cancel_countdown     = (mode == 1) ? cancel_at : 0;
     wb_read_cancel_armed = (mode == 3);
+    end_cancel_armed     = (mode == MODE_END_FINISH) || (mode == MODE_END_ABORT);
+    end_cancel_cycle     = start_cycle + ref_clocks - cancel_at;
     load_seen            = 1'b0;
     @(negedge clk);
     req.start = 1'b0;
@@ -383,7 +405,40 @@ module tb_ldpc;
       end
     end
     @(negedge clk);
-    run_clocks = 32'(done_cycle - start_cycle);
+    run_clocks      = 32'(done_cycle - start_cycle);
+    last_run_clocks = run_clocks;
+
+    // Check the place of a cancel timed from the end of the uncancelled run
+    if ((mode == MODE_END_FINISH) || (mode == MODE_END_ABORT)) begin
+      if ((cancel_cycle == 0) || (start_cycle + ref_clocks - cancel_cycle != cancel_at)) begin
+        fail($sformatf("case %s: cancel not placed %0d clocks before done", name, cancel_at));
+      end
+    end
+
+    // A cancel that the model lets abort the run ends it in the next clock, without a write
+    if (mode == MODE_END_ABORT) begin
+      if (!done_aborted) begin
+        fail($sformatf("case %s: cancel %0d clocks before done did not abort", name, cancel_at));
+      end
+      if (done_cycle != cancel_cycle + 1) begin
+        fail($sformatf(
+             "case %s: done %0d clocks after the cancel", name, 32'(done_cycle - cancel_cycle)));
+      end
+      if (writes != 0) begin
+        fail($sformatf("case %s: %0d writes in an aborted run", name, writes));
+      end
+      $display(
+          "tb_ldpc: case %s cancelled %0d clocks before done: aborted, done %0d clocks after start, %0d writes, %0d errors",
+          name, cancel_at, run_clocks, writes, errors - errors_at_start);
+      return;
+    end
+
+    // A cancel that the model lets the run outlast changes nothing
+    if ((mode == MODE_END_FINISH) && (run_clocks != ref_clocks)) begin
+      fail($sformatf(
+           "case %s: run took %0d clocks with the cancel, %0d without", name, run_clocks, ref_clocks
+           ));
+    end
 
     if ((mode == 1) || (mode == 3)) begin
       if (!done_aborted) begin
@@ -454,6 +509,11 @@ module tb_ldpc;
                name, 32'(iter_end_cycle[0] - first_issue_cycle + 1), ITER_BUDGET,
                32'(first_issue_cycle - start_cycle), 32'(done_cycle - iter_end_cycle[iter_ends-1]));
     end
+    $display("tb_ldpc: case %s rsp.writeback rises %0d clocks before rsp.done", name,
+             32'(done_cycle - first_wb_cycle));
+    if (mode == MODE_END_FINISH) begin
+      $display("tb_ldpc: case %s cancelled %0d clocks before done: finished", name, cancel_at);
+    end
   endtask
 
   // Read the case list and run every case
@@ -481,6 +541,7 @@ module tb_ldpc;
     wb_cancel_armed      = 1'b0;
     cancel_countdown     = 0;
     wb_read_cancel_armed = 1'b0;
+    end_cancel_armed     = 1'b0;
     load_seen            = 1'b0;
     if (!$value$plusargs("vec=%s", dir)) begin
       $display("tb_ldpc: no +vec=DIR given");
@@ -524,8 +585,14 @@ module tb_ldpc;
         first_name   = name;
         first_fields = '{iter_local, offset, exp_iters, exp_converged};
       end
+      // Run a case cancelled near its end once without the cancel, to time its done
+      if ((mode == MODE_END_FINISH) || (mode == MODE_END_ABORT)) begin
+        $display("tb_ldpc: case %s without cancel", name);
+        run_case(dir, name, iter_local, offset, 0, 0, exp_iters, exp_converged);
+      end
       $display("tb_ldpc: case %s", name);
-      run_case(dir, name, iter_local, offset, mode, cancel_at, exp_iters, exp_converged);
+      run_case(dir, name, iter_local, offset, mode, cancel_at, exp_iters, exp_converged, 0,
+               last_run_clocks);
       cases++;
 
       // Run a cancelled case again to show that nothing of it is left behind
