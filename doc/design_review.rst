@@ -76,7 +76,9 @@ constraints, made on the same terms.
      - Result entries carry a valid bit. A started write-back finishes.
        Sample and LLR memories have separate owners. A sector with no valid
        entry sends its status word alone.
-     - ``sbuf``; ``throughput`` (case ``exhaust``) at the top level
+     - ``sbuf``; ``throughput`` (case ``exhaust``) at the top level;
+       ``ldpc_cancel`` (decoder cancels from four clocks before the first
+       write-back write to two clocks after it)
    * - 8
      - A zone swap reloads the detector's levels while an older sector of the
        old zone has not had its first pass.

@@ -213,7 +213,7 @@ class Replay:
             self.det = None
             self.det_free = clock + 1 + DET_QUIET
         if victim.state == "on_dec":
-            # Cancel in the next clock, which ends the run in the clock after it
+            # Cancel in the next clock, which ends a run not yet in its write-back a clock later
             victim.state = "orphan"
             if not run_finishes(self.dec_end, clock + 1):
                 victim.runs[-1][1] = clock + 2
