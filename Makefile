@@ -10,8 +10,8 @@ COVERAGE    ?= 1
 SV_FILES    := $(sort $(wildcard rtl/*.sv rtl/asap7/*.sv dv/tb/*.sv dv/tb/*.svh dv/formal/*.sv))
 
 .PHONY: all lint test coverage elab formal mutants ci clean codegen detection detection-float \
-        detection-noprediction acquisition equalization tone-guard asperity-seeds synth pnr throughput \
-        pnr-synth pnr-report equivalence gate-x gate-top sync-reads
+        detection-noprediction detection-training acquisition equalization tone-guard asperity-seeds \
+        synth pnr throughput pnr-synth pnr-report equivalence gate-x gate-top sync-reads
 
 all: lint elab test
 
@@ -70,6 +70,11 @@ detection-float:
 
 detection-noprediction:
 	$(DETECTION) --models noprediction,float
+
+# Follow the running sets of both detector models through training and decode the first
+# measured sectors on each set (outside CI)
+detection-training:
+	$(PYTHON) dv/model/det_training.py --base-seed $(DETECTION_SEED) --jobs $(DETECTION_JOBS)
 
 # Sweep acquisition over phase and gain error (outside CI); ACQUISITION_FLAGS=--pr4 keeps the
 # default zone's PR4 taps
