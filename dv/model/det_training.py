@@ -111,6 +111,29 @@ def largest_step(sums, desc):
     return int(max(np.abs(step).max() for step in steps))
 
 
+def coefficient_gain(sectors):
+    """Share of the way to the optimum that one sector moves the predictor, slow and fast."""
+    mu = detection.DET_ZONE["det_mu_coef"]
+    slow, fast = [], []
+    for sector in sectors:
+        zone = sector["zone"]
+        a = code.encode(code.info_bits(sector["words"])).astype(np.int64)
+        y = sector["samples"][:code.CODE_BITS].astype(np.float64)
+        lvl = det_model.levels((zone["g0"], zone["g1"], zone["g2"])).astype(np.float64)
+        b = np.arange(det_model.STAT_FIRST, code.CODE_BITS)
+        p = (a[b] << 4) | (a[b - 1] << 3) | (a[b - 2] << 2) | (a[b - 3] << 1) | a[b - 4]
+        past = np.vstack([y[b - 1] - lvl[(p >> 1) & 7], y[b - 2] - lvl[p & 7]])
+
+        # Step along each eigenvector of a pattern's moments of the two past noise samples
+        for pattern in range(det_model.PATTERNS):
+            noise = past[:, p == pattern]
+            moments = noise @ noise.T
+            low, high = np.linalg.eigvalsh(moments) / 2.0 ** (mu + 15)
+            slow.append(low)
+            fast.append(high)
+    return float(np.mean(slow)), float(np.min(slow)), float(np.max(slow)), float(np.mean(fast))
+
+
 def train(sets, sectors, first_number, report):
     """First passes of both models in sector order, reporting the sets after each."""
     fixed, real = sets
@@ -204,6 +227,14 @@ def main():
             print(f"det_training: only {len(sectors)} of {count} sectors captured")
             print("TEST FAILED")
             return 1
+
+        # Give the predictor's step along the slow and fast directions, from the written bits
+        slow, low, high, fast = coefficient_gain(sectors[warmup:])
+        print(f"det_training: predictor step per sector at det_mu_coef "
+              f"{detection.DET_ZONE['det_mu_coef']}: {slow:.2f} of the way along the slow "
+              f"direction ({low:.2f} to {high:.2f} by pattern), {fast:.2f} along the fast one; "
+              f"{(1 - slow) ** warmup:.2f} of the slow part is left after {warmup} sectors",
+              flush=True)
 
         # Follow both running sets through training and the first measured sectors
         sets = (det_model.DetectorSet(detection.ENGINES), det_float.DetectorSet(detection.ENGINES))
