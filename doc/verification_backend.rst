@@ -447,6 +447,80 @@ the floating-point model. Before it was kept, ``make detection-float`` at
 extrinsic values from the decoder outweigh the channel evidence in the next
 detector pass.
 
+Sectors after training
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make detection-training`` follows the running sets of both models through
+the ten training sectors and the first ten measured sectors of a set
+(``DETECTION_SEED``, 193000 below). It decodes each of these sectors on its
+own model's set and on the other model's set, and again after 25 more
+training sectors from seeds past the set.
+
+The fixed-point running set tracks the floating-point one closely. Over the
+20 sectors the two differ by at most 0.044 sample step in a level, 0.016 in a
+predictor coefficient and 0.19 step in a bias, within two steps of the pass
+set, and by 0.64 square step in a variance of 23 to 31 square steps. Because
+the update shifts round toward minus infinity, the fixed-point levels sit
+0.01 step and its variances 0.04 square step lower on average. No prediction
+error reaches the clip, the largest shifted sum is 5,061 against the 18-bit
+limit of 131,071, and no running value reaches a limit. The two models make
+the same first-pass hard decisions within 1.5 % (9,579 fixed-point and 9,441
+floating-point wrong decisions over the ten measured sectors).
+
+The first measured sectors are hard for both models because ten training
+sectors leave the predictor short of its optimum. The two past noise samples
+of a pattern are correlated (-0.60 between neighbours), so at
+``det_mu_coef`` 2 one sector moves the coefficients 0.60 of the way to the
+optimum along the fast direction of their moments but only 0.15 along the
+slow one (0.11 to 0.19 by pattern), and a fifth of the slow part is left
+after ten sectors. The mean ``c1`` is
+-0.60 when the first measured sector starts and -0.81 after 35 training
+sectors, in both models. The floating-point model needs 6, 5, 6 and 6 passes
+on sectors 0, 1, 2 and 4, against 3 or 4 on most later sectors, so these
+sectors are marginal, and the small differences between the two running sets
+decide them differently.
+
+.. list-table:: First ten sectors of base seed 193000 (``make detection-training DETECTION_SEED=193000``)
+   :header-rows: 1
+
+   * - Detector and decoder
+     - Running set
+     - Failed sectors
+     - Passes
+   * - fixed point
+     - own, after 10 training sectors
+     - 4 (0, 1, 2, 4)
+     - 45
+   * - floating point
+     - own, after 10 training sectors
+     - 1 (7)
+     - 44
+   * - fixed point
+     - floating point's, rounded to the pass set
+     - 1 (2)
+     - 47
+   * - floating point
+     - fixed point's
+     - 1 (0)
+     - 45
+   * - fixed point
+     - own, after 35 training sectors
+     - 0
+     - 36
+   * - floating point
+     - own, after 35 training sectors
+     - 0
+     - 32
+
+On the other model's set each model fails one of the ten sectors, and with
+longer training neither fails any. The loss right after training is
+therefore neither a fault of precision nor of rounding in the statistics or
+their update. It comes from the short training, which leaves marginal
+sectors, and on a marginal sector the fixed point loses a little more than
+the floating point through its written LLRs (see the next section). The ten
+training sectors and the zone's shifts belong to the measurement and are
+kept.
+
 Choice of the fixed-point formats
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
