@@ -278,10 +278,10 @@ waveform is then read by the closed-loop front-end model of the large build
 timing loops and read sequencer) with the zone values of the top-level test,
 and the slot receives the capture beats of the read sequencer. The detector
 therefore sees the equalizer's colored noise and the jitter noise, whose
-variance follows the transitions. Over the 200 sectors, ``make
-detection-float`` measures a variance of 42.5 square sample steps and a
-correlation of -0.60 between neighbouring samples for the samples less the
-target's levels of the written bits.
+variance follows the transitions. Over the 200 sectors, ``make detection``
+measures a variance of 43.7 square sample steps and a correlation of -0.60
+between neighbouring samples for the samples less the target's levels of the
+written bits.
 
 .. list-table:: Operating point
    :header-rows: 1
@@ -396,22 +396,28 @@ of ``DETECTION_SEED``. You measure another set of 200 with, for example,
      - Mean global iterations
    * - ``make detection``
      - fixed point
-     - 4
-     - 3.65
-   * - ``make detection``, ``make detection-float``
+     - 5
+     - 3.54
+   * - ``make detection``
      - floating point
      - 4
-     - 3.44
+     - 3.31
    * - ``make detection-noprediction``
      - fixed point without prediction
      - 200
      - 6.00
 
 The requirement allows at most 8 failed sectors (twice the floating-point 4),
-so the target is met. Without prediction the fixed inverse variance of
-256/4096 suits a noise variance of 16 square steps, while the noise that
-reaches the detector has a variance of 42.5. The figure without prediction is
-a measurement, and the requirement binds only the detector with prediction.
+so the target is met. The fixed point fails sectors 0, 45, 58, 175 and 179,
+and the floating point the same sectors but 58. The figures of ``make
+detection`` are from the current front-end model, with its sample-domain sync
+search and asperity detector. ``make detection-noprediction`` was not run
+again on it, so its row is from the earlier front end, which searched the
+marks on decided levels. Without
+prediction the fixed inverse variance of 256/4096 suits a noise variance of
+16 square steps, while the noise that reaches the detector has a variance of
+about 43. The figure without prediction is a measurement, and the requirement
+binds only the detector with prediction.
 
 Two more sets of 200 sectors show how much the verdict depends on the set.
 
@@ -424,20 +430,28 @@ Two more sets of 200 sectors show how much the verdict depends on the set.
      - Limit
      - Verdict
    * - 193000
-     - 5
-     - 2
      - 4
-     - missed by one sector
+     - 3
+     - 6
+     - met
    * - 293000
-     - 7
-     - 4
-     - 8
+     - 3
+     - 5
+     - 10
      - met
 
 With so few floating-point failures, one sector more or less moves the
-verdict, and the set of base seed 193000 misses it. Three of its five
-fixed-point failures are among the first five sectors after the training
-sectors. The miss is listed as a known issue.
+verdict. On the earlier front end the set of base seed 193000 missed the
+target by one sector (5 against 2, limit 4), and the set of base seed 293000
+met it (7 against 4). On the current front end all three sets meet it, but
+the failures gather right after the training sectors. Sectors 0 to 4, which
+are 2.5 % of the sectors, hold 7 of the 12 fixed-point failures of the three
+sets (sectors 0, 1, 2 and 4 of base seed 193000, 0 of 93000, and 1 and 2 of
+293000) and 3 of the 12 floating-point ones (0 of 93000, 1 and 2 of 293000).
+The floating point fails sectors 7, 38 and 101 of base seed 193000 and
+sectors 1, 2, 137, 161 and 190 of base seed 293000, and the fixed point
+sector 106 of base seed 293000. The next section gives the cause, and the
+weakness is listed as a known issue.
 
 The operating point was first 18.5 dB, where ``make detection`` measured no
 failed sector in either model, so the noise was raised to 18 dB for a
@@ -605,7 +619,8 @@ with rounding toward zero, against 2 unquantized. Rounding toward zero damps
 the overconfident soft output, which suits the offset min-sum decoder, so the
 detector rounds each reliability down. The last row of the table is a variant
 that differs from the final model only in the rounding of the variance sum,
-and the final model measures 4 and 5 on the two sets.
+and the final model measured 4 and 5 on the two sets with the earlier front
+end.
 
 The CI test ``detection_small`` runs 6 sectors after 2 training sectors at
 20 dB, so that it shows within two minutes that the measurement runs and

@@ -140,10 +140,10 @@ from the `dsg_top` step of `make synth`.
 | Back-to-back sectors at the top zone, large build, host 450 and 125 MHz | never stall | gate period 4,680 clocks, records every 4,680 (4,677 to 4,681 at 125 MHz), worst latency 4,386 and 7,057 clocks, none dropped | `make throughput` |
 | One sector of six global iterations among one-pass neighbours, large build | no neighbour dropped | 6 iterations, 56 of 56 records with data, record 7.3 T (7.9 T at 125 MHz) after its last sample, backlog drained in 2.8 T (24.1 T) | `make throughput` |
 | The same in the small build (three slots, six entries), hard sector of 4, 5 and 6 iterations among 9 neighbours, host 180 MHz | not stated | 4 keep every neighbour, with 5 one neighbour and with 6 two end without a slot, each as the schedule model predicts (`make throughput` measured the same at 450 MHz) | `make test` (`throughput_iter_small`, `throughput_small`) |
-| Failed sectors of 200, fixed point with prediction, PW50/T 2.5, 18 dB, jitter | no more than twice floating point (8) | 4 (met) | `make detection` |
-| Failed sectors of the same 200, floating point | reference | 4 | `make detection-float` |
-| Failed sectors of the same 200, fixed point without prediction | none stated | 200 | `make detection-noprediction` |
-| The same on two other sets of 200 sectors | no more than twice floating point | 5 against 2 (missed by one), 7 against 4 (met) | `make detection DETECTION_SEED=193000`, `293000` |
+| Failed sectors of 200, fixed point with prediction, PW50/T 2.5, 18 dB, jitter | no more than twice floating point (8) | 5 (met) | `make detection` |
+| Failed sectors of the same 200, floating point | reference | 4 | `make detection` |
+| Failed sectors of the same 200, fixed point without prediction | none stated | 200 (earlier front end) | `make detection-noprediction` |
+| The same on two other sets of 200 sectors | no more than twice floating point | 4 against 3 (met), 3 against 5 (met) | `make detection DETECTION_SEED=193000`, `293000` |
 | Acquisition within 200 bits, PW50/T 2.5, 21 dB, +/-6 dB, 32 phases | every point | 32 of 32, worst lock 192 bits, each framed by SM1 (zone taps trained on another sector) | `make acquisition` |
 | The same with the default zone's PR4 taps | not stated | 32 of 32 framed by SM1, one point locks at 216 bits | `make acquisition ACQUISITION_FLAGS=--pr4` |
 | Sync marks over 1,000 reads of each build, 16-bit marks, PW50/T 2.5, 21 dB (zone taps trained on another sector) | no read misses both marks or misplaces its data field, at most 10 miss SM1 | no read misses a mark or misplaces its data field, in either build | `make sync-reads` |
@@ -215,8 +215,10 @@ The detection figures compare the fixed-point and floating-point models of
 the same algorithm on sectors read through the Lorentzian channel and the
 front-end model, and the CI shows on a few sectors that the RTL equals the
 fixed-point model bit for bit (`det`, `ldpc`). The fixed point meets the
-detection target on its 200 sectors and on one other set, and misses it by
-one sector on a third (`doc/verification_backend.rst`). The acquisition and
+detection target on its 200 sectors and on two other sets, but 7 of its 12
+failures over the three sets come in the first five sectors after training,
+before the predictor has converged (`make detection-training`,
+`doc/verification_backend.rst`). The acquisition and
 equalization figures rest on zone taps trained on a separate sector
 (`doc/acquisition.rst`, `doc/equalizer.rst`). Synthesis, layout and
 equivalence results are in `doc/implementation.rst`.
@@ -246,10 +248,8 @@ This is release 1.0 of Dashoguz-PRML. Its RTL is that of commit `2f1031e`.
   its status word. The other entries of `dv/known_issues.list` are thin
   margins, runs not made and weaknesses found by reasoning.
 - Every target is given in the table of measured results with its make
-  target. The misses are the detection target on one of three sets of 200
-  sectors (5 against 2, `make detection DETECTION_SEED=193000`), the 21 dB
-  rows above, and the ten-minute aim of `make ci`: `.ci/run` took 36.5
-  minutes on a fresh clone of commit `31abc63`, whose RTL is the release's. The block is laid out unit by unit, not whole.
+  target. The misses are the 21 dB rows above and the ten-minute aim of
+  `make ci`: `.ci/run` took 36.5 minutes on a fresh clone of commit `31abc63`, whose RTL is the release's. The block is laid out unit by unit, not whole.
 
 ## Known issues
 
@@ -284,7 +284,7 @@ limit while the rows share the machine.
 `make synth`, `make pnr-synth`, `make pnr`, `make pnr-report`,
 `make equivalence`, `make gate-x`, `make gate-top`, `make detection`,
 `make detection-float`,
-`make detection-noprediction`, `make throughput`, `make acquisition`,
+`make detection-noprediction`, `make detection-training`, `make throughput`, `make acquisition`,
 `make sync-reads`, `make asperity-seeds` and `make equalization` run outside
 CI. The house tools
 behind these steps are described in `tools/README.rst`.
