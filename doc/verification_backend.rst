@@ -413,10 +413,9 @@ and the floating point the same sectors but 58. The figures of ``make
 detection`` are from the current front-end model, with its sample-domain sync
 search and asperity detector. ``make detection-noprediction`` was not run
 again on it, so its row is from the earlier front end, which searched the
-marks on decided levels. Without
-prediction the fixed inverse variance of 256/4096 suits a noise variance of
-16 square steps, while the noise that reaches the detector has a variance of
-about 43. The figure without prediction is a measurement, and the requirement
+marks on decided levels. Without prediction the fixed inverse variance of
+256/4096 suits a noise variance of 16 square steps, while the noise that
+reaches the detector has a variance of about 43. The figure without prediction is a measurement, and the requirement
 binds only the detector with prediction.
 
 Two more sets of 200 sectors show how much the verdict depends on the set.
@@ -448,10 +447,10 @@ the failures gather right after the training sectors. Sectors 0 to 4, which
 are 2.5 % of the sectors, hold 7 of the 12 fixed-point failures of the three
 sets (sectors 0, 1, 2 and 4 of base seed 193000, 0 of 93000, and 1 and 2 of
 293000) and 3 of the 12 floating-point ones (0 of 93000, 1 and 2 of 293000).
-The floating point fails sectors 7, 38 and 101 of base seed 193000 and
-sectors 1, 2, 137, 161 and 190 of base seed 293000, and the fixed point
-sector 106 of base seed 293000. The next section gives the cause, and the
-weakness is listed as a known issue.
+The other failures are sectors 45, 58, 175 and 179 of 93000 and 106 of
+293000 in fixed point, and sectors 45, 175 and 179 of 93000, 7, 38 and 101
+of 193000 and 137, 161 and 190 of 293000 in floating point. The next section
+gives the cause, and the weakness is listed as a known issue.
 
 The operating point was first 18.5 dB, where ``make detection`` measured no
 failed sector in either model, so the noise was raised to 18 dB for a
@@ -487,9 +486,8 @@ of a pattern are correlated (-0.60 between neighbours), so at
 ``det_mu_coef`` 2 one sector moves the coefficients 0.60 of the way to the
 optimum along the fast direction of their moments but only 0.15 along the
 slow one (0.11 to 0.19 by pattern), and a fifth of the slow part is left
-after ten sectors. The mean ``c1`` is
--0.60 when the first measured sector starts and -0.81 after 35 training
-sectors, in both models. The floating-point model needs 6, 5, 6 and 6 passes
+after ten sectors. The mean ``c1`` is -0.60 when the first measured sector
+starts and -0.81 after 35 training sectors, in both models. The floating-point model needs 6, 5, 6 and 6 passes
 on sectors 0, 1, 2 and 4, against 3 or 4 on most later sectors, so these
 sectors are marginal, and the small differences between the two running sets
 decide them differently.
