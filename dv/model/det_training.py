@@ -18,6 +18,7 @@ ITER_GLOBAL = detection.ITER_GLOBAL
 
 # Seeds of the longer training lie past every seed that make detection reads
 EXTRA_FIRST = detection.SEED_LIMIT * (detection.WARMUP_SECTORS + 200)
+SCALE = detection.DET_ZONE["det_llr_scale"] / 8.0
 
 
 def captured(indices, args, cache, pool):
@@ -27,14 +28,15 @@ def captured(indices, args, cache, pool):
 
 def float_tables(dset):
     return {"levels": dset.level.copy(), "c1": dset.coef1.copy(), "c2": dset.coef2.copy(),
-            "bias": dset.offset.copy(), "weight": 1.0 / dset.var, "logvar": np.log(dset.var)}
+            "bias": dset.offset.copy(), "weight": SCALE / dset.var,
+            "logvar": SCALE * np.log(dset.var)}
 
 
 def float_from_fixed(dset):
     """Running set of the fixed-point model in the real units of the floating-point model."""
     var = dset.var / 16.0
     return {"levels": dset.level / 256.0, "c1": dset.coef1 / 32768.0, "c2": dset.coef2 / 32768.0,
-            "bias": dset.offset / 256.0, "weight": 1.0 / var, "logvar": np.log(var)}
+            "bias": dset.offset / 256.0, "weight": SCALE / var, "logvar": SCALE * np.log(var)}
 
 
 def fixed_from_float(dset, llr_scale):
@@ -144,10 +146,12 @@ def train(sets, sectors, first_number, report):
         zero = np.zeros(code.CODE_BITS)
         slot = number % detection.SLOTS
 
-        # Decide with each model's own set before it takes the sector's sums
+        # Load the zone set ahead of the first sector, as a cancelled first pass does
         if not fixed.valid:
             fixed.run_pass(sector["samples"], sector["erasures"], zero, desc, slot, cancel=True)
             real.run_pass(sector["samples"], sector["erasures"], zero, desc, slot, cancel=True)
+
+        # Decide with each model's own set before it takes the sector's sums
         tables = det_model.pass_set(fixed._source(), det_model._complete(desc))
         _, hard_fixed = first_pass("fixed", tables, sector, zero)
         _, hard_real = first_pass("float", float_tables(real), sector, zero)
