@@ -316,10 +316,10 @@ waveform is then read by the closed-loop front-end model of the large build
 timing loops and read sequencer) with the zone values of the top-level test,
 and the slot receives the capture beats of the read sequencer. The detector
 therefore sees the equalizer's colored noise and the jitter noise, whose
-variance follows the transitions. Over the 200 sectors, ``make
-detection-float`` measures a variance of 42.5 square sample steps and a
-correlation of -0.60 between neighbouring samples for the samples less the
-target's levels of the written bits.
+variance follows the transitions. Over the 200 sectors, ``make detection``
+measures a variance of 43.7 square sample steps and a correlation of -0.60
+between neighbouring samples for the samples less the target's levels of the
+written bits.
 
 .. list-table:: Operating point
    :header-rows: 1
@@ -434,22 +434,27 @@ of ``DETECTION_SEED``. You measure another set of 200 with, for example,
      - Mean global iterations
    * - ``make detection``
      - fixed point
-     - 4
-     - 3.65
-   * - ``make detection``, ``make detection-float``
+     - 5
+     - 3.54
+   * - ``make detection``
      - floating point
      - 4
-     - 3.44
+     - 3.31
    * - ``make detection-noprediction``
      - fixed point without prediction
      - 200
      - 6.00
 
 The requirement allows at most 8 failed sectors (twice the floating-point 4),
-so the target is met. Without prediction the fixed inverse variance of
+so the target is met. The fixed point fails sectors 0, 45, 58, 175 and 179,
+and the floating point the same sectors but 58. The figures of ``make
+detection`` are from the current front-end model, with its sample-domain sync
+search and asperity detector. ``make detection-noprediction`` was not run
+again on it, so its row is from the earlier front end, which searched the
+marks on decided levels. Without prediction the fixed inverse variance of
 256/4096 suits a noise variance of 16 square steps, while the noise that
-reaches the detector has a variance of 42.5. The figure without prediction is
-a measurement, and the requirement binds only the detector with prediction.
+reaches the detector has a variance of about 43. The figure without prediction is a measurement, and the requirement
+binds only the detector with prediction.
 
 Two more sets of 200 sectors show how much the verdict depends on the set.
 
@@ -462,20 +467,28 @@ Two more sets of 200 sectors show how much the verdict depends on the set.
      - Limit
      - Verdict
    * - 193000
-     - 5
-     - 2
      - 4
-     - missed by one sector
+     - 3
+     - 6
+     - met
    * - 293000
-     - 7
-     - 4
-     - 8
+     - 3
+     - 5
+     - 10
      - met
 
 With so few floating-point failures, one sector more or less moves the
-verdict, and the set of base seed 193000 misses it. Three of its five
-fixed-point failures are among the first five sectors after the training
-sectors. The miss is listed as a known issue.
+verdict. On the earlier front end the set of base seed 193000 missed the
+target by one sector (5 against 2, limit 4), and the set of base seed 293000
+met it (7 against 4). On the current front end all three sets meet it, but
+the failures gather right after the training sectors. Sectors 0 to 4, which
+are 2.5 % of the sectors, hold 7 of the 12 fixed-point failures of the three
+sets (sectors 0, 1, 2 and 4 of base seed 193000, 0 of 93000, and 1 and 2 of
+293000) and 3 of the 12 floating-point ones (0 of 93000, 1 and 2 of 293000).
+The other failures are sectors 45, 58, 175 and 179 of 93000 and 106 of
+293000 in fixed point, and sectors 45, 175 and 179 of 93000, 7, 38 and 101
+of 193000 and 137, 161 and 190 of 293000 in floating point. The next section
+gives the cause, and the weakness is listed as a known issue.
 
 The operating point was first 18.5 dB, where ``make detection`` measured no
 failed sector in either model, so the noise was raised to 18 dB for a
@@ -484,6 +497,79 @@ the floating-point model. Before it was kept, ``make detection-float`` at
 18.5 dB failed 4 sectors with 2.77 mean global iterations, because unlimited
 extrinsic values from the decoder outweigh the channel evidence in the next
 detector pass.
+
+Sectors after training
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make detection-training`` follows the running sets of both models through
+the ten training sectors and the first ten measured sectors of a set
+(``DETECTION_SEED``, 193000 below). It decodes each of these sectors on its
+own model's set and on the other model's set, and again after 25 more
+training sectors from seeds past the set.
+
+The fixed-point running set tracks the floating-point one closely. Over the
+20 sectors the two differ by at most 0.044 sample step in a level, 0.016 in a
+predictor coefficient and 0.19 step in a bias, within two steps of the pass
+set, and by 0.64 square step in a variance of 23 to 31 square steps. Because
+the update shifts round toward minus infinity, the fixed-point levels sit
+0.01 step and its variances 0.04 square step lower on average. No prediction
+error reaches the clip, the largest shifted sum is 5,061 against the 18-bit
+limit of 131,071, and no running value reaches a limit. The two models make
+the same first-pass hard decisions within 1.5 % (9,579 fixed-point and 9,441
+floating-point wrong decisions over the ten measured sectors).
+
+The first measured sectors are hard for both models because ten training
+sectors leave the predictor short of its optimum. The two past noise samples
+of a pattern are correlated (-0.60 between neighbours), so at
+``det_mu_coef`` 2 one sector moves the coefficients 0.60 of the way to the
+optimum along the fast direction of their moments but only 0.15 along the
+slow one (0.11 to 0.19 by pattern), and a fifth of the slow part is left
+after ten sectors. The mean ``c1`` is -0.60 when the first measured sector
+starts and -0.81 after 35 training sectors, in both models. The floating-point model needs 6, 5, 6 and 6 passes
+on sectors 0, 1, 2 and 4, against 3 or 4 on most later sectors, so these
+sectors are marginal, and the small differences between the two running sets
+decide them differently.
+
+.. list-table:: First ten sectors of base seed 193000 (``make detection-training DETECTION_SEED=193000``)
+   :header-rows: 1
+
+   * - Detector and decoder
+     - Running set
+     - Failed sectors
+     - Passes
+   * - fixed point
+     - own, after 10 training sectors
+     - 4 (0, 1, 2, 4)
+     - 45
+   * - floating point
+     - own, after 10 training sectors
+     - 1 (7)
+     - 44
+   * - fixed point
+     - floating point's, rounded to the pass set
+     - 1 (2)
+     - 47
+   * - floating point
+     - fixed point's
+     - 1 (0)
+     - 45
+   * - fixed point
+     - own, after 35 training sectors
+     - 0
+     - 36
+   * - floating point
+     - own, after 35 training sectors
+     - 0
+     - 32
+
+On the other model's set each model fails one of the ten sectors, and with
+longer training neither fails any. The loss right after training is
+therefore neither a fault of precision nor of rounding in the statistics or
+their update. It comes from the short training, which leaves marginal
+sectors, and on a marginal sector the fixed point loses a little more than
+the floating point through its written LLRs (see the next section). The ten
+training sectors and the zone's shifts belong to the measurement and are
+kept.
 
 Choice of the fixed-point formats
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -569,7 +655,8 @@ with rounding toward zero, against 2 unquantized. Rounding toward zero damps
 the overconfident soft output, which suits the offset min-sum decoder, so the
 detector rounds each reliability down. The last row of the table is a variant
 that differs from the final model only in the rounding of the variance sum,
-and the final model measures 4 and 5 on the two sets.
+and the final model measured 4 and 5 on the two sets with the earlier front
+end.
 
 The CI test ``detection_small`` runs 6 sectors after 2 training sectors at
 20 dB, so that it shows within two minutes that the measurement runs and
