@@ -89,6 +89,9 @@ of clock t.
      - ``glb.loop_freeze`` of the set, registered
    * - ``restore``
      - with a ``close`` of a sector in which no sync mark was found
+   * - ``tap_hold``
+     - in SETTLE and SEARCH from clock c1 + 6 of section Sync windows, so
+       after SM1's window has closed without a mark taken
 
 ``dsg_tim`` and ``dsg_agc`` keep ``gate_q``, ``started`` and ``gear_count``
 exactly as the :doc:`equalizer` chapter defines them, so ``gear_count`` is
@@ -477,10 +480,14 @@ therefore taken only after it falls and rises again.
      - ``read_gate`` low: ``close`` with ``END_GATE_DROP`` and ``restore``
      - IDLE
    * -
+     - SM2's window closed: ``close`` with ``END_SYNC_TIMEOUT`` and
+       ``restore``
+     - IDLE
+   * -
      - lock
      - SEARCH
    * -
-     - ``sync_timeout`` clocks after the start: ``close`` with
+     - ``lock_timeout`` clocks after the start: ``close`` with
        ``END_SYNC_TIMEOUT`` and ``restore``
      - IDLE
    * - SEARCH
@@ -490,8 +497,8 @@ therefore taken only after it falls and rises again.
      - a mark found
      - WAIT
    * -
-     - ``sync_timeout`` clocks after lock: ``close`` with
-       ``END_SYNC_TIMEOUT`` and ``restore``
+     - SM2's window closed: ``close`` with ``END_SYNC_TIMEOUT`` and
+       ``restore``
      - IDLE
    * - WAIT
      - ``read_gate`` low: ``close`` with ``END_GATE_DROP``
@@ -518,9 +525,14 @@ which the TONE counter (0 in the first TONE clock) equals the limit ends the
 sector.
 
 In SETTLE, with the start in clock s, the sector times out in the first clock
-t with t - s >= ``sync_timeout``. In SEARCH the counter starts at 0 in the
-first SEARCH clock and the sector times out in the clock in which it equals
-``sync_timeout``.
+t with t - s >= ``lock_timeout``, so ``lock_timeout`` ends only a read whose
+preamble never locks. A search in SEARCH has no timeout of its own. It ends
+when SM2's window has closed (section Sync windows), and the sequencer knows
+this from clock c2 + 5 on, in SETTLE as well as in SEARCH.
+
+In the clock in which it takes the read gate (clock g, in IDLE), the sequencer
+starts counting clocks, and every window of the sync search is placed by that
+count.
 
 Every rising read gate in IDLE sends ``open``, so the buffer gives every taken
 gate its sequence number and record. A rising gate in any other state is not
@@ -610,6 +622,127 @@ Positions are counted in samples from lane 0 of the clock of the first hit,
 m. Position e stands for the window that ends at lane e mod L of eq clock
 m + (e >> log2(L)), and C(e) is its count. e may exceed L - 1.
 
+Sync windows
+~~~~~~~~~~~~
+
+Each mark is searched only inside its own window, which the sequencer places
+by counting clocks from the clock g in which it takes the read gate. The eq
+sample of lane o in eq clock t stands at the gate position
+
+.. code-block:: none
+
+   q(t, o) = (t - g - A) L + o
+
+which counts bits from the bit that reached the ADC port in lane 0 of the
+clock in which the gate rose at the pin, when the synchronizer takes the gate
+in its second clock. A is the sync latency, 4 clocks in both builds (32 bits
+in the large build, 16 in the small one). It is the sample pipeline up to the
+compared samples less the gate's synchronizer, which the count already
+contains:
+
+.. list-table:: Sync latency
+   :header-rows: 1
+
+   * - Stage
+     - Clocks
+   * - ADC port to ``dfe_sample``
+     - 2
+   * - ``dfe_sample`` to the eq output, which the search compares
+     - 4
+   * - Read gate at the pin to the clock in which the sequencer takes it
+       (two-flop synchronizer), subtracted
+     - 2
+   * - Sync latency A
+     - 4
+
+With n = ``glb.sm_len`` and w = ``sync_window``, a mark's end position is the
+gate position of its last sample. SM1 is expected to end at Q1 and SM2 at Q2:
+
+.. code-block:: none
+
+   Q1 = preamble_len + n - 1
+   Q2 = Q1 + gap_len + n
+   SM1 window:  Q1 - w  .. Q1 + w
+   SM2 window:  max(Q2 - w, Q1 + w + 1)  ..  Q2 + w
+
+SM2's window starts after SM1's has closed, also when a wide window and a
+short gap would make them overlap, so SM2 alone is searched there. A hit of
+a mark counts only at an end position inside that mark's window and in an eq
+clock in which the search flag is high, so each window is searched from lock
+or from its opening, whichever comes later. A read that locks after SM1's
+window has closed is searched in SM2's window only. No position of the
+preamble, the gap or the data field outside the two windows is ever looked
+at, and after SM1 has been taken only the five positions of section SM2
+window after SM1 are.
+
+The eq clocks that hold the last position of each window are
+
+.. code-block:: none
+
+   c1 = g + A + ((Q1 + w) >> log2(L))
+   c2 = g + A + ((Q2 + w) >> log2(L))
+
+The decisions of eq clock c1 reach the sequencer in clock c1 + 5. If it takes
+no SM1 there, SM1's window has closed without a hit, and ``loop_ctl.tap_hold``
+is high from clock c1 + 6 while the sequencer stays in SETTLE or SEARCH. The
+decisions of eq clock c2 reach it in clock c2 + 5. If it is in SEARCH in that
+clock and takes no mark, it ends the sector with ``END_SYNC_TIMEOUT``, so
+``cap_req.close`` carries that reason in clock c2 + 6. A read that is still
+in SETTLE in clock c2 + 5 or later ends in the first such clock in the same
+way, and one that is still in TONE ends in the first SETTLE clock. A gate
+drop in the same clock wins over the timeout, and a mark found in clock
+c2 + 5 wins over it.
+
+A zero ``sync_window`` searches each mark at its expected end position alone.
+The window must cover the synchronizer's one-clock spread and the error with
+which the drive places the read gate. With the gate rising at the pin in
+clock 0 and the preamble's first bit reaching the ADC port d bits after lane
+0 of clock 0 (d is negative when the preamble comes first), the sequencer
+takes the gate in clock 2, or in clock 3 when the synchronizer's first stage
+resolves late, so SM1's last sample stands at position Q1 + d or Q1 + d - L.
+Both lie inside SM1's window, and SM2's at the same offset inside its own,
+when
+
+.. code-block:: none
+
+   L - w  <=  d  <=  w
+
+which needs w of at least L/2 (4 in the large build, 2 in the small one),
+and each further bit of w widens the range by one bit at each end. In the
+simulator the first stage never resolves late, so there the range is -w to w.
+
+SM1 can frame a read at its place only if lock comes no later than the eq
+clock of SM1's last sample, because the search starts at lock. With the gate
+on the preamble's first bit (d = 0), that eq clock is 6 + (Q1 >> log2(L))
+counted from the gate's clock at the pin, and the earliest lock is in clock
+20 in the large build and 24 in the small one (section Overview of one
+sector), so SM1 can frame a read only when
+``preamble_len`` + n - 1 >= 112 (large) or >= 72 (small):
+
+.. list-table:: Shortest preamble_len at which SM1 can frame a read
+   :header-rows: 1
+
+   * - Mark length n
+     - Large build
+     - Small build
+   * - 16
+     - 100
+     - 64
+   * - 24
+     - 92
+     - 64
+   * - 32
+     - 84
+     - 64
+
+Each clock by which lock comes later than the earliest adds L bits. A read
+of a shorter preamble locks after SM1 has passed and is framed by SM2. While
+its lock still comes before SM1's window closes, the remaining positions of
+that window are searched and can only be taken for SM1 by chance, which then
+places the data field wrongly. Keep ``preamble_len`` at or above the value of
+the table for the zone's lock time, or short enough that SM1's window closes
+before lock.
+
 Stages
 ~~~~~~
 
@@ -619,21 +752,28 @@ Stages
    * - Register written at the end of clock
      - Content
    * - m
-     - history, with the eq output of clock m
+     - history, with the eq output of clock m, and the lanes of clock m that
+       lie inside each mark's window
    * - m+1
      - err of both marks, every end lane and position
    * - m+2
      - counts of clock m
    * - m+3
-     - hits of clock m, the search flag of clock m and a copy of the counts
-       of clock m (the counts of clock m+1 are written in the same clock)
+     - hits of clock m inside their windows, the search flag of clock m and
+       a copy of the counts of clock m (the counts of clock m+1 are written
+       in the same clock)
    * - m+4
      - the best-window choice, from the hits of clock m, the counts of clock
-       m and the counts of clock m+1
+       m and the counts of clock m+1 with their window lanes, and whether
+       clock m held the last position of SM1's or SM2's window
 
 The search flag of clock m is high when ``eq_valid`` is high and the
 sequencer is in SEARCH in clock m. Hits of a clock whose flag is low are
-ignored. The stages after the history are written in every clock.
+ignored, and so are hits at end positions outside their mark's window. The
+window lanes of clock m are registered from the clock count and the window
+constants of the active set, which are themselves registered, so no count is
+compared with a sum in the stage of a mark decision. The stages after the
+history are written in every clock.
 
 First hit and the best window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -641,24 +781,27 @@ First hit and the best window
 A window one bit early or late differs from the samples by one level spacing
 in some positions, and the margin lets some of those pass, so the first hit
 is not taken at once. In clock m+4, for the first mark below that has a hit
-in clock m:
+in clock m inside its window:
 
 1. SM1, if any SM1 hit of clock m is set.
 2. Otherwise SM2, if any SM2 hit of clock m is set.
 
-the first hit is p = the lowest o with a hit. The chosen window is the
-position among p, p+1 and p+2 with the fewest errors, the earliest of those
-on a tie:
+the first hit is p = the lowest o with a hit. The candidates are those of p,
+p+1 and p+2 that lie inside the mark's window. The chosen window is the
+candidate with the fewest errors, the earliest of those on a tie:
 
 .. code-block:: none
 
-   chosen = p + d,  d = the lowest of 0, 1, 2 with C(p+d) = min(C(p), C(p+1), C(p+2))
+   chosen = p + d,  d = the lowest candidate offset with C(p+d) = min of C over the candidates
 
 p+1 and p+2 may lie in clock m+1, whose counts are used whatever the
-sequencer's state in that clock. The windows before p take no part. Those
-that were searched were not hits, so they have more errors than p. A window
-after p with fewer errors than p is itself a hit. When both marks hit in
-clock m, SM1 is chosen and SM2 is not looked at.
+sequencer's state in that clock. A position beyond the window's last
+position takes no part, so a first hit at the window's last position is
+taken as it is, and one a position before it is compared with that last
+position alone. The windows before p take no part. Those that were searched
+were not hits, so they have more errors than p. A window after p with fewer
+errors than p is itself a hit. When both marks hit in clock m, SM1 is chosen
+and SM2 is not looked at.
 
 The sequencer takes the choice in clock m+5 if it is still in SEARCH, and
 a gate drop in that clock wins over it. A mark whose first hit ends in eq
@@ -704,30 +847,21 @@ r is the sample of codeword bit 0, counted from lane 0 of eq clock m.
    * - SM1 found at s1, SM2 not found in its window
      - s1 + ``gap_len`` + n + 1
      - 0
-   * - SM1 never found, SM2 found at s2 by the search of both marks
+   * - SM1 not found in its window, SM2 found at s2 in its own window
      - s2 + 1
      - 1
 
 SM2's position therefore corrects an SM1 placed one or two bits off, and a
-missed SM1 costs nothing if SM2 is seen before any other window is taken for
-SM1. The default marks were chosen against a gap of 64 bits. The PRBS-7 gap
-repeats every 127 bits, and from bit 112 after SM1's place it holds windows
-whose levels differ from SM1's in five positions by one level spacing, at
-bits 112, 239, 366 and 493. At 21 dB each such window is taken for SM1 in 5 to
-10 % of the reads that missed SM1, and the data field is then placed in the
-gap. In the model, four of the five reads that missed SM1 in 1,001 reads with
-a 512-bit gap were framed there. Keep ``gap_len`` below 112 bits with
-the default marks. If neither mark is found before the timeout, the sector
-ends with ``END_SYNC_TIMEOUT``.
+missed SM1 costs nothing if SM2 is seen in its window. Because neither mark
+is looked for outside its window, a window of the gap or of the data field
+can be taken for a mark only within ``sync_window`` bits of that mark's
+place, whatever the gap length. If neither mark is found, the sector ends
+with ``END_SYNC_TIMEOUT`` in the clock of section Sync windows.
 
 Every sample that ``eq_erasure`` marks counts as an error. The samples of an
 asperity swing through every level, so a window inside them would otherwise
-be taken for a mark by chance, which moves the data field by tens of clocks.
-An asperity on SM1 therefore costs SM1, and SM2 frames the sector. When both
-marks are missed, a copy of SM2 within ``sync_tol`` in the data field frames
-the sector at the wrong place if it comes before the timeout, and the read
-then ends with ``END_GATE_DROP``. Keep ``sync_timeout`` short enough that the search
-ends soon after SM2 has passed.
+be taken for a mark by chance. An asperity on SM1 therefore costs SM1, and
+SM2 frames the sector.
 
 Gap levels after SM1
 ~~~~~~~~~~~~~~~~~~~~
@@ -746,6 +880,19 @@ where prbs[i] is output bit i of the PRBS-7 generator of the sector format.
 The levels follow SM1's position, and SM2's window does not move them. When
 SM2 frames the data field no gap levels are driven. A read gate that is low
 in clock t ends the gap levels from the eq output of clock t+1 on.
+
+Tap hold after a missed SM1
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The gap is known data only once SM1 has placed it, so it is used for
+data-directed adaptation only after an SM1 hit. When SM1's window closes
+without one, ``loop_ctl.tap_hold`` rises in clock c1 + 6 and stays high while
+the sequencer is in SETTLE or SEARCH. It falls in the clock after SM2 is
+taken, in which ``data_field`` rises, and after a close. The equalizer's taps
+hold while it is high (see :doc:`equalizer`, section Freezes), and the gain,
+timing and baseline loops go on decision-directed. Between the preamble's
+end and c1 + 6 no known level applies and the data field has not started,
+so there the taps take a zero error and move by leakage alone.
 
 Known levels at the equalizer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -884,8 +1031,8 @@ A window of random data is taken about five times as often as a window of
 decided levels was at the same tolerance (1.9e-4 for SM1 by the count that
 this generator replaced), because a sample one level spacing away from its
 expected value passes a margin of 12 codes about one time in five at 21 dB.
-The search therefore relies on ``sync_timeout`` ending soon after SM2 has
-passed when both marks are missed.
+The windows of section Sync windows keep the number of windows searched in
+a read to about 4 ``sync_window`` + 2.
 
 ``make sync-reads`` runs 1,000 reads of each build in the model, with 16-bit
 marks and the default marks and margin, at the points of the sweep in turn,
@@ -956,8 +1103,14 @@ Each unit carries concurrent assertions that are checked in simulation:
 * ``dsg_acq_sync``: a found mark is taken only in SEARCH, at most one mark
   is taken per sector, the SM2 window is armed only by a taken SM1 and
   decided only in WAIT, a chosen position lies within two bits after the
-  first hit, every count is at most the mark length, and a marked position
-  within the mark length is always counted as an error.
+  first hit and inside its mark's window, every count is at most the mark
+  length, a marked position within the mark length is always counted as an
+  error, and the closing of SM2's window reaches the sequencer exactly five
+  clocks after the eq clock of its last position.
+* ``dsg_acq``: besides the above, a close with ``END_SYNC_TIMEOUT`` from
+  SEARCH follows a clock in SEARCH with SM2's window closed and no mark
+  found, and ``tap_hold`` is high only in SETTLE and SEARCH after SM1's
+  window has closed.
 
 Unit tests
 ----------
@@ -973,7 +1126,9 @@ Unit tests
        targets (8, 16, 8) and (6, 16, 10), tolerance 0 and above, errors
        inside a mark, each mark at every lane offset, SM1 missed with SM2
        found, copies of SM2 in the gap after SM1, both missed, the timeout
-       clock, a late tone that must hold, a gate dropped in each state, a
+       clock, each mark at both edges of its window and one bit beyond each,
+       the best window at a window's last position, a lock after SM1's
+       window, a late tone that must hold, a gate dropped in each state, a
        busy zone, an invalid set, both gates together, a refused open, and a
        channel reset in mid-data with the gate held high. Vector cases from
        the model, each against the model's expected results: samples exactly
@@ -998,12 +1153,13 @@ followed by one line per clock:
 
    case <name> <clocks>
    zone <g0> <g1> <g2> <preamble_len> <gap_len> <sync_tol> <sync_margin>
-        <sync_timeout> <eq_err_thresh>
+        <lock_timeout> <sync_window> <eq_err_thresh>
    marks <sm1> <sm2> <sm_len>
    expect <mark> <lock> <found> <s1> <s2> <start> <sm2_framed> <close> <reason>
+          <tap_hold>
    <gate> <tone> <eq_sample> <eq_level> <eq_erasure>
 
-The zone line is one line in the file. Numbers are decimal except ``sm1``,
+The zone line and the expect line are each one line in the file. Numbers are decimal except ``sm1``,
 ``sm2``, ``eq_sample`` and ``eq_level``, which are hexadecimal.
 ``eq_sample`` and ``eq_level`` hold L signed 7-bit values, lane l at bits
 7l+6 .. 7l, and ``eq_erasure`` holds L flags, lane l at bit l, in
@@ -1020,8 +1176,15 @@ mark taken in SEARCH, ``lock`` is the first clock with ``loop_ctl.locked``,
 ``found`` the clock in which the sequencer takes the mark, ``s1`` and ``s2``
 the sample indices of the chosen ends of SM1 and SM2, ``start`` the sample
 index of codeword bit 0, ``close`` the clock of ``cap_req.close`` and
-``reason`` its code. An entry that does not occur is -1, except that
-``sm2_framed`` is always 0 or 1 and ``reason`` is 0 without a close. The testbench also checks that beat 0 comes in clock
-(``start`` >> log2(L)) + 7 and that every beat up to the close holds the
-samples from ``start`` on.
+``reason`` its code, and ``tap_hold`` the first clock with
+``loop_ctl.tap_hold`` high. An entry that does not occur is -1, except that
+``sm2_framed`` is always 0 or 1 and ``reason`` is 0 without a close. The
+testbench also checks that beat 0 comes in clock (``start`` >> log2(L)) + 7
+and that every beat up to the close holds the samples from ``start`` on.
+
+The line's gate is the synchronized gate of ``dsg_acq`` and its samples are
+the eq outputs, so with the gate taken in clock g of the case, sample index
+i stands at gate position i - (g + 4) L of section Sync windows. A case that
+places a mark at a given position therefore puts its last sample at sample
+index (g + 4) L plus that position.
 

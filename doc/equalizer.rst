@@ -539,7 +539,8 @@ are
 ::
 
    en   = eq_valid and loop_ctl.gate and started and not loop_ctl.hold
-          and not glb.eq_freeze and not ta_active and not runaway and not tone
+          and not loop_ctl.tap_hold and not glb.eq_freeze and not ta_active
+          and not runaway and not tone
    keep_l = (known_l or loop_ctl.data_field) and not eq_erasure_l
    e_l  = keep_l ? eq_err_l : 0
    mu   = (gear_count >= eq_gear) ? eq_mu_trk : eq_mu_acq
@@ -606,9 +607,13 @@ never moves against the sign of the applied change.
 Freezes
 ~~~~~~~
 
-The taps hold while ``glb.eq_freeze``, ``loop_ctl.hold`` or ``ta_active`` is
-high, and a lane whose output is marked in ``eq_erasure`` adds nothing to the
-gradient at any time. Two guards of their own watch the data field.
+The taps hold while ``glb.eq_freeze``, ``loop_ctl.hold``,
+``loop_ctl.tap_hold`` or ``ta_active`` is high. ``loop_ctl.tap_hold`` is high
+after SM1's window has closed without a hit until SM2 frames the sector
+(see :doc:`acquisition`, section Tap hold after a missed SM1), because the
+gap is known data only where SM1 has placed it. The gain and timing loops do
+not see it. A lane whose output is marked in ``eq_erasure`` adds nothing to
+the gradient at any time. Two guards of their own watch the data field.
 
 The runaway guard counts decision errors, because decision errors can run LMS
 away (*LMS Filter Adaptation in PRML Channels*, section 3). In clock t a lane

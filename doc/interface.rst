@@ -437,7 +437,8 @@ word alone, with ``TLAST``. ``TDATA`` and ``TLAST`` are held stable while
      - no preamble tone before the gate fell or the timeout
    * - 2
      - ``END_SYNC_TIMEOUT``
-     - neither sync mark found before the zone's ``sync_timeout``
+     - neither sync mark found in its window, or no lock within the zone's
+       ``lock_timeout``
    * - 3
      - ``END_GATE_DROP``
      - the read gate fell before the end of the data field
@@ -589,7 +590,8 @@ Bits outside the fields are not stored and read as 0.
        [31:27] ``tone_hyst``
    * - 2
      - [3:0] ``sync_tol``, [7:4] ``det_mu_coef``, [11:8] ``det_mu_level``,
-       [15:12] ``det_mu_var``, [31:16] ``sync_timeout``
+       [15:12] ``det_mu_var``, [25:16] ``lock_timeout``, [31:26]
+       ``sync_window``
    * - 3
      - [3:0] ``iter_local``, [7:4] ``det_llr_scale``, [11:8]
        ``iter_global``, [12] ``det_np_enable``, [13] ``det_level_adapt``,
@@ -644,6 +646,25 @@ unsigned, in sample steps, 0 to 15. A mark position whose equalized sample
 lies farther than ``sync_margin`` from its expected value
 (|``eq_sample`` - expected| > ``sync_margin``) is an error, and a window with
 at most ``sync_tol`` errors is a hit.
+
+``sync_window`` is unsigned, in bits, 0 to 63. Each mark is searched at end
+positions within ``sync_window`` bits either side of its expected end,
+counted from the clock in which the read sequencer takes the read gate, as
+the Acquisition chapter describes in section Sync windows. A value of 0
+searches each mark at its expected end alone. The window must cover the
+gate synchronizer's one-clock spread (L bits) and the error with which the
+drive places the read gate, and values below L/2 leave no gate placement
+that both outcomes of the synchronizer accept. The recommended value is
+that of ``SYNC_WINDOW`` in ``dv/model/sync_defaults.py``.
+
+``lock_timeout`` is unsigned, in clocks, 0 to 1,023. It ends a sector whose
+preamble never locks with ``END_SYNC_TIMEOUT``, counted from the start of the
+loops (the first clock of SETTLE in the Acquisition chapter, section
+Sequencer). A value of 0 ends every read in the first clock of SETTLE,
+because lock cannot come that early. Lock can come only while the preamble
+passes the slicer, so the recommended value of (``preamble_len`` >> log2(L))
+clocks never ends a read that could still lock. It need not reach the sync
+windows, because the search ends by itself when SM2's window closes.
 
 The detector fields are described in the Detector chapter, section Zone
 fields. ``det_np_enable`` turns on the detector's noise predictor and its

@@ -116,6 +116,12 @@ crosses to the ``WR_STATUS`` register and the interrupt.
        the reset start a new sector.
      - none, ``WR_STATUS`` and ``WR_COUNT`` are reset
 
+A refused gate takes no words, and its sector waits for the next accepted
+gate. You must therefore repeat a refused write gate for the same sector
+before you move on to the next location. Otherwise the next gate writes the
+refused sector at the next location, and every later sector lands one place
+late.
+
 Zeros are written from the first bit of the missing word, which is bit
 ``preamble_len + gap_len + 2 m + 32 w`` of the sector for host word w and the
 written mark length m, through the parity and the postamble, and each of these bits gets its
