@@ -140,8 +140,10 @@
 /* Zone word 2 */
 #define DSG_Z2_SYNC_TOL_SHIFT      0
 #define DSG_Z2_SYNC_TOL_WIDTH      4
-#define DSG_Z2_SYNC_TIMEOUT_SHIFT  16
-#define DSG_Z2_SYNC_TIMEOUT_WIDTH  16
+#define DSG_Z2_LOCK_TIMEOUT_SHIFT  16
+#define DSG_Z2_LOCK_TIMEOUT_WIDTH  10
+#define DSG_Z2_SYNC_WINDOW_SHIFT   26
+#define DSG_Z2_SYNC_WINDOW_WIDTH   6
 
 /* Zone word 3 */
 #define DSG_Z3_ITER_LOCAL_SHIFT    0

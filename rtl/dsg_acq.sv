@@ -74,7 +74,7 @@ module dsg_acq
   logic signed [TGT_W-1:0] target_g2;
   logic        [     10:0] gap_len;
   logic        [      9:0] preamble_len;
-  logic        [     15:0] sync_timeout;
+  logic        [      9:0] lock_timeout;
   logic        [      7:0] eq_err_thresh;
 
   function automatic logic [PRBS_W-1:0] mod127(input logic [INDEX_W-1:0] x);
@@ -114,7 +114,7 @@ module dsg_acq
   assign target_g2     = set.zone.target_g2;
   assign gap_len       = set.zone.gap_len;
   assign preamble_len  = set.zone.preamble_len;
-  assign sync_timeout  = set.zone.sync_timeout;
+  assign lock_timeout  = set.zone.lock_timeout;
   assign eq_err_thresh = set.zone.eq_err_thresh;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -202,6 +202,8 @@ module dsg_acq
   logic                  window_done;
   logic                  window_found;
   logic [           2:0] window_shift;
+  logic                  sm1_closed;
+  logic                  sync_closed;
 
   dsg_acq_sync #(
       .CFG(CFG)
@@ -212,6 +214,7 @@ module dsg_acq
       .eq_valid    (eq_valid),
       .eq_sample   (eq_sample),
       .eq_erasure  (eq_erasure),
+      .gate_take   (state == ST_IDLE && gate_rise),
       .search      (state == ST_SEARCH),
       .take        (sync_take),
       .track       (state == ST_WAIT),
@@ -220,7 +223,9 @@ module dsg_acq
       .found_pos   (found_pos),
       .window_done (window_done),
       .window_found(window_found),
-      .window_shift(window_shift)
+      .window_shift(window_shift),
+      .sm1_closed  (sm1_closed),
+      .sync_closed (sync_closed)
   );
 
   // Data field start, in samples after lane 0 of the mark's clock
@@ -381,9 +386,14 @@ module dsg_acq
           req_next.reason = END_GATE_DROP;
           restore_next    = 1'b1;
           state_next      = ST_IDLE;
+        end else if (sync_closed) begin
+          req_next.close  = 1'b1;
+          req_next.reason = END_SYNC_TIMEOUT;
+          restore_next    = 1'b1;
+          state_next      = ST_IDLE;
         end else if (lock_hit) begin
           state_next = ST_SEARCH;
-        end else if (step_count >= sync_timeout) begin
+        end else if (step_count >= GEAR_W'(lock_timeout)) begin
           req_next.close  = 1'b1;
           req_next.reason = END_SYNC_TIMEOUT;
           restore_next    = 1'b1;
@@ -398,7 +408,7 @@ module dsg_acq
           state_next      = ST_IDLE;
         end else if (found) begin
           state_next = ST_WAIT;
-        end else if (step_count == sync_timeout) begin
+        end else if (sync_closed) begin
           req_next.close  = 1'b1;
           req_next.reason = END_SYNC_TIMEOUT;
           restore_next    = 1'b1;
@@ -446,7 +456,7 @@ module dsg_acq
   logic              pre_refs_next;
 
   always_comb begin
-    if (start_next || (state == ST_SETTLE && state_next == ST_SEARCH)) begin
+    if (start_next) begin
       step_count_next = '0;
     end else if (step_count != '1) begin
       step_count_next = step_count + 1'b1;
@@ -564,17 +574,19 @@ module dsg_acq
                                                              : data_clock));
       loop_ctl.hold <= set.glb.loop_freeze;
       loop_ctl.restore <= restore_next;
+      loop_ctl.tap_hold <= (state_next inside {ST_SETTLE, ST_SEARCH}) && sm1_closed;
 
       // Known levels for the eq output after next, one clock ahead of their use
       ref_valid <= gap_valid;
       ref_level <= gap_refs_next ? gap_level : pattern_next;
-      preamble_q <= (state_next == ST_SEARCH) && pre_refs_next && (step_count_next != sync_timeout);
+      preamble_q <= (state_next == ST_SEARCH) && pre_refs_next;
     end
   end
 
-  // Preamble levels go on into the next output unless a mark is taken. The
-  // equalizer checks the gate and its own levels against the pattern.
-  assign ref_preamble = preamble_q && !found;
+  // Preamble levels go on into the next output unless a mark is taken or the
+  // search ends. The equalizer checks the gate and its own levels against the
+  // pattern.
+  assign ref_preamble = preamble_q && !found && !sync_closed;
 
   // Register idle from the next state and the gate of the next clock
   // read_gate_next is the gate that read_gate shows one clock later, so the
@@ -690,6 +702,28 @@ module dsg_acq
   a_preamble_pattern :
   assert property (@(posedge clk) disable iff (!rst_n) ref_preamble |-> (ref_level == pre_pattern))
   else $error("preamble levels differ from the locked pattern");
+
+  a_timeout_clock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state == ST_SEARCH && read_gate && !found && sync_closed)
+    |=> (cap_req.close && cap_req.reason == END_SYNC_TIMEOUT))
+  else $error("no timeout after SM2's window closed");
+
+  a_timeout_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (cap_req.close && cap_req.reason == END_SYNC_TIMEOUT && !$past(
+      state == ST_ANSWER
+  )) |-> $past(
+      sync_closed || (state == ST_SETTLE && step_count >= GEAR_W'(lock_timeout))
+  ))
+  else $error("sync timeout before SM2's window closed");
+
+  a_tap_hold_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    loop_ctl.tap_hold |-> ((state inside {ST_SETTLE, ST_SEARCH}) && $past(
+      sm1_closed
+  )))
+  else $error("tap hold outside the search after a missed SM1");
 
   a_restore_with_close :
   assert property (@(posedge clk) disable iff (!rst_n) loop_ctl.restore |-> cap_req.close)

@@ -14,6 +14,7 @@ module dsg_acq_sync
     input  logic                                     eq_valid,
     input  logic     [      CFG.lanes-1:0][EQ_W-1:0] eq_sample,
     input  logic     [      CFG.lanes-1:0]           eq_erasure,
+    input  logic                                     gate_take,
     input  logic                                     search,
     input  logic                                     take,
     input  logic                                     track,
@@ -22,7 +23,9 @@ module dsg_acq_sync
     output logic     [$clog2(CFG.lanes):0]           found_pos,
     output logic                                     window_done,
     output logic                                     window_found,
-    output logic     [                2:0]           window_shift
+    output logic     [                2:0]           window_shift,
+    output logic                                     sm1_closed,
+    output logic                                     sync_closed
 );
 
   localparam int unsigned LANES = CFG.lanes;
@@ -41,6 +44,9 @@ module dsg_acq_sync
   // The SM2 countdown runs from clock m+6 to clock c2+3, three clocks fewer
   // than the eq clocks from m to c2
   localparam int unsigned WINDOW_LEAD = 3;
+  localparam int unsigned SYNC_LATENCY = 4;
+  localparam int unsigned PLACE_W = 12;
+  localparam int unsigned CLOCK_W = PLACE_W - LANE_W;
 
   typedef enum logic [0:0] {
     MARK_SM1 = 1'b0,
@@ -60,12 +66,17 @@ module dsg_acq_sync
     return folded;
   endfunction
 
-  // Earliest of the fewest errors among three windows
+  // Earliest of the fewest errors among three windows, leaving out those past the window's end
   function automatic logic [1:0] best_of_three(
-      input logic [COUNT_W-1:0] c0, input logic [COUNT_W-1:0] c1, input logic [COUNT_W-1:0] c2);
-    if (c1 >= c0 && c2 >= c0) return 2'd0;
-    if (c1 < c0 && c2 >= c1) return 2'd1;
-    return 2'd2;
+      input logic [COUNT_W-1:0] c0, input logic [COUNT_W-1:0] c1, input logic [COUNT_W-1:0] c2,
+      input logic v1, input logic v2);
+    logic take1;
+    logic take2;
+    take1 = v1 && c1 < c0;
+    take2 = v2 && c2 < c0 && (!v1 || c2 < c1);
+    if (take2) return 2'd2;
+    if (take1) return 2'd1;
+    return 2'd0;
   endfunction
 
   // Mark length and the gap bits before SM2
@@ -87,6 +98,94 @@ module dsg_acq_sync
       // Last SM2 window after SM1, with the clocks of the lead folded in
       window_base <= INDEX_W'(set.zone.gap_len) + INDEX_W'(mark_len) + INDEX_W'(2)
                      - INDEX_W'(WINDOW_LEAD * LANES);
+    end
+  end
+
+  // Window places in bits counted from the gate's clock, latency included
+  logic [PLACE_W-1:0] sm1_place;
+  logic [PLACE_W-1:0] gap_mark;
+  logic [        5:0] window;
+  logic [PLACE_W-1:0] sm1_first;
+  logic [PLACE_W-1:0] sm1_last;
+  logic [PLACE_W-1:0] sm2_place;
+  logic [PLACE_W-1:0] sm2_early;
+  logic [PLACE_W-1:0] sm2_last;
+  logic [PLACE_W-1:0] sm1_after;
+  logic [PLACE_W-1:0] sm2_first;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sm1_place <= '0;
+      gap_mark  <= '0;
+      window    <= '0;
+      sm1_first <= '0;
+      sm1_last  <= '0;
+      sm2_place <= '0;
+      sm2_early <= '0;
+      sm2_last  <= '0;
+      sm1_after <= '0;
+      sm2_first <= '0;
+    end else begin
+      sm1_place <= PLACE_W'(set.zone.preamble_len) + PLACE_W'(mark_len)
+                   + PLACE_W'(SYNC_LATENCY * LANES - 1);
+      gap_mark <= PLACE_W'(set.zone.gap_len) + PLACE_W'(mark_len);
+      window <= set.zone.sync_window;
+      sm1_first <= sm1_place - PLACE_W'(window);
+      sm1_last <= sm1_place + PLACE_W'(window);
+      sm2_place <= sm1_place + gap_mark;
+      sm2_early <= sm2_place - PLACE_W'(window);
+      sm2_last <= sm2_place + PLACE_W'(window);
+      sm1_after <= sm1_last + 1'b1;
+      // SM2's window opens only after SM1's has closed
+      sm2_first <= (sm2_early > sm1_last) ? sm2_early : sm1_after;
+    end
+  end
+
+  // Clocks since the gate was taken
+  logic [CLOCK_W-1:0] since_gate;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_gate <= '0;
+    end else if (gate_take) begin
+      since_gate <= CLOCK_W'(1);
+    end else if (since_gate != '1) begin
+      since_gate <= since_gate + 1'b1;
+    end
+  end
+
+  // Window lanes of this clock for both marks, and the clocks of their last positions
+  logic [        1:0]            window_open;
+  logic [        1:0]            window_starts;
+  logic [        1:0]            window_ends;
+  logic [PLACE_W-1:0]            first_place   [2];
+  logic [PLACE_W-1:0]            last_place    [2];
+  logic [        1:0][LANES-1:0] window_lanes;
+
+  assign first_place[MARK_SM1] = sm1_first;
+  assign first_place[MARK_SM2] = sm2_first;
+  assign last_place[MARK_SM1]  = sm1_last;
+  assign last_place[MARK_SM2]  = sm2_last;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      window_starts[k] = since_gate == first_place[k][PLACE_W-1:LANE_W];
+      window_ends[k]   = since_gate == last_place[k][PLACE_W-1:LANE_W];
+      for (int o = 0; o < LANES; o++) begin
+        window_lanes[k][o] = (window_starts[k] || window_open[k])
+            && (!window_starts[k] || LANE_W'(o) >= first_place[k][LANE_W-1:0])
+            && (!window_ends[k] || LANE_W'(o) <= last_place[k][LANE_W-1:0]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_open <= '0;
+    end else begin
+      for (int k = 0; k < 2; k++) begin
+        window_open[k] <= !gate_take && (window_starts[k] || window_open[k]) && !window_ends[k];
+      end
     end
   end
 
@@ -141,17 +240,23 @@ module dsg_acq_sync
   end
 
   // Sample history with its erasure flags, newest first
-  logic signed [        EQ_W-1:0] hist        [HIST_SAMPLES];
-  logic        [HIST_SAMPLES-1:0] hist_erased;
-  logic                           search_1;
+  logic signed [        EQ_W-1:0]            hist        [HIST_SAMPLES];
+  logic        [HIST_SAMPLES-1:0]            hist_erased;
+  logic                                      search_1;
+  logic        [             1:0][LANES-1:0] window_1;
+  logic        [             1:0]            closing_1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hist        <= '{default: '0};
       hist_erased <= '0;
       search_1    <= 1'b0;
+      window_1    <= '0;
+      closing_1   <= '0;
     end else begin
-      search_1 <= eq_valid && search;
+      search_1  <= eq_valid && search;
+      window_1  <= window_lanes;
+      closing_1 <= gate_take ? 2'b00 : window_ends;
       if (eq_valid) begin
         for (int a = 0; a < HIST_SAMPLES; a++) begin
           if (a < LANES) begin
@@ -167,15 +272,21 @@ module dsg_acq_sync
   end
 
   // Erased samples and errors outside the margin, per mark, end lane and mark bit
-  logic [MARK_MAX-1:0] err      [2][LANES];
-  logic                search_2;
+  logic [MARK_MAX-1:0]            err       [2][LANES];
+  logic                           search_2;
+  logic [         1:0][LANES-1:0] window_2;
+  logic [         1:0]            closing_2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err      <= '{default: '0};
-      search_2 <= 1'b0;
+      err       <= '{default: '0};
+      search_2  <= 1'b0;
+      window_2  <= '0;
+      closing_2 <= '0;
     end else begin
-      search_2 <= search_1;
+      search_2  <= search_1;
+      window_2  <= window_1;
+      closing_2 <= gate_take ? 2'b00 : closing_1;
       for (int k = 0; k < 2; k++) begin
         for (int o = 0; o < LANES; o++) begin
           for (int j = 0; j < MARK_MAX; j++) begin
@@ -192,13 +303,19 @@ module dsg_acq_sync
   // Error counts
   logic [1:0][LANES-1:0][COUNT_W-1:0] count;
   logic                               search_3;
+  logic [1:0][LANES-1:0]              window_3;
+  logic [1:0]                         closing_3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count    <= '0;
-      search_3 <= 1'b0;
+      count     <= '0;
+      search_3  <= 1'b0;
+      window_3  <= '0;
+      closing_3 <= '0;
     end else begin
-      search_3 <= search_2;
+      search_3  <= search_2;
+      window_3  <= window_2;
+      closing_3 <= gate_take ? 2'b00 : closing_2;
       for (int k = 0; k < 2; k++) begin
         for (int o = 0; o < LANES; o++) begin
           logic [COUNT_W-1:0] total;
@@ -212,39 +329,61 @@ module dsg_acq_sync
     end
   end
 
-  // Hits, with the counts kept one clock for the windows that follow
+  // Hits inside the windows, with the counts kept one clock for the windows that follow
   logic [1:0][LANES-1:0]              hit;
   logic [1:0][LANES-1:0][COUNT_W-1:0] count_q;
   logic                               search_4;
+  logic [1:0][LANES-1:0]              window_4;
+  logic [1:0]                         closing_4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hit      <= '0;
-      count_q  <= '0;
-      search_4 <= 1'b0;
+      hit       <= '0;
+      count_q   <= '0;
+      search_4  <= 1'b0;
+      window_4  <= '0;
+      closing_4 <= '0;
     end else begin
-      search_4 <= search_3;
-      count_q  <= count;
+      search_4  <= search_3;
+      count_q   <= count;
+      window_4  <= window_3;
+      closing_4 <= gate_take ? 2'b00 : closing_3;
       for (int k = 0; k < 2; k++) begin
         for (int o = 0; o < LANES; o++) begin
-          hit[k][o] <= count[k][o] <= COUNT_W'(set.zone.sync_tol);
+          hit[k][o] <= search_3 && window_3[k][o] && count[k][o] <= COUNT_W'(set.zone.sync_tol);
         end
       end
     end
   end
 
+  // Windows that have closed in this sector
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sm1_closed  <= 1'b0;
+      sync_closed <= 1'b0;
+    end else if (gate_take) begin
+      sm1_closed  <= 1'b0;
+      sync_closed <= 1'b0;
+    end else begin
+      sm1_closed  <= sm1_closed || closing_4[MARK_SM1];
+      sync_closed <= sync_closed || closing_4[MARK_SM2];
+    end
+  end
+
   // Counts of two clocks side by side, the older clock in the low lanes
   logic [1:0][SPAN-1:0][COUNT_W-1:0] span;
+  logic [1:0][SPAN-1:0]              span_inside;
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
       for (int e = 0; e < SPAN; e++) begin
-        span[k][e] = (e < LANES) ? count_q[k][e] : count[k][e-LANES];
+        span[k][e]        = (e < LANES) ? count_q[k][e] : count[k][e-LANES];
+        span_inside[k][e] = (e < LANES) ? window_4[k][e] : window_3[k][e-LANES];
       end
     end
   end
 
-  // Best window in_tol two bits after the first hit
+  // Best window among the first hit and the two windows after it
   logic             pick_sm2;
   logic [POS_W-1:0] pick_pos;
 
@@ -257,7 +396,13 @@ module dsg_acq_sync
     pick_pos = '0;
     for (int o = 0; o < LANES; o++) begin
       logic [1:0] step;
-      step = best_of_three(span[pick_sm2][o], span[pick_sm2][o+1], span[pick_sm2][o+2]);
+      step = best_of_three(
+        span[pick_sm2][o],
+        span[pick_sm2][o+1],
+        span[pick_sm2][o+2],
+        span_inside[pick_sm2][o+1],
+        span_inside[pick_sm2][o+2]
+      );
       if (first[o]) pick_pos = POS_W'(o) + POS_W'(step);
     end
   end
@@ -300,7 +445,7 @@ module dsg_acq_sync
     end
   end
 
-  // Five SM2 counts around the expected end, earliest of the fewest in_tol tolerance
+  // Five SM2 counts around the expected end, earliest of the fewest within tolerance
   logic               window_hit;
   logic [        2:0] window_pick;
   logic [CHOICES-1:0] window_wins;
@@ -382,6 +527,17 @@ module dsg_acq_sync
     end
   end
 
+  // Window of the chosen position
+  logic pick_inside;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_inside <= 1'b0;
+    end else begin
+      pick_inside <= span_inside[pick_sm2][pick_pos];
+    end
+  end
+
   a_take_found :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> (found && search))
   else $error("mark taken without a found decision in SEARCH");
@@ -413,6 +569,35 @@ module dsg_acq_sync
   assert property (@(posedge clk) disable iff (!rst_n)
     found |-> (found_pos >= first_pos && found_pos <= first_pos + POS_W'(2)))
   else $error("chosen window not within two bits after the first hit");
+
+  a_found_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) found |-> pick_inside)
+  else $error("mark found outside its window");
+
+  a_hit_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) (hit & ~$past(window_3)) == '0)
+  else $error("hit outside its window");
+
+  a_sync_closed_clock :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      sync_closed
+  ) |-> $past(
+      window_ends[MARK_SM2], 5
+  ))
+  else $error("SM2 window closed in the wrong clock");
+
+  a_sync_closed_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (window_ends[MARK_SM2] && !gate_take) ##1 (!gate_take) [* 4] |=> sync_closed)
+  else $error("SM2 window closing missed");
+
+  a_sm1_closed_clock :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      sm1_closed
+  ) |-> $past(
+      window_ends[MARK_SM1], 5
+  ))
+  else $error("SM1 window closed in the wrong clock");
 
   for (genvar k = 0; k < 2; k++) begin : g_count_check
     for (genvar o = 0; o < LANES; o++) begin : g_lane

@@ -447,7 +447,7 @@ module dsg_eq
   logic [SHIFT_W-1:0] mu_now;
 
   assign lms_enable = eq_valid && loop_ctl.gate && started && !loop_ctl.hold &&
-      !set.glb.eq_freeze && !ta_active && !runaway && !tone;
+      !loop_ctl.tap_hold && !set.glb.eq_freeze && !ta_active && !runaway && !tone;
   assign mu_now = (gear_count >= set.zone.eq_gear) ? set.zone.eq_mu_trk : set.zone.eq_mu_acq;
 
   always_ff @(posedge clk or negedge rst_n) begin

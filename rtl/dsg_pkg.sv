@@ -112,7 +112,8 @@ package dsg_pkg;
     logic [10:0]                    gap_len;
     logic [3:0]                     sync_tol;
     logic [3:0]                     sync_margin;
-    logic [15:0]                    sync_timeout;
+    logic [9:0]                     lock_timeout;
+    logic [5:0]                     sync_window;
     logic [ITER_W-1:0]              iter_local;
     logic [ITER_W-1:0]              iter_global;
     logic [2:0]                     ldpc_offset;
@@ -185,6 +186,7 @@ package dsg_pkg;
     logic data_field;
     logic hold;
     logic restore;
+    logic tap_hold;
   } dsg_loop_ctl_t;
 
   // Preamble correlator result

@@ -125,7 +125,8 @@ module dsg_regs_host
         next.det_mu_coef = data[7:4];
         next.det_mu_level = data[11:8];
         next.det_mu_var = data[15:12];
-        next.sync_timeout = data[31:16];
+        next.lock_timeout = data[25:16];
+        next.sync_window = data[31:26];
       end
       4'd3: begin
         next.iter_local = data[3:0];
