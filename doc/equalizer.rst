@@ -923,9 +923,9 @@ first clock after reset, with L lanes:
 
 ::
 
-   set set_load gate start locked data_field hold restore ta_active
-   ta_erase dfe_valid erasure[0..L-1] sample[0..L-1] ref_valid[0..L-1]
-   ref_level[0..L-1]
+   set set_load gate start locked data_field hold restore tap_hold
+   ta_active ta_erase dfe_valid erasure[0..L-1] sample[0..L-1]
+   ref_valid[0..L-1] ref_level[0..L-1]
 
 ``exp_large.txt`` and ``exp_small.txt`` hold the matching line per clock:
 
@@ -942,7 +942,7 @@ every ``acc[i]`` and the two guard flags in every clock, and compares the sample
 ``eq_valid`` is 1. ``eq_err`` is compared in the same clock, after the
 stimulus of that clock is applied. The vectors should cover both LMS modes,
 saturation at both rails, the constrained taps, leakage, the gearshift, every
-freeze, the tone guard's hold and release, restore, the runaway revert,
+freeze (``loop_ctl.tap_hold`` among them), the tone guard's hold and release, restore, the runaway revert,
 ``set_load``, and erase spans from ``ta_erase`` with and without
 ``ta_active``, across clocks without a valid sample.
 

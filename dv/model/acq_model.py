@@ -15,6 +15,10 @@ GAIN_ACC_W = 20
 FREQ_W = 16
 STEP_LIMIT = 63 << PHASE_FRAC
 EN_DELAY = 10
+# Sync latency A: sample pipeline to the compared samples less the gate synchronizer
+SYNC_LATENCY = 4
+# Clocks from the eq clock of a window's last position to the sequencer's decision
+DECISION_DELAY = 5
 
 # Sequencer states
 IDLE, OPEN, ANSWER, TONE, SETTLE, SEARCH, WAIT, DATA = range(8)
@@ -353,10 +357,44 @@ def sync_errors(history, marked, lanes, exp, margin):
     return counts
 
 
-def best_window(first, counts):
-    """Position among first, first+1 and first+2 with the fewest errors, the earliest on a tie."""
-    window = counts[first:first + 3]
+def best_window(first, counts, last=None):
+    """Position among first, first+1 and first+2 with the fewest errors, the earliest on a tie.
+
+    Positions beyond last, the window's last position, take no part.
+    """
+    reach = 3 if last is None else min(3, last - first + 1)
+    window = counts[first:first + reach]
     return first + window.index(min(window))
+
+
+class Windows:
+    """Gate positions of both sync windows of one sector, in samples counted from the gate."""
+
+    def __init__(self, zone, glb, lanes, gate_clock):
+        n = glb["sm_len"]
+        w = zone["sync_window"]
+        self.lanes = lanes
+        self.lane_log = lanes.bit_length() - 1
+        self.gate_clock = gate_clock
+        self.q1 = zone["preamble_len"] + n - 1
+        self.q2 = self.q1 + zone["gap_len"] + n
+        self.span = {1: (self.q1 - w, self.q1 + w), 2: (max(self.q2 - w, self.q1 + w + 1),
+                                                        self.q2 + w)}
+        base = gate_clock + SYNC_LATENCY
+        self.c1 = base + ((self.q1 + w) >> self.lane_log)
+        self.c2 = base + ((self.q2 + w) >> self.lane_log)
+
+    def position(self, clock, lane):
+        """Gate position of lane of eq clock."""
+        return (clock - self.gate_clock - SYNC_LATENCY) * self.lanes + lane
+
+    def inside(self, which, clock, lane):
+        low, high = self.span[which]
+        return low <= self.position(clock, lane) <= high
+
+    def last_offset(self, which, clock):
+        """The window's last position, in samples from lane 0 of clock."""
+        return self.span[which][1] - self.position(clock, 0)
 
 
 class SyncSearch:
@@ -381,6 +419,7 @@ class SyncSearch:
         self.choice = None
         self.window = None
         self.armed = None
+        self.windows = None
 
     def arm(self, hit_clock, s1, zone, glb):
         """Open SM2's window after SM1 is taken at s1."""
@@ -399,16 +438,22 @@ class SyncSearch:
         margin = zone["sync_margin"]
         tol = zone["sync_tol"]
 
-        # Best window of the hit clock t-4, from its hits, its counts and the next clock's
+        # Best window of the hit clock t-4 inside its mark's window, from its hits, its
+        # counts and the next clock's
         choice = None
-        if self.hits is not None and self.copy is not None and self.counts is not None:
+        frame = self.windows
+        if (self.hits is not None and self.copy is not None and self.counts is not None
+                and frame is not None):
             hit_clock, flag, hits = self.hits
             for which in (1, 2):
-                if flag and any(hits[which - 1]):
-                    first = hits[which - 1].index(1)
+                inside = [o for o in range(L) if hits[which - 1][o]
+                          and frame.inside(which, hit_clock, o)]
+                if flag and inside:
+                    first = inside[0]
                     joined = self.copy[2][which - 1] + self.counts[2][which - 1]
+                    last = frame.last_offset(which, hit_clock)
                     choice = {"m": hit_clock, "mark": which, "first": first,
-                              "chosen": best_window(first, joined)}
+                              "chosen": best_window(first, joined, last)}
                     break
 
         # SM2's window, decided in clock c2 + 3 from the counts of clocks c2 - 1 and c2
@@ -448,10 +493,11 @@ class SyncSearch:
         self.errors = errors
 
 
-def search_stream(zone, glb, lanes, stream, search_from=0, marks=None):
+def search_stream(zone, glb, lanes, stream, gate_clock, search_from=0, marks=None):
     """Search a stream of eq samples, one list of lanes a clock, from clock search_from on.
 
-    marks, where given, holds the eq_erasure flags of each clock in the same form.
+    gate_clock is the clock in which the sequencer takes the gate, which places both
+    windows. marks, where given, holds the eq_erasure flags of each clock in the same form.
 
     Returns the mark taken (0, 1 or 2), the sample index of its chosen end, SM2's
     chosen end (in its window after SM1, or by the search) and the sample index of
@@ -459,6 +505,7 @@ def search_stream(zone, glb, lanes, stream, search_from=0, marks=None):
     of clock c, and a mark is taken five clocks after the clock of its first hit.
     """
     search = SyncSearch(lanes)
+    search.windows = Windows(zone, glb, lanes, gate_clock)
     result = {"mark": 0, "position": None, "sm2": None, "start": None}
     taken = None
     idle = [[0] * lanes] * 8
@@ -497,6 +544,7 @@ class Acq:
         self.reason = None
         self.counter = 0
         self.start_clock = None
+        self.windows = None
         self.clock = 0
         self.hold = 0
         self.outputs_reg = self._blank()
@@ -522,13 +570,16 @@ class Acq:
         data_field = 0
         if s in (WAIT, DATA) and self.found is not None:
             data_field = int(self.clock >= self.found["d1"])
+        tap_hold = int(s in (SETTLE, SEARCH) and self.windows is not None
+                       and self.clock >= self.windows.c1 + DECISION_DELAY + 1)
         return eq_model.Ctl(
             gate=int(s in (TONE, SETTLE, SEARCH, WAIT, DATA)),
             start=out["start"],
             locked=int(s in (SEARCH, WAIT, DATA)),
             data_field=data_field,
             hold=self.hold,
-            restore=out["restore"])
+            restore=out["restore"],
+            tap_hold=tap_hold)
 
     def ref(self, zone, glb):
         """ref_valid and ref_level of this clock."""
@@ -562,9 +613,10 @@ class Acq:
         s = self.state
         nxt = s
 
-        # Best window of the hit clock t-5, and SM2's window
+        # Best window of the hit clock t-5, SM2's window, and whether SM2's window has closed
         choice = self.sync.choice
         window = self.sync.window
+        closed = self.windows is not None and t >= self.windows.c2 + DECISION_DELAY
 
         # Tone held over this clock and the W/2 before it
         tone_now = int(bool(corr["valid"] and corr["tone"]))
@@ -582,6 +634,7 @@ class Acq:
                     self.reason = None
                 # open is seen in the OPEN clock and answered in the next one
                 out["open"] = 1
+                self.windows = Windows(zone, glb, L, t)
                 nxt = OPEN
         elif s == OPEN:
             nxt = ANSWER
@@ -610,12 +663,14 @@ class Acq:
             if not read_gate:
                 out["close"], out["reason"], out["restore"] = 1, END_GATE_DROP, 1
                 nxt = IDLE
+            elif closed:
+                out["close"], out["reason"], out["restore"] = 1, END_SYNC_TIMEOUT, 1
+                nxt = IDLE
             elif hit:
                 self.q_lock = q
-                self.counter = 0
                 self.preamble_ok = 1
                 nxt = SEARCH
-            elif t - self.start_clock >= zone["sync_timeout"]:
+            elif t - self.start_clock >= zone["lock_timeout"]:
                 out["close"], out["reason"], out["restore"] = 1, END_SYNC_TIMEOUT, 1
                 nxt = IDLE
         elif s == SEARCH:
@@ -638,10 +693,9 @@ class Acq:
                 else:
                     self.sync_record["sm2"] = m * L + chosen
                 nxt = WAIT
-            elif self.counter == zone["sync_timeout"]:
+            elif closed:
                 out["close"], out["reason"], out["restore"] = 1, END_SYNC_TIMEOUT, 1
                 nxt = IDLE
-            self.counter += 1
         elif s in (WAIT, DATA):
             f = self.found
             if s == WAIT and window is not None:
@@ -704,6 +758,7 @@ class Acq:
         if s == IDLE and nxt == OPEN:
             self.found = None
             self.start_clock = None
+            self.sync.windows = self.windows
         self.state = nxt
         self.gate_q = read_gate
         self.hold = glb["loop_freeze"]

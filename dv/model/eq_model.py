@@ -29,7 +29,7 @@ SET_FIELDS = ("g0", "g1", "g2", "eq_mu_acq", "eq_mu_trk", "eq_leak", "eq_gear",
               "eq_err_thresh", "eq_err_limit", "tone_window", "tone_miss", "tone_hyst",
               "eq_freeze")
 
-CTL_FIELDS = ("gate", "start", "locked", "data_field", "hold", "restore")
+CTL_FIELDS = ("gate", "start", "locked", "data_field", "hold", "restore", "tap_hold")
 
 
 def zone_field(zone, name):
@@ -98,6 +98,7 @@ class Ctl:
     data_field: int = 0
     hold: int = 0
     restore: int = 0
+    tap_hold: int = 0
 
 
 class LoopControl:
@@ -397,7 +398,7 @@ class Eq:
         # Error clock t: register errors, enable and step
         tone = int(bool(ctl.data_field and zone["tone_window"] != 0 and self.tone_held))
         en = int(bool(out["eq_valid"] and ctl.gate and self.ctl.started and not ctl.hold
-                      and not glb["eq_freeze"] and not ta_active and not self.runaway
+                      and not ctl.tap_hold and not glb["eq_freeze"] and not ta_active and not self.runaway
                       and not tone))
         errs = []
         for lane in range(self.lanes):

@@ -55,7 +55,8 @@ class Plan:
 
     def clock(self, **fields):
         row = {"set": self.set, "set_load": 0, "gate": 0, "start": 0, "locked": 0,
-               "data_field": 0, "hold": 0, "restore": 0, "ta_active": 0, "ta_erase": 0,
+               "data_field": 0, "hold": 0, "restore": 0, "tap_hold": 0, "ta_active": 0,
+               "ta_erase": 0,
                "dfe_valid": 1,
                "known": 0, "pattern": None, "noise": 1.0, "erase": 0.01,
                "force_ref": None, "constant": None}
@@ -82,6 +83,7 @@ def build_plan(lanes, rng):
         elif t >= 340:
             fields["data_field"] = 1
         fields["hold"] = int(100 <= t < 110)
+        fields["tap_hold"] = int(200 <= t < 230 or 500 <= t < 504)
         fields["ta_active"] = int(150 <= t < 156)
         # Erase spans: one inside the hold of the loops, a single clock and a short run on
         # the data field, where the clocks without a valid sample make the reach uneven
@@ -132,6 +134,7 @@ def build_plan(lanes, rng):
             fields["known"] = 1
         elif t >= 2600:
             fields["data_field"] = 1
+            fields["tap_hold"] = int(2700 <= t < 2740)
             if 2900 <= t < 2960:
                 fields["pattern"] = (1, 0)
         plan.clock(**fields)
@@ -223,8 +226,8 @@ def write_build(out, name, cfg, rng):
     with open(out / f"stim_{name}.txt", "w") as handle:
         for r in rows:
             head = [r["set"], r["set_load"], r["gate"], r["start"], r["locked"],
-                    r["data_field"], r["hold"], r["restore"], r["ta_active"], r["ta_erase"],
-                    r["dfe_valid"]]
+                    r["data_field"], r["hold"], r["restore"], r["tap_hold"], r["ta_active"],
+                    r["ta_erase"], r["dfe_valid"]]
             handle.write(" ".join([fmt(head), fmt(r["erasure"]), signed(r["sample"]),
                                    fmt(r["ref_valid"]), signed(r["ref_level"])]) + "\n")
     with open(out / f"exp_{name}.txt", "w") as handle:

@@ -320,7 +320,7 @@ module tb_eq;
     ref_valid[b] = '0;
     ref_level[b] = '0;
     if ($fscanf(fd, "%d", value) != 1) return;
-    for (int field = 0; field < 10 + 2 * int'(lanes); field++) begin
+    for (int field = 0; field < 11 + 2 * int'(lanes); field++) begin
       void'(read_int(fd, "stimulus field"));
     end
     for (int lane = 0; lane < int'(lanes); lane++) begin
@@ -406,6 +406,7 @@ module tb_eq;
       loop_ctl[b].data_field = 1'(read_int(stim_fd, "data_field"));
       loop_ctl[b].hold = 1'(read_int(stim_fd, "hold"));
       loop_ctl[b].restore = 1'(read_int(stim_fd, "restore"));
+      loop_ctl[b].tap_hold = 1'(read_int(stim_fd, "tap_hold"));
       ta_active[b] = 1'(read_int(stim_fd, "ta_active"));
       ta_erase[b] = 1'(read_int(stim_fd, "ta_erase"));
       dfe_valid[b] = 1'(read_int(stim_fd, "dfe_valid"));
