@@ -588,7 +588,7 @@ module dsg_acq_sync
 
   a_sync_closed_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (window_ends[MARK_SM2] && !gate_take) ##1 (!gate_take) [* 4] |=> sync_closed)
+    (closing_4[MARK_SM2] && !gate_take) |=> sync_closed)
   else $error("SM2 window closing missed");
 
   a_sm1_closed_clock :

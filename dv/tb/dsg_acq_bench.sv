@@ -22,6 +22,8 @@ module dsg_acq_bench
   localparam int MARGIN = 3;
   localparam int DAMAGE = 8;
   localparam int BEAT_LAG = 7;
+  localparam int SYNC_LATENCY = 4;
+  localparam int WINDOW = 8;
 
   typedef enum int {
     EXPECT_SM1,
@@ -117,6 +119,7 @@ module dsg_acq_bench
   int                  seen_start;
   int                  seen_lock;
   int                  seen_restore;
+  int                  seen_tap_hold;
   int                  beat_errors;
   int                  ref_errors;
   int                  ref_checked;
@@ -147,6 +150,7 @@ module dsg_acq_bench
   int                     got_beat_errors;
   int                     got_close;
   int                     got_reason;
+  int                     got_tap_hold;
 
   // Zone target in use, for the independent level model
   int                     g0;
@@ -183,7 +187,7 @@ module dsg_acq_bench
     eq_valid <= 1'b1;
     for (int l = 0; l < L; l++) begin
       int index;
-      index = (c - gate_on) * L + l;
+      index = (c - gate_on - SYNC_LATENCY) * L + l;
       if (gate_on != NEVER && index >= 0 && index < stream_len) begin
         eq_level[l]   <= stream_level[index];
         eq_sample[l]  <= stream_sample[index];
@@ -246,6 +250,7 @@ module dsg_acq_bench
       if (loop_ctl.start) seen_start = cyc;
       if (loop_ctl.locked && seen_lock == NEVER) seen_lock = cyc;
       if (loop_ctl.restore) seen_restore = cyc;
+      if (loop_ctl.tap_hold && seen_tap_hold == NEVER) seen_tap_hold = cyc;
       if (cap_req.beat) begin
         if (cap_req.first) begin
           seen_first = cyc;
@@ -272,7 +277,7 @@ module dsg_acq_bench
       end
       for (int l = 0; l < L; l++) begin
         int index;
-        index = (cyc + 1 - gate_on) * L + l;
+        index = (cyc + 1 - gate_on - SYNC_LATENCY) * L + l;
         if (read_gate && (ref_valid[l] || (ref_preamble && eq_valid && misses <= 1))
             && index >= 0 && index < stream_len) begin
           if (stream_known[index]) begin
@@ -290,6 +295,7 @@ module dsg_acq_bench
       int t;
       t = cyc - vec_clock0;
       if (loop_ctl.locked && got_lock < 0) got_lock = t;
+      if (loop_ctl.tap_hold && got_tap_hold < 0) got_tap_hold = t;
       if (u_acq.sync_take && got_found < 0) begin
         got_found = t;
         got_mark  = u_acq.found_sm2 ? 2 : 1;
@@ -338,7 +344,8 @@ module dsg_acq_bench
   // Run one vector case and judge it against the model
   task automatic run_vector_case(input string label, input int want_mark, input int want_lock,
                                  input int want_found, input int want_s1, input int want_s2,
-                                 input int want_sm2, input int want_close, input int want_reason);
+                                 input int want_sm2, input int want_close, input int want_reason,
+                                 input int want_tap_hold);
     int lane_shift;
     lane_shift      = $clog2(L);
     got_lock        = -1;
@@ -352,6 +359,7 @@ module dsg_acq_bench
     got_beat_errors = 0;
     got_close       = -1;
     got_reason      = 0;
+    got_tap_hold    = -1;
 
     // Reset with the set loaded, then play the stimulus and a tail with the gate low
     gate_on         = NEVER;
@@ -374,6 +382,7 @@ module dsg_acq_bench
     check_value(label, "sm2_framed", int'(got_sm2), want_sm2);
     check_value(label, "close clock", got_close, want_close);
     check_value(label, "close reason", got_reason, want_reason);
+    check_value(label, "tap hold clock", got_tap_hold, want_tap_hold);
     check_value(label, "beat sample errors", got_beat_errors, 0);
     $display("%s: vector %s done (lock %0d, found %0d, mark %0d, first %0d, %0d beats, close %0d)",
              NAME, label, got_lock, got_found, got_mark, got_first, got_beats, got_close);
@@ -389,11 +398,11 @@ module dsg_acq_bench
     string label;
     int fd;
     int cases;
-    int zone_values[9];
+    int zone_values[10];
     logic [31:0] sm1;
     logic [31:0] sm2;
     int sm_len;
-    int want[9];
+    int want[10];
     if (!$value$plusargs("vec=%s", dir)) begin
       check(1'b0, "no +vec=<dir> for the vector cases");
       return;
@@ -420,8 +429,8 @@ module dsg_acq_bench
 
       // Zone, marks and expected results
       count = $fscanf(fd, "%s", word);
-      for (int f = 0; f < 9; f++) count += $fscanf(fd, "%d", zone_values[f]);
-      if (count != 10 || word != "zone") begin
+      for (int f = 0; f < 10; f++) count += $fscanf(fd, "%d", zone_values[f]);
+      if (count != 11 || word != "zone") begin
         check(1'b0, {label, ": bad zone line"});
         break;
       end
@@ -431,8 +440,8 @@ module dsg_acq_bench
         break;
       end
       count = $fscanf(fd, "%s", word);
-      for (int f = 0; f < 9; f++) count += $fscanf(fd, "%d", want[f]);
-      if (count != 10 || word != "expect") begin
+      for (int f = 0; f < 10; f++) count += $fscanf(fd, "%d", want[f]);
+      if (count != 11 || word != "expect") begin
         check(1'b0, {label, ": bad expect line"});
         break;
       end
@@ -468,16 +477,17 @@ module dsg_acq_bench
       set.zone.gap_len = 11'(zone_values[4]);
       set.zone.sync_tol = 4'(zone_values[5]);
       set.zone.sync_margin = 4'(zone_values[6]);
-      set.zone.sync_timeout = 16'(zone_values[7]);
-      set.zone.eq_err_thresh = 8'(zone_values[8]);
+      set.zone.lock_timeout = 10'(zone_values[7]);
+      set.zone.sync_window = 6'(zone_values[8]);
+      set.zone.eq_err_thresh = 8'(zone_values[9]);
       set.glb.sm1 = sm1;
       set.glb.sm2 = sm2;
       set.glb.sm_len = 6'(sm_len);
       vec_gap = zone_values[4];
       vec_len = sm_len;
       vec_start = want[5];
-      run_vector_case(label, want[0], want[1], want[2], want[3], want[4], want[6], want[7],
-                      want[8]);
+      run_vector_case(label, want[0], want[1], want[2], want[3], want[4], want[6], want[7], want[8],
+                      want[9]);
       cases++;
     end
     $fclose(fd);
@@ -578,19 +588,20 @@ module dsg_acq_bench
   endtask
 
   task automatic clear_observations();
-    seen_open    = NEVER;
-    seen_close   = NEVER;
-    seen_reason  = END_OK;
-    seen_first   = NEVER;
-    seen_last    = NEVER;
-    seen_beats   = 0;
-    seen_sm2     = 1'b0;
-    seen_start   = NEVER;
-    seen_lock    = NEVER;
-    seen_restore = NEVER;
-    beat_errors  = 0;
-    ref_errors   = 0;
-    ref_checked  = 0;
+    seen_open     = NEVER;
+    seen_close    = NEVER;
+    seen_reason   = END_OK;
+    seen_first    = NEVER;
+    seen_last     = NEVER;
+    seen_beats    = 0;
+    seen_sm2      = 1'b0;
+    seen_start    = NEVER;
+    seen_lock     = NEVER;
+    seen_restore  = NEVER;
+    seen_tap_hold = NEVER;
+    beat_errors   = 0;
+    ref_errors    = 0;
+    ref_checked   = 0;
   endtask
 
   task automatic check(input bit condition, input string what);
@@ -599,6 +610,20 @@ module dsg_acq_bench
       $display("%s: FAIL %s (clock %0d)", NAME, what, cyc);
     end
   endtask
+
+  // Clocks in which the sequencer learns that SM1's and SM2's windows have closed
+  function automatic int sm1_closed_at(input int gate_clock);
+    int last;
+    last = int'(set.zone.preamble_len) + int'(set.glb.sm_len) - 1 + int'(set.zone.sync_window);
+    return gate_clock + SYNC_LATENCY + last / L + 5;
+  endfunction
+
+  function automatic int sync_closed_at(input int gate_clock);
+    int last;
+    last = int'(set.zone.preamble_len) + 2 * int'(set.glb.sm_len) - 1 + int'(set.zone.gap_len)
+           + int'(set.zone.sync_window);
+    return gate_clock + SYNC_LATENCY + last / L + 5;
+  endfunction
 
   task automatic load_zone(input int t0, input int t1, input int t2, input int preamble_len,
                            input int gap_len, input int sm_len, input logic [31:0] sm1,
@@ -612,7 +637,8 @@ module dsg_acq_bench
     set.zone.gap_len = 11'(gap_len);
     set.zone.sync_tol = 4'(tol);
     set.zone.sync_margin = 4'(MARGIN);
-    set.zone.sync_timeout = 16'(timeout);
+    set.zone.lock_timeout = 10'(timeout);
+    set.zone.sync_window = 6'(WINDOW);
     set.zone.eq_err_thresh = 8'd4;
     set.glb.sm1 = sm1;
     set.glb.sm2 = sm2;
@@ -649,7 +675,7 @@ module dsg_acq_bench
     // Expected data placement from how the stream was built
     mark_last = (outcome == EXPECT_SM2) ? sm2_last : sm1_last;
     extra = (outcome == EXPECT_SM2) ? 0 : int'(set.zone.gap_len) + int'(set.glb.sm_len);
-    mark_clock = start_clock + mark_last / L;
+    mark_clock = start_clock + SYNC_LATENCY + mark_last / L;
     offset = mark_last % L + 1 + extra;
     q = offset / L;
     expected_first = mark_clock + q + BEAT_LAG;
@@ -700,6 +726,16 @@ module dsg_acq_bench
         end
         if (outcome == EXPECT_SM1) begin
           check(ref_checked > 0, {label, ": gap levels driven"});
+          check(seen_tap_hold == NEVER, {label, ": no tap hold after SM1"});
+        end else begin
+          check(seen_tap_hold == sm1_closed_at(start_clock) + 1, $sformatf(
+                "%s: tap hold at %0d, expected %0d",
+                label,
+                seen_tap_hold,
+                sm1_closed_at(
+                    start_clock
+                ) + 1
+                ));
         end
       end
       EXPECT_CLOSE: begin
@@ -804,8 +840,7 @@ module dsg_acq_bench
     build_stream(2, 200, 64, sm_len, sm1, sm2);
     damage_mark(sm1_last, sm_len, 2);
     damage_mark(sm2_last, sm_len, 2);
-    run_sector("timeout", EXPECT_CLOSE, NEVER, END_SYNC_TIMEOUT,
-               cyc + 2 + 4 + 4 + SETTLE + 2 + 60 + 1);
+    run_sector("timeout", EXPECT_CLOSE, NEVER, END_SYNC_TIMEOUT, sync_closed_at(cyc + 2 + 4) + 1);
 
     // Whole sectors to the last beat
     load_zone(8, 16, 8, 200, 64, 16, sm1, sm2, 1, 400);
@@ -832,8 +867,8 @@ module dsg_acq_bench
     run_sector("gate drop before lock", EXPECT_CLOSE, 8, END_GATE_DROP, cyc + 2 + 4 + 8 + 1);
     run_sector("gate drop before the mark", EXPECT_CLOSE, 18, END_GATE_DROP, cyc + 2 + 4 + 18 + 1);
     want_restore = 1'b0;
-    run_sector("gate drop before the first beat", EXPECT_CLOSE, (sm1_last / L) + 8, END_GATE_DROP,
-               cyc + 2 + 4 + (sm1_last / L) + 8 + 1);
+    run_sector("gate drop before the first beat", EXPECT_CLOSE, (sm1_last / L) + SYNC_LATENCY + 8,
+               END_GATE_DROP, cyc + 2 + 4 + (sm1_last / L) + SYNC_LATENCY + 8 + 1);
 
     // Gates refused at the start
     zone_busy = 1'b1;

@@ -253,7 +253,8 @@ module tb_frontend;
         "gap_len": active_set.zone.gap_len = value[10:0];
         "sync_tol": active_set.zone.sync_tol = value[3:0];
         "sync_margin": active_set.zone.sync_margin = value[3:0];
-        "sync_timeout": active_set.zone.sync_timeout = value[15:0];
+        "lock_timeout": active_set.zone.lock_timeout = value[9:0];
+        "sync_window": active_set.zone.sync_window = value[5:0];
         "iter_local": active_set.zone.iter_local = value[ITER_W-1:0];
         "iter_global": active_set.zone.iter_global = value[ITER_W-1:0];
         "ldpc_offset": active_set.zone.ldpc_offset = value[2:0];
@@ -327,13 +328,14 @@ module tb_frontend;
     line = {
       line,
       $sformatf(
-          " ctl %0d %0d %0d %0d %0d %0d",
+          " ctl %0d %0d %0d %0d %0d %0d %0d",
           loop_ctl.gate,
           loop_ctl.start,
           loop_ctl.locked,
           loop_ctl.data_field,
           loop_ctl.hold,
-          loop_ctl.restore
+          loop_ctl.restore,
+          loop_ctl.tap_hold
       )
     };
     $display("%s", line);

@@ -229,7 +229,8 @@ module tb_regs;
     z.ta_hold = 6'(field_bits(w[1], 10, 6));
     z.sync_tol = 4'(field_bits(w[2], 0, 4));
     z.sync_margin = 4'(field_bits(w[7], 28, 4));
-    z.sync_timeout = 16'(field_bits(w[2], 16, 16));
+    z.lock_timeout = 10'(field_bits(w[2], 16, 10));
+    z.sync_window = 6'(field_bits(w[2], 26, 6));
     z.iter_local = 4'(field_bits(w[3], 0, 4));
     z.iter_global = 4'(field_bits(w[3], 8, 4));
     z.ldpc_offset = 3'(field_bits(w[3], 16, 3));
@@ -305,8 +306,8 @@ module tb_regs;
       fail($sformatf("%s: target differs", label));
     if (set.zone.preamble_len !== z.preamble_len || set.zone.gap_len !== z.gap_len)
       fail($sformatf("%s: field lengths differ", label));
-    if (set.zone.sync_tol !== z.sync_tol || set.zone.sync_timeout !== z.sync_timeout ||
-        set.zone.sync_margin !== z.sync_margin)
+    if (set.zone.sync_tol !== z.sync_tol || set.zone.lock_timeout !== z.lock_timeout ||
+        set.zone.sync_window !== z.sync_window || set.zone.sync_margin !== z.sync_margin)
       fail($sformatf("%s: sync fields differ", label));
     if (set.zone.iter_local !== z.iter_local || set.zone.iter_global !== z.iter_global ||
         set.zone.ldpc_offset !== z.ldpc_offset)
