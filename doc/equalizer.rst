@@ -611,9 +611,10 @@ The taps hold while ``glb.eq_freeze``, ``loop_ctl.hold``,
 ``loop_ctl.tap_hold`` or ``ta_active`` is high. ``loop_ctl.tap_hold`` is high
 after SM1's window has closed without a hit until SM2 frames the sector
 (see :doc:`acquisition`, section Tap hold after a missed SM1), because the
-gap is known data only where SM1 has placed it. The gain and timing loops do
-not see it. A lane whose output is marked in ``eq_erasure`` adds nothing to
-the gradient at any time. Two guards of their own watch the data field.
+gap is known data only where SM1 has placed it. The gain, timing and
+baseline loops do not see it. A lane whose output is marked in
+``eq_erasure`` adds nothing to the gradient at any time. Two guards of their
+own watch the data field.
 
 The runaway guard counts decision errors, because decision errors can run LMS
 away (*LMS Filter Adaptation in PRML Channels*, section 3). In clock t a lane
