@@ -27,7 +27,7 @@ module tb_regs;
   localparam logic [11:0] A_TABLE = 12'h800;
 
   // Zone entry fields as {word, lowest bit, width}
-  localparam int unsigned FIELDS = 69;
+  localparam int unsigned FIELDS = 70;
   localparam int FIELD_LIST[FIELDS][3] = '{
       '{0, 0, 6},
       '{0, 6, 2},
@@ -43,7 +43,8 @@ module tb_regs;
       '{2, 4, 4},
       '{2, 8, 4},
       '{2, 12, 4},
-      '{2, 16, 16},
+      '{2, 16, 10},
+      '{2, 26, 6},
       '{3, 0, 4},
       '{3, 4, 4},
       '{3, 8, 4},
