@@ -1135,9 +1135,16 @@ Unit tests
        at the margin and one code beyond it, tolerance 0 and above, every
        mark length, a window one bit early and one late under noise, an SM1
        hit corrected by SM2, the preamble's 1100 pattern running into the
-       mark, and samples marked in ``eq_erasure`` (marked samples at their
+       mark, samples marked in ``eq_erasure`` (marked samples at their
        expected values as a window's only errors, at the tolerance, under and
-       over it, a marked run over SM1, and a marked copy of SM2 in the gap)
+       over it, a marked run over SM1, and a marked copy of SM2 in its
+       window), each mark at the first and last position of its window and
+       one bit beyond each at every lane offset and at every mark length,
+       windows of 0 and 63 bits, SM2's window opening where SM1's closes, a
+       lock inside SM1's window and after it, no lock with SM2's window
+       closing in SETTLE, ``lock_timeout`` of 0 and 20, and the best window
+       when its first hit lies at or one position before a window's last
+       position
    * - ``tim_agc``
      - ``dsg_tim`` and ``dsg_agc`` alone with a driven input: the 63-code
        limit, both gain rails, the gearshift at the zone's count, restore and
