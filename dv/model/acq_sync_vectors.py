@@ -626,6 +626,16 @@ def lock_cases(cfg):
                            and (not damaged or case.record["close"] == case.timeout_close()),
                            "SM2's window alone after a late lock"))
 
+    # A gate that falls in the clock in which SM2's window closes wins over the timeout
+    case = Case(cfg, "gate_drop_as_sm2_window_closes", seed=330)
+    case.damage(1, 1)
+    case.damage(2, 1)
+    case.gate_off = case.windows.c2 + acq_model.DECISION_DELAY
+    case.clocks = case.gate_off + TAIL
+    out.append(require(case.run(), case.record["mark"] == 0
+                       and case.record["close"] == case.timeout_close()
+                       and case.record["reason"] == acq_model.END_GATE_DROP, "gate drop wins"))
+
     # No lock: SM2's window closes in SETTLE, and lock_timeout ends the read before it
     for name, timeout in (("never_locks_sm2_window_closes", 1023), ("lock_timeout_20", 20),
                           ("lock_timeout_0", 0)):
