@@ -631,29 +631,39 @@ sample of lane o in eq clock t stands at the gate position
 
 .. code-block:: none
 
-   q(t, o) = (t - g - A) L + o
+   q(t, o) = (t - g) L + o - A
 
 which counts bits from the bit that reached the ADC port in lane 0 of the
 clock in which the gate rose at the pin, when the synchronizer takes the gate
-in its second clock. A is the sync latency, 4 clocks in both builds (32 bits
-in the large build, 16 in the small one). It is the sample pipeline up to the
-compared samples less the gate's synchronizer, which the count already
-contains:
+in its second clock. A is the sync latency in bits, 35 in the large build and
+18 in the small one. It is the sample pipeline up to the compared samples
+less the gate's synchronizer, which the count already contains. The
+equalizer's main cursor lies on tap C (section Constrained taps of the
+:doc:`equalizer` chapter), so the eq sample that carries a bit as its newest
+one comes C - 1 samples after it:
 
 .. list-table:: Sync latency
    :header-rows: 1
 
    * - Stage
-     - Clocks
-   * - ADC port to ``dfe_sample``
+     - Large build, bits
+     - Small build, bits
+   * - ADC port to ``dfe_sample``, 2 clocks
+     - 16
+     - 8
+   * - ``dfe_sample`` to the eq output, which the search compares, 4 clocks
+     - 32
+     - 16
+   * - Main cursor of the equalizer, C - 1 samples
+     - 3
      - 2
-   * - ``dfe_sample`` to the eq output, which the search compares
-     - 4
    * - Read gate at the pin to the clock in which the sequencer takes it
-       (two-flop synchronizer), subtracted
-     - 2
+       (two-flop synchronizer, 2 clocks), subtracted
+     - -16
+     - -8
    * - Sync latency A
-     - 4
+     - 35
+     - 18
 
 With n = ``glb.sm_len`` and w = ``sync_window``, a mark's end position is the
 gate position of its last sample. SM1 is expected to end at Q1 and SM2 at Q2:
@@ -679,8 +689,8 @@ The eq clocks that hold the last position of each window are
 
 .. code-block:: none
 
-   c1 = g + A + ((Q1 + w) >> log2(L))
-   c2 = g + A + ((Q2 + w) >> log2(L))
+   c1 = g + ((Q1 + w + A) >> log2(L))
+   c2 = g + ((Q2 + w + A) >> log2(L))
 
 The decisions of eq clock c1 reach the sequencer in clock c1 + 5. If it takes
 no SM1 there, SM1's window has closed without a hit, and ``loop_ctl.tap_hold``
@@ -713,11 +723,12 @@ simulator the first stage never resolves late, so there the range is -w to w.
 
 SM1 can frame a read at its place only if lock comes no later than the eq
 clock of SM1's last sample, because the search starts at lock. With the gate
-on the preamble's first bit (d = 0), that eq clock is 6 + (Q1 >> log2(L))
-counted from the gate's clock at the pin, and the earliest lock is in clock
-20 in the large build and 24 in the small one (section Overview of one
-sector), so SM1 can frame a read only when
-``preamble_len`` + n - 1 >= 112 (large) or >= 72 (small):
+on the preamble's first bit (d = 0), that eq clock is
+2 + ((Q1 + A) >> log2(L)) counted from the gate's clock at the pin, and the
+earliest lock is in clock 20 in the large build and 24 in the small one
+(section Overview of one sector), so SM1 can frame a read only when
+``preamble_len`` + n - 1 >= 109 (large) or >= 70 (small), with
+``preamble_len`` a multiple of four:
 
 .. list-table:: Shortest preamble_len at which SM1 can frame a read
    :header-rows: 1
@@ -726,13 +737,13 @@ sector), so SM1 can frame a read only when
      - Large build
      - Small build
    * - 16
-     - 100
+     - 96
      - 64
    * - 24
-     - 92
+     - 88
      - 64
    * - 32
-     - 84
+     - 80
      - 64
 
 Each clock by which lock comes later than the earliest adds L bits. A read
@@ -1184,7 +1195,7 @@ and that every beat up to the close holds the samples from ``start`` on.
 
 The line's gate is the synchronized gate of ``dsg_acq`` and its samples are
 the eq outputs, so with the gate taken in clock g of the case, sample index
-i stands at gate position i - (g + 4) L of section Sync windows. A case that
+i stands at gate position i - g L - A of section Sync windows. A case that
 places a mark at a given position therefore puts its last sample at sample
-index (g + 4) L plus that position.
+index g L + A plus that position.
 
