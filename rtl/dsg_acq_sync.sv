@@ -44,7 +44,9 @@ module dsg_acq_sync
   // The SM2 countdown runs from clock m+6 to clock c2+3, three clocks fewer
   // than the eq clocks from m to c2
   localparam int unsigned WINDOW_LEAD = 3;
-  localparam int unsigned SYNC_LATENCY = 4;
+  // Sync latency in bits: four clocks of sample pipeline past the gate synchronizer, and
+  // the equalizer's main cursor, which places a bit C - 1 samples late
+  localparam int unsigned SYNC_LATENCY = 4 * LANES + (CFG.taps - 1) / 2 - 1;
   localparam int unsigned PLACE_W = 12;
   localparam int unsigned CLOCK_W = PLACE_W - LANE_W;
 
@@ -127,7 +129,7 @@ module dsg_acq_sync
       sm2_first <= '0;
     end else begin
       sm1_place <= PLACE_W'(set.zone.preamble_len) + PLACE_W'(mark_len)
-                   + PLACE_W'(SYNC_LATENCY * LANES - 1);
+                   + PLACE_W'(SYNC_LATENCY - 1);
       gap_mark <= PLACE_W'(set.zone.gap_len) + PLACE_W'(mark_len);
       window <= set.zone.sync_window;
       sm1_first <= sm1_place - PLACE_W'(window);

@@ -22,7 +22,7 @@ module dsg_acq_bench
   localparam int MARGIN = 3;
   localparam int DAMAGE = 8;
   localparam int BEAT_LAG = 7;
-  localparam int SYNC_LATENCY = 4;
+  localparam int SYNC_LATENCY = 4 * L + (CFG.taps - 1) / 2 - 1;
   localparam int WINDOW = 8;
 
   typedef enum int {
@@ -187,7 +187,7 @@ module dsg_acq_bench
     eq_valid <= 1'b1;
     for (int l = 0; l < L; l++) begin
       int index;
-      index = (c - gate_on - SYNC_LATENCY) * L + l;
+      index = (c - gate_on) * L + l - SYNC_LATENCY;
       if (gate_on != NEVER && index >= 0 && index < stream_len) begin
         eq_level[l]   <= stream_level[index];
         eq_sample[l]  <= stream_sample[index];
@@ -277,7 +277,7 @@ module dsg_acq_bench
       end
       for (int l = 0; l < L; l++) begin
         int index;
-        index = (cyc + 1 - gate_on - SYNC_LATENCY) * L + l;
+        index = (cyc + 1 - gate_on) * L + l - SYNC_LATENCY;
         if (read_gate && (ref_valid[l] || (ref_preamble && eq_valid && misses <= 1))
             && index >= 0 && index < stream_len) begin
           if (stream_known[index]) begin
@@ -615,14 +615,14 @@ module dsg_acq_bench
   function automatic int sm1_closed_at(input int gate_clock);
     int last;
     last = int'(set.zone.preamble_len) + int'(set.glb.sm_len) - 1 + int'(set.zone.sync_window);
-    return gate_clock + SYNC_LATENCY + last / L + 5;
+    return gate_clock + (last + SYNC_LATENCY) / L + 5;
   endfunction
 
   function automatic int sync_closed_at(input int gate_clock);
     int last;
     last = int'(set.zone.preamble_len) + 2 * int'(set.glb.sm_len) - 1 + int'(set.zone.gap_len)
            + int'(set.zone.sync_window);
-    return gate_clock + SYNC_LATENCY + last / L + 5;
+    return gate_clock + (last + SYNC_LATENCY) / L + 5;
   endfunction
 
   task automatic load_zone(input int t0, input int t1, input int t2, input int preamble_len,
@@ -675,8 +675,8 @@ module dsg_acq_bench
     // Expected data placement from how the stream was built
     mark_last = (outcome == EXPECT_SM2) ? sm2_last : sm1_last;
     extra = (outcome == EXPECT_SM2) ? 0 : int'(set.zone.gap_len) + int'(set.glb.sm_len);
-    mark_clock = start_clock + SYNC_LATENCY + mark_last / L;
-    offset = mark_last % L + 1 + extra;
+    mark_clock = start_clock + (mark_last + SYNC_LATENCY) / L;
+    offset = (mark_last + SYNC_LATENCY) % L + 1 + extra;
     q = offset / L;
     expected_first = mark_clock + q + BEAT_LAG;
     expected_data = data_first;
@@ -867,8 +867,8 @@ module dsg_acq_bench
     run_sector("gate drop before lock", EXPECT_CLOSE, 8, END_GATE_DROP, cyc + 2 + 4 + 8 + 1);
     run_sector("gate drop before the mark", EXPECT_CLOSE, 18, END_GATE_DROP, cyc + 2 + 4 + 18 + 1);
     want_restore = 1'b0;
-    run_sector("gate drop before the first beat", EXPECT_CLOSE, (sm1_last / L) + SYNC_LATENCY + 8,
-               END_GATE_DROP, cyc + 2 + 4 + (sm1_last / L) + SYNC_LATENCY + 8 + 1);
+    run_sector("gate drop before the first beat", EXPECT_CLOSE, (sm1_last + SYNC_LATENCY) / L + 8,
+               END_GATE_DROP, cyc + 2 + 4 + (sm1_last + SYNC_LATENCY) / L + 8 + 1);
 
     // Gates refused at the start
     zone_busy = 1'b1;
