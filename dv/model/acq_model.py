@@ -15,8 +15,10 @@ GAIN_ACC_W = 20
 FREQ_W = 16
 STEP_LIMIT = 63 << PHASE_FRAC
 EN_DELAY = 10
-# Sync latency A: sample pipeline to the compared samples less the gate synchronizer
-SYNC_LATENCY = 4
+# Stages of the sync latency: port to dfe_sample, dfe_sample to the eq output, gate synchronizer
+PORT_TO_DFE = 2
+DFE_TO_EQ = 4
+GATE_SYNC = 2
 # Clocks from the eq clock of a window's last position to the sequencer's decision
 DECISION_DELAY = 5
 
@@ -367,30 +369,42 @@ def best_window(first, counts, last=None):
     return first + window.index(min(window))
 
 
+def sync_latency(cfg):
+    """Sync latency A in bits: the sample pipeline and the equalizer's main cursor C - 1,
+    less the gate synchronizer."""
+    cursor = (cfg["taps"] - 1) // 2
+    return (PORT_TO_DFE + DFE_TO_EQ - GATE_SYNC) * cfg["lanes"] + cursor - 1
+
+
 class Windows:
     """Gate positions of both sync windows of one sector, in samples counted from the gate."""
 
-    def __init__(self, zone, glb, lanes, gate_clock):
+    def __init__(self, zone, glb, cfg, gate_clock):
         n = glb["sm_len"]
         w = zone["sync_window"]
+        lanes = cfg["lanes"]
         self.lanes = lanes
         self.lane_log = lanes.bit_length() - 1
+        self.latency = sync_latency(cfg)
         self.gate_clock = gate_clock
         self.q1 = zone["preamble_len"] + n - 1
         self.q2 = self.q1 + zone["gap_len"] + n
         self.span = {1: (self.q1 - w, self.q1 + w), 2: (max(self.q2 - w, self.q1 + w + 1),
                                                         self.q2 + w)}
-        base = gate_clock + SYNC_LATENCY
-        self.c1 = base + ((self.q1 + w) >> self.lane_log)
-        self.c2 = base + ((self.q2 + w) >> self.lane_log)
+        self.c1 = gate_clock + ((self.q1 + w + self.latency) >> self.lane_log)
+        self.c2 = gate_clock + ((self.q2 + w + self.latency) >> self.lane_log)
 
     def position(self, clock, lane):
         """Gate position of lane of eq clock."""
-        return (clock - self.gate_clock - SYNC_LATENCY) * self.lanes + lane
+        return (clock - self.gate_clock) * self.lanes + lane - self.latency
 
     def inside(self, which, clock, lane):
         low, high = self.span[which]
         return low <= self.position(clock, lane) <= high
+
+    def clock_of(self, position):
+        """Eq clock that holds a gate position."""
+        return self.gate_clock + ((position + self.latency) >> self.lane_log)
 
     def last_offset(self, which, clock):
         """The window's last position, in samples from lane 0 of clock."""
@@ -493,7 +507,7 @@ class SyncSearch:
         self.errors = errors
 
 
-def search_stream(zone, glb, lanes, stream, gate_clock, search_from=0, marks=None):
+def search_stream(zone, glb, cfg, stream, gate_clock, search_from=0, marks=None):
     """Search a stream of eq samples, one list of lanes a clock, from clock search_from on.
 
     gate_clock is the clock in which the sequencer takes the gate, which places both
@@ -504,8 +518,9 @@ def search_stream(zone, glb, lanes, stream, gate_clock, search_from=0, marks=Non
     codeword bit 0, each None where it does not occur. Sample c L + l is lane l
     of clock c, and a mark is taken five clocks after the clock of its first hit.
     """
+    lanes = cfg["lanes"]
     search = SyncSearch(lanes)
-    search.windows = Windows(zone, glb, lanes, gate_clock)
+    search.windows = Windows(zone, glb, cfg, gate_clock)
     result = {"mark": 0, "position": None, "sm2": None, "start": None}
     taken = None
     idle = [[0] * lanes] * 8
@@ -535,6 +550,7 @@ class Acq:
     """dsg_acq: read-gate sequencer, lock, sync search, gap levels and capture."""
 
     def __init__(self, cfg, accept=lambda: True):
+        self.cfg = cfg
         self.lanes = cfg["lanes"]
         self.lane_log = self.lanes.bit_length() - 1
         self.beats = (CODEWORD_BITS + POST_BITS) // self.lanes
@@ -634,7 +650,7 @@ class Acq:
                     self.reason = None
                 # open is seen in the OPEN clock and answered in the next one
                 out["open"] = 1
-                self.windows = Windows(zone, glb, L, t)
+                self.windows = Windows(zone, glb, self.cfg, t)
                 nxt = OPEN
         elif s == OPEN:
             nxt = ANSWER

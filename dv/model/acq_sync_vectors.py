@@ -66,9 +66,9 @@ MARK_SEED = 600
 MARK_TRIES = 4000
 
 
-def origin(lanes):
+def origin(cfg):
     """Sample index of gate position 0."""
-    return (GATE_ON + acq_model.SYNC_LATENCY) * lanes
+    return GATE_ON * cfg["lanes"] + acq_model.sync_latency(cfg)
 
 
 class Case:
@@ -89,7 +89,7 @@ class Case:
         self.glb["loop_freeze"] = 0
         rng = np.random.default_rng(seed)
         n = self.glb["sm_len"]
-        lead_bits = origin(self.lanes) + offset
+        lead_bits = origin(cfg) + offset
         mark1 = code.mark_bits(self.glb["sm1"], n)
         mark2 = code.mark_bits(self.glb["sm2"], n)
         gap = code.prbs7(self.zone["gap_len"])
@@ -112,7 +112,7 @@ class Case:
         self.marked = np.zeros(self.bits.size, dtype=np.int64)
 
         # Gate through SM2 and a few beats, and past the close when SM2's window closes
-        self.windows = acq_model.Windows(self.zone, self.glb, self.lanes, GATE_ON)
+        self.windows = acq_model.Windows(self.zone, self.glb, cfg, GATE_ON)
         self.gate_off = max(self.sm2_end // self.lanes + GATE_AFTER_SM2,
                             self.timeout_close() + GATE_AFTER_CLOSE)
         self.clocks = self.gate_off + TAIL
@@ -128,10 +128,10 @@ class Case:
 
     def position(self, index):
         """Gate position of a sample index."""
-        return index - origin(self.lanes)
+        return index - origin(self.cfg)
 
     def index(self, position):
-        return position + origin(self.lanes)
+        return position + origin(self.cfg)
 
     def mark_index(self, which, j):
         """Sample index of the mark bit j bits before the mark's last one."""
@@ -222,7 +222,8 @@ class Case:
 
         # The plain search from the lock clock must agree with the sequencer
         if lock >= 0:
-            plain = acq_model.search_stream(self.zone, self.glb, L, samples.tolist(), GATE_ON,
+            plain = acq_model.search_stream(self.zone, self.glb, self.cfg, samples.tolist(),
+                                            GATE_ON,
                                             search_from=lock, marks=marked.tolist())
             want = (record["mark"], record["s1"] if record["mark"] == 1 else record["s2"],
                     record["s2"], record["start"])
@@ -472,9 +473,9 @@ def base_cases(cfg):
     case = Case(cfg, "sm2_copies_after_sm1", zone={"sync_window": 40}, seed=95)
     for at in (case.sm2_end - 20, case.sm2_end - 37):
         copy_mark(case, 2, at)
-    require(case, case.windows.inside(2, GATE_ON + acq_model.SYNC_LATENCY,
-                                      case.position(case.sm2_end - 37)),
-            "copy inside SM2's window")
+    low2, high2 = case.windows.span[2]
+    if case.position(case.sm2_end - 37) < low2:
+        raise ValueError(f"{case.name}: a copy ends before SM2's window")
     out.append(require(case.run(), case.record["mark"] == 1
                        and case.record["start"] == true_start(case), "SM1 places the data"))
     return out
@@ -591,16 +592,15 @@ def lock_cases(cfg):
     zone = {"sync_window": 24}
     marks = {"sm1": LOCK_MARKS[L]}
     frame = Case(cfg, "probe", zone=zone, marks=marks).windows
-    base = GATE_ON + acq_model.SYNC_LATENCY
-    opening = base + (frame.span[1][0] >> (L.bit_length() - 1))
-    lock_clock = opening + 2
-    for name, position, want in (
-            ("late_lock_sm1_in_lock_clock", (lock_clock - base) * L, 1),
-            ("late_lock_sm1_before_lock_clock", (lock_clock - base) * L - 1, 2)):
+    lock_clock = frame.clock_of(frame.span[1][0]) + 2
+    first = (lock_clock - GATE_ON) * L - frame.latency
+    for name, position, want in (("late_lock_sm1_in_lock_clock", first, 1),
+                                 ("late_lock_sm1_before_lock_clock", first - 1, 2)):
         case = Case(cfg, name, zone=zone, marks=marks, offset=position - frame.q1,
                     tone_lag=tone_lag_for(lock_clock), seed=300 + want).run()
-        require(case, frame.inside(1, base + (position >> (L.bit_length() - 1)),
-                                   position % L) and lock_clock < frame.c1,
+        low1, high1 = frame.span[1]
+        require(case, low1 <= position <= high1 and lock_clock < frame.c1
+                and frame.clock_of(position) == lock_clock - (want == 2),
                 "SM1 inside its window, lock before it closes")
         out.append(require(case, case.record["lock"] == lock_clock
                            and case.record["mark"] == want
