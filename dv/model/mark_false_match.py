@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Default sync marks and sync_margin from the false-hit probability at every shift.
+"""Default sync marks, sync_margin and sync_window from the false-hit probability of each window.
 
 Usage: mark_false_match.py [--reads N] [--jobs N] [--check]
 Measures the sample error around both marks in the closed-loop model of the
@@ -10,9 +10,10 @@ independent, it computes for every window the search sees the chance that at
 most sync_tol positions lie farther than sync_margin from the mark's expected
 samples: windows in the preamble, across its end, in the gap, across either end
 of a mark and over random data. It picks SM1, then SM2, of 16 bits for each
-margin, picks the margin, and writes the choice with its tables to
-sync_defaults.py beside this script. --check compares that file with a fresh
-run instead.
+margin and picks the margin. For that margin it then picks SM2 again from the
+windows that the windowed search looks at, at every gap_len, and picks
+sync_window. It writes the choice with its tables to sync_defaults.py beside
+this script. --check compares that file with a fresh run instead.
 """
 
 import argparse
@@ -46,6 +47,17 @@ PREAMBLE_WINDOWS = 104
 MISS_LIMIT = 2e-3
 DATA_BITS = 36864
 DISTANCES = 129
+
+# Windowed search: gap lengths of the zone table and the sync_window values tabulated
+GAP_LENS = range(32, 1025, 8)
+WINDOWS = (4, 6, 8, 10, 12, 14, 16, 20)
+# Lanes of the large build: the gate synchronizer's one-clock spread in bits
+SPREAD = 8
+# Gate placement error, in bits either side of the preamble's first bit, that the default
+# window covers in the large build together with the spread
+PLACEMENT = 4
+# Marks kept from the ranking on the default gap for the ranking on every gap_len
+PREFILTER = 4096
 
 
 # Sample error around the marks
@@ -301,20 +313,153 @@ def design(components, zone, margin, tol, data_bits):
             "random": random}
 
 
-def render(components, designs, chosen, zone, reads):
+# Windowed search
+
+def gap_layout(zone, gap_len, sm1, sm2):
+    layout = Layout(dict(zone, gap_len=gap_len), SM_LEN)
+    layout.sm1 = mark_bit_array([sm1], SM_LEN)[0]
+    layout.sm2 = mark_bit_array([sm2], SM_LEN)[0]
+    return layout
+
+
+def window_rows(layout, which, mark, tables, tol, reach, cache):
+    """Hit probability of one mark at every shift within reach of its place, as a dict."""
+    n = layout.n
+    exp = expected(mark_bit_array([mark], n), layout.before(which), GAINS)[0]
+    stream = layout.stream(reach + n + 4)
+    rows = {}
+    for shift in range(-reach, reach + 1):
+        e = layout.end(which) + shift
+        context = stream[e - n - 1:e + 1]
+        key = (exp.tobytes(), context.tobytes())
+        if key not in cache:
+            cache[key] = window_probability(exp, context, tables, tol)
+        rows[shift] = cache[key]
+    return rows
+
+
+def rank_sm2_windowed(zone, sm1, candidates, table, tol, reach):
+    """Candidates for SM2 by their worst gap_len: expected hits of the known windows before
+    SM2's place, best first."""
+    n = SM_LEN
+    marks = np.asarray(candidates)
+    bits = mark_bit_array(marks, n)
+    count = marks.size
+    worst = np.zeros(count)
+    for gap_len in GAP_LENS:
+        layout = gap_layout(zone, gap_len, sm1, 0)
+        lead = np.concatenate([layout.sm1, layout.gap])[-(reach + 2):]
+        stream = np.concatenate([np.broadcast_to(lead, (count, lead.size)), bits], axis=1)
+        true = levels(stream, GAINS)
+        exp = expected(bits, layout.before(2), GAINS)
+        end = stream.shape[1] - 1
+        total = np.zeros(count)
+        for shift in range(-reach, 0):
+            e = end + shift
+            total += hit_probability(true[:, e - n + 1:e + 1] - exp, table, tol)
+        worst = np.maximum(worst, total)
+    order = np.argsort(worst, kind="stable")
+    return [int(marks[k]) for k in order]
+
+
+def sm2_alone(rows2, lo, hi):
+    """Chance that SM2's window alone frames a read wrongly, and of a miss at its place."""
+    miss = 1.0 - rows2[0]
+    early = sum(p for s, p in rows2.items() if lo <= s < 0)
+    late = sum(p for s, p in rows2.items() if 0 < s <= hi)
+    return early + miss * late, miss
+
+
+def read_window_figures(rows1, rows2, gap_len, window, offset):
+    """Figures of one read with its windows placed offset bits from the marks' places.
+
+    Every window position other than a mark's place counts as a wrong framing, also
+    those within two bits that the best window or SM2's window after SM1 may correct.
+    """
+    lo1, hi1 = offset - window, offset + window
+    # SM2's window opens after SM1's has closed
+    lo2 = max(offset - window, hi1 + 1 - gap_len - SM_LEN)
+    hi2 = offset + window
+    miss1 = 1.0 - rows1[0]
+    early1 = sum(p for s, p in rows1.items() if lo1 <= s < 0)
+    late1 = sum(p for s, p in rows1.items() if 0 < s <= hi1)
+    alone, miss2 = sm2_alone(rows2, lo2, hi2)
+    after_sm1 = sum(rows2[s] for s in (-2, -1, 1, 2))
+    wrong = early1 + miss1 * late1 + miss1 * alone + (1.0 - miss1) * after_sm1
+    return {"wrong": wrong, "both": miss1 * miss2, "alone": alone, "miss1": miss1,
+            "miss2": miss2, "early1": early1, "late1": late1, "after_sm1": after_sm1}
+
+
+def windowed(zone, sm1, sm2, tables, tol, reach):
+    """Rows of both marks at every gap_len, by gap_len."""
+    cache = {}
+    out = {}
+    for gap_len in GAP_LENS:
+        layout = gap_layout(zone, gap_len, sm1, sm2)
+        out[gap_len] = (window_rows(layout, 1, sm1, tables, tol, reach, cache),
+                        window_rows(layout, 2, sm2, tables, tol, reach, cache))
+    return out
+
+
+def worst_read(rows, window):
+    """Worst read over gap_len and every offset that the window accepts."""
+    worst = None
+    for gap_len, (rows1, rows2) in rows.items():
+        for offset in range(-window, window + 1):
+            f = read_window_figures(rows1, rows2, gap_len, window, offset)
+            if worst is None or f["wrong"] > worst[0]["wrong"]:
+                worst = (f, gap_len, offset)
+    return worst
+
+
+def choose_sm2(zone, chosen, components, tol, window):
+    """SM2 again, from the windows that its search looks at, at every gap_len."""
+    tables = error_tables(components, chosen["margin"])
+    pooled = tables.mean(axis=0)
     layout = Layout(zone, SM_LEN)
     layout.sm1 = mark_bit_array([chosen["sm1"]["mark"]], SM_LEN)[0]
-    layout.sm2 = mark_bit_array([chosen["sm2"]["mark"]], SM_LEN)[0]
+
+    # Narrow the marks by the windows of the default gap, then by every gap_len
+    sm1 = chosen["sm1"]["mark"]
+    candidates = rank(layout, 2, pooled, tol)[:PREFILTER]
+    candidates = rank_sm2_windowed(zone, sm1, candidates, pooled, tol, 2 * window)
+    best = None
+    for number, mark in enumerate(candidates[:SHORTLIST], 1):
+        rows = windowed(zone, sm1, mark, tables, tol, 2 * window)
+        figure = worst_read(rows, window)[0]["wrong"]
+        if best is None or figure < best[0]:
+            best = (figure, mark)
+        if number % 8 == 0:
+            print(f"mark_false_match: {number} of {SHORTLIST} SM2 candidates evaluated on "
+                  f"every gap_len", flush=True)
+    return best[1]
+
+
+def window_table(rows):
+    """Per sync_window: the worst read, and SM2's search alone with its window centred."""
+    table = []
+    for window in WINDOWS:
+        figures, gap_len, offset = worst_read(rows, window)
+        alone = max((sm2_alone(r2, -window, window)[0], g) for g, (_, r2) in rows.items())
+        table.append({"window": window, "figures": figures, "gap_len": gap_len,
+                      "offset": offset, "alone": alone})
+    return table
+
+
+def render(components, designs, chosen, sm2, window, rows, table, reads):
+    default = table[WINDOWS.index(window)]
     lines = [
         "# Generated by dv/model/mark_false_match.py; do not edit.",
-        "# Default sync marks and sync_margin for the default zone target (8, 0, -8), with the",
-        "# chance that the search takes a window at each shift from a mark's place.",
+        "# Default sync marks, sync_margin and sync_window for the default zone target",
+        "# (8, 0, -8), with the chance that the search takes a window at each shift from a",
+        "# mark's place.",
         "",
         f"SM1 = {chosen['sm1']['mark']:#06x}",
-        f"SM2 = {chosen['sm2']['mark']:#06x}",
+        f"SM2 = {sm2:#06x}",
         f"SM_LEN = {SM_LEN}",
         f"SYNC_MARGIN = {chosen['margin']}",
         f"SYNC_TOL = {SYNC_TOL}",
+        f"SYNC_WINDOW = {window}",
         "",
         f"# Sample error from {MEASURE_LEAD} samples before SM1 to the end of SM2 in the "
         f"closed-loop model,",
@@ -326,11 +471,12 @@ def render(components, designs, chosen, zone, reads):
                      f"median {np.median(rms):.2f}")
     lines += [
         "#",
+        "# Marks and margin over every shift, as if the whole sector were searched.",
         f"# Per margin at sync_tol {SYNC_TOL}: the best marks, the chance of a miss at the place,",
         "# the worst other shift, the expected hits more than two bits off (of either mark",
         "# before SM1's place, whole-preamble windows counted as searched, of SM1 after its",
         "# place and of SM2 between the marks), a window of random data, and the chance that a",
-        "# read is framed more than two bits off or not at all.",
+        "# read is framed more than two bits off or not at all, with a 64-bit gap.",
         "#",
         "# margin  SM1     SM2     miss SM1  miss SM2  worst SM1         worst SM2         "
         "before SM1  late SM1  SM2 between  random    read fails",
@@ -347,21 +493,62 @@ def render(components, designs, chosen, zone, reads):
         "#",
         f"# Margin {chosen['margin']} is the one with the fewest failing reads among those that "
         f"keep the miss",
-        f"# of both marks under {MISS_LIMIT:g}. A sector's data field holds {DATA_BITS} windows.",
+        f"# of both marks under {MISS_LIMIT:g}. Its SM1 is kept. SM2 is chosen again from the "
+        f"windows",
+        f"# that the windowed search looks at, at every gap_len from {GAP_LENS[0]} to "
+        f"{GAP_LENS[-1]} in steps",
+        f"# of {GAP_LENS.step}: of the {SHORTLIST} best of the {PREFILTER} best marks on the "
+        f"default gap, the one",
+        "# whose worst read frames wrongly least often at the default sync_window.",
         "#",
-        "# Hit probability at every shift for the chosen marks and margin, the shift in bits",
-        "# from the mark's place, each window named by what it covers (whole-preamble windows",
-        "# repeat every four bits):",
+        "# Windowed search. A read's windows lie offset bits from the marks' places (the place",
+        "# minus the window's centre, from -sync_window to +sync_window). Wrong framing counts",
+        "# every hit off a mark's place in SM1's window, in SM2's window after a miss of SM1 at",
+        "# its place, and in SM2's five positions after SM1, also a hit within two bits that",
+        "# the best window or SM2's five positions might correct. SM2 alone is a read framed",
+        "# by SM2's window alone, centred on SM2 (a preamble too short for SM1).",
         "#",
-        "#  shift  SM1 window          P(hit)     SM2 window          P(hit)",
+        "# window  wrong framing a read  worst gap_len  offset  both missed  SM2 alone  "
+        "worst gap_len",
     ]
-    rows1 = dict(chosen["sm1"]["rows"])
-    rows2 = dict(chosen["sm2"]["rows"])
-    for shift in sorted(set(rows1) | set(rows2)):
-        left = (f"{layout.region(1, shift):19s} {rows1[shift]:.3e}" if shift in rows1
-                else " " * 29)
-        right = (f"{layout.region(2, shift):19s} {rows2[shift]:.3e}" if shift in rows2 else "")
-        lines.append(f"# {shift:+6d}  {left}  {right}".rstrip())
+    for row in table:
+        f = row["figures"]
+        lines.append(f"# {row['window']:6d}  {f['wrong']:.2e}              {row['gap_len']:13d}  "
+                     f"{row['offset']:+6d}  {f['both']:.2e}     {row['alone'][0]:.2e}   "
+                     f"{row['alone'][1]:13d}")
+    lines += [
+        "#",
+        f"# sync_window {window} is the smallest that covers the large build's one-clock spread "
+        f"({SPREAD} bits)",
+        f"# and a gate placed up to {PLACEMENT} bits either side of the preamble's first bit. "
+        f"Miss at the place:",
+        f"# SM1 {default['figures']['miss1']:.2e}, SM2 up to "
+        f"{max(1.0 - r2[0] for _, r2 in rows.values()):.2e} (worst gap_len).",
+        "#",
+        f"# Per gap_len at sync_window {window}: miss of SM2 at its place, SM2's window alone "
+        f"centred,",
+        "# and the worst read over the offsets.",
+        "#",
+        "# gap_len  miss SM2  SM2 alone  wrong framing a read",
+    ]
+    for gap_len, (rows1, rows2) in rows.items():
+        alone, miss2 = sm2_alone(rows2, -window, window)
+        wrong = max(read_window_figures(rows1, rows2, gap_len, window, offset)["wrong"]
+                    for offset in range(-window, window + 1))
+        lines.append(f"# {gap_len:7d}  {miss2:.2e}  {alone:.2e}   {wrong:.2e}")
+    worst_gap = default["gap_len"]
+    rows1, rows2 = rows[GAP_LENS[4]][0], rows[worst_gap][1]
+    reach = max(rows1)
+    lines += [
+        "#",
+        f"# Hit probability at every shift within {reach} bits of the place, SM1 with a "
+        f"{GAP_LENS[4]}-bit gap",
+        f"# and SM2 with the worst gap_len at the default window ({worst_gap} bits):",
+        "#",
+        "#  shift  SM1 P(hit)  SM2 P(hit)",
+    ]
+    for shift in range(-reach, reach + 1):
+        lines.append(f"# {shift:+6d}  {rows1[shift]:.3e}   {rows2[shift]:.3e}")
     return "\n".join(lines) + "\n"
 
 
@@ -389,14 +576,27 @@ def main():
         print(f"mark_false_match: no margin keeps the miss under {MISS_LIMIT:g}")
         return 1
     chosen = min(usable, key=lambda d: d["fail"])
-    text = render(components, designs, chosen, zone, args.reads)
+
+    # Window and SM2 from the windows that the search looks at
+    window = SPREAD + PLACEMENT
+    print(f"mark_false_match: margin {chosen['margin']}, SM1 {chosen['sm1']['mark']:#06x}; "
+          f"choosing SM2 for sync_window {window} at every gap_len", flush=True)
+    sm2 = choose_sm2(zone, chosen, components, SYNC_TOL, window)
+    tables = error_tables(components, chosen["margin"])
+    rows = windowed(zone, chosen["sm1"]["mark"], sm2, tables, SYNC_TOL, 2 * max(WINDOWS))
+    table = window_table(rows)
+    for row in table:
+        print(f"mark_false_match: sync_window {row['window']}: wrong framing "
+              f"{row['figures']['wrong']:.2e} a read at gap_len {row['gap_len']}, both missed "
+              f"{row['figures']['both']:.2e}, SM2 alone {row['alone'][0]:.2e}", flush=True)
+    text = render(components, designs, chosen, sm2, window, rows, table, args.reads)
     if args.check:
         same = OUTPUT.exists() and OUTPUT.read_text() == text
         print(f"mark_false_match: {OUTPUT.name} {'matches' if same else 'differs from'} this run")
         return 0 if same else 1
     OUTPUT.write_text(text)
-    print(f"mark_false_match: chose SM1 {chosen['sm1']['mark']:#06x}, SM2 "
-          f"{chosen['sm2']['mark']:#06x}, sync_margin {chosen['margin']}; wrote {OUTPUT.name}")
+    print(f"mark_false_match: chose SM1 {chosen['sm1']['mark']:#06x}, SM2 {sm2:#06x}, "
+          f"sync_margin {chosen['margin']}, sync_window {window}; wrote {OUTPUT.name}")
     return 0
 
 
