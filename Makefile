@@ -11,7 +11,7 @@ SV_FILES    := $(sort $(wildcard rtl/*.sv rtl/asap7/*.sv dv/tb/*.sv dv/tb/*.svh 
 
 .PHONY: all lint test coverage elab formal mutants ci clean codegen detection detection-float \
         detection-noprediction acquisition equalization tone-guard asperity-seeds synth pnr throughput \
-        pnr-synth pnr-report equivalence gate-x gate-top sync-reads
+        pnr-synth pnr-report equivalence gate-x gate-top sync-reads sync-defaults
 
 all: lint elab test
 
@@ -82,6 +82,11 @@ acquisition:
 SYNC_READS_JOBS ?= 3
 sync-reads:
 	$(PYTHON) dv/model/sync_reads.py --reads 1000 --jobs $(SYNC_READS_JOBS)
+
+# Choose the default sync marks, margin and window and write dv/model/sync_defaults.py
+# (outside CI)
+sync-defaults:
+	$(PYTHON) dv/model/mark_false_match.py --jobs $(SYNC_READS_JOBS)
 
 # Replay the throughput cases through dsg_top at full length and print each
 # figure against its requirement (outside CI)

@@ -1008,42 +1008,87 @@ them. Lock does not depend on the sync search.
 Sync marks
 ----------
 
-The default marks are SM1 ``0xd273`` and SM2 ``0x5866`` of 16 bits, with
-``sync_tol`` 2 and ``sync_margin`` 12 for the default target (8, 0, -8).
-``dv/model/mark_false_match.py`` chose them and writes them, with its
+The default marks are SM1 ``0xd273`` and SM2 ``0x5a66`` of 16 bits, with
+``sync_tol`` 2, ``sync_margin`` 12 and ``sync_window`` 12 for the default
+target (8, 0, -8). ``make sync-defaults`` runs
+``dv/model/mark_false_match.py``, which chose them and writes them, with its
 tables, to ``dv/model/sync_defaults.py``, from which the model and the
 register map take them. It measures the sample error from 32 samples before
 SM1 to the end of SM2 in the closed-loop model of the default zone (128 reads
 of each build at the points of the sweep, RMS 3.7 to 7.0 codes a read), and
 takes the positions of a read as independent Gaussian errors with that read's
-mean and RMS. For every margin from 8 to 15 it computes the chance that the
-search takes a window at each shift from a mark's place. Windows in the
-preamble, across the ends of the preamble, the gap and both marks, and over
-random data all count. It picks the best SM1 and then the best SM2 for that
-margin. Of the margins that keep the chance of a miss at a mark's place under
-0.2 % it takes the one with the fewest reads framed more than two bits off or
-not at all.
+mean and RMS.
 
-.. list-table:: Chosen marks and margin, model estimate at 21 dB
+The margin and SM1 come from a search over every shift. For every margin
+from 8 to 15 it computes the chance that a window at each shift from a mark's
+place is a hit, over the preamble, both marks, a 64-bit gap and random data,
+and picks the best SM1 and then the best SM2 for that margin. Of the margins
+that keep the chance of a miss at a mark's place under 0.2 % it takes the one
+with the fewest reads framed more than two bits off or not at all, which is
+12 with SM1 ``0xd273``.
+
+SM2 and the window are then chosen from the windows that the windowed search
+looks at. For SM1 these are the end of the preamble and the start of the gap.
+For SM2 they are the end of the gap at every ``gap_len`` from 32 to 1,024 bits
+in steps of 8, because the gap is a prefix of the PRBS-7 sequence and its last
+bits change with its length, and the start of the data field. SM2's five
+positions after an SM1 hit count as well. A read's windows may lie anywhere
+from ``sync_window`` bits before to ``sync_window`` bits after the marks'
+places, and the figures below are for the worst such offset and the worst
+``gap_len``. Every hit off a mark's place counts as a wrong framing, also one
+within two bits that the best window or SM2's five positions might correct.
+The SM2 that was chosen over every shift, ``0x5866``, has a window 10 bits
+before its place at a ``gap_len`` of 400 that is taken for it in 7.5 % of the
+reads that search SM2 alone, so SM2 was chosen again. Of the 32 best of the
+4,096 best marks on the default gap, ``0x5a66`` frames the worst read wrongly
+least often at a window of 12.
+
+.. list-table:: Windowed search at 21 dB, model estimate (``make sync-defaults``)
    :header-rows: 1
 
-   * - Figure
-     - Value
-   * - Miss of a mark at its place
-     - 1.6e-3
-   * - A window of SM1 or SM2 more than two bits before SM1's place
-     - 1.7e-5 a read
-   * - A window of random data taken for a mark
-     - 1.1e-3 a window
-   * - Reads framed more than two bits off or not at all
-     - 6.8e-5
+   * - ``sync_window``
+     - Wrong framing, worst read
+     - Its ``gap_len``
+     - SM2 alone, worst ``gap_len``
+   * - 4
+     - 5.6e-6
+     - 248
+     - 3.2e-3
+   * - 8
+     - 3.0e-5
+     - 400
+     - 3.5e-3
+   * - 12
+     - 3.6e-5
+     - 584
+     - 1.0e-2
+   * - 16
+     - 4.1e-5
+     - 592
+     - 1.9e-2
+   * - 20
+     - 4.2e-5
+     - 592
+     - 1.9e-2
 
-A window of random data is taken about five times as often as a window of
-decided levels was at the same tolerance (1.9e-4 for SM1 by the count that
-this generator replaced), because a sample one level spacing away from its
-expected value passes a margin of 12 codes about one time in five at 21 dB.
-The windows of section Sync windows keep the number of windows searched in
-a read to about 4 ``sync_window`` + 2.
+"SM2 alone" is a read that SM2's window frames alone, centred on SM2, as in a
+zone whose preamble is too short for SM1. The chance of a miss is 1.6e-3 for
+each mark at its place, at every ``gap_len``, and both marks are missed in
+2.5e-6 of the reads, which then end with ``END_SYNC_TIMEOUT``. A window of
+random data is taken for a mark with a chance of 1.1e-3, about five times as
+often as a window of decided levels was at the same tolerance, because a
+sample one level spacing away from its expected value passes a margin of 12
+codes about one time in five at 21 dB. Wrong framings therefore come mostly
+from reads that miss SM1 and take a window of the gap's end or of the data
+field for SM2.
+
+The default ``sync_window`` of 12 is the smallest that covers the large
+build's one-clock spread of 8 bits together with a gate placed up to 4 bits
+either side of the preamble's first bit. The wrong framings grow with the
+window, fastest below 8, so a wider window buys placement range with more
+wrong framings, and a narrower one leaves no range for the gate's placement
+error. At 12 the worst read is framed wrongly with a chance of 3.6e-5, about
+one read in 28,000.
 
 ``make sync-reads`` runs 1,000 reads of each build in the model, with 16-bit
 marks and the default marks and margin, at the points of the sweep in turn,
