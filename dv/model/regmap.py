@@ -1,7 +1,7 @@
 """Register map of the interface chapter, as register-script lines for the testbench."""
 
 from .eq_model import TONE_DEFAULTS
-from .sync_defaults import SYNC_MARGIN
+from .sync_defaults import SYNC_MARGIN, SYNC_WINDOW
 
 ID = 0x000
 BUILD = 0x004
@@ -20,8 +20,8 @@ STATUS_VALID = 1 << 8
 STATUS_BUSY = 1 << 9
 POLL_LIMIT = 2000
 
-# Chosen with the default marks from the false-hit probability at every shift
-SYNC_DEFAULTS = {"sync_margin": SYNC_MARGIN}
+# Chosen with the default marks from the false-hit probability of every window searched
+SYNC_DEFAULTS = {"sync_margin": SYNC_MARGIN, "sync_window": SYNC_WINDOW}
 
 
 def field(value, width, shift):
@@ -41,7 +41,8 @@ def zone_words(zone):
         | field(zone.get("tone_hyst", TONE_DEFAULTS["tone_hyst"]), 5, 27),
         field(zone["sync_tol"], 4, 0) | field(zone.get("det_mu_coef", 0), 4, 4)
         | field(zone.get("det_mu_level", 0), 4, 8) | field(zone.get("det_mu_var", 0), 4, 12)
-        | field(zone["sync_timeout"], 16, 16),
+        | field(zone["lock_timeout"], 10, 16)
+        | field(zone.get("sync_window", SYNC_DEFAULTS["sync_window"]), 6, 26),
         field(zone["iter_local"], 4, 0) | field(zone.get("det_llr_scale", 0), 4, 4)
         | field(zone["iter_global"], 4, 8) | field(zone.get("det_np_enable", 0), 1, 12)
         | field(zone.get("det_level_adapt", 0), 1, 13) | field(zone["ldpc_offset"], 3, 16)

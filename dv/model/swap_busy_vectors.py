@@ -23,7 +23,7 @@ OLD_READS = 3
 OLD_SNR_DB = {"large": (21.0, 20.0, 20.0), "small": (22.0, 22.0, 20.0)}
 NEW_SNR_DB = (22.0, 22.0, 22.0)
 
-# Clocks that the skipped read's gate stays up after its sync timeout
+# Clocks that the skipped read's gate stays up after SM2's window has closed
 TIMEOUT_SLACK = 200
 
 # Pass and run lengths from the detector and decoder chapters
@@ -144,8 +144,9 @@ def build_plan(cfg, build_name, old_snr=None, new_snr=NEW_SNR_DB):
         plan.read(top_vectors.Read(cfg, old, glb, OLD, SEED + 16 * k + lanes, snr_db=snr))
     plan.commit(new, glb, NEW, epoch=2)
 
-    # The first read of the new zone has both marks inverted and ends soon after its timeout
-    cut = new["preamble_len"] + (new["sync_timeout"] + TIMEOUT_SLACK) * lanes
+    # The first read of the new zone has both marks inverted and ends soon after SM2's window
+    cut = (new["preamble_len"] + 2 * glb["sm_len"] + new["gap_len"] + new["sync_window"]
+           + TIMEOUT_SLACK * lanes)
     for k, snr in enumerate(new_snr):
         plan.read(top_vectors.Read(cfg, new, glb, NEW, SEED + 16 * (OLD_READS + k) + lanes,
                                    snr_db=snr, freq_ppm=NEW_PPM,

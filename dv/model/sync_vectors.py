@@ -12,8 +12,6 @@ from model import records, top_vectors, waveform, zone_vectors  # noqa: E402
 
 SEED = 9600
 ZONE_INDEX = 9
-# Short enough that no copy of SM2 in the data field is found first
-SYNC_TIMEOUT = 64
 PW50 = 2.5
 # Positive peaks 10 % above the negative ones
 ASYMMETRY = 0.10
@@ -40,7 +38,6 @@ def corner_zone(lanes, detector):
 def sync_plan(cfg, snr_db=top_vectors.SECTOR_SNR_DB, detector=False, seed=SEED):
     lanes = cfg["lanes"]
     zone = corner_zone(lanes, detector)
-    zone["sync_timeout"] = SYNC_TIMEOUT
     glb = top_vectors.default_glb()
     plan = top_vectors.Plan(cfg, zone, glb, ZONE_INDEX)
     plan.read(top_vectors.Read(cfg, zone, glb, ZONE_INDEX, seed + lanes, snr_db=snr_db,

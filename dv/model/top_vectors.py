@@ -29,7 +29,8 @@ def default_zone(lanes, preamble_len=200):
     return {
         "g0": 8, "g1": 0, "g2": -8,
         "preamble_len": preamble_len, "gap_len": 64, "sync_tol": sync_defaults.SYNC_TOL,
-        "sync_margin": sync_defaults.SYNC_MARGIN, "sync_timeout": 400,
+        "sync_margin": sync_defaults.SYNC_MARGIN, "sync_window": sync_defaults.SYNC_WINDOW,
+        "lock_timeout": 400,
         "iter_local": 4, "iter_global": 2, "ldpc_offset": 1,
         "tap_init": taps,
         "eq_mu_acq": 10, "eq_mu_trk": 12, "eq_leak": 0, "eq_gear": 400,
@@ -88,7 +89,7 @@ class Scenario:
 
 
 ZONE_FIELDS = ("g0", "g1", "g2", "preamble_len", "gap_len", "sync_tol", "sync_margin",
-               "sync_timeout", "iter_local", "iter_global", "ldpc_offset", "eq_mu_acq",
+               "lock_timeout", "sync_window", "iter_local", "iter_global", "ldpc_offset", "eq_mu_acq",
                "eq_mu_trk", "eq_leak", "eq_gear", "eq_err_thresh", "eq_err_limit", "gain_init",
                "agc_acq", "agc_trk", "agc_gear", "tim_kp_acq", "tim_kp_trk", "tim_ki_acq",
                "tim_ki_trk", "tim_gear", "tim_freq", "dfe_acq", "dfe_trk", "asym_a", "ta_level",

@@ -34,7 +34,7 @@ def top_zone(lanes, ppm):
     zone.update({
         "g0": TOP_TARGET, "g1": 0, "g2": -TOP_TARGET,
         "tap_init": [int(round(v * scale)) for v in zone["tap_init"]],
-        "gap_len": 96, "sync_tol": 1, "sync_timeout": 300,
+        "gap_len": 96, "sync_tol": 1, "lock_timeout": 300,
         "sync_margin": int(round(zone["sync_margin"] * scale)),
         "eq_mu_acq": 9, "eq_mu_trk": 11, "eq_gear": 300, "eq_err_thresh": 12,
         "eq_err_limit": 200, "tone_window": 40, "tone_miss": 18, "tone_hyst": 10,
