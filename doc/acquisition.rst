@@ -1091,13 +1091,13 @@ error. At 12 the worst read is framed wrongly with a chance of 3.6e-5, about
 one read in 28,000.
 
 ``make sync-reads`` runs 1,000 reads of each build in the model, with 16-bit
-marks and the default marks and margin, at the points of the sweep in turn,
+marks and the default marks, margin and window, at the points of the sweep in turn,
 at PW50/T 2.5 and 21 dB. Each read plays the preamble, both marks, the gap
 and the first 512 data bits, and the first 256 captured samples are compared
 with the written data field at shifts of up to six bits. No read may miss
 both marks or place its data field wrongly, and no more than 10 may miss SM1
 at its place. The zone takes the taps of the training sector of its build
-(the large build's above, and 11, -24, -31, 141, -30, -29, 18, -10 for the
+(the large build's above, and 11, -24, -31, 141, -31, -29, 18, -10 for the
 small one). No target is stated for the PR4 taps.
 
 .. list-table:: Sync marks over 1,000 reads (``make sync-reads``)
@@ -1125,9 +1125,10 @@ small one). No target is stated for the PR4 taps.
      - 0
 
 Every SM1 missed with the PR4 taps was missed at a read whose sample error on
-SM1 had an RMS of 7.1 to 11.2 codes. No read took SM1 off its place. The
-count of errors meets the targets, so the sum of absolute distances was not
-built.
+SM1 had an RMS of 7.2 to 11.2 codes, and every such read but one was framed
+by SM2 at its place. The read of the large build that missed both marks
+captured no data field. No read took SM1 off its place. The count of
+errors meets the targets, so the sum of absolute distances was not built.
 
 Resets
 ------
