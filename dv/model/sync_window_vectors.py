@@ -165,7 +165,9 @@ def judge(plan, cases, outcomes, build_name, scenario):
                 problems.append(f"close in clock {closes[:1]}, the chapter gives {want}")
         else:
             placed = placement(plan, case)
-            if placed != 0:
+            if placed is None:
+                problems.append(f"no data field captured (reason {outcome['reason']})")
+            elif placed != 0:
                 problems.append(f"data field placed {placed} bits off")
             if case.framed is not None and outcome["sm2_framed"] != case.framed:
                 problems.append(f"sm2_framed {outcome['sm2_framed']}, want {case.framed}")
