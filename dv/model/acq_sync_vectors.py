@@ -636,6 +636,24 @@ def lock_cases(cfg):
                        and case.record["close"] == case.timeout_close()
                        and case.record["reason"] == acq_model.END_GATE_DROP, "gate drop wins"))
 
+    # A tone held only after SM2's window has closed ends the read in the first SETTLE
+    # clock. The tone limit allows that only with a short gap and a narrow window, which
+    # the large build alone reaches
+    zone = {"sync_window": 4, "gap_len": 32}
+    probe = Case(cfg, "probe", zone=zone)
+    held = probe.windows.c2 + acq_model.DECISION_DELAY - 1
+    last_tone = GATE_ON + 3 + (probe.zone["preamble_len"] >> (L.bit_length() - 1)) + 16
+    if held <= last_tone:
+        case = Case(cfg, "tone_after_sm2_window", zone=zone, tone_lag=held - W // 2 - GATE_ON,
+                    seed=340).run()
+        out.append(require(case, case.record["lock"] == -1 and case.record["mark"] == 0
+                           and case.record["close"] == held + 2
+                           and case.record["reason"] == acq_model.END_SYNC_TIMEOUT,
+                           "timeout in the first SETTLE clock"))
+    else:
+        print(f"acq_sync_vectors: {L} lanes: the tone limit ends a read before SM2's window "
+              f"can close in TONE, so tone_after_sm2_window is not written", flush=True)
+
     # No lock: SM2's window closes in SETTLE, and lock_timeout ends the read before it
     for name, timeout in (("never_locks_sm2_window_closes", 1023), ("lock_timeout_20", 20),
                           ("lock_timeout_0", 0)):
