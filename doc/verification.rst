@@ -739,8 +739,9 @@ one). Five of them also run at 21 dB (see below).
        first holds.
    * - ``top_sync``
      - A read with SM1 inverted in the waveform (framed by SM2, record with
-       ``sm2_framed``), a read with both marks inverted and ``sync_timeout``
-       64 (record ``END_SYNC_TIMEOUT`` and a restore), and a normal read
+       ``sm2_framed``), a read with both marks inverted (record
+       ``END_SYNC_TIMEOUT`` when SM2's window closes, and a restore), and a
+       normal read
        after it. A second scenario has 10 % MR asymmetry with ``asym_a`` 14:
        the read decodes, and its slicer error is smaller than without the
        correction.
