@@ -741,10 +741,9 @@ one). Five of them also run at 21 dB (see below).
      - A read with SM1 inverted in the waveform (framed by SM2, record with
        ``sm2_framed``), a read with both marks inverted (record
        ``END_SYNC_TIMEOUT`` when SM2's window closes, and a restore), and a
-       normal read
-       after it. A second scenario has 10 % MR asymmetry with ``asym_a`` 14:
-       the read decodes, and its slicer error is smaller than without the
-       correction.
+       normal read after it. A second scenario has 10 % MR asymmetry with
+       ``asym_a`` 14: the read decodes, and its slicer error is smaller than
+       without the correction.
    * - ``top_zone_inner``, ``top_zone_middle``
      - One read each at -300 ppm (zone 0, channel clock 112.5 MHz) and
        +250 ppm (zone 12, 225 MHz), with ``tim_freq`` seeded to the offset.
