@@ -654,8 +654,10 @@ the Acquisition chapter describes in section Sync windows. A value of 0
 searches each mark at its expected end alone. The window must cover the
 gate synchronizer's one-clock spread (L bits) and the error with which the
 drive places the read gate, and values below L/2 leave no gate placement
-that both outcomes of the synchronizer accept. The recommended value is
-that of ``SYNC_WINDOW`` in ``dv/model/sync_defaults.py``.
+that both outcomes of the synchronizer accept. The recommended value is 12,
+the default of the Acquisition chapter's section Sync marks, which takes a
+gate placed up to 4 bits either side of the preamble's first bit in the large
+build.
 
 ``lock_timeout`` is unsigned, in clocks, 0 to 1,023. It ends a sector whose
 preamble never locks with ``END_SYNC_TIMEOUT``, counted from the start of the
