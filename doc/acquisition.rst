@@ -721,38 +721,47 @@ which needs w of at least L/2 (4 in the large build, 2 in the small one),
 and each further bit of w widens the range by one bit at each end. In the
 simulator the first stage never resolves late, so there the range is -w to w.
 
-SM1 can frame a read at its place only if lock comes no later than the eq
-clock of SM1's last sample, because the search starts at lock. With the gate
-on the preamble's first bit (d = 0), that eq clock is
-2 + ((Q1 + A) >> log2(L)) counted from the gate's clock at the pin, and the
-earliest lock is in clock 20 in the large build and 24 in the small one
-(section Overview of one sector), so SM1 can frame a read only when
-``preamble_len`` + n - 1 >= 109 (large) or >= 70 (small), with
-``preamble_len`` a multiple of four:
+A read locks only on the preamble, so the preamble must still reach the
+eq outputs that the lock check looks at. The earliest of these is eq clock 18
+in the large build and 22 in the small one, counted from the gate's clock at
+the pin (section Overview of one sector), and every lane of it must carry a
+preamble level. With the gate on the preamble's first bit (d = 0) a read can
+therefore lock only when ``preamble_len`` is at least 104 in the large build
+and 68 in the small one. Below that a read locks only where the first bits of
+SM1 happen to continue the 1100 pattern, and otherwise it ends with
+``END_SYNC_TIMEOUT`` when SM2's window closes, or earlier by ``lock_timeout``.
+Each clock by which the start or the lock comes later than the earliest adds
+L bits to these lengths.
 
-.. list-table:: Shortest preamble_len at which SM1 can frame a read
+SM1 can frame a read at its place only if lock comes no later than the eq
+clock of SM1's last sample, because the search starts at lock. That eq clock
+is 2 + ((Q1 + A) >> log2(L)), and the earliest lock is in clock 20 in the
+large build and 24 in the small one, so SM1 can frame a read only when
+``preamble_len`` + n - 1 >= 109 (large) or >= 70 (small). For every mark
+length from 16 to 32 the length at which a read locks at all is the longer
+one:
+
+.. list-table:: Shortest preamble_len at which SM1 can frame a read, gate on the preamble's first bit
    :header-rows: 1
 
    * - Mark length n
      - Large build
      - Small build
    * - 16
-     - 96
-     - 64
+     - 104
+     - 68
    * - 24
-     - 88
-     - 64
+     - 104
+     - 68
    * - 32
-     - 80
-     - 64
+     - 104
+     - 68
 
-Each clock by which lock comes later than the earliest adds L bits. A read
-of a shorter preamble locks after SM1 has passed and is framed by SM2. While
-its lock still comes before SM1's window closes, the remaining positions of
-that window are searched and can only be taken for SM1 by chance, which then
+A read whose lock comes after SM1 has passed is framed by SM2. While its lock
+still comes before SM1's window closes, the remaining positions of that
+window are searched and can only be taken for SM1 by chance, which then
 places the data field wrongly. Keep ``preamble_len`` at or above the value of
-the table for the zone's lock time, or short enough that SM1's window closes
-before lock.
+the table for the zone's lock time.
 
 Stages
 ~~~~~~
