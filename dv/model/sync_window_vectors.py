@@ -23,7 +23,7 @@ SHORT_PREAMBLE = 64
 LONG_GAP = 1024
 SHORT_GAP = 32
 # Shortest preamble_len at which SM1 can frame a read, from the acquisition chapter
-SM1_SHORTEST = {8: 96, 4: 64}
+SM1_SHORTEST = {8: 104, 4: 68}
 # Synchronizer clocks from the gate at the pin to the clock in which the sequencer takes it
 GATE_SYNC = 2
 # Clocks from the eq clock of the last position of SM2's window to the close
