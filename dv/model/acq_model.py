@@ -15,6 +15,12 @@ GAIN_ACC_W = 20
 FREQ_W = 16
 STEP_LIMIT = 63 << PHASE_FRAC
 EN_DELAY = 10
+# Stages of the sync latency: port to dfe_sample, dfe_sample to the eq output, gate synchronizer
+PORT_TO_DFE = 2
+DFE_TO_EQ = 4
+GATE_SYNC = 2
+# Clocks from the eq clock of a window's last position to the sequencer's decision
+DECISION_DELAY = 5
 
 # Sequencer states
 IDLE, OPEN, ANSWER, TONE, SETTLE, SEARCH, WAIT, DATA = range(8)
@@ -353,10 +359,56 @@ def sync_errors(history, marked, lanes, exp, margin):
     return counts
 
 
-def best_window(first, counts):
-    """Position among first, first+1 and first+2 with the fewest errors, the earliest on a tie."""
-    window = counts[first:first + 3]
+def best_window(first, counts, last=None):
+    """Position among first, first+1 and first+2 with the fewest errors, the earliest on a tie.
+
+    Positions beyond last, the window's last position, take no part.
+    """
+    reach = 3 if last is None else min(3, last - first + 1)
+    window = counts[first:first + reach]
     return first + window.index(min(window))
+
+
+def sync_latency(cfg):
+    """Sync latency A in bits: the sample pipeline and the equalizer's main cursor C - 1,
+    less the gate synchronizer."""
+    cursor = (cfg["taps"] - 1) // 2
+    return (PORT_TO_DFE + DFE_TO_EQ - GATE_SYNC) * cfg["lanes"] + cursor - 1
+
+
+class Windows:
+    """Gate positions of both sync windows of one sector, in samples counted from the gate."""
+
+    def __init__(self, zone, glb, cfg, gate_clock):
+        n = glb["sm_len"]
+        w = zone["sync_window"]
+        lanes = cfg["lanes"]
+        self.lanes = lanes
+        self.lane_log = lanes.bit_length() - 1
+        self.latency = sync_latency(cfg)
+        self.gate_clock = gate_clock
+        self.q1 = zone["preamble_len"] + n - 1
+        self.q2 = self.q1 + zone["gap_len"] + n
+        self.span = {1: (self.q1 - w, self.q1 + w), 2: (max(self.q2 - w, self.q1 + w + 1),
+                                                        self.q2 + w)}
+        self.c1 = gate_clock + ((self.q1 + w + self.latency) >> self.lane_log)
+        self.c2 = gate_clock + ((self.q2 + w + self.latency) >> self.lane_log)
+
+    def position(self, clock, lane):
+        """Gate position of lane of eq clock."""
+        return (clock - self.gate_clock) * self.lanes + lane - self.latency
+
+    def inside(self, which, clock, lane):
+        low, high = self.span[which]
+        return low <= self.position(clock, lane) <= high
+
+    def clock_of(self, position):
+        """Eq clock that holds a gate position."""
+        return self.gate_clock + ((position + self.latency) >> self.lane_log)
+
+    def last_offset(self, which, clock):
+        """The window's last position, in samples from lane 0 of clock."""
+        return self.span[which][1] - self.position(clock, 0)
 
 
 class SyncSearch:
@@ -381,6 +433,7 @@ class SyncSearch:
         self.choice = None
         self.window = None
         self.armed = None
+        self.windows = None
 
     def arm(self, hit_clock, s1, zone, glb):
         """Open SM2's window after SM1 is taken at s1."""
@@ -399,16 +452,22 @@ class SyncSearch:
         margin = zone["sync_margin"]
         tol = zone["sync_tol"]
 
-        # Best window of the hit clock t-4, from its hits, its counts and the next clock's
+        # Best window of the hit clock t-4 inside its mark's window, from its hits, its
+        # counts and the next clock's
         choice = None
-        if self.hits is not None and self.copy is not None and self.counts is not None:
+        frame = self.windows
+        if (self.hits is not None and self.copy is not None and self.counts is not None
+                and frame is not None):
             hit_clock, flag, hits = self.hits
             for which in (1, 2):
-                if flag and any(hits[which - 1]):
-                    first = hits[which - 1].index(1)
+                inside = [o for o in range(L) if hits[which - 1][o]
+                          and frame.inside(which, hit_clock, o)]
+                if flag and inside:
+                    first = inside[0]
                     joined = self.copy[2][which - 1] + self.counts[2][which - 1]
+                    last = frame.last_offset(which, hit_clock)
                     choice = {"m": hit_clock, "mark": which, "first": first,
-                              "chosen": best_window(first, joined)}
+                              "chosen": best_window(first, joined, last)}
                     break
 
         # SM2's window, decided in clock c2 + 3 from the counts of clocks c2 - 1 and c2
@@ -448,17 +507,20 @@ class SyncSearch:
         self.errors = errors
 
 
-def search_stream(zone, glb, lanes, stream, search_from=0, marks=None):
+def search_stream(zone, glb, cfg, stream, gate_clock, search_from=0, marks=None):
     """Search a stream of eq samples, one list of lanes a clock, from clock search_from on.
 
-    marks, where given, holds the eq_erasure flags of each clock in the same form.
+    gate_clock is the clock in which the sequencer takes the gate, which places both
+    windows. marks, where given, holds the eq_erasure flags of each clock in the same form.
 
     Returns the mark taken (0, 1 or 2), the sample index of its chosen end, SM2's
     chosen end (in its window after SM1, or by the search) and the sample index of
     codeword bit 0, each None where it does not occur. Sample c L + l is lane l
     of clock c, and a mark is taken five clocks after the clock of its first hit.
     """
+    lanes = cfg["lanes"]
     search = SyncSearch(lanes)
+    search.windows = Windows(zone, glb, cfg, gate_clock)
     result = {"mark": 0, "position": None, "sm2": None, "start": None}
     taken = None
     idle = [[0] * lanes] * 8
@@ -488,6 +550,7 @@ class Acq:
     """dsg_acq: read-gate sequencer, lock, sync search, gap levels and capture."""
 
     def __init__(self, cfg, accept=lambda: True):
+        self.cfg = cfg
         self.lanes = cfg["lanes"]
         self.lane_log = self.lanes.bit_length() - 1
         self.beats = (CODEWORD_BITS + POST_BITS) // self.lanes
@@ -497,6 +560,7 @@ class Acq:
         self.reason = None
         self.counter = 0
         self.start_clock = None
+        self.windows = None
         self.clock = 0
         self.hold = 0
         self.outputs_reg = self._blank()
@@ -522,13 +586,16 @@ class Acq:
         data_field = 0
         if s in (WAIT, DATA) and self.found is not None:
             data_field = int(self.clock >= self.found["d1"])
+        tap_hold = int(s in (SETTLE, SEARCH) and self.windows is not None
+                       and self.clock >= self.windows.c1 + DECISION_DELAY + 1)
         return eq_model.Ctl(
             gate=int(s in (TONE, SETTLE, SEARCH, WAIT, DATA)),
             start=out["start"],
             locked=int(s in (SEARCH, WAIT, DATA)),
             data_field=data_field,
             hold=self.hold,
-            restore=out["restore"])
+            restore=out["restore"],
+            tap_hold=tap_hold)
 
     def ref(self, zone, glb):
         """ref_valid and ref_level of this clock."""
@@ -562,9 +629,10 @@ class Acq:
         s = self.state
         nxt = s
 
-        # Best window of the hit clock t-5, and SM2's window
+        # Best window of the hit clock t-5, SM2's window, and whether SM2's window has closed
         choice = self.sync.choice
         window = self.sync.window
+        closed = self.windows is not None and t >= self.windows.c2 + DECISION_DELAY
 
         # Tone held over this clock and the W/2 before it
         tone_now = int(bool(corr["valid"] and corr["tone"]))
@@ -582,6 +650,7 @@ class Acq:
                     self.reason = None
                 # open is seen in the OPEN clock and answered in the next one
                 out["open"] = 1
+                self.windows = Windows(zone, glb, self.cfg, t)
                 nxt = OPEN
         elif s == OPEN:
             nxt = ANSWER
@@ -610,12 +679,14 @@ class Acq:
             if not read_gate:
                 out["close"], out["reason"], out["restore"] = 1, END_GATE_DROP, 1
                 nxt = IDLE
+            elif closed:
+                out["close"], out["reason"], out["restore"] = 1, END_SYNC_TIMEOUT, 1
+                nxt = IDLE
             elif hit:
                 self.q_lock = q
-                self.counter = 0
                 self.preamble_ok = 1
                 nxt = SEARCH
-            elif t - self.start_clock >= zone["sync_timeout"]:
+            elif t - self.start_clock >= zone["lock_timeout"]:
                 out["close"], out["reason"], out["restore"] = 1, END_SYNC_TIMEOUT, 1
                 nxt = IDLE
         elif s == SEARCH:
@@ -638,10 +709,9 @@ class Acq:
                 else:
                     self.sync_record["sm2"] = m * L + chosen
                 nxt = WAIT
-            elif self.counter == zone["sync_timeout"]:
+            elif closed:
                 out["close"], out["reason"], out["restore"] = 1, END_SYNC_TIMEOUT, 1
                 nxt = IDLE
-            self.counter += 1
         elif s in (WAIT, DATA):
             f = self.found
             if s == WAIT and window is not None:
@@ -704,6 +774,7 @@ class Acq:
         if s == IDLE and nxt == OPEN:
             self.found = None
             self.start_clock = None
+            self.sync.windows = self.windows
         self.state = nxt
         self.gate_q = read_gate
         self.hold = glb["loop_freeze"]
