@@ -8,7 +8,9 @@ sector and buffers it, and then a soft-output detector and an LDPC decoder
 iterate over the buffered sector. Decoded user data leaves in order on an
 AXI4-Stream. A second stream takes user data for the write path, which
 encodes and frames it for your write driver. You control the block through
-APB4 registers and a 32-entry zone table.
+APB4 registers and a 32-entry zone table. A servo demodulator reads the
+servo wedges between sectors and presents each wedge's result in registers
+and on a result port.
 
 This document gives what is seen at the ports and in the registers. The
 arithmetic of each unit is in its own chapter, and every chapter is part of
@@ -23,6 +25,7 @@ the specification:
    detector
    decoder
    write_path
+   servo
    verification
    verification_backend
    formal
@@ -113,6 +116,9 @@ Channel reset alone
    (if a zone was ever committed since the last host reset). A read gate
    before the set is valid again produces a record with no data whose reason
    is ``END_NO_ZONE``, and a write gate writes nothing and sets ``refused``.
+   A servo wedge in progress is dropped without a result, a servo result
+   still in the crossing is lost, and the servo gate is ignored until it
+   has fallen.
 
 Host reset alone
    The registers return to their reset values and the host side of both
@@ -123,6 +129,10 @@ Host reset alone
    software commits a zone, the channel refuses both gates as it does with no
    valid set: a read gate gives a record with no data and reason
    ``END_NO_ZONE``, and a write gate writes nothing and sets ``refused``.
+   A servo wedge in progress is dropped without a result, and the servo
+   gate is ignored, with no result, until the host reset has ended and a
+   zone set is loaded. A servo result that the host side has not yet
+   presented is discarded, and ``srv_result`` reads 0.
 
 No port accepts a transfer while the logic behind it is in reset:
 ``s_axis_tready`` is low, ``m_axis_tvalid`` is low, ``wd_valid`` is low, and
@@ -178,6 +188,9 @@ clock after a reset is:
    * - Write gate
      - nothing written, ``refused``
      - nothing written, ``refused``
+   * - Servo gate
+     - ignored, no result
+     - ignored, no result
 
 Ports
 -----
@@ -204,7 +217,8 @@ of each clock.
    * - ``adc_valid``
      - in
      - 1
-     - samples valid; high every clock while a read gate is up
+     - samples valid; high every clock while a read gate or the servo gate
+       is up
    * - ``adc_sample``
      - in
      - LANES x 6
@@ -229,6 +243,10 @@ of each clock.
      - in
      - 1
      - write gate, asynchronous to ``clk`` (two-flop synchronizer)
+   * - ``servo_gate``
+     - in
+     - 1
+     - servo gate, asynchronous to ``clk`` (two-flop synchronizer)
    * - ``wd_valid``
      - out
      - 1
@@ -293,6 +311,16 @@ of each clock.
      - out
      - 1
      - interrupt, level, host domain
+   * - ``srv_valid``
+     - out
+     - 1
+     - a servo result is presented, high for one host clock per result,
+       host domain
+   * - ``srv_result``
+     - out
+     - ``dsg_srv_result_t``
+     - the servo result, stable from ``srv_valid`` until the next result,
+       0 after a host reset, host domain (see :doc:`servo`)
 
 Front-end codes
 ~~~~~~~~~~~~~~~
@@ -376,25 +404,30 @@ the status word, which carries ``TLAST``. A record with no data is the status
 word alone, with ``TLAST``. ``TDATA`` and ``TLAST`` are held stable while
 ``TVALID`` is high and ``TREADY`` is low.
 
+The status word below is the one of the servo integration: the reason
+widened to 4 bits for ``END_SERVO``, and ``seq``, ``zone_id`` and the
+iteration counts moved down to make room. The record path changes with it.
+
 .. list-table:: Status word
    :header-rows: 1
 
    * - Bits
      - Field
      - Meaning
-   * - 7:0
+   * - 6:0
      - ``seq``
-     - sequence number of the read gate, from 0 after a channel reset
-   * - 12:8
+     - the low 7 bits of the read gate's sequence number, which counts from
+       0 after a channel reset
+   * - 11:7
      - ``zone_id``
      - zone of the active set when the gate was taken
-   * - 16:13
+   * - 15:12
      - ``global_iters``
      - global iterations completed
-   * - 20:17
+   * - 19:16
      - ``local_iters``
      - local iterations of the last decoder run
-   * - 23:21
+   * - 23:20
      - ``reason``
      - how the sector ended (table below)
    * - 24
@@ -454,6 +487,9 @@ word alone, with ``TLAST``. ``TDATA`` and ``TLAST`` are held stable while
      - ``END_ABORTED``
      - both gates high together, or the packet was completed after a channel
        reset
+   * - 8
+     - ``END_SERVO``
+     - the read gate rose during a servo wedge; the record has no data
 
 Write stream
 ------------
@@ -558,6 +594,22 @@ ignored without an error. Bits that are not listed read as 0.
      - ``WR_COUNT``
      - RO, reset 0
      - write sectors ended, wraps
+   * - 0x040 to 0x054
+     - ``SRV_PRE`` to ``SRV_GAIN``
+     - RW
+     - servo format (see `Servo registers`_)
+   * - 0x080 to 0x0A4
+     - ``SRV_STATUS`` to ``SRV_COUNT``
+     - RO, reset 0
+     - servo result (see `Servo registers`_)
+   * - 0x100 + 4 i
+     - ``SRV_TEMPLATE[i]``
+     - RW
+     - [7:0] template entry i (0 to 31), signed
+   * - 0x180 + 4 z
+     - ``SRV_STEP[z]``
+     - RW, reset 0x1000
+     - [15:0] ``srv_step`` of zone z (0 to 31)
    * - 0x800 + 64 z + 4 w
      - ``ZONE[z].W[w]``
      - RW, not reset
@@ -666,9 +718,10 @@ A write to ``ZONE_SEL`` commits, whatever its value and even if the zone is
 unchanged. Writes to the table never commit by themselves, so you update an
 entry first and then write ``ZONE_SEL``. A commit runs these steps:
 
-#. The host side takes the global settings (``CTRL``, ``SM1``, ``SM2`` and
-   ``SM_LEN``) and the next epoch, and reads the 16 words of the selected
-   entry from the table.
+#. The host side takes the global settings (``CTRL``, ``SM1``, ``SM2``,
+   ``SM_LEN``, the servo format registers and the template), the selected
+   zone's ``SRV_STEP`` and the next epoch, and reads the 16 words of the
+   selected entry from the table.
 #. The whole set crosses to the channel domain in one handshaked bundle and
    becomes the pending set there. ``zone_busy`` rises in the channel domain
    in the clock in which the bundle is taken.
@@ -741,6 +794,11 @@ Interrupts and counters
      - a commit became active (the set that the last commit sent is loaded)
    * - 6
      - the host side saw a channel reset
+   * - 7
+     - a servo result was presented
+   * - 8
+     - a servo result was presented with a status other than ``SRV_OK``
+       (refused, SAM missed or gate drop)
 
 An event sets its bit, and the bit stays set until you write 1 to it. An
 event in the same clock as a clear of its bit wins, so the bit stays set.
@@ -752,6 +810,155 @@ clock in which the status word is sent. Overrun events and write-sector
 status come from the channel domain and reach the registers a few host clocks
 after the event. An overrun that arrives in the same clock as a write to
 ``OVERRUN_COUNT`` leaves the count at 1.
+
+Servo registers
+~~~~~~~~~~~~~~~
+
+The servo format registers, the template and ``SRV_STEP`` are taken with the
+global settings at every commit and travel with the active set, so a change
+takes effect at the next ``ZONE_SEL`` write. A write whose resulting value
+puts any field of a format register or of ``SRV_STEP`` outside its range
+answers ``PSLVERR`` and leaves the whole register unchanged. The rules that
+tie fields of different registers together are not checked, and
+:doc:`servo` gives what breaking each of them does. Every length is in servo
+bits unless it counts symbols.
+
+.. list-table:: Servo format
+   :header-rows: 1
+   :widths: 10 12 20 10 14 34
+
+   * - Address
+     - Register
+     - Field
+     - Reset
+     - Range
+     - Meaning
+   * - 0x040
+     - ``SRV_PRE``
+     - [8:0] ``srv_pre_len``
+     - 64
+     - 32 to 256
+     - servo preamble length, at least ``srv_settle`` + ``srv_dft_len`` +
+       ``srv_sam_window`` + 2
+   * -
+     -
+     - [21:16] ``srv_settle``
+     - 12
+     - 10 to 63
+     - servo bits from the gate to the DFT window
+   * -
+     -
+     - [30:24] ``srv_dft_len``
+     - 16
+     - 8 to 64, a multiple of 4
+     - DFT window on the preamble
+   * - 0x044
+     - ``SRV_SAM``
+     - [15:0] ``srv_sam``
+     - 0x00F4
+     - any
+     - SAM pattern, symbol ``srv_sam_len`` - 1 first; bits above it unused
+   * -
+     -
+     - [20:16] ``srv_sam_len``
+     - 8
+     - 8 to 16
+     - SAM length in symbols
+   * -
+     -
+     - [27:24] ``srv_sam_window``
+     - 8
+     - 0 to 15
+     - search either side of the expected place
+   * -
+     -
+     - [29:28] ``srv_sam_tol``
+     - 1
+     - 0 to 3
+     - symbol errors allowed in a SAM hit
+   * - 0x048
+     - ``SRV_FIELDS``
+     - [4:0] ``srv_track_bits``
+     - 16
+     - 1 to 24
+     - track number length in symbols
+   * -
+     -
+     - [11:8] ``srv_wedge_bits``
+     - 8
+     - 0 to 12
+     - wedge number length in symbols
+   * - 0x04C
+     - ``SRV_BURST``
+     - [6:0] ``srv_burst_len``
+     - 32
+     - 16 to 64
+     - length of each burst
+   * -
+     -
+     - [12:8] ``srv_burst_gap``
+     - 4
+     - 0 to 31
+     - gap before each burst
+   * -
+     -
+     - [18:16] ``srv_burst_edge``
+     - 2
+     - 1 to 7
+     - servo bits left out of the DFT at each end of a burst
+   * - 0x050
+     - ``SRV_PHASE``
+     - [15:0] ``srv_phase_ofs``
+     - 0
+     - any
+     - preamble angle of a 1, 1, 0, 0 group's start, in 2^-16 of a turn
+   * - 0x054
+     - ``SRV_GAIN``
+     - [7:0] ``srv_gain``
+     - 128
+     - any
+     - ``fe_gain`` during a wedge
+
+``SRV_TEMPLATE[i]`` holds any signed 8-bit value and resets to the default
+template of :doc:`servo`, section Default template. ``SRV_STEP[z]`` is in
+servo bits per sample, unsigned with 16 fraction bits, 0x1000 to 0x4000 (16
+to 4 samples per servo bit). Its reset value 0x1000 suits the top zone of
+the large build.
+
+.. list-table:: Servo result
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Address
+     - Register
+     - Fields
+   * - 0x080
+     - ``SRV_STATUS``
+     - [2:0] status, [8] amplitude valid, [9] SAM valid, [10] track valid,
+       [11] wedge valid, [15:12] bursts A to D valid (A in bit 12)
+   * - 0x084
+     - ``SRV_SAM_POS``
+     - [11:0] SAM position in servo bits from the gate
+   * - 0x088
+     - ``SRV_TRACK``
+     - [23:0] track number
+   * - 0x08C
+     - ``SRV_WEDGE``
+     - [11:0] wedge number
+   * - 0x090 + 4 k
+     - ``SRV_BURST[k]``
+     - [26:0] magnitude of burst k, A to D for k = 0 to 3
+   * - 0x0A0
+     - ``SRV_AMP``
+     - [26:0] preamble magnitude
+   * - 0x0A4
+     - ``SRV_COUNT``
+     - servo results presented, wraps
+
+The result registers, ``SRV_COUNT`` and ``INT_STATUS`` bits 7 and 8 change
+in the host clock in which ``srv_valid`` is high. Read them after the
+interrupt and before the next wedge ends, because a new result replaces
+every field at once.
 
 Resets and the registers
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -845,8 +1052,9 @@ the crossing resets at both ends.
        with ``data`` stable from that clock until the next bundle. ``busy``
        stays high until the acknowledgement returns
 
-The zone set crosses host to channel in a bundle, and the active-set report
-and the write-sector status cross channel to host in bundles. Overrun pulses
+The zone set crosses host to channel in a bundle, and the active-set report,
+the write-sector status and each servo result cross channel to host in
+bundles. Overrun pulses
 cross as a toggle. Write-sector status and overrun pulses must be at least
 64 channel clocks apart, which covers a round trip at any clock ratio from
 112.5 to 450 MHz.
@@ -856,11 +1064,12 @@ Zone sets
 
 A zone set becomes active in the channel domain only while the channel is
 between sectors, which means both gates low, the read sequencer idle and the
-write path idle. ``chan_idle`` is the AND of two registers, the idle outputs
-of ``dsg_acq`` and ``dsg_wr``. Each is written from its sequencer's next state
+write path idle. ``chan_idle`` is the AND of three registers, the idle outputs
+of ``dsg_acq``, ``dsg_wr`` and ``dsg_srv``, so a commit also waits for the
+end of a servo wedge. Each is written from its sequencer's next state
 and from the first stage of the gate synchronizer, which holds the gate of the
-next clock, so ``chan_idle`` is high in exactly the clocks in which both
-sequencers are idle and both synchronized gates are low, except the first
+next clock, so ``chan_idle`` is high in exactly the clocks in which the three
+units are idle and the three synchronized gates are low, except the first
 clock after a channel reset, in which it is low. A gate that the sequencer
 takes in clock t therefore always finds ``chan_idle`` low in clock t, and no
 ``set_load`` follows in clock t+1. Back-end parameters travel with each sector in its
@@ -907,6 +1116,22 @@ When requests meet
    * - Capture finds no slot and no entry that can be freed
      - The sector is not captured and its record has reason
        ``END_NO_SLOT``.
+   * - Servo gate while the read or write gate is high, or while a read or
+       write sector is in progress
+     - The servo gate is refused with a result of status ``SRV_REFUSED``,
+       and the data sector goes on. A servo gate that rises in the same
+       clock as a data gate is refused the same way.
+   * - Read gate during a servo wedge
+     - A record with no data and reason ``END_SERVO``.
+   * - Write gate during a servo wedge
+     - The write path refuses it: ``refused`` status and interrupt, and no
+       word is taken. You must repeat the refused gate for the same sector
+       before you move on, or every later sector lands one place late.
+   * - Servo gate falls before the last burst
+     - The wedge ends with status ``SRV_GATE_DROP`` and the fields decoded
+       so far, each with its valid bit.
+   * - ``ZONE_SEL`` write during a servo wedge
+     - The set stays pending until the wedge has ended.
    * - Read gate while 16 records are outstanding
      - The gate is ignored and produces no record. ``OVERRUN_COUNT``
        counts it.

@@ -1,0 +1,822 @@
+Servo demodulator
+=================
+
+``dsg_srv`` reads the servo wedges that interrupt every track. A wedge is
+written at one frequency over the whole disk, so in the zone's channel clock
+a servo bit spans between 4 and 16 samples, and rarely a whole number of
+them. The unit therefore demodulates asynchronously. A numerically controlled
+oscillator (NCO) gives every sample its position in the wedge, in servo bits,
+and nothing in the front end is retimed. A DFT over the servo preamble and a
+CORDIC give the preamble's amplitude and phase, and the phase places the
+boundaries of the servo bits. Manchester symbols are then decided by
+correlation with a template, the servo address mark (SAM) is searched, the
+track and wedge numbers are decoded, and the four bursts are measured with
+the same DFT and CORDIC. The result crosses to the host domain and appears
+in registers and on a result port.
+
+This chapter gives every computation of the unit exactly, so that you can
+write a bit-exact model of it without the RTL. The format and ``srv_step``
+travel with the active zone set. The zone set structures do not carry them
+yet, and the integration of the unit adds them, together with the changes of
+the read status word (see :doc:`interface`, section Read stream).
+
+Conventions
+-----------
+
+The conventions are those of the :doc:`equalizer` chapter. Clock t is the
+interval between rising edges t and t+1, an input "in clock t" is the value
+sampled at edge t+1, and a register written "at the end of clock t" holds its
+new value in clock t+1. ``L`` is the lane count (8 or 4) and s the zone's
+``srv_step``. ``a >>> n`` is an arithmetic right shift, ``a mod 2^n`` keeps
+the n low bits, and ``a[h:l]`` is a bit field of a two's-complement value.
+Every register of the unit resets to zero unless stated otherwise.
+
+Wedge format
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Servo bits
+     - Content
+   * - Servo preamble
+     - ``srv_pre_len``, 32 to 256
+     - 1, 1, 0, 0 repeated from its first bit
+   * - SAM
+     - 2 ``srv_sam_len``, 8 to 16 symbols
+     - ``srv_sam``, symbol ``srv_sam_len`` - 1 first
+   * - Track number
+     - 2 ``srv_track_bits``, 1 to 24 symbols
+     - Gray code, most significant symbol first
+   * - Wedge number
+     - 2 ``srv_wedge_bits``, 0 to 12 symbols
+     - binary, most significant symbol first
+   * - Gap, burst A, gap, burst B, gap, burst C, gap, burst D
+     - ``srv_burst_gap`` before each burst, ``srv_burst_len`` each
+     - 1, 1, 0, 0 repeated; A and B half a track either side of the
+       centre line, C and D shifted by half a track
+
+Servo bits are NRZ, 1 written as +1. A Manchester symbol is two servo bits:
+symbol 1 is written 1, 0 and symbol 0 is written 0, 1.
+
+Unit structure
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Contents
+   * - ``dsg_srv``
+     - wedge control (gate rules, ``srv_hold``, ``srv_idle``), the phase
+       of the preamble, the window and CORDIC multiplexers
+   * - ``dsg_srv_nco``
+     - NCO, lane positions, the delay line and the corrected positions
+   * - ``dsg_srv_dft``
+     - quarter-wave table, products, window flags and sums (one engine
+       shared by the preamble and the bursts)
+   * - ``dsg_srv_cordic``
+     - vectoring CORDIC, pipelined, one input a clock
+   * - ``dsg_srv_sym``
+     - template correlation, symbol decisions at both alignments, SAM
+       search, Gray and binary decode
+   * - ``dsg_srv_burst``
+     - burst window bounds from the SAM, and the burst magnitudes
+   * - ``dsg_srv_result``
+     - result assembly and the hand-over to the result crossing
+
+.. list-table:: Ports of ``dsg_srv``
+   :header-rows: 1
+   :widths: 20 8 22 50
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1 each
+     - channel clock and the channel core's reset
+   * - ``fmt``, ``step``, ``set_valid``
+     - in
+     - ``dsg_srv_fmt_t``, 16, 1
+     - format, ``srv_step`` and valid bit of the active set
+   * - ``srv_gate``, ``srv_gate_next``
+     - in
+     - 1 each
+     - synchronized servo gate and the synchronizer's first stage
+   * - ``acq_idle``, ``wr_idle``
+     - in
+     - 1 each
+     - idle registers of ``dsg_acq`` and ``dsg_wr``
+   * - ``dfe_sample``, ``dfe_valid``
+     - in
+     - L x 8, 1
+     - corrected samples of ``dsg_dfe``
+   * - ``srv_hold``
+     - out
+     - 1
+     - front-end hold, to ``dsg_agc``, ``dsg_tim``, ``dsg_dfe``, ``dsg_eq``,
+       ``dsg_acq`` and ``dsg_wr``
+   * - ``srv_idle``
+     - out
+     - 1
+     - idle register, into ``chan_idle``
+   * - ``res_send``, ``res``
+     - out
+     - 1, ``dsg_srv_result_t``
+     - result to the crossing
+   * - ``res_busy``
+     - in
+     - 1
+     - the crossing still holds the previous result
+
+Types and constants are in ``dsg_srv_pkg``: the format ``dsg_srv_fmt_t``
+(every global field, the template table included), the result
+``dsg_srv_result_t`` and the status ``dsg_srv_status_e``. The quarter-wave
+table, the CORDIC angles and the default template are constants in
+``dsg_srv_table_pkg``, which ``rtl/dsg_srv_table_gen.py`` generates from the
+formulas of this chapter (``--check`` compares the committed package with
+it).
+
+Taking a wedge
+--------------
+
+The top level synchronizes ``servo_gate`` with ``dsg_gate_sync``, as it does
+the read gate, and gives the unit ``srv_gate`` and its first stage. The unit
+keeps ``gate_q``, the synchronized gate of the previous clock, which resets
+to 1, so a gate that is high when the channel reset ends is taken only after
+it has fallen and risen again. The rise clock c0 is a clock in which the unit
+is idle, ``srv_gate`` is high and ``gate_q`` is low. In c0 the unit:
+
+* ignores the gate, with no result, if ``set.valid`` is low;
+* refuses it if ``acq_idle`` or ``wr_idle`` is low in c0, which means that
+  the read or write gate is high or a read or write sector is still being
+  captured or written. The refused result is written at the end of c0;
+* otherwise takes the wedge, and registers the format and ``srv_step`` of
+  the active set at the end of c0. They stay fixed for the whole wedge.
+
+Sample k of the wedge is lane l of ``dfe_sample`` in clock c0 + j, with
+k = L j + l. If the gate is placed on the first bit of the servo preamble,
+sample 0 is the first preamble sample, because the synchronizer and
+``dsg_dfe`` both take two clocks. A late capture by the synchronizer moves
+sample 0 one clock (L samples, at most 2 servo bits) into the preamble. The
+front end must deliver samples in every clock while the servo gate is high
+(``adc_valid`` high), and the unit does not look at ``dfe_valid``.
+
+Front end during a wedge
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``srv_hold`` is written at the end of clock t as ``srv_gate(t) and (taken(t)
+or srv_hold(t))``, so it is high from c0 + 1 up to and including the first
+clock in which the synchronized gate is low. In every clock with
+``srv_hold`` high:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Unit
+     - Behaviour
+   * - ``dsg_agc``
+     - ``fe_gain`` is written with the set's ``srv_gain`` at the end of the
+       clock, and the gain accumulator holds. When ``srv_hold`` falls,
+       ``fe_gain`` returns to the accumulator's code in the next clock.
+   * - ``dsg_tim``
+     - the phase and frequency accumulators hold, so ``fe_phase`` holds.
+   * - ``dsg_dfe``
+     - ``offset_acc`` holds and ``offset_q`` is still subtracted. The
+       asperity detector neither detects nor releases, and ``fe_pole``
+       holds, including a step back after a read gate's fall.
+   * - ``dsg_eq``
+     - the taps and every adaptation hold.
+
+With c0 = 2 (gate and first sample at the ports in clock 0), ``fe_gain``
+carries ``srv_gain`` from clock 4 and the first sample at that gain leaves
+``dsg_dfe`` in clock 7. The samples of wedge clocks 0 to 4 are therefore at
+the previous gain, which is what ``srv_settle`` must cover.
+
+NCO and lane positions
+----------------------
+
+A position is unsigned, 28 bits, with 16 fraction bits, in servo bits, and
+wraps modulo 2^28. The NCO register ``acc`` is written 0 at the end of c0 and
+``acc + L s`` at the end of every later clock, so in clock c0 + 1 + j it
+holds the position of lane 0 of wedge clock j (``L s`` is a shift). The
+lane constants ``ls_l = l s`` for l = 0 to L-1 are registered at the end of
+c0 from the active set's ``srv_step``, together with the step itself. The position of sample k is therefore exactly ``(k s) mod 2^28``,
+and its servo bit is ``n = pos[27:16]``. No wedge that the format allows
+reaches 4,096 servo bits before its result.
+
+.. list-table:: Stages of the undelayed path
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Clock
+     - Registers
+   * - c + 1
+     - ``x_l`` = ``dfe_sample`` lane l of clock c, ``g`` = ``srv_gate`` of
+       clock c, ``acc``
+   * - c + 2
+     - ``pos_l = (acc + ls_l) mod 2^28`` and ``x_l``, ``g``, into the DFT
+       engine (preamble)
+
+The NCO does not follow the wedge's frequency. The wedge may differ from the
+NCO by 200 ppm, and rounding ``srv_step`` to 16 fraction bits adds at most
+2^-17 / s, which is 122 ppm at 16 samples per servo bit. Because the
+preamble's phase places the servo bits, the error grows from the centre of
+the DFT window, and at a servo bit d servo bits later it is at most
+322 d / 10^6 servo bits. With burst D ending within 300 servo bits of the
+DFT window's centre it stays under a tenth of a servo bit, and
+``srv_burst_edge`` (at least 1) keeps it inside the burst.
+
+DFT
+---
+
+One engine, ``dsg_srv_dft``, computes every window of the wedge in turn:
+first the preamble on the undelayed samples and positions, then bursts A to D
+on the delayed samples and corrected positions. A window is a range
+[first, end) of servo bits. The engine takes the lanes' samples, positions
+and gate bit of its input clock u and works in four stages.
+
+Table and products
+~~~~~~~~~~~~~~~~~~
+
+The phase index of a sample is ``phi = pos[17:10]``, 256 steps to the tone's
+period of 4 servo bits. The quarter-wave table holds 64 unsigned 8-bit
+entries:
+
+::
+
+   S[i] = round(255 sin(2 pi (i + 0.5) / 256)),   i = 0 to 63
+
+so each step stands for its centre. With ``qd = phi[7:6]`` and
+``i = phi[5:0]``, ``sinv(phi)`` is ``S[i]``, ``S[63-i]``, ``-S[i]`` and
+``-S[63-i]`` for ``qd`` = 0, 1, 2 and 3, and
+``cosv(phi) = sinv((phi + 64) mod 256)``. The engine forms
+
+::
+
+   pi_l = win_l ? x_l * cosv(phi_l) : 0      (signed 16 bits)
+   pq_l = win_l ? x_l * sinv(phi_l) : 0      (signed 16 bits)
+
+where ``win_l`` is high when the lane's servo bit n lies in [first, end) and
+the gate bit of the clock is high. ``|x S|`` is at most 32,640, so the
+products never overflow.
+
+Stages and sums
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Clock
+     - Step, registered at the end of the clock
+   * - u
+     - ``win_l``, ``sinv``, ``cosv``, ``x_l``, the close and first flags
+       are registered
+   * - u + 1
+     - the products
+   * - u + 2
+     - two levels of the adder tree (8 to 2 lanes, or 4 to 1)
+   * - u + 3
+     - the last level (large build) and the accumulation:
+       ``I = (first ? 0 : I) + sum_i`` and the same for Q, 26 bits signed
+   * - u + 4
+     - I, Q and ``done`` are valid
+
+The first flag marks the first clock of a window with a lane in it, and the
+sums start from zero there. A window closes in the first clock u after it
+opened in which lane 0 lies at or past ``end`` and the gate bit is high. That
+clock adds nothing, and its ``done`` reaches the CORDIC with the sums in
+clock u + 4. A window holds at most 64 servo bits of 16 samples, so
+``|I|`` and ``|Q|`` stay below 2^25 and no sum saturates or rounds.
+
+Preamble window
+~~~~~~~~~~~~~~~
+
+The preamble window is [``srv_settle``, ``srv_settle`` + ``srv_dft_len``) on
+the undelayed positions, with u = c + 2. Its samples must all lie in the
+preamble at the new gain, so ``srv_settle`` must cover five wedge clocks
+(10 servo bits at 4 samples per servo bit in the large build, 5 in the
+small build) and the gate's placement error. A gate that falls before the
+window closes leaves the wedge with no amplitude and no phase. If the
+preamble window closes in engine clock u_p, and c_p = u_p - 2 is the wedge
+clock after the window's last clock, the preamble sums reach the CORDIC in
+c_p + 6.
+
+With amplitude A (in ``dfe_sample`` units) and N samples in the window, the
+preamble's magnitude is about 1.6468 x 127.5 N A.
+
+CORDIC
+------
+
+``dsg_srv_cordic`` works in vectoring mode and takes one (I, Q) pair in each
+clock, with a 3-bit tag that says which window it belongs to. X and Y are
+signed 28 bits and z is 20 bits in units of 2^-20 of a turn, wrapping modulo
+2^20.
+
+Pre-rotation, so that X is never negative:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - X, Y
+     - z
+   * - I >= 0
+     - I, Q
+     - 0
+   * - I < 0, Q >= 0
+     - Q, -I
+     - 2^18 (a quarter turn)
+   * - I < 0, Q < 0
+     - -Q, I
+     - -2^18
+
+Iterations i = 0 to 15, with d = +1 if Y >= 0 and -1 otherwise (so Y = 0
+counts as positive):
+
+::
+
+   X = X + d (Y >>> i)
+   Y = Y - d (X >>> i)          (both from the values before the step)
+   z = (z + d ATAN[i]) mod 2^20
+   ATAN[i] = round(2^20 atan(2^-i) / (2 pi))
+           = 131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304,
+             652, 326, 163, 81, 41, 20, 10, 5
+
+The outputs are ``mag = X[26:0]`` after iteration 15, unsigned, with the
+CORDIC gain K = 1.646760 left in it (firmware's ratios cancel it), and
+``angle = ((z + 8) >>> 4) mod 2^16``, the angle of (I, Q) in 2^-16 of a turn.
+X never decreases through the iterations, so ``mag`` is never negative, and
+X and Y stay below 2^27 for inputs below 2^25.
+
+The pre-rotation fixes every boundary. On the positive I axis (Q = 0,
+I > 0) d is +1 in iteration 0, and the angle converges to 0 from above or
+below within a few units. On the negative I axis (Q = 0, I < 0) the second
+row applies and the angle ends near 2^15, which is the half turn modulo
+2^16. On the Q axis (I = 0) the first row applies. I = Q = 0 gives
+``mag = 0`` and the angle that the iterations leave (d is +1 throughout),
+which the unit uses without a check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Clock
+     - Step
+   * - v
+     - I, Q, tag valid at the input
+   * - v + 1
+     - pre-rotation registered
+   * - v + 2 to v + 17
+     - iteration i registered at the end of clock v + 1 + i
+   * - v + 18
+     - ``mag``, ``angle`` and the tag valid
+
+Each stage holds one 28-bit add per coordinate, which closes at 450 MHz.
+One engine feeds the CORDIC and finishes one window at a time, and a window
+closes only in a clock after its last sample. Two closes are therefore at
+least ``(srv_burst_len + srv_burst_gap) / 2``, so 8, clocks apart, and the
+CORDIC never gets two inputs in one clock.
+
+Servo bit boundaries
+--------------------
+
+The tone's angle places the servo bits. For the Lorentzian servo channel the
+readback of a 1, 1, 0, 0 group peaks at the group's first bit boundary, so
+the DFT's angle a, times 4 servo bits a turn, is the position of a group's
+start modulo 4. ``srv_phase_ofs`` is the angle of the group start for the
+channel in use (0 for the Lorentzian default). In clock c_p + 24, when the
+preamble's CORDIC output is valid, the unit registers
+
+::
+
+   beta  = ((angle - srv_phase_ofs) mod 2^14) * 4       (16 fraction bits)
+
+and in the next clock the lane offsets ``off_l = (ls_l - beta) mod 2^28``,
+which are valid from clock c_p + 26. The corrected position of a sample is
+``qpos = (pos - beta) mod 2^28``, so the servo bits of the wedge begin at
+integer ``qpos``. Nothing is divided.
+
+Delay line
+----------
+
+The phase is known only 26 clocks after the wedge clock c_p, which in the
+large build at 4 samples per servo bit is 52 servo bits. The samples that
+feed the symbol and burst stages therefore pass through a delay line of
+``SRV_DELAY`` = 26 clocks. It holds, for each clock, ``x_l`` of every lane,
+``acc`` and the gate bit g of stage c + 1, so the output in clock
+e = c + 27 carries wedge clock c - c0 with its own gate. The lane positions
+are formed after the delay:
+
+::
+
+   qpos_l = (acc + off_l) mod 2^28      registered at the end of clock e
+
+The samples of wedge clock c_p - 1, the last one in the preamble window,
+reach this adder in clock c_p + 26, the first clock in which ``off_l`` is
+valid. Every sample after the window is therefore placed with the phase,
+and the fixed DFT-to-phase latency costs no preamble.
+
+The gate's fall is delayed with the samples. The symbol and burst stages,
+the SAM search and the gate-drop rule all see the delayed gate, so a
+decision is never based on a sample that the gate did not cover.
+
+The shortest preamble
+~~~~~~~~~~~~~~~~~~~~~
+
+The symbol path begins with wedge clock c_p - 1, whose lane 0 lies less
+than 2 servo bits (one clock) before the window's end, and drops the symbol
+that holds that lane. Every symbol that starts 2 servo bits or more after
+the window is therefore decided, and a format needs
+
+::
+
+   srv_pre_len >= srv_settle + srv_dft_len + srv_sam_window + 2
+
+The 2 servo bits are all that the DFT-to-phase latency still costs.
+``srv_sam_window`` must cover the gate's placement error, one clock of the
+synchronizer (L s servo bits, 2 at 4 samples per servo bit in the large
+build) and one servo bit more, because ``beta`` lies in [0, 1) and so a SAM
+that begins a fraction of a servo bit after a sample-grid boundary is found
+one servo bit early. The case that the delay line exists for is the large build at
+0.9 Gb/s, 4 samples and so 2 servo bits a clock, with ``srv_pre_len`` 32:
+``srv_settle`` 10, ``srv_dft_len`` 16 and ``srv_sam_window`` 4 (a gate
+placed to within one servo bit) fit, while
+without the delay line the phase would come 52 servo bits after the window,
+after half of an 8-symbol SAM had passed.
+
+Symbols
+-------
+
+``dsg_srv_sym`` decides symbols at both alignments. At alignment a (0 or 1)
+symbol m covers servo bits 2 m + a and 2 m + a + 1. For lane l, with
+``r = (qpos_l - a 2^16) mod 2^28``, the symbol index is ``r[27:17]`` and the
+template index, the position within the symbol in 32 steps, is
+``t = r[16:12]``.
+
+The template is 32 signed 8-bit entries ``srv_template[t]``, the expected
+readback of symbol 1 at the centre of step t. The product is
+``x_l * srv_template[t]`` (signed 16 bits), and a symbol's sum is the sum of
+the products of its samples (signed 21 bits, at most 32 samples). Symbol 1 is
+decided when the sum is greater than zero, and a zero sum decides 0.
+
+A symbol is complete in the clock that holds the first sample past its end.
+A clock spans at most 2 servo bits, so each alignment completes at most one
+symbol a clock, and the lanes of a clock split into the symbol of lane 0 and
+at most one next symbol.
+
+.. list-table:: Stages of the symbol path, from delay output clock e
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Clock
+     - Step, registered at the end of the clock
+   * - e
+     - ``qpos_l``
+   * - e + 1
+     - template entries and the next-symbol flags, both alignments
+   * - e + 2
+     - products
+   * - e + 3
+     - two tree levels, the symbol of lane 0 and the next symbol apart
+   * - e + 4
+     - last level and accumulation, giving the completed symbol's sum
+   * - e + 5
+     - decision and symbol index (valid in e + 6)
+   * - e + 6
+     - SAM comparison and partial error counts
+   * - e + 7
+     - error counts against ``srv_sam_tol`` and the window
+   * - e + 8
+     - SAM found or missed (valid in e + 9)
+   * - e + 9
+     - the field decoder takes the decision, three clocks after it was
+       valid, so that the SAM is known first
+   * - e + 10
+     - a field whose last symbol was taken in e + 9 is valid
+
+In the first delayed clock of the symbol path (clock c_p + 26) the symbol that
+holds lane 0 is dropped at both alignments, because part of it came before
+the phase. Decisions begin with the next symbol.
+
+SAM search
+~~~~~~~~~~
+
+The SAM is expected at servo bit P = ``srv_pre_len`` of the corrected
+positions. After each decision at alignment a, the last ``srv_sam_len``
+decisions of that alignment are compared with ``srv_sam``: decision
+m - ``srv_sam_len`` + 1 + i with pattern bit ``srv_sam_len`` - 1 - i, for
+i = 0 to ``srv_sam_len`` - 1. The candidate's first servo bit is
+b = 2 (m - ``srv_sam_len`` + 1) + a, and the candidate counts only when all
+its symbols were decided. The errors are the mismatches, and a candidate is a
+hit when b lies in [P - ``srv_sam_window``, P + ``srv_sam_window``] and its
+errors are at most ``srv_sam_tol``.
+
+The first clock with a hit decides. If both alignments hit in that clock,
+the one with fewer errors wins, and of equal errors the smaller b. The SAM
+is missed in the first clock in which an evaluated candidate has
+b > P + ``srv_sam_window`` and no hit has been taken, and the wedge then
+ends with ``SRV_SAM_MISSED``. The result's ``sam_pos`` is b, in servo bits
+from the gate.
+
+Track and wedge numbers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The symbols of the found alignment that follow the SAM are the track field
+(``srv_track_bits`` symbols) and then the wedge field (``srv_wedge_bits``).
+The track's Gray symbols g_0, g_1, ... decode as they arrive:
+
+::
+
+   bit_0 = g_0
+   bit_i = bit_(i-1) xor g_i
+   track = sum of bit_i 2^(srv_track_bits - 1 - i)
+
+The wedge number is binary, most significant symbol first. Each field is
+valid in the clock after its last symbol reaches the decoder. With
+``srv_wedge_bits`` 0, the wedge field is empty and valid with the value 0.
+Between two tracks the head reads a mix of both, and the Gray code, whose
+neighbours differ in one symbol, makes the track one of the two.
+
+Bursts
+------
+
+``dsg_srv_burst`` places the bursts from the SAM's first servo bit b:
+
+::
+
+   start_A = b + 2 srv_sam_len + 2 srv_track_bits + 2 srv_wedge_bits
+             + srv_burst_gap
+   start_(k+1) = start_k + srv_burst_len + srv_burst_gap
+
+The window of burst k is [start_k + ``srv_burst_edge``,
+start_k + ``srv_burst_len`` - ``srv_burst_edge``) on the corrected
+positions, with engine clock u = e + 1. The windows are set from the SAM
+register, so if the SAM was completed in delayed clock e_s the engine sees
+the samples of delayed clocks e_s + 9 onwards. The four windows are served in
+order, the engine moving to the next window at the end of the clock that
+closes one. Because burst A's samples up to 18 servo bits after the SAM's
+end may come before the windows are set, its window must begin at least 20
+servo bits after the SAM ends:
+
+::
+
+   2 srv_track_bits + 2 srv_wedge_bits + srv_burst_gap + srv_burst_edge >= 20
+
+A format that breaks this rule loses the samples of burst A's window that
+came before the windows were set, and burst A reads low.
+
+Each window's sums go to the CORDIC with the tag of the burst, and the
+magnitude is the burst's value. Firmware forms the position error signal
+from them, (A - B) / (A + B) and (C - D) / (C + D).
+
+Ending a wedge
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Event
+     - Result
+   * - the gate is refused
+     - written at the end of c0, status ``SRV_REFUSED``, no field valid
+   * - burst D's magnitude leaves the CORDIC in clock v + 18
+     - written at the end of that clock, status ``SRV_OK``, every field
+       valid
+   * - the SAM is missed (in clock e + 9 of the search)
+     - written at the end of that clock, status ``SRV_SAM_MISSED``, only
+       the preamble amplitude valid
+   * - the delayed gate is first low in clock e_f, before burst D's window
+       has closed
+     - written at the end of clock e_f + 22, status ``SRV_GATE_DROP``,
+       with every field completed before the fall
+
+At a gate drop, a symbol or window counts only if it was completed in a clock
+whose delayed gate bit was high. Nothing opens after the fall, and the 22
+clocks let a window that closed just before it finish in the CORDIC. The
+preamble amplitude is valid if its window closed, and the other fields as
+they were completed. A gate that falls after burst D's window has closed is
+not a drop.
+
+The unit then waits until its result has been handed to the crossing and the
+synchronized gate is low before it is idle again. ``srv_idle`` is a register
+written from the next state and from the synchronizer's first stage, so it is
+high in exactly the clocks in which the unit is idle and ``srv_gate`` is low.
+
+Results
+-------
+
+.. list-table:: ``dsg_srv_result_t``
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Field
+     - Bits
+     - Content
+   * - ``status``
+     - 3
+     - ``dsg_srv_status_e`` (below)
+   * - ``valid``
+     - 8
+     - one bit each: amplitude, SAM, track, wedge, bursts A to D
+   * - ``sam_pos``
+     - 12
+     - b, the SAM's first servo bit from the gate
+   * - ``track``
+     - 24
+     - track number
+   * - ``wedge``
+     - 12
+     - wedge number
+   * - ``burst``
+     - 4 x 27
+     - burst magnitudes, A first
+   * - ``amp``
+     - 27
+     - preamble magnitude
+
+A field that is not valid is 0.
+
+.. list-table:: Status
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - ``SRV_OK``
+     - every field decoded
+   * - 1
+     - ``SRV_REFUSED``
+     - the gate rose while a read or write gate was up or a sector was in
+       progress, and the data sector went on
+   * - 2
+     - ``SRV_SAM_MISSED``
+     - no SAM within the window
+   * - 3
+     - ``SRV_GATE_DROP``
+     - the gate fell before burst D's window closed
+
+``dsg_srv_result`` holds the result until ``dsg_cdc_bundle`` is free and
+sends it in the next clock. The host side writes the servo result
+registers, sets ``INT_STATUS`` bits 7 and (for any status but ``SRV_OK``)
+8, increments ``SRV_COUNT``, and raises ``srv_valid`` for one host clock with
+``srv_result`` stable from that clock until the next result. Every gate that
+is taken gives exactly one result, in gate order. A gate that rises before
+the previous result has been sent is not taken, so keep the servo gate low
+for at least 64 channel clocks between wedges, which covers a round trip of
+the crossing.
+
+Pipeline
+--------
+
+With the servo gate and the first preamble sample at the ports in clock 0 and
+an early capture by the synchronizer (a late one adds a clock to every row):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Step
+     - Clock
+     - Relative to
+   * - ``srv_gate`` high, rise clock c0
+     - 2
+     - port
+   * - ``srv_hold`` high; a refused result
+     - 3
+     - port
+   * - ``fe_gain`` at ``srv_gain``
+     - 4
+     - port
+   * - first sample at ``srv_gain`` at the unit
+     - 7 (wedge clock 5)
+     - port
+   * - lane positions into the engine
+     - c + 2
+     - wedge clock c
+   * - preamble sums at the CORDIC
+     - c_p + 6
+     - clock c_p after the window
+   * - preamble ``mag`` and ``angle``
+     - c_p + 24
+     - c_p
+   * - ``beta``, lane offsets
+     - c_p + 25, c_p + 26
+     - c_p
+   * - delay line output
+     - c + 27
+     - wedge clock c
+   * - symbol decided
+     - c + 33
+     - clock c of the first sample past it
+   * - SAM found or missed
+     - c + 36
+     - clock c of the first sample past the SAM
+   * - track or wedge number valid
+     - c + 37
+     - clock c of the first sample past the field
+   * - burst magnitude
+     - c + 50
+     - clock c of lane 0 first past the window
+   * - result sent (burst D, bundle free)
+     - c + 51
+     - same
+   * - ``srv_valid`` and the result registers
+     - 3 to 5 host clocks
+     - after the channel clock of the send
+
+The fixed DFT-to-phase latency is 26 clocks, from the wedge clock after the
+preamble window (c_p) to the first use of the lane offsets, and the delay
+line is 26 clocks long.
+
+Gates that meet
+---------------
+
+Servo and data never overlap on the disk, so the gates are exclusive.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Outcome
+   * - Servo gate rises while the read or write gate is high or a read or
+       write sector is in progress
+     - refused, with a result of status ``SRV_REFUSED``; the data sector
+       goes on
+   * - Servo gate and a data gate rise in the same clock
+     - the servo gate is refused and the data gate is taken
+   * - Read gate rises while ``srv_hold`` is high
+     - a record with no data, reason ``END_SERVO``
+   * - Write gate rises while ``srv_hold`` is high
+     - refused by the write path: ``refused`` status and interrupt, no word
+       taken. The controller must repeat the refused gate for the same
+       sector before it moves on
+   * - Servo gate falls before burst D's window has closed
+     - ``SRV_GATE_DROP`` with the fields completed so far
+   * - Zone set commit during a wedge
+     - waits, because ``chan_idle`` also needs ``srv_idle``
+   * - Servo gate rises while the set is not valid
+     - ignored, no result
+   * - Channel reset
+     - a wedge in progress is dropped without a result, a result still in
+       the crossing is lost, and the gate is ignored until it has fallen
+   * - Host reset
+     - the same, and the gate is also ignored until the host reset has
+       ended and a zone set is loaded. A result that the host side has not
+       yet taken is discarded, so no stale result appears on ``srv_result``
+
+Default template
+----------------
+
+The template's reset value is the expected readback of symbol 1 on a
+Lorentzian channel with PW50 of half a servo bit, averaged over the
+neighbouring symbols and with its mean removed. With
+h(u) = 1 / (1 + (2 u / 0.5)^2), u in servo bits from the symbol's start,
+
+::
+
+   r(u)   = h(u) / 2 - h(u - 1) + h(u - 2) / 2
+   r_t    = r((t + 0.5) / 16),   t = 0 to 31
+   d_t    = r_t - mean(r_0 .. r_31)
+   tpl[t] = round(127 d_t / max |d_t|)
+
+which gives 96, 86, 72, 57, 45, 34, 24, 15, 6, -5, -19, -36, -57, -83,
+-109, -127 for t = 0 to 15 and the same values in reverse order for t = 16
+to 31. The half weights at u = 0 and u = 2 are the transitions that the
+neighbours write one time in two. Load your own table when the servo
+channel differs, and set ``srv_phase_ofs`` to match (a quarter turn,
+16,384, when the readback of a 1, 1, 0, 0 group peaks in the middle of
+its first 1).
+
+Registers
+---------
+
+The servo format registers, ``SRV_STEP`` and the template are taken with the
+global settings at every commit, so a change takes effect at the next
+``ZONE_SEL`` write. The register map and every field's range are in
+:doc:`interface`, section Servo registers.
+
+Assertions
+----------
+
+* ``dsg_srv``: every taken gate gives exactly one result; ``dfe_valid`` is
+  high in every clock of a taken wedge while the gate is high; ``srv_hold`` is
+  high only after a taken gate; the format and step never change during a
+  wedge; ``srv_idle`` is low in every clock with ``srv_hold``.
+* ``dsg_srv_dft``: ``done`` never comes in two consecutive clocks; a window
+  never holds a sample outside [first, end).
+* ``dsg_srv_cordic``: X never decreases through the iterations and never
+  leaves 28 bits.
+* ``dsg_srv_sym``: at most one decision per alignment a clock; at most one
+  SAM per wedge, and only within the window; the fields decode only after a
+  SAM.
+* ``dsg_srv_result``: a result is sent only while the bundle is not busy.
