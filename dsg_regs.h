@@ -22,6 +22,24 @@
 #define DSG_OVERRUN_COUNT    0x034u
 #define DSG_WR_STATUS        0x038u
 #define DSG_WR_COUNT         0x03Cu
+#define DSG_SRV_PRE          0x040u
+#define DSG_SRV_SAM          0x044u
+#define DSG_SRV_FIELDS       0x048u
+#define DSG_SRV_BURST        0x04Cu
+#define DSG_SRV_PHASE        0x050u
+#define DSG_SRV_GAIN         0x054u
+#define DSG_SRV_STATUS       0x080u
+#define DSG_SRV_SAM_POS      0x084u
+#define DSG_SRV_TRACK        0x088u
+#define DSG_SRV_WEDGE        0x08Cu
+#define DSG_SRV_BURST_A      0x090u
+#define DSG_SRV_BURST_B      0x094u
+#define DSG_SRV_BURST_C      0x098u
+#define DSG_SRV_BURST_D      0x09Cu
+#define DSG_SRV_AMP          0x0A0u
+#define DSG_SRV_COUNT        0x0A4u
+#define DSG_SRV_TEMPLATE     0x100u
+#define DSG_SRV_STEP         0x180u
 #define DSG_ZONE_TABLE       0x800u
 
 #define DSG_ID_VALUE         0x44534701u
@@ -73,7 +91,9 @@
 #define DSG_INT_WR_ERROR           (1u << 4)
 #define DSG_INT_COMMIT             (1u << 5)
 #define DSG_INT_CHAN_RESET         (1u << 6)
-#define DSG_INT_ALL                0x7Fu
+#define DSG_INT_SRV_RESULT         (1u << 7)
+#define DSG_INT_SRV_ERROR          (1u << 8)
+#define DSG_INT_ALL                0x1FFu
 
 /* WR_STATUS */
 #define DSG_WR_REFUSED             (1u << 0)
@@ -84,15 +104,15 @@
 
 /* Status word of a read-stream record, also in LAST_STATUS */
 #define DSG_STATUS_SEQ_SHIFT          0
-#define DSG_STATUS_SEQ_WIDTH          8
-#define DSG_STATUS_ZONE_SHIFT         8
+#define DSG_STATUS_SEQ_WIDTH          7
+#define DSG_STATUS_ZONE_SHIFT         7
 #define DSG_STATUS_ZONE_WIDTH         5
-#define DSG_STATUS_GLOBAL_ITERS_SHIFT 13
+#define DSG_STATUS_GLOBAL_ITERS_SHIFT 12
 #define DSG_STATUS_GLOBAL_ITERS_WIDTH 4
-#define DSG_STATUS_LOCAL_ITERS_SHIFT  17
+#define DSG_STATUS_LOCAL_ITERS_SHIFT  16
 #define DSG_STATUS_LOCAL_ITERS_WIDTH  4
-#define DSG_STATUS_REASON_SHIFT       21
-#define DSG_STATUS_REASON_WIDTH       3
+#define DSG_STATUS_REASON_SHIFT       20
+#define DSG_STATUS_REASON_WIDTH       4
 #define DSG_STATUS_HAS_DATA           (1u << 24)
 #define DSG_STATUS_CRC_OK             (1u << 25)
 #define DSG_STATUS_CONVERGED          (1u << 26)
@@ -111,6 +131,7 @@
 #define DSG_END_NO_SLOT            5u
 #define DSG_END_RECLAIMED          6u
 #define DSG_END_ABORTED            7u
+#define DSG_END_SERVO              8u
 
 /* Address of word w of zone entry z */
 #define DSG_ZONE_WORD(z, w) (DSG_ZONE_TABLE + 64u * (uint32_t)(z) + 4u * (uint32_t)(w))
@@ -203,6 +224,97 @@
 /* Zone word 15, precompensation code k at bit 4 k */
 #define DSG_PRECOMP_SHIFT(k)       (4u * (uint32_t)(k))
 #define DSG_PRECOMP_WIDTH          4
+
+/* SRV_PRE */
+#define DSG_SRV_PRE_LEN_SHIFT      0
+#define DSG_SRV_PRE_LEN_WIDTH      9
+#define DSG_SRV_PRE_LEN_MIN        32u
+#define DSG_SRV_PRE_LEN_MAX        256u
+#define DSG_SRV_SETTLE_SHIFT       16
+#define DSG_SRV_SETTLE_WIDTH       6
+#define DSG_SRV_SETTLE_MIN         10u
+#define DSG_SRV_SETTLE_MAX         63u
+#define DSG_SRV_DFT_LEN_SHIFT      24
+#define DSG_SRV_DFT_LEN_WIDTH      7
+#define DSG_SRV_DFT_LEN_MIN        8u
+#define DSG_SRV_DFT_LEN_MAX        64u
+#define DSG_SRV_PRE_RESET          0x100C0040u
+
+/* SRV_SAM */
+#define DSG_SRV_SAM_PATTERN_SHIFT  0
+#define DSG_SRV_SAM_PATTERN_WIDTH  16
+#define DSG_SRV_SAM_LEN_SHIFT      16
+#define DSG_SRV_SAM_LEN_WIDTH      5
+#define DSG_SRV_SAM_LEN_MIN        8u
+#define DSG_SRV_SAM_LEN_MAX        16u
+#define DSG_SRV_SAM_WINDOW_SHIFT   24
+#define DSG_SRV_SAM_WINDOW_WIDTH   4
+#define DSG_SRV_SAM_TOL_SHIFT      28
+#define DSG_SRV_SAM_TOL_WIDTH      2
+#define DSG_SRV_SAM_RESET          0x180800F4u
+
+/* SRV_FIELDS */
+#define DSG_SRV_TRACK_BITS_SHIFT   0
+#define DSG_SRV_TRACK_BITS_WIDTH   5
+#define DSG_SRV_TRACK_BITS_MIN     1u
+#define DSG_SRV_TRACK_BITS_MAX     24u
+#define DSG_SRV_WEDGE_BITS_SHIFT   8
+#define DSG_SRV_WEDGE_BITS_WIDTH   4
+#define DSG_SRV_WEDGE_BITS_MAX     12u
+#define DSG_SRV_FIELDS_RESET       0x00000810u
+
+/* SRV_BURST */
+#define DSG_SRV_BURST_LEN_SHIFT    0
+#define DSG_SRV_BURST_LEN_WIDTH    7
+#define DSG_SRV_BURST_LEN_MIN      16u
+#define DSG_SRV_BURST_LEN_MAX      64u
+#define DSG_SRV_BURST_GAP_SHIFT    8
+#define DSG_SRV_BURST_GAP_WIDTH    5
+#define DSG_SRV_BURST_EDGE_SHIFT   16
+#define DSG_SRV_BURST_EDGE_WIDTH   3
+#define DSG_SRV_BURST_EDGE_MIN     1u
+#define DSG_SRV_BURST_RESET        0x00020420u
+
+/* SRV_PHASE and SRV_GAIN */
+#define DSG_SRV_PHASE_OFS_MASK     0xFFFFu
+#define DSG_SRV_GAIN_MASK          0xFFu
+#define DSG_SRV_GAIN_RESET         0x80u
+
+/* SRV_STATUS, also the status of srv_result */
+#define DSG_SRV_STATUS_CODE_SHIFT  0
+#define DSG_SRV_STATUS_CODE_WIDTH  3
+#define DSG_SRV_VALID_AMP          (1u << 8)
+#define DSG_SRV_VALID_SAM          (1u << 9)
+#define DSG_SRV_VALID_TRACK        (1u << 10)
+#define DSG_SRV_VALID_WEDGE        (1u << 11)
+#define DSG_SRV_VALID_BURST(k)     (1u << (12u + (uint32_t)(k)))
+
+/* Servo status codes */
+#define DSG_SRV_OK                 0u
+#define DSG_SRV_REFUSED            1u
+#define DSG_SRV_SAM_MISSED         2u
+#define DSG_SRV_GATE_DROP          3u
+
+/* Servo result fields */
+#define DSG_SRV_SAM_POS_MASK       0xFFFu
+#define DSG_SRV_TRACK_MASK         0xFFFFFFu
+#define DSG_SRV_WEDGE_MASK         0xFFFu
+#define DSG_SRV_MAG_MASK           0x7FFFFFFu
+
+/* Address of burst k (A to D for k = 0 to 3) */
+#define DSG_SRV_BURST_MAG(k)       (DSG_SRV_BURST_A + 4u * (uint32_t)(k))
+
+/* Template entry i (0 to 31), signed 8 bits */
+#define DSG_SRV_TEMPLATE_LEN       32u
+#define DSG_SRV_TEMPLATE_ENTRY(i)  (DSG_SRV_TEMPLATE + 4u * (uint32_t)(i))
+#define DSG_SRV_TEMPLATE_MASK      0xFFu
+
+/* srv_step of zone z, servo bits per sample with 16 fraction bits */
+#define DSG_SRV_STEP_ZONE(z)       (DSG_SRV_STEP + 4u * (uint32_t)(z))
+#define DSG_SRV_STEP_MASK          0xFFFFu
+#define DSG_SRV_STEP_MIN           0x1000u
+#define DSG_SRV_STEP_MAX           0x4000u
+#define DSG_SRV_STEP_RESET         0x1000u
 
 /* Four-bit and sixteen-bit fields of words 7 to 12 */
 #define DSG_SHIFT_FIELD_WIDTH      4
