@@ -148,7 +148,8 @@ The top level synchronizes ``servo_gate`` with ``dsg_gate_sync``, as it does
 the read gate, and gives the unit ``srv_gate`` and its first stage. The unit
 keeps ``gate_q``, the synchronized gate of the previous clock, which resets
 to 1, so a gate that is high when the channel reset ends is taken only after
-it has fallen and risen again. The rise clock c0 is a clock in which the unit
+it has fallen and risen again. A gate that rises in the first clock after the
+reset is ignored in the same way. The rise clock c0 is a clock in which the unit
 is idle, ``srv_gate`` is high and ``gate_q`` is low. In c0 the unit:
 
 * ignores the gate, with no result, if ``set.valid`` is low;
@@ -540,7 +541,8 @@ The track's Gray symbols g_0, g_1, ... decode as they arrive:
 
 The wedge number is binary, most significant symbol first. Each field is
 valid in the clock after its last symbol reaches the decoder. With
-``srv_wedge_bits`` 0, the wedge field is empty and valid with the value 0.
+``srv_wedge_bits`` 0, the wedge field is empty and valid with the value 0
+from the clock in which the track field is valid.
 Between two tracks the head reads a mix of both, and the Gray code, whose
 neighbours differ in one symbol, makes the track one of the two.
 
@@ -603,10 +605,17 @@ whose delayed gate bit was high. Nothing opens after the fall, and the 22
 clocks let a window that closed just before it finish in the CORDIC. The
 preamble amplitude is valid if its window closed, and the other fields as
 they were completed. A gate that falls after burst D's window has closed is
-not a drop.
+not a drop. e_f counts only delayed clocks that carry wedge clock 0 or a later
+one. Once the gate has been low in a wedge clock, no window opens or closes
+and no symbol counts for the rest of the wedge, on the undelayed path as on
+the delayed one, even if the gate rises again. The first of the events in
+the table ends the wedge, so a SAM missed before e_f + 22 gives
+``SRV_SAM_MISSED``.
 
 The unit then waits until its result has been handed to the crossing and the
-synchronized gate is low before it is idle again. ``srv_idle`` is a register
+synchronized gate is low before it is idle again. It is idle from the clock
+after the one in which ``res_send`` is high, or after the first later clock
+in which ``srv_gate`` is low. ``srv_idle`` is a register
 written from the next state and from the synchronizer's first stage, so it is
 high in exactly the clocks in which the unit is idle and ``srv_gate`` is low.
 
@@ -665,7 +674,10 @@ A field that is not valid is 0.
      - the gate fell before burst D's window closed
 
 ``dsg_srv_result`` holds the result until ``dsg_cdc_bundle`` is free and
-sends it in the next clock. The host side writes the servo result
+sends it in the next clock. ``res_send`` is a register, high in the clock
+after a clock in which a result is written or still held and ``res_busy`` is
+low, and the result is handed to the crossing in the clock with ``res_send``
+high. The host side writes the servo result
 registers, sets ``INT_STATUS`` bits 7 and (for any status but ``SRV_OK``)
 8, increments ``SRV_COUNT``, and raises ``srv_valid`` for one host clock with
 ``srv_result`` stable from that clock until the next result. Every gate that

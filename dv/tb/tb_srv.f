@@ -1,0 +1,2 @@
+-F ../../rtl/dsg_srv.f
+tb_srv.sv

@@ -1,0 +1,3 @@
++define+DSG_SMALL_BUILD
+-F ../../rtl/dsg_srv.f
+tb_srv.sv
