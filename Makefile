@@ -11,7 +11,7 @@ SV_FILES    := $(sort $(wildcard rtl/*.sv rtl/asap7/*.sv dv/tb/*.sv dv/tb/*.svh 
 
 .PHONY: all lint test coverage elab formal mutants ci clean codegen detection detection-float \
         detection-noprediction acquisition equalization tone-guard asperity-seeds synth pnr throughput \
-        pnr-synth pnr-report equivalence gate-x gate-top sync-reads
+        pnr-synth pnr-report equivalence gate-x gate-top sync-reads servo-wedges
 
 all: lint elab test
 
@@ -82,6 +82,13 @@ acquisition:
 SYNC_READS_JOBS ?= 3
 sync-reads:
 	$(PYTHON) dv/model/sync_reads.py --reads 1000 --jobs $(SYNC_READS_JOBS)
+
+# Decode 1,000 servo wedges of each build in the model at 21 dB, spread over 4, 16/3, 8 and
+# 16 samples per servo bit and across the track, and measure the position error on the
+# centre line (outside CI)
+SERVO_WEDGES_JOBS ?= 2
+servo-wedges:
+	$(PYTHON) dv/model/srv_wedges.py --wedges 1000 --jobs $(SERVO_WEDGES_JOBS)
 
 # Replay the throughput cases through dsg_top at full length and print each
 # figure against its requirement (outside CI)

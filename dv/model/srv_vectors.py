@@ -429,13 +429,25 @@ def case_drops(lanes):
             first, _ = case.wedge(track=900, wedge_no=44, gate_clocks=case.clock_of_bit(bit))
             plan.append((field, first))
 
-        def check(case=case, plan=plan):
+        # Gate low in the clock that would close burst D, and high through it
+        words, _ = case.wedge_samples(track=901, wedge_no=45)
+        probe = srv_model.Wedge(fmt, case.step, lanes, words, np.ones(len(words), dtype=int))
+        close_d = probe.bursts[3]["close"]
+        at_close = case.play(words, gate_clocks=close_d)
+        after_close = case.play(words, gate_clocks=close_d + 1)
+
+        def check(case=case, plan=plan, at_close=at_close, after_close=after_close):
             for field, first in plan:
                 res = result_of(case, first).result
                 expect(res["status"] == srv_model.SRV_GATE_DROP, f"{case.name}: {field} no drop")
             valid = [result_of(case, first).result["valid"] for _, first in plan]
             expect(valid == [0, 0x01, 0x03, 0x07, 0x0F, 0x1F, 0x3F, 0x7F],
                    f"{case.name}: valid bits {[hex(v) for v in valid]}")
+            res = result_of(case, at_close).result
+            expect(res["status"] == srv_model.SRV_GATE_DROP and res["valid"] == 0x7F,
+                   f"{case.name}: gate low at burst D's close")
+            res = result_of(case, after_close).result
+            expect(res["status"] == srv_model.SRV_OK, f"{case.name}: gate low after D's close")
         out.append((case, check))
     return out
 
