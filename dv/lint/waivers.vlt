@@ -3,6 +3,8 @@
 // Package constants serve every unit and both builds, so each unit leaves some unused
 lint_off -rule UNUSEDPARAM -file "*dsg_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*dsg_code_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*dsg_srv_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*dsg_srv_table_pkg.sv"
 // Every unit takes the whole active set and reads only its own fields
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*'set'*"
 // Assertions disable on the asynchronous resets, which lint reads as a synchronous use
