@@ -223,6 +223,10 @@ reaches 4,096 servo bits before its result.
      - ``pos_l = (acc + ls_l) mod 2^28`` and ``x_l``, ``g``, into the DFT
        engine (preamble)
 
+The gate bit ``g`` is the value that ``srv_hold`` takes at the end of clock c,
+so it is low from the first clock in which ``srv_gate`` is low to the end of
+the wedge, and a gate that rises again within the wedge adds no samples.
+
 The NCO does not follow the wedge's frequency. The wedge may differ from the
 NCO by 200 ppm, and rounding ``srv_step`` to 16 fraction bits adds at most
 2^-17 / s, which is 122 ppm at 16 samples per servo bit. Because the
@@ -603,12 +607,16 @@ whose delayed gate bit was high. Nothing opens after the fall, and the 22
 clocks let a window that closed just before it finish in the CORDIC. The
 preamble amplitude is valid if its window closed, and the other fields as
 they were completed. A gate that falls after burst D's window has closed is
-not a drop.
+not a drop. A window closes in an engine clock u = e + 1, so burst D's window
+has closed before the fall if it closed in an engine clock up to and including
+e_f, and such a wedge ends with ``SRV_OK``.
 
 The unit then waits until its result has been handed to the crossing and the
 synchronized gate is low before it is idle again. ``srv_idle`` is a register
 written from the next state and from the synchronizer's first stage, so it is
 high in exactly the clocks in which the unit is idle and ``srv_gate`` is low.
+Like every register it leaves the reset low, so it follows this rule from the
+second clock after the reset.
 
 Results
 -------
