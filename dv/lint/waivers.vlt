@@ -13,3 +13,5 @@ lint_off -rule SYNCASYNCNET
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*'loop_ctl'*"
 // The decoder is the same in both builds, so it takes the configuration only for the common port list
 lint_off -rule UNUSEDPARAM -file "*dsg_ldpc.sv" -match "*'CFG'*"
+// Every servo stage takes the whole wedge format and reads only its own fields
+lint_off -rule UNUSEDSIGNAL -file "*dsg_srv_*.sv" -match "*'fmt'*"
