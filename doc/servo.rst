@@ -522,8 +522,9 @@ The first clock with a hit decides. If both alignments hit in that clock,
 the one with fewer errors wins, and of equal errors the smaller b. The SAM
 is missed in the first clock in which an evaluated candidate has
 b > P + ``srv_sam_window`` and no hit has been taken, and the wedge then
-ends with ``SRV_SAM_MISSED``. The result's ``sam_pos`` is b, in servo bits
-from the gate.
+ends with ``SRV_SAM_MISSED``. A hit at the other alignment in that same clock
+is taken, and the SAM is not missed. The result's ``sam_pos`` is b, in servo
+bits from the gate.
 
 Track and wedge numbers
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -540,7 +541,8 @@ The track's Gray symbols g_0, g_1, ... decode as they arrive:
 
 The wedge number is binary, most significant symbol first. Each field is
 valid in the clock after its last symbol reaches the decoder. With
-``srv_wedge_bits`` 0, the wedge field is empty and valid with the value 0.
+``srv_wedge_bits`` 0, the wedge field is empty and is valid, with the value
+0, in the same clock as the track number.
 Between two tracks the head reads a mix of both, and the Gray code, whose
 neighbours differ in one symbol, makes the track one of the two.
 
@@ -599,11 +601,12 @@ Ending a wedge
        with every field completed before the fall
 
 At a gate drop, a symbol or window counts only if it was completed in a clock
-whose delayed gate bit was high. Nothing opens after the fall, and the 22
-clocks let a window that closed just before it finish in the CORDIC. The
-preamble amplitude is valid if its window closed, and the other fields as
-they were completed. A gate that falls after burst D's window has closed is
-not a drop.
+whose delayed gate bit was high. From the first clock whose delayed gate bit
+is low, nothing opens and no symbol is decided, even if the gate rises again
+before the result is written. The 22 clocks let a window that closed just
+before the fall finish in the CORDIC. The preamble amplitude is valid if its
+window closed, and the other fields as they were completed. A gate that
+falls after burst D's window has closed is not a drop.
 
 The unit then waits until its result has been handed to the crossing and the
 synchronized gate is low before it is idle again. ``srv_idle`` is a register
