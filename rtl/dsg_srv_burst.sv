@@ -24,7 +24,7 @@ module dsg_srv_burst
 
   localparam int unsigned OFFSET_W = SRV_BIT_W - 2;
 
-  // Window offsets from the SAM's first servo bit, two adds a stage
+  // Form the window offsets from the SAM's first servo bit, two adds a stage
   logic [OFFSET_W-1:0] field_span;
   logic [OFFSET_W-1:0] gap_span;
   logic [OFFSET_W-1:0] inner_span;

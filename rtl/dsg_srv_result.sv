@@ -18,7 +18,7 @@ module dsg_srv_result
     output dsg_srv_result_t                                    res
 );
 
-  // Valid bits by status
+  // Mask the valid bits by status
   dsg_srv_valid_t  valid_next;
   dsg_srv_result_t res_next;
 

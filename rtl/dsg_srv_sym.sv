@@ -39,25 +39,25 @@ module dsg_srv_sym
   localparam int unsigned SAM_ERR_PART_W = 3;
   localparam int unsigned SAM_ERR_W = 5;
   localparam int unsigned FIELD_CNT_W = 6;
-  localparam int unsigned EDGE_W = SRV_BIT_W + 1;
+  localparam int unsigned WINDOW_W = SRV_BIT_W + 1;
   localparam int unsigned FIELD_DELAY = 3;
 
   typedef logic signed [SRV_SYM_PROD_W-1:0] prod_t;
   typedef logic signed [PART_W-1:0] part_t;
   typedef logic signed [SRV_SYM_SUM_W-1:0] sum_t;
 
-  // Wedge constants from the registered format
-  logic [  SAM_CNT_W-1:0] sam_len_m1;
+  // Derive the wedge constants from the registered format
+  logic [  SAM_CNT_W-1:0] sam_last;
   logic [SRV_SAM_MAX-1:0] sam_mask;
-  logic [     EDGE_W-1:0] window_lo;
-  logic [     EDGE_W-1:0] window_hi;
+  logic [   WINDOW_W-1:0] window_lo;
+  logic [   WINDOW_W-1:0] window_hi;
   logic [FIELD_CNT_W-1:0] track_last;
   logic [FIELD_CNT_W-1:0] field_last;
   logic                   wedge_empty;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sam_len_m1  <= '0;
+      sam_last  <= '0;
       sam_mask    <= '0;
       window_lo   <= '0;
       window_hi   <= '0;
@@ -65,20 +65,21 @@ module dsg_srv_sym
       field_last  <= '0;
       wedge_empty <= 1'b0;
     end else begin
-      sam_len_m1 <= SAM_CNT_W'(fmt.sam_len) - SAM_CNT_W'(1);
+      sam_last <= SAM_CNT_W'(fmt.sam_len) - SAM_CNT_W'(1);
       for (int bit_index = 0; bit_index < SRV_SAM_MAX; bit_index++) begin
         sam_mask[bit_index] <= (bit_index < int'(fmt.sam_len));
       end
-      window_lo   <= EDGE_W'(fmt.pre_len) - EDGE_W'(fmt.sam_window);
-      window_hi   <= EDGE_W'(fmt.pre_len) + EDGE_W'(fmt.sam_window);
+      window_lo   <= WINDOW_W'(fmt.pre_len) - WINDOW_W'(fmt.sam_window);
+      window_hi   <= WINDOW_W'(fmt.pre_len) + WINDOW_W'(fmt.sam_window);
       track_last  <= FIELD_CNT_W'(fmt.track_bits) - FIELD_CNT_W'(1);
       field_last  <= FIELD_CNT_W'(fmt.track_bits) + FIELD_CNT_W'(fmt.wedge_bits) - FIELD_CNT_W'(1);
       wedge_empty <= (fmt.wedge_bits == '0);
     end
   end
 
-  // Phase and gate state of the delayed stream. The symbol path begins with
-  // the start clock, the first whose positions carry the preamble phase.
+  // Follow the phase and the gate of the delayed stream. The symbol path
+  // begins with the start clock, the first whose positions carry the phase,
+  // and ends for good at the first low gate bit.
   logic phased;
   logic fallen;
   logic first_in;
@@ -333,8 +334,8 @@ module dsg_srv_sym
       cand_valid <= '0;
     end else begin
       for (int align = 0; align < ALIGNS; align++) begin
-        cand_valid[align] <= dec_valid[align] && (decided[align] >= sam_len_m1);
-        cand_pos[align]   <= {dec_index[align] - SYM_W'(sam_len_m1), 1'(align)};
+        cand_valid[align] <= dec_valid[align] && (decided[align] >= sam_last);
+        cand_pos[align]   <= {dec_index[align] - SYM_W'(sam_last), 1'(align)};
         for (int part = 0; part < SAM_ERR_PARTS; part++) begin
           cand_part[align][part] <= SAM_ERR_PART_W'(mismatch[align][part*QUAD]) +
               SAM_ERR_PART_W'(mismatch[align][part*QUAD+1]) + SAM_ERR_PART_W'(mismatch[align][part*QUAD+2]) +
@@ -375,9 +376,9 @@ module dsg_srv_sym
       late <= '0;
     end else begin
       for (int align = 0; align < ALIGNS; align++) begin
-        hit[align] <= cand_valid[align] && (EDGE_W'(cand_pos[align]) >= window_lo) &&
-            (EDGE_W'(cand_pos[align]) <= window_hi) && (errors[align] <= SAM_ERR_W'(fmt.sam_tol));
-        late[align] <= cand_valid[align] && (EDGE_W'(cand_pos[align]) > window_hi);
+        hit[align] <= cand_valid[align] && (WINDOW_W'(cand_pos[align]) >= window_lo) &&
+            (WINDOW_W'(cand_pos[align]) <= window_hi) && (errors[align] <= SAM_ERR_W'(fmt.sam_tol));
+        late[align] <= cand_valid[align] && (WINDOW_W'(cand_pos[align]) > window_hi);
         hit_errors[align] <= errors[align];
         hit_pos[align] <= cand_pos[align];
       end
@@ -495,7 +496,7 @@ module dsg_srv_sym
   end
 
 `ifndef SYNTHESIS
-  // SAM bookkeeping for the checks below
+  // Track the SAM decisions for the checks below
   logic sam_seen;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -520,7 +521,7 @@ module dsg_srv_sym
 
   a_sam_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sam_found |-> ((EDGE_W'(sam_pos) >= window_lo) && (EDGE_W'(sam_pos) <= window_hi)))
+    sam_found |-> ((WINDOW_W'(sam_pos) >= window_lo) && (WINDOW_W'(sam_pos) <= window_hi)))
   else $error("SAM found outside its window");
 
   a_fields_after_sam :
