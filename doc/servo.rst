@@ -224,6 +224,10 @@ reaches 4,096 servo bits before its result.
      - ``pos_l = (acc + ls_l) mod 2^28`` and ``x_l``, ``g``, into the DFT
        engine (preamble)
 
+The gate bit ``g`` is the value that ``srv_hold`` takes at the end of clock c,
+so it is low from the first clock in which ``srv_gate`` is low to the end of
+the wedge, and a gate that rises again within the wedge adds no samples.
+
 The NCO does not follow the wedge's frequency. The wedge may differ from the
 NCO by 200 ppm, and rounding ``srv_step`` to 16 fraction bits adds at most
 2^-17 / s, which is 122 ppm at 16 samples per servo bit. Because the
@@ -523,8 +527,9 @@ The first clock with a hit decides. If both alignments hit in that clock,
 the one with fewer errors wins, and of equal errors the smaller b. The SAM
 is missed in the first clock in which an evaluated candidate has
 b > P + ``srv_sam_window`` and no hit has been taken, and the wedge then
-ends with ``SRV_SAM_MISSED``. The result's ``sam_pos`` is b, in servo bits
-from the gate.
+ends with ``SRV_SAM_MISSED``. A hit at the other alignment in that same clock
+is taken, and the SAM is not missed. The result's ``sam_pos`` is b, in servo
+bits from the gate.
 
 Track and wedge numbers
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -541,8 +546,8 @@ The track's Gray symbols g_0, g_1, ... decode as they arrive:
 
 The wedge number is binary, most significant symbol first. Each field is
 valid in the clock after its last symbol reaches the decoder. With
-``srv_wedge_bits`` 0, the wedge field is empty and valid with the value 0
-from the clock in which the track field is valid.
+``srv_wedge_bits`` 0, the wedge field is empty and is valid, with the value
+0, in the same clock as the track number.
 Between two tracks the head reads a mix of both, and the Gray code, whose
 neighbours differ in one symbol, makes the track one of the two.
 
@@ -601,16 +606,17 @@ Ending a wedge
        with every field completed before the fall
 
 At a gate drop, a symbol or window counts only if it was completed in a clock
-whose delayed gate bit was high. Nothing opens after the fall, and the 22
-clocks let a window that closed just before it finish in the CORDIC. The
-preamble amplitude is valid if its window closed, and the other fields as
-they were completed. A gate that falls after burst D's window has closed is
-not a drop. e_f counts only delayed clocks that carry wedge clock 0 or a later
-one. Once the gate has been low in a wedge clock, no window opens or closes
-and no symbol counts for the rest of the wedge, on the undelayed path as on
-the delayed one, even if the gate rises again. The first of the events in
-the table ends the wedge, so a SAM missed before e_f + 22 gives
-``SRV_SAM_MISSED``.
+whose delayed gate bit was high. From the first clock whose delayed gate bit
+is low, nothing opens and no symbol is decided, even if the gate rises again
+before the result is written. The 22 clocks let a window that closed just
+before the fall finish in the CORDIC. The preamble amplitude is valid if its
+window closed, and the other fields as they were completed. A gate that
+falls after burst D's window has closed is not a drop. A window closes in an
+engine clock u = e + 1, so burst D's window has closed before the fall if it
+closed in an engine clock up to and including e_f, and such a wedge ends with
+``SRV_OK``. e_f counts only delayed clocks that carry wedge clock 0 or a later
+one. The first of the events in the table ends the wedge, so a SAM missed
+before e_f + 22 gives ``SRV_SAM_MISSED``.
 
 The unit then waits until its result has been handed to the crossing and the
 synchronized gate is low before it is idle again. It is idle from the clock
@@ -618,6 +624,8 @@ after the one in which ``res_send`` is high, or after the first later clock
 in which ``srv_gate`` is low. ``srv_idle`` is a register
 written from the next state and from the synchronizer's first stage, so it is
 high in exactly the clocks in which the unit is idle and ``srv_gate`` is low.
+Like every register it leaves the reset low, so it follows this rule from the
+second clock after the reset.
 
 Results
 -------
