@@ -140,6 +140,25 @@ A waveform is written as one 32-bit two's-complement hex word a line, 128
 lines a bit, from index 0. The testbench loads it with ``$readmemh``. A random
 seed is fixed in every generator, so a rerun writes the same file.
 
+Servo wedges
+~~~~~~~~~~~~
+
+``dv/model/srv_wedge.py`` writes servo wedges as ``dsg_dfe`` delivers them,
+as 8-bit integers at the zone's ratio of samples per servo bit, which need
+not be a whole number (16/3 and 6.7 are used). The servo channel is
+Lorentzian with PW50 of half a servo bit, as the default template assumes,
+and the read-back is summed over every transition without truncation.
+Sample k lies at s0 + k (1 + f 10^-6) / R servo bits from the first preamble
+bit, for a start phase s0, a frequency offset of f ppm and R samples per servo
+bit. The head sits a fraction of a track from a centre line, so the track
+field reads the mean of the two nearest tracks' Gray patterns weighted by
+that fraction, and each burst is weighted by the part of a head one track
+wide that lies over it (A and B meet on every centre line, C and D on every
+half-track line, and an erased track reads -1). SNR is defined as above with
+the servo bit's channel clock as the bit, so the noise is white Gaussian at
+one sample per channel clock with sigma = V_peak 10^(-SNR/20), and the
+generator's seed is fixed.
+
 Front-end model
 ---------------
 
@@ -596,6 +615,19 @@ on the closed-loop model of both builds and then runs the front-end
 testbench on the same scenario, so the figure holds for the RTL only when
 the testbench finds it equal to the model in every clock.
 
+The servo targets are measured in the model alone by ``make servo-wedges``:
+1,000 wedges of each build at 21 dB, a quarter of them at each of 4, 16/3, 8
+and 16 samples per servo bit, with the head spread evenly across the track,
+a start phase within one servo bit before the gate and a frequency offset of
+up to 200 ppm, in the default format. A SAM must be found and the wedge
+number must be exact in every wedge, and the track number must be exact
+wherever the head lies within a quarter track of a centre line and one of
+the two nearest tracks elsewhere. In both builds every target was met in
+1,000 of 1,000 wedges. The position error (A - B) / (A + B), measured on 200
+further wedges of each build with the head on a centre line, has a standard
+deviation of 0.025 in both builds, from 0.032 to 0.034 at 4 samples per servo
+bit down to 0.015 at 16. It has no target.
+
 Tests
 -----
 
@@ -641,6 +673,23 @@ Tests
    * - ``eq_target``
      - the equalization target on both builds
      - SciPy's solve of the Wiener equations
+   * - ``srv``, ``srv_small``
+     - ``dsg_srv`` of both builds, ``srv_hold``, ``srv_idle`` and
+       ``res_send`` in every clock and the result in the clock it is sent:
+       the NCO at 4, 16/3, 8, 16 and 6.7 samples per servo bit with offsets
+       of up to 200 ppm, the SAM at both edges of its window and one servo
+       bit beyond each at both alignments, ``srv_sam_tol`` 0 to 3 against 0
+       to 4 symbol errors, every Gray bit between neighbouring tracks with
+       the head between them, samples on each burst window's first servo bit
+       and end (``srv_phase_ofs`` set so that ``beta`` is 0 or 4), the
+       CORDIC at every octant boundary (the preamble's start phase puts the
+       DFT vector near the boundary, and a few samples of the DFT window are
+       moved by one or two codes so that I or Q is exactly 0 or |I| = |Q|)
+       and at I = Q = 0, the gate dropped in
+       each field and in the clock that would close burst D, refused and
+       ignored gates, channel resets in a wedge and with a result held by
+       ``res_busy``, and noisy wedges at 21 dB
+     - ``srv_model.py``
 
 Front-end corner cases
 ~~~~~~~~~~~~~~~~~~~~~~
