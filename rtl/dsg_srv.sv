@@ -102,15 +102,17 @@ module dsg_srv
   // taken only after it has fallen and risen again.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state    <= ST_IDLE;
-      gate_q   <= 1'b1;
-      srv_hold <= 1'b0;
-      srv_idle <= 1'b0;
+      state       <= ST_IDLE;
+      gate_q      <= 1'b1;
+      srv_hold    <= 1'b0;
+      srv_idle    <= 1'b0;
+      res_pending <= 1'b0;
     end else begin
-      state    <= state_next;
-      gate_q   <= srv_gate;
-      srv_hold <= hold_next;
-      srv_idle <= (state_next == ST_IDLE) && !srv_gate_next;
+      state       <= state_next;
+      gate_q      <= srv_gate;
+      srv_hold    <= hold_next;
+      srv_idle    <= (state_next == ST_IDLE) && !srv_gate_next;
+      res_pending <= end_valid || (res_pending && !res_send);
     end
   end
 
@@ -240,33 +242,38 @@ module dsg_srv
       .out_tag  (cordic_tag)
   );
 
-  // Preamble phase, and the level that marks corrected positions at the NCO
-  // output from the first delayed clock that uses it
+  // Preamble amplitude and phase, and the start of the corrected positions
+  // at the NCO output
   logic                  pre_out;
   logic [SRV_FRAC_W-3:0] phase_diff;
+  logic [ SRV_MAG_W-1:0] amp;
+  logic                  amp_valid;
   logic                  beta_new;
   logic                  offset_new;
-  logic                  phase_valid;
+  logic                  sym_start;
 
   assign pre_out = (state == ST_RUN) && cordic_valid && (cordic_tag == SRV_TAG_PRE);
   assign phase_diff = (SRV_FRAC_W - 2)'(cordic_angle - fmt_q.phase_ofs);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beta        <= '0;
-      beta_new    <= 1'b0;
-      offset_new  <= 1'b0;
-      phase_valid <= 1'b0;
+      amp        <= '0;
+      amp_valid  <= 1'b0;
+      beta       <= '0;
+      beta_new   <= 1'b0;
+      offset_new <= 1'b0;
+      sym_start  <= 1'b0;
     end else begin
       beta_new   <= pre_out;
       offset_new <= beta_new;
-      if (pre_out) begin
-        beta <= {phase_diff, 2'b00};
-      end
+      sym_start  <= offset_new;
       if (taken) begin
-        phase_valid <= 1'b0;
-      end else if (offset_new) begin
-        phase_valid <= 1'b1;
+        amp       <= '0;
+        amp_valid <= 1'b0;
+      end else if (pre_out) begin
+        amp       <= cordic_mag;
+        amp_valid <= 1'b1;
+        beta      <= {phase_diff, 2'b00};
       end
     end
   end
@@ -287,53 +294,47 @@ module dsg_srv
       .clk        (clk),
       .rst_n      (rst_n),
       .fmt        (fmt_q),
-      .start      (start_q),
-      .phase_valid(phase_valid),
-      .gate       (dly_gate),
+      .clear      (start_q),
+      .start      (sym_start),
       .sample     (dly_sample),
-      .qpos       (dly_pos),
+      .pos        (dly_pos),
+      .gate       (dly_gate),
       .sam_found  (sam_found),
       .sam_missed (sam_missed),
-      .sam_valid  (sam_valid),
       .sam_pos    (sam_pos),
-      .track_valid(track_valid),
+      .sam_valid  (sam_valid),
       .track      (track),
-      .wedge_valid(wedge_valid),
-      .wedge      (wedge)
+      .track_valid(track_valid),
+      .wedge      (wedge),
+      .wedge_valid(wedge_valid)
   );
 
-  // Bursts and the preamble amplitude
-  logic                                 amp_valid;
-  logic [ SRV_MAG_W-1:0]                amp;
+  // Bursts
   logic [SRV_BURSTS-1:0][SRV_MAG_W-1:0] burst;
   logic [SRV_BURSTS-1:0]                burst_valid;
   logic                                 burst_close;
-  logic                                 burst_done;
+  logic                                 burst_out;
 
   assign burst_close = win_close && !on_preamble;
+  assign burst_out   = (state == ST_RUN) && cordic_valid && (cordic_tag != SRV_TAG_PRE);
 
   dsg_srv_burst u_burst (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .fmt         (fmt_q),
-      .start       (start_q),
-      .phase_valid (phase_valid),
-      .gate        (dly_gate),
-      .sam_found   (sam_found),
-      .sam_pos     (sam_pos),
-      .win_close   (burst_close),
-      .win_arm     (burst_arm),
-      .win_first   (burst_first),
-      .win_end     (burst_end),
-      .win_tag     (burst_tag),
-      .cordic_valid(cordic_valid),
-      .cordic_mag  (cordic_mag),
-      .cordic_tag  (cordic_tag),
-      .amp_valid   (amp_valid),
-      .amp         (amp),
-      .burst_valid (burst_valid),
-      .burst       (burst),
-      .burst_done  (burst_done)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .fmt        (fmt_q),
+      .clear      (start_q),
+      .sam_found  (sam_found),
+      .sam_pos    (sam_pos),
+      .win_first  (burst_first),
+      .win_end    (burst_end),
+      .win_arm    (burst_arm),
+      .win_tag    (burst_tag),
+      .win_close  (burst_close),
+      .mag_valid  (burst_out),
+      .mag        (cordic_mag),
+      .mag_tag    (cordic_tag),
+      .burst      (burst),
+      .burst_valid(burst_valid)
   );
 
   // Count the clocks until the delay line carries this wedge
@@ -360,7 +361,7 @@ module dsg_srv
   logic [DROP_W-1:0] drop_count;
 
   assign fell = (state == ST_RUN) && delayed_live && !dly_gate && !fell_q;
-  assign ok_event = burst_done;
+  assign ok_event = cordic_valid && (cordic_tag == SRV_TAG_BURST_D);
   assign missed_event = sam_missed;
   assign drop_event = dropping && (drop_count == DROP_LAST);
 
@@ -391,26 +392,31 @@ module dsg_srv
     end
   end
 
-  // Result assembly
+  // Result assembly, with no field valid for a refused gate
+  dsg_srv_valid_t valid;
+
+  assign valid = refused ? '0 : '{
+          burst: burst_valid,
+          wedge: wedge_valid,
+          track: track_valid,
+          sam: sam_valid,
+          amp: amp_valid
+      };
+
   dsg_srv_result u_result (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .end_valid  (end_valid),
-      .end_status (end_status),
-      .amp_valid  (amp_valid),
-      .amp        (amp),
-      .sam_valid  (sam_valid),
-      .sam_pos    (sam_pos),
-      .track_valid(track_valid),
-      .track      (track),
-      .wedge_valid(wedge_valid),
-      .wedge      (wedge),
-      .burst_valid(burst_valid),
-      .burst      (burst),
-      .res_busy   (res_busy),
-      .res_pending(res_pending),
-      .res_send   (res_send),
-      .res        (res)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .end_valid (end_valid),
+      .end_status(end_status),
+      .valid     (valid),
+      .sam_pos   (sam_pos),
+      .track     (track),
+      .wedge     (wedge),
+      .burst     (burst),
+      .amp       (amp),
+      .res_busy  (res_busy),
+      .res_send  (res_send),
+      .res       (res)
   );
 
   // The front end delivers samples in every clock of a wedge, so the valid
