@@ -148,7 +148,8 @@ The top level synchronizes ``servo_gate`` with ``dsg_gate_sync``, as it does
 the read gate, and gives the unit ``srv_gate`` and its first stage. The unit
 keeps ``gate_q``, the synchronized gate of the previous clock, which resets
 to 1, so a gate that is high when the channel reset ends is taken only after
-it has fallen and risen again. The rise clock c0 is a clock in which the unit
+it has fallen and risen again. A gate that rises in the first clock after the
+reset is ignored in the same way. The rise clock c0 is a clock in which the unit
 is idle, ``srv_gate`` is high and ``gate_q`` is low. In c0 the unit:
 
 * ignores the gate, with no result, if ``set.valid`` is low;
@@ -613,10 +614,14 @@ window closed, and the other fields as they were completed. A gate that
 falls after burst D's window has closed is not a drop. A window closes in an
 engine clock u = e + 1, so burst D's window has closed before the fall if it
 closed in an engine clock up to and including e_f, and such a wedge ends with
-``SRV_OK``.
+``SRV_OK``. e_f counts only delayed clocks that carry wedge clock 0 or a later
+one. The first of the events in the table ends the wedge, so a SAM missed
+before e_f + 22 gives ``SRV_SAM_MISSED``.
 
 The unit then waits until its result has been handed to the crossing and the
-synchronized gate is low before it is idle again. ``srv_idle`` is a register
+synchronized gate is low before it is idle again. It is idle from the clock
+after the one in which ``res_send`` is high, or after the first later clock
+in which ``srv_gate`` is low. ``srv_idle`` is a register
 written from the next state and from the synchronizer's first stage, so it is
 high in exactly the clocks in which the unit is idle and ``srv_gate`` is low.
 Like every register it leaves the reset low, so it follows this rule from the
@@ -677,7 +682,10 @@ A field that is not valid is 0.
      - the gate fell before burst D's window closed
 
 ``dsg_srv_result`` holds the result until ``dsg_cdc_bundle`` is free and
-sends it in the next clock. The host side writes the servo result
+sends it in the next clock. ``res_send`` is a register, high in the clock
+after a clock in which a result is written or still held and ``res_busy`` is
+low, and the result is handed to the crossing in the clock with ``res_send``
+high. The host side writes the servo result
 registers, sets ``INT_STATUS`` bits 7 and (for any status but ``SRV_OK``)
 8, increments ``SRV_COUNT``, and raises ``srv_valid`` for one host clock with
 ``srv_result`` stable from that clock until the next result. Every gate that
