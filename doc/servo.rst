@@ -682,10 +682,10 @@ A field that is not valid is 0.
      - the gate fell before burst D's window closed
 
 ``dsg_srv_result`` holds the result until ``dsg_cdc_bundle`` is free and
-sends it in the next clock. ``res_send`` is a register, high in the clock
-after a clock in which a result is written or still held and ``res_busy`` is
-low, and the result is handed to the crossing in the clock with ``res_send``
-high. The host side writes the servo result
+sends it in the next clock. A result written at the end of clock t is held
+from clock t + 1, ``res_send`` is high in every clock in which a result is
+held and ``res_busy`` is low, and the result is handed to the crossing in
+that clock. The host side writes the servo result
 registers, sets ``INT_STATUS`` bits 7 and (for any status but ``SRV_OK``)
 8, increments ``SRV_COUNT``, and raises ``srv_valid`` for one host clock with
 ``srv_result`` stable from that clock until the next result. Every gate that

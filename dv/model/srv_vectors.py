@@ -55,7 +55,8 @@ class Case:
         self.name = name
         self.lanes = lanes
         self.fmt = dict(srv_model.DEFAULT_FMT, **(fmt or {}))
-        self.spb, self.step = RATES[rate]
+        self.spb, self.step = RATES[rate] if isinstance(rate, str) else rate
+        self.round_trip = ROUND_TRIP
         self.rng = np.random.default_rng(seed)
         self.rows = {key: [] for key in ("rst_n", "gate", "set_valid", "acq_idle", "wr_idle")}
         self.samples = []
@@ -129,7 +130,7 @@ class Case:
         lines = []
         for t in range(count):
             busy = int(t in self.forced or (last_send is not None and 0 < t - last_send
-                                            <= ROUND_TRIP))
+                                            <= self.round_trip))
             inputs = {"rst_n": self.rows["rst_n"][t], "gate": int(gate[t]),
                       "gate_next": int(gate[t + 1]), "set_valid": self.rows["set_valid"][t],
                       "acq_idle": self.rows["acq_idle"][t], "wr_idle": self.rows["wr_idle"][t],
@@ -144,6 +145,7 @@ class Case:
 
     def text(self):
         lines = self.run()
+        self.run_sends = [line[3]["send"] for line in lines]
         sends = sum(1 for line in lines if line[3]["send"])
         fmt = self.fmt
         out = [f"case {self.name} {len(lines)} {sends}",
@@ -564,31 +566,31 @@ def build_cases(lanes):
     return cases
 
 
-def main():
+def write_builds(tag, build_cases_of):
+    """Model every case of both builds and write one file a build into the folder named
+    on the command line."""
     if len(sys.argv) != 2:
         print(__doc__)
         return 2
     out = pathlib.Path(sys.argv[1])
     out.mkdir(parents=True, exist_ok=True)
     for build, lanes in BUILDS:
-        print(f"srv_vectors: modelling the {build} build, {lanes} lanes", flush=True)
+        print(f"{tag}: modelling the {build} build, {lanes} lanes", flush=True)
         lines = []
-        cases = build_cases(lanes)
+        cases = build_cases_of(lanes)
         total = 0
         for case, check in cases:
             text, sends = case.text()
-            case.run_sends = [int("done" != line and line.split()[2] in "4567")
-                              for line in text[3:-1]]
             check()
             lines += text
             total += len(text) - 4
-            print(f"srv_vectors: {build} {case.name}: {len(text) - 4} clocks, {sends} results, "
+            print(f"{tag}: {build} {case.name}: {len(text) - 4} clocks, {sends} results, "
                   f"{len(case.unit.wedges)} wedges taken", flush=True)
         pathlib.Path(out / f"srv_{build}.txt").write_text("\n".join(lines) + "\n")
-        print(f"srv_vectors: {build}: {len(cases)} cases, {total} clocks", flush=True)
-    print(f"srv_vectors: wrote {out}")
+        print(f"{tag}: {build}: {len(cases)} cases, {total} clocks", flush=True)
+    print(f"{tag}: wrote {out}")
     return 0
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(write_builds("srv_vectors", build_cases))
