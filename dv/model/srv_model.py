@@ -184,6 +184,7 @@ class Wedge:
         self.wedge = None
         self.bursts = []
         self.decisions = {}
+        self.events = set()
         self.run(x, pos)
         self.result_clock, self.result = self.finish()
 
@@ -213,10 +214,14 @@ class Wedge:
             sym = r >> 17
             prod = x[seg] * tpl[(r >> 12) & 31]
             first_sym = int(sym[0])
+            if np.any((r[::lanes] & 0x1FFFF) == 0):
+                self.events.add("lane 0 on a symbol boundary")
             keep = sym > first_sym
             sums = np.bincount(sym[keep] - first_sym - 1, weights=prod[keep]).astype(np.int64)
             limit = 1 << (SYM_SUM_W - 1)
             assert np.all(sums >= -limit) and np.all(sums < limit), "symbol sum range"
+            if np.any(sums == 0):
+                self.events.add("symbol sum of zero")
 
             # A symbol is complete in the clock of the first sample past it
             upto = np.searchsorted(sym, np.arange(first_sym + 2, first_sym + 2 + sums.size),
@@ -259,10 +264,16 @@ class Wedge:
                 at += 1
             hits = [c for c in group if low <= c[3] <= high and c[4] <= fmt["sam_tol"]]
             if hits:
+                if len(hits) == 2:
+                    self.events.add("SAM hit at both alignments in one clock")
+                if len(hits) == 1 and any(c[3] > high for c in group):
+                    self.events.add("SAM hit beside a candidate past the window")
                 clock, a, m, b, errors = min(hits, key=lambda c: (c[4], c[3]))
+                self.events.add(f"SAM found at alignment {a}")
                 self.sam = {"clock": clock, "align": a, "m": m, "b": b, "errors": errors}
                 return
             if any(c[3] > high for c in group):
+                self.events.add("SAM missed")
                 self.missed = clock
                 return
 
@@ -310,6 +321,10 @@ class Wedge:
                 return
             open_clock, close, i_sum, q_sum = window
             mag, _ = cordic(i_sum, q_sum)
+            if k < 3:
+                follow = start + fmt["burst_len"] + fmt["burst_gap"] + fmt["burst_edge"]
+                if n[close * lanes + lanes - 1] >= follow:
+                    self.events.add("next burst window begins in a close clock")
             self.bursts.append({"open": open_clock, "close": close, "i": i_sum, "q": q_sum,
                                 "mag": mag, "first": first, "end": end})
             clock = close + 1

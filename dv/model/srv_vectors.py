@@ -530,6 +530,33 @@ def case_resets(lanes):
     return out
 
 
+def case_same_clock(lanes):
+    """Events that need two servo bits in a clock, which only the large build reaches at 4
+    samples per servo bit: SAM hits at both alignments in one clock, a hit beside a
+    candidate past the window, and a burst window whose first samples come in the clock
+    that closes the one before."""
+    out = []
+    plans = (("sam_both_alignments", {"sam": 9, "sam_tol": 3, "sam_window": 15, "pre_len": 80},
+              {"start": -0.8}, "SAM hit at both alignments in one clock"),
+             ("sam_hit_past_7", {"sam_window": 7, "pre_len": 80},
+              {"start": -0.95, "pre_bits": 87}, "SAM hit beside a candidate past the window"),
+             ("sam_hit_past_6", {"sam_window": 6, "pre_len": 80},
+              {"start": -0.7, "pre_bits": 86}, "SAM hit beside a candidate past the window"),
+             ("burst_gap0", {"burst_gap": 0, "burst_edge": 1, "burst_len": 16},
+              {"start": -0.7}, "next burst window begins in a close clock"),
+             ("burst_gap1", {"burst_gap": 1, "burst_edge": 1, "burst_len": 16},
+              {"start": -0.7}, "next burst window begins in a close clock"))
+    for name, fmt, wave, event in plans:
+        case = Case(name, lanes, fmt=fmt, seed=25)
+        first, _ = case.wedge(track=5, wedge_no=3, **wave)
+
+        def check(case=case, first=first, event=event):
+            wedge = result_of(case, first)
+            expect(lanes != 8 or event in wedge.events, f"{case.name}: {event} not reached")
+        out.append((case, check))
+    return out
+
+
 def case_noisy(lanes, rate):
     case = Case(f"noisy_{rate.replace('/', '_')}", lanes, rate=rate, seed=24)
     plan = []
@@ -561,6 +588,7 @@ def build_cases(lanes):
     cases += case_drops(lanes)
     cases += case_gates(lanes)
     cases += case_resets(lanes)
+    cases += case_same_clock(lanes)
     for rate in ("4", "16/3", "16"):
         cases += case_noisy(lanes, rate)
     return cases
@@ -586,6 +614,16 @@ def write_builds(tag, build_cases_of):
             total += len(text) - 4
             print(f"{tag}: {build} {case.name}: {len(text) - 4} clocks, {sends} results, "
                   f"{len(case.unit.wedges)} wedges taken", flush=True)
+        events = {}
+        for case, _ in cases:
+            for _, wedge in case.unit.wedges:
+                for event in wedge.events:
+                    events[event] = events.get(event, 0) + 1
+            for _, res in case.unit.results:
+                key = f"result status {res['status']} valid {res['valid']:02x}"
+                events[key] = events.get(key, 0) + 1
+        for event in sorted(events):
+            print(f"{tag}: {build}: {event}: {events[event]} wedges", flush=True)
         pathlib.Path(out / f"srv_{build}.txt").write_text("\n".join(lines) + "\n")
         print(f"{tag}: {build}: {len(cases)} cases, {total} clocks", flush=True)
     print(f"{tag}: wrote {out}")
