@@ -105,16 +105,14 @@ class Case:
         first = self.clock
         count = len(words) if gate_clocks is None else gate_clocks
         for j, word in enumerate(words):
-            levels = dict(after or {})
-            if j == 0:
-                levels.update(rise or {})
+            levels = dict(rise or {}) if j == 0 else dict(after or {})
             self.push(gate=int(j < count), word=word, **levels)
         self.idle(gap)
         return first
 
-    def wedge(self, gap=GAP_CLOCKS, gate_clocks=None, rise=None, **wave):
+    def wedge(self, gap=GAP_CLOCKS, gate_clocks=None, rise=None, after=None, **wave):
         words, places = self.wedge_samples(**wave)
-        return self.play(words, gate_clocks, gap, rise), places
+        return self.play(words, gate_clocks, gap, rise, after), places
 
     def clock_of_bit(self, bit, start=-0.3):
         """Wedge clock that holds the sample at servo bit bit of the written wedge."""
@@ -461,14 +459,22 @@ def case_gates(lanes):
     refused_wr, _ = case.wedge(track=11, wedge_no=2, rise={"wr_idle": 0})
     ignored, _ = case.wedge(track=12, wedge_no=3, rise={"set_valid": 0})
     taken, _ = case.wedge(track=13, wedge_no=4, rise={"acq_idle": 1})
+    refused_both, _ = case.wedge(track=14, wedge_no=5, rise={"acq_idle": 0, "wr_idle": 0})
+    ignored_both, _ = case.wedge(track=15, wedge_no=6, rise={"set_valid": 0, "acq_idle": 0})
+    late, _ = case.wedge(track=16, wedge_no=7, rise={"acq_idle": 1}, after={"acq_idle": 0,
+                                                                          "wr_idle": 0,
+                                                                          "set_valid": 0})
 
     def check():
-        for first in (refused_acq, refused_wr):
+        for first in (refused_acq, refused_wr, refused_both):
             expect(any(t == first and r["status"] == srv_model.SRV_REFUSED
                        for t, r in case.unit.results), "gate_rules: gate not refused")
-        expect(all(c0 != ignored for c0, _ in case.unit.wedges)
-               and all(t != ignored for t, _ in case.unit.results), "gate_rules: gate taken")
-        expect(result_of(case, taken).result["status"] == srv_model.SRV_OK, "gate_rules: no OK")
+        for first in (ignored, ignored_both):
+            expect(all(c0 != first for c0, _ in case.unit.wedges)
+                   and all(t != first for t, _ in case.unit.results), "gate_rules: gate taken")
+        for first in (taken, late):
+            expect(result_of(case, first).result["status"] == srv_model.SRV_OK,
+                   "gate_rules: no OK")
     return [(case, check)]
 
 
