@@ -563,6 +563,56 @@ def case_same_clock(lanes):
     return out
 
 
+def case_zero_sum(lanes):
+    """Track and wedge symbols whose every sample is 0, so that a sum of exactly 0 decides 0."""
+    case = Case("zero_sum", lanes, seed=26)
+    plan = []
+    for n, (track, wedge_no) in enumerate(((0x5555, 0xFF), (0x0F0F, 0x81))):
+        words, _ = case.wedge_samples(track=track, wedge_no=wedge_no, start=-0.4 - 0.3 * n)
+        gate = np.ones(len(words), dtype=np.int64)
+        probe = srv_model.Wedge(case.fmt, case.step, lanes, words, gate)
+        align, m_sam = probe.sam["align"], probe.sam["m"]
+        gray = srv_wedge.gray(track)
+        width = case.fmt["track_bits"]
+        track_symbol = next(i for i in range(width) if (gray >> (width - 1 - i)) & 1)
+        wedge_symbol = case.fmt["wedge_bits"] - 1
+        symbols = (m_sam + 1 + track_symbol, m_sam + 1 + width + wedge_symbol)
+        index = ((probe.qpos - align * (1 << 16)) & srv_model.POS_MASK) >> 17
+        flat = words.reshape(-1).copy()
+        flat[np.isin(index, symbols)] = 0
+        trial = srv_model.Wedge(case.fmt, case.step, lanes, flat.reshape(-1, lanes), gate)
+        dec = trial.decisions[align]
+        for m in symbols:
+            expect(dec["sums"][m - dec["first"] - 1] == 0, "zero_sum: sum not zero")
+        plan.append((case.play(flat.reshape(-1, lanes)), track, wedge_no))
+
+    def check():
+        for first, track, wedge_no in plan:
+            res = result_of(case, first).result
+            expect(res["status"] == srv_model.SRV_OK and res["track"] != track
+                   and res["wedge"] == wedge_no - 1, "zero_sum: zero sums not decided 0")
+    return [(case, check)]
+
+
+def case_burst_a_start(lanes):
+    """Burst A's window at the 20 servo bits after the SAM that the rule asks for, and at 14,
+    which breaks the rule, so that the window is set after its first samples have passed."""
+    out = []
+    for name, fmt in (("burst_a_at_rule", {"track_bits": 6, "wedge_bits": 2, "burst_gap": 2,
+                                           "burst_edge": 2}),
+                      ("burst_a_late_set", {"track_bits": 4, "wedge_bits": 0, "burst_gap": 4,
+                                            "burst_edge": 2})):
+        case = Case(name, lanes, fmt=fmt, seed=27)
+        plan = [case.wedge(track=9, wedge_no=1, start=start)[0] for start in (-0.2, -0.7, 0.3)]
+
+        def check(case=case, plan=plan):
+            for first in plan:
+                expect(result_of(case, first).result["status"] == srv_model.SRV_OK,
+                       f"{case.name}: not OK")
+        out.append((case, check))
+    return out
+
+
 def case_noisy(lanes, rate):
     case = Case(f"noisy_{rate.replace('/', '_')}", lanes, rate=rate, seed=24)
     plan = []
@@ -595,6 +645,8 @@ def build_cases(lanes):
     cases += case_gates(lanes)
     cases += case_resets(lanes)
     cases += case_same_clock(lanes)
+    cases += case_zero_sum(lanes)
+    cases += case_burst_a_start(lanes)
     for rate in ("4", "16/3", "16"):
         cases += case_noisy(lanes, rate)
     return cases
