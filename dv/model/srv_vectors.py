@@ -613,6 +613,44 @@ def case_burst_a_start(lanes):
     return out
 
 
+def case_shortest_preamble(lanes):
+    """The shortest preamble the rule allows, pre_len 32 with srv_settle 10, srv_dft_len 16
+    and srv_sam_window 4, and SAMs written at both edges of the window, so that the first
+    SAM symbol starts 2 servo bits after the DFT window."""
+    fmt = {"pre_len": 32, "settle": 10, "dft_len": 16, "sam_window": 4}
+    case = Case("shortest_preamble", lanes, fmt=fmt, seed=28)
+    plan = []
+    for shift in (-4, -3, 4):
+        for start in (-0.1, -0.5, -0.9):
+            plan.append((case.wedge(track=3, wedge_no=2, pre_bits=32 + shift, start=start)[0],
+                         32 + shift))
+
+    # Two servo bits below the rule, so that the SAM's first symbol is the one after the
+    # symbol of the first delayed clock
+    below = Case("preamble_below_rule", lanes, fmt=dict(fmt, pre_len=30), seed=29)
+    plan_below = []
+    for start in (-0.1, -0.5, -0.9):
+        plan_below.append((below.wedge(track=3, wedge_no=2, pre_bits=26, start=start)[0], 26))
+
+    # The same with beta 0, so that lane 0 of the first delayed clock lies on the SAM's
+    # first servo bit in the large build at 4 samples per servo bit
+    probe_case = Case("probe", lanes, fmt=dict(fmt, pre_len=30))
+    words, _ = probe_case.wedge_samples(track=3, wedge_no=2, pre_bits=26, start=-0.05)
+    angle = srv_model.Wedge(probe_case.fmt, probe_case.step, lanes, words,
+                            np.ones(len(words), dtype=np.int64)).pre["angle"]
+    exact = Case("preamble_below_rule_beta0", lanes, fmt=dict(fmt, pre_len=30, phase_ofs=angle),
+                 seed=30)
+    plan_exact = [(exact.play(words), 26)]
+
+    def check(which, steps):
+        for first, place in steps:
+            res = result_of(which, first).result
+            expect(res["status"] == srv_model.SRV_OK and res["sam_pos"] == place,
+                   f"{which.name}: SAM at {place} not found")
+    return [(case, lambda: check(case, plan)), (below, lambda: check(below, plan_below)),
+            (exact, lambda: check(exact, plan_exact))]
+
+
 def case_noisy(lanes, rate):
     case = Case(f"noisy_{rate.replace('/', '_')}", lanes, rate=rate, seed=24)
     plan = []
@@ -647,6 +685,7 @@ def build_cases(lanes):
     cases += case_same_clock(lanes)
     cases += case_zero_sum(lanes)
     cases += case_burst_a_start(lanes)
+    cases += case_shortest_preamble(lanes)
     for rate in ("4", "16/3", "16"):
         cases += case_noisy(lanes, rate)
     return cases
