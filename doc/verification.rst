@@ -678,17 +678,29 @@ Tests
        ``res_send`` in every clock and the result in the clock it is sent:
        the NCO at 4, 16/3, 8, 16 and 6.7 samples per servo bit with offsets
        of up to 200 ppm, the SAM at both edges of its window and one servo
-       bit beyond each at both alignments, ``srv_sam_tol`` 0 to 3 against 0
-       to 4 symbol errors, every Gray bit between neighbouring tracks with
-       the head between them, samples on each burst window's first servo bit
-       and end (``srv_phase_ofs`` set so that ``beta`` is 0 or 4), the
-       CORDIC at every octant boundary (the preamble's start phase puts the
-       DFT vector near the boundary, and a few samples of the DFT window are
-       moved by one or two codes so that I or Q is exactly 0 or |I| = |Q|)
-       and at I = Q = 0, the gate dropped in
+       bit beyond each at both alignments, hits at both alignments in one
+       clock and beside a candidate past the window, ``srv_sam_tol`` 0 to 3
+       against 0 to 4 symbol errors, every Gray bit between neighbouring
+       tracks with the head between them, symbol sums of exactly 0, samples
+       on each burst window's first servo bit and end (``srv_phase_ofs`` set
+       so that ``beta`` is 0 or 4), a burst window that begins in the clock
+       closing the one before, burst A at and inside the 20 servo bits of
+       its rule, the shortest preamble and one two servo bits shorter, the
+       CORDIC at every octant boundary and at I = Q = 0, the gate dropped in
        each field and in the clock that would close burst D, refused and
        ignored gates, channel resets in a wedge and with a result held by
-       ``res_busy``, and noisy wedges at 21 dB
+       ``res_busy``, and noisy wedges at 21 dB. The preamble's start phase
+       puts the DFT vector near each octant boundary, and a few samples of
+       the DFT window are then moved by one or two codes so that I or Q is
+       exactly 0 or |I| = |Q|
+     - ``srv_model.py``
+   * - ``srv_random``, ``srv_random_small``
+     - ``dsg_srv`` of both builds as in ``srv``, on 24 random formats a
+       build within the register ranges and the rules between fields, steps
+       that need not divide 65,536, random templates and ``srv_phase_ofs``
+       in some, noise, early gate falls, gates that rise again within a
+       wedge, idle and valid inputs that fall after the rise clock, and
+       round trips of 1 to 11 clocks in the crossing
      - ``srv_model.py``
 
 Front-end corner cases
