@@ -24,13 +24,17 @@ module dsg_srv_cordic
   typedef logic signed [SRV_CORDIC_W-1:0] coord_t;
   typedef logic [SRV_Z_W-1:0] turn_t;
 
-  // One stage of the pipeline
+  localparam int unsigned COPIES = 3;
+
+  // One stage of the pipeline. The sign of y is kept in one copy for each
+  // coordinate, because it selects every bit of the three adds.
   typedef struct packed {
-    logic         valid;
-    dsg_srv_tag_e tag;
-    coord_t       x;
-    coord_t       y;
-    turn_t        z;
+    logic              valid;
+    dsg_srv_tag_e      tag;
+    coord_t            x;
+    coord_t            y;
+    turn_t             z;
+    logic [COPIES-1:0] down;
   } stage_t;
 
   // Pre-rotate into the right half plane
@@ -48,17 +52,20 @@ module dsg_srv_cordic
       stage[0].valid <= in_valid;
       stage[0].tag   <= in_tag;
       if (!in_i[SRV_SUM_W-1]) begin
-        stage[0].x <= wide_i;
-        stage[0].y <= wide_q;
-        stage[0].z <= '0;
+        stage[0].x    <= wide_i;
+        stage[0].y    <= wide_q;
+        stage[0].z    <= '0;
+        stage[0].down <= {COPIES{in_q[SRV_SUM_W-1]}};
       end else if (!in_q[SRV_SUM_W-1]) begin
-        stage[0].x <= wide_q;
-        stage[0].y <= -wide_i;
-        stage[0].z <= QUARTER_TURN;
+        stage[0].x    <= wide_q;
+        stage[0].y    <= -wide_i;
+        stage[0].z    <= QUARTER_TURN;
+        stage[0].down <= '0;
       end else begin
-        stage[0].x <= -wide_q;
-        stage[0].y <= wide_i;
-        stage[0].z <= -QUARTER_TURN;
+        stage[0].x    <= -wide_q;
+        stage[0].y    <= wide_i;
+        stage[0].z    <= -QUARTER_TURN;
+        stage[0].down <= '1;
       end
     end
   end
@@ -66,9 +73,15 @@ module dsg_srv_cordic
   // Rotate towards the x axis, one iteration a stage
   for (genvar iter = 0; iter < ITERS; iter++) begin : g_iter
     localparam turn_t ATAN = turn_t'(SRV_ATAN[iter]);
-    logic up;
+    coord_t x_next;
+    coord_t y_next;
+    turn_t  z_next;
 
-    assign up = !stage[iter].y[SRV_CORDIC_W-1];
+    assign x_next = stage[iter].down[0] ? stage[iter].x - (stage[iter].y >>> iter) :
+        stage[iter].x + (stage[iter].y >>> iter);
+    assign y_next = stage[iter].down[1] ? stage[iter].y + (stage[iter].x >>> iter) :
+        stage[iter].y - (stage[iter].x >>> iter);
+    assign z_next = stage[iter].down[2] ? stage[iter].z - ATAN : stage[iter].z + ATAN;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -76,15 +89,10 @@ module dsg_srv_cordic
       end else begin
         stage[iter+1].valid <= stage[iter].valid;
         stage[iter+1].tag   <= stage[iter].tag;
-        if (up) begin
-          stage[iter+1].x <= stage[iter].x + (stage[iter].y >>> iter);
-          stage[iter+1].y <= stage[iter].y - (stage[iter].x >>> iter);
-          stage[iter+1].z <= stage[iter].z + ATAN;
-        end else begin
-          stage[iter+1].x <= stage[iter].x - (stage[iter].y >>> iter);
-          stage[iter+1].y <= stage[iter].y + (stage[iter].x >>> iter);
-          stage[iter+1].z <= stage[iter].z - ATAN;
-        end
+        stage[iter+1].x     <= x_next;
+        stage[iter+1].y     <= y_next;
+        stage[iter+1].z     <= z_next;
+        stage[iter+1].down  <= {COPIES{y_next[SRV_CORDIC_W-1]}};
       end
     end
   end
@@ -112,21 +120,23 @@ module dsg_srv_cordic
   // Assertions
   for (genvar iter = 0; iter < ITERS; iter++) begin : g_check
     logic signed [SRV_CORDIC_W:0] x_wide;
-
     logic signed [SRV_CORDIC_W:0] y_wide;
 
     assign y_wide = (SRV_CORDIC_W + 1)'(stage[iter].y) >>> iter;
-    assign x_wide = (SRV_CORDIC_W + 1)'(stage[iter].x) + (stage[iter].y[SRV_CORDIC_W-1] ? -y_wide : y_wide);
+    assign x_wide = (SRV_CORDIC_W + 1)'(stage[iter].x) +
+        (stage[iter].y[SRV_CORDIC_W-1] ? -y_wide : y_wide);
 
     assert_x_grows :
     assert property (@(posedge clk) disable iff (!rst_n)
-      stage[iter].valid |=> (stage[iter+1].x >= $past(
-        stage[iter].x
-    )));
+      stage[iter].valid |-> (g_iter[iter].x_next >= stage[iter].x));
 
     assert_x_fits :
     assert property (@(posedge clk) disable iff (!rst_n)
       stage[iter].valid |-> (x_wide[SRV_CORDIC_W] == x_wide[SRV_CORDIC_W-1]));
+
+    assert_direction_copies :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      stage[iter].valid |-> (stage[iter].down == {COPIES{stage[iter].y[SRV_CORDIC_W-1]}}));
   end
 
   assert_x_positive :
