@@ -24,18 +24,32 @@ module dsg_srv_cordic
   typedef logic signed [SRV_CORDIC_W-1:0] coord_t;
   typedef logic [SRV_Z_W-1:0] turn_t;
 
-  localparam int unsigned COPIES = 3;
+  localparam int unsigned LOW_W = SRV_CORDIC_W / 2;
+  localparam int unsigned HIGH_W = SRV_CORDIC_W - LOW_W;
 
-  // One stage of the pipeline. The sign of y is kept in one copy for each
-  // coordinate, because it selects every bit of the three adds.
+  // One stage of the pipeline
   typedef struct packed {
-    logic              valid;
-    dsg_srv_tag_e      tag;
-    coord_t            x;
-    coord_t            y;
-    turn_t             z;
-    logic [COPIES-1:0] down;
+    logic         valid;
+    dsg_srv_tag_e tag;
+    coord_t       x;
+    coord_t       y;
+    turn_t        z;
   } stage_t;
+
+  // Add or subtract with a carry-select upper half. The direction bit reaches
+  // every bit of both coordinates, so the add must not also ripple through
+  // all 28 bits to close at 450 MHz.
+  function automatic coord_t add_sub(input coord_t base, input coord_t term, input logic sub);
+    coord_t              operand;
+    logic   [   LOW_W:0] low;
+    logic   [HIGH_W-1:0] high_carry;
+    logic   [HIGH_W-1:0] high_plain;
+    operand = sub ? ~term : term;
+    low = {1'b0, base[LOW_W-1:0]} + {1'b0, operand[LOW_W-1:0]} + (LOW_W + 1)'(sub);
+    high_plain = base[SRV_CORDIC_W-1:LOW_W] + operand[SRV_CORDIC_W-1:LOW_W];
+    high_carry = base[SRV_CORDIC_W-1:LOW_W] + operand[SRV_CORDIC_W-1:LOW_W] + HIGH_W'(1);
+    return {low[LOW_W] ? high_carry : high_plain, low[LOW_W-1:0]};
+  endfunction
 
   // Pre-rotate into the right half plane
   stage_t [ITERS:0] stage;
@@ -52,20 +66,17 @@ module dsg_srv_cordic
       stage[0].valid <= in_valid;
       stage[0].tag   <= in_tag;
       if (!in_i[SRV_SUM_W-1]) begin
-        stage[0].x    <= wide_i;
-        stage[0].y    <= wide_q;
-        stage[0].z    <= '0;
-        stage[0].down <= {COPIES{in_q[SRV_SUM_W-1]}};
+        stage[0].x <= wide_i;
+        stage[0].y <= wide_q;
+        stage[0].z <= '0;
       end else if (!in_q[SRV_SUM_W-1]) begin
-        stage[0].x    <= wide_q;
-        stage[0].y    <= -wide_i;
-        stage[0].z    <= QUARTER_TURN;
-        stage[0].down <= '0;
+        stage[0].x <= wide_q;
+        stage[0].y <= -wide_i;
+        stage[0].z <= QUARTER_TURN;
       end else begin
-        stage[0].x    <= -wide_q;
-        stage[0].y    <= wide_i;
-        stage[0].z    <= -QUARTER_TURN;
-        stage[0].down <= '1;
+        stage[0].x <= -wide_q;
+        stage[0].y <= wide_i;
+        stage[0].z <= -QUARTER_TURN;
       end
     end
   end
@@ -73,15 +84,15 @@ module dsg_srv_cordic
   // Rotate towards the x axis, one iteration a stage
   for (genvar iter = 0; iter < ITERS; iter++) begin : g_iter
     localparam turn_t ATAN = turn_t'(SRV_ATAN[iter]);
+    logic   down;
     coord_t x_next;
     coord_t y_next;
     turn_t  z_next;
 
-    assign x_next = stage[iter].down[0] ? stage[iter].x - (stage[iter].y >>> iter) :
-        stage[iter].x + (stage[iter].y >>> iter);
-    assign y_next = stage[iter].down[1] ? stage[iter].y + (stage[iter].x >>> iter) :
-        stage[iter].y - (stage[iter].x >>> iter);
-    assign z_next = stage[iter].down[2] ? stage[iter].z - ATAN : stage[iter].z + ATAN;
+    assign down   = stage[iter].y[SRV_CORDIC_W-1];
+    assign x_next = add_sub(stage[iter].x, stage[iter].y >>> iter, down);
+    assign y_next = add_sub(stage[iter].y, stage[iter].x >>> iter, !down);
+    assign z_next = down ? stage[iter].z - ATAN : stage[iter].z + ATAN;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -92,7 +103,6 @@ module dsg_srv_cordic
         stage[iter+1].x     <= x_next;
         stage[iter+1].y     <= y_next;
         stage[iter+1].z     <= z_next;
-        stage[iter+1].down  <= {COPIES{y_next[SRV_CORDIC_W-1]}};
       end
     end
   end
@@ -133,10 +143,6 @@ module dsg_srv_cordic
     assert_x_fits :
     assert property (@(posedge clk) disable iff (!rst_n)
       stage[iter].valid |-> (x_wide[SRV_CORDIC_W] == x_wide[SRV_CORDIC_W-1]));
-
-    assert_direction_copies :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      stage[iter].valid |-> (stage[iter].down == {COPIES{stage[iter].y[SRV_CORDIC_W-1]}}));
   end
 
   assert_x_positive :
