@@ -105,16 +105,14 @@ class Case:
         first = self.clock
         count = len(words) if gate_clocks is None else gate_clocks
         for j, word in enumerate(words):
-            levels = dict(after or {})
-            if j == 0:
-                levels.update(rise or {})
+            levels = dict(rise or {}) if j == 0 else dict(after or {})
             self.push(gate=int(j < count), word=word, **levels)
         self.idle(gap)
         return first
 
-    def wedge(self, gap=GAP_CLOCKS, gate_clocks=None, rise=None, **wave):
+    def wedge(self, gap=GAP_CLOCKS, gate_clocks=None, rise=None, after=None, **wave):
         words, places = self.wedge_samples(**wave)
-        return self.play(words, gate_clocks, gap, rise), places
+        return self.play(words, gate_clocks, gap, rise, after), places
 
     def clock_of_bit(self, bit, start=-0.3):
         """Wedge clock that holds the sample at servo bit bit of the written wedge."""
@@ -461,14 +459,22 @@ def case_gates(lanes):
     refused_wr, _ = case.wedge(track=11, wedge_no=2, rise={"wr_idle": 0})
     ignored, _ = case.wedge(track=12, wedge_no=3, rise={"set_valid": 0})
     taken, _ = case.wedge(track=13, wedge_no=4, rise={"acq_idle": 1})
+    refused_both, _ = case.wedge(track=14, wedge_no=5, rise={"acq_idle": 0, "wr_idle": 0})
+    ignored_both, _ = case.wedge(track=15, wedge_no=6, rise={"set_valid": 0, "acq_idle": 0})
+    late, _ = case.wedge(track=16, wedge_no=7, rise={"acq_idle": 1}, after={"acq_idle": 0,
+                                                                          "wr_idle": 0,
+                                                                          "set_valid": 0})
 
     def check():
-        for first in (refused_acq, refused_wr):
+        for first in (refused_acq, refused_wr, refused_both):
             expect(any(t == first and r["status"] == srv_model.SRV_REFUSED
                        for t, r in case.unit.results), "gate_rules: gate not refused")
-        expect(all(c0 != ignored for c0, _ in case.unit.wedges)
-               and all(t != ignored for t, _ in case.unit.results), "gate_rules: gate taken")
-        expect(result_of(case, taken).result["status"] == srv_model.SRV_OK, "gate_rules: no OK")
+        for first in (ignored, ignored_both):
+            expect(all(c0 != first for c0, _ in case.unit.wedges)
+                   and all(t != first for t, _ in case.unit.results), "gate_rules: gate taken")
+        for first in (taken, late):
+            expect(result_of(case, first).result["status"] == srv_model.SRV_OK,
+                   "gate_rules: no OK")
     return [(case, check)]
 
 
@@ -530,6 +536,83 @@ def case_resets(lanes):
     return out
 
 
+def case_same_clock(lanes):
+    """Events that need two servo bits in a clock, which only the large build reaches at 4
+    samples per servo bit: SAM hits at both alignments in one clock, a hit beside a
+    candidate past the window, and a burst window whose first samples come in the clock
+    that closes the one before."""
+    out = []
+    plans = (("sam_both_alignments", {"sam": 9, "sam_tol": 3, "sam_window": 15, "pre_len": 80},
+              {"start": -0.8}, "SAM hit at both alignments in one clock"),
+             ("sam_hit_past_7", {"sam_window": 7, "pre_len": 80},
+              {"start": -0.95, "pre_bits": 87}, "SAM hit beside a candidate past the window"),
+             ("sam_hit_past_6", {"sam_window": 6, "pre_len": 80},
+              {"start": -0.7, "pre_bits": 86}, "SAM hit beside a candidate past the window"),
+             ("burst_gap0", {"burst_gap": 0, "burst_edge": 1, "burst_len": 16},
+              {"start": -0.7}, "next burst window begins in a close clock"),
+             ("burst_gap1", {"burst_gap": 1, "burst_edge": 1, "burst_len": 16},
+              {"start": -0.7}, "next burst window begins in a close clock"))
+    for name, fmt, wave, event in plans:
+        case = Case(name, lanes, fmt=fmt, seed=25)
+        first, _ = case.wedge(track=5, wedge_no=3, **wave)
+
+        def check(case=case, first=first, event=event):
+            wedge = result_of(case, first)
+            expect(lanes != 8 or event in wedge.events, f"{case.name}: {event} not reached")
+        out.append((case, check))
+    return out
+
+
+def case_zero_sum(lanes):
+    """Track and wedge symbols whose every sample is 0, so that a sum of exactly 0 decides 0."""
+    case = Case("zero_sum", lanes, seed=26)
+    plan = []
+    for n, (track, wedge_no) in enumerate(((0x5555, 0xFF), (0x0F0F, 0x81))):
+        words, _ = case.wedge_samples(track=track, wedge_no=wedge_no, start=-0.4 - 0.3 * n)
+        gate = np.ones(len(words), dtype=np.int64)
+        probe = srv_model.Wedge(case.fmt, case.step, lanes, words, gate)
+        align, m_sam = probe.sam["align"], probe.sam["m"]
+        gray = srv_wedge.gray(track)
+        width = case.fmt["track_bits"]
+        track_symbol = next(i for i in range(width) if (gray >> (width - 1 - i)) & 1)
+        wedge_symbol = case.fmt["wedge_bits"] - 1
+        symbols = (m_sam + 1 + track_symbol, m_sam + 1 + width + wedge_symbol)
+        index = ((probe.qpos - align * (1 << 16)) & srv_model.POS_MASK) >> 17
+        flat = words.reshape(-1).copy()
+        flat[np.isin(index, symbols)] = 0
+        trial = srv_model.Wedge(case.fmt, case.step, lanes, flat.reshape(-1, lanes), gate)
+        dec = trial.decisions[align]
+        for m in symbols:
+            expect(dec["sums"][m - dec["first"] - 1] == 0, "zero_sum: sum not zero")
+        plan.append((case.play(flat.reshape(-1, lanes)), track, wedge_no))
+
+    def check():
+        for first, track, wedge_no in plan:
+            res = result_of(case, first).result
+            expect(res["status"] == srv_model.SRV_OK and res["track"] != track
+                   and res["wedge"] == wedge_no - 1, "zero_sum: zero sums not decided 0")
+    return [(case, check)]
+
+
+def case_burst_a_start(lanes):
+    """Burst A's window at the 20 servo bits after the SAM that the rule asks for, and at 14,
+    which breaks the rule, so that the window is set after its first samples have passed."""
+    out = []
+    for name, fmt in (("burst_a_at_rule", {"track_bits": 6, "wedge_bits": 2, "burst_gap": 2,
+                                           "burst_edge": 2}),
+                      ("burst_a_late_set", {"track_bits": 4, "wedge_bits": 0, "burst_gap": 4,
+                                            "burst_edge": 2})):
+        case = Case(name, lanes, fmt=fmt, seed=27)
+        plan = [case.wedge(track=9, wedge_no=1, start=start)[0] for start in (-0.2, -0.7, 0.3)]
+
+        def check(case=case, plan=plan):
+            for first in plan:
+                expect(result_of(case, first).result["status"] == srv_model.SRV_OK,
+                       f"{case.name}: not OK")
+        out.append((case, check))
+    return out
+
+
 def case_noisy(lanes, rate):
     case = Case(f"noisy_{rate.replace('/', '_')}", lanes, rate=rate, seed=24)
     plan = []
@@ -561,6 +644,9 @@ def build_cases(lanes):
     cases += case_drops(lanes)
     cases += case_gates(lanes)
     cases += case_resets(lanes)
+    cases += case_same_clock(lanes)
+    cases += case_zero_sum(lanes)
+    cases += case_burst_a_start(lanes)
     for rate in ("4", "16/3", "16"):
         cases += case_noisy(lanes, rate)
     return cases
@@ -586,6 +672,16 @@ def write_builds(tag, build_cases_of):
             total += len(text) - 4
             print(f"{tag}: {build} {case.name}: {len(text) - 4} clocks, {sends} results, "
                   f"{len(case.unit.wedges)} wedges taken", flush=True)
+        events = {}
+        for case, _ in cases:
+            for _, wedge in case.unit.wedges:
+                for event in wedge.events:
+                    events[event] = events.get(event, 0) + 1
+            for _, res in case.unit.results:
+                key = f"result status {res['status']} valid {res['valid']:02x}"
+                events[key] = events.get(key, 0) + 1
+        for event in sorted(events):
+            print(f"{tag}: {build}: {event}: {events[event]} wedges", flush=True)
         pathlib.Path(out / f"srv_{build}.txt").write_text("\n".join(lines) + "\n")
         print(f"{tag}: {build}: {len(cases)} cases, {total} clocks", flush=True)
     print(f"{tag}: wrote {out}")
