@@ -24,6 +24,9 @@ module dsg_srv_cordic
   typedef logic signed [SRV_CORDIC_W-1:0] coord_t;
   typedef logic [SRV_Z_W-1:0] turn_t;
 
+  localparam int unsigned LOW_W = SRV_CORDIC_W / 2;
+  localparam int unsigned HIGH_W = SRV_CORDIC_W - LOW_W;
+
   // One stage of the pipeline
   typedef struct packed {
     logic         valid;
@@ -32,6 +35,21 @@ module dsg_srv_cordic
     coord_t       y;
     turn_t        z;
   } stage_t;
+
+  // Add or subtract with a carry-select upper half. The direction bit reaches
+  // every bit of both coordinates, so the add must not also ripple through
+  // all 28 bits to close at 450 MHz.
+  function automatic coord_t add_sub(input coord_t base, input coord_t term, input logic sub);
+    coord_t              operand;
+    logic   [   LOW_W:0] low;
+    logic   [HIGH_W-1:0] high_carry;
+    logic   [HIGH_W-1:0] high_plain;
+    operand = sub ? ~term : term;
+    low = {1'b0, base[LOW_W-1:0]} + {1'b0, operand[LOW_W-1:0]} + (LOW_W + 1)'(sub);
+    high_plain = base[SRV_CORDIC_W-1:LOW_W] + operand[SRV_CORDIC_W-1:LOW_W];
+    high_carry = base[SRV_CORDIC_W-1:LOW_W] + operand[SRV_CORDIC_W-1:LOW_W] + HIGH_W'(1);
+    return {low[LOW_W] ? high_carry : high_plain, low[LOW_W-1:0]};
+  endfunction
 
   // Pre-rotate into the right half plane
   stage_t [ITERS:0] stage;
@@ -66,9 +84,15 @@ module dsg_srv_cordic
   // Rotate towards the x axis, one iteration a stage
   for (genvar iter = 0; iter < ITERS; iter++) begin : g_iter
     localparam turn_t ATAN = turn_t'(SRV_ATAN[iter]);
-    logic up;
+    logic   down;
+    coord_t x_next;
+    coord_t y_next;
+    turn_t  z_next;
 
-    assign up = !stage[iter].y[SRV_CORDIC_W-1];
+    assign down   = stage[iter].y[SRV_CORDIC_W-1];
+    assign x_next = add_sub(stage[iter].x, stage[iter].y >>> iter, down);
+    assign y_next = add_sub(stage[iter].y, stage[iter].x >>> iter, !down);
+    assign z_next = down ? stage[iter].z - ATAN : stage[iter].z + ATAN;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -76,15 +100,9 @@ module dsg_srv_cordic
       end else begin
         stage[iter+1].valid <= stage[iter].valid;
         stage[iter+1].tag   <= stage[iter].tag;
-        if (up) begin
-          stage[iter+1].x <= stage[iter].x + (stage[iter].y >>> iter);
-          stage[iter+1].y <= stage[iter].y - (stage[iter].x >>> iter);
-          stage[iter+1].z <= stage[iter].z + ATAN;
-        end else begin
-          stage[iter+1].x <= stage[iter].x - (stage[iter].y >>> iter);
-          stage[iter+1].y <= stage[iter].y + (stage[iter].x >>> iter);
-          stage[iter+1].z <= stage[iter].z - ATAN;
-        end
+        stage[iter+1].x     <= x_next;
+        stage[iter+1].y     <= y_next;
+        stage[iter+1].z     <= z_next;
       end
     end
   end
@@ -112,17 +130,15 @@ module dsg_srv_cordic
   // Assertions
   for (genvar iter = 0; iter < ITERS; iter++) begin : g_check
     logic signed [SRV_CORDIC_W:0] x_wide;
-
     logic signed [SRV_CORDIC_W:0] y_wide;
 
     assign y_wide = (SRV_CORDIC_W + 1)'(stage[iter].y) >>> iter;
-    assign x_wide = (SRV_CORDIC_W + 1)'(stage[iter].x) + (stage[iter].y[SRV_CORDIC_W-1] ? -y_wide : y_wide);
+    assign x_wide = (SRV_CORDIC_W + 1)'(stage[iter].x) +
+        (stage[iter].y[SRV_CORDIC_W-1] ? -y_wide : y_wide);
 
     assert_x_grows :
     assert property (@(posedge clk) disable iff (!rst_n)
-      stage[iter].valid |=> (stage[iter+1].x >= $past(
-        stage[iter].x
-    )));
+      stage[iter].valid |-> (g_iter[iter].x_next >= stage[iter].x));
 
     assert_x_fits :
     assert property (@(posedge clk) disable iff (!rst_n)
