@@ -682,7 +682,10 @@ A field that is not valid is 0.
      - the gate fell before burst D's window closed
 
 ``dsg_srv_result`` holds the result until ``dsg_cdc_bundle`` is free and
-sends it in the next clock. ``res_send`` is a register, high in the clock
+sends it in the next clock. ``res_send`` is a register, set at the end of
+a clock in which a result is held or written and ``res_busy`` is low, so a
+result waiting on the crossing is sent in the clock after the one in which
+``res_busy`` is first low. ``res_send`` is a register, high in the clock
 after a clock in which a result is written or still held and ``res_busy`` is
 low, and the result is handed to the crossing in the clock with ``res_send``
 high. The host side writes the servo result

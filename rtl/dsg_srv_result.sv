@@ -45,20 +45,26 @@ module dsg_srv_result
     end
   end
 
-  // Hold the result until the crossing is free
+  // Hold the result until the crossing is free. The send is a register, set
+  // in a clock that sees the crossing free, because the crossing's busy flag
+  // never rises without a send and a registered port keeps the unit's
+  // outputs off its inputs.
   logic res_pending;
+  logic held_next;
 
-  assign res_send = res_pending && !res_busy;
+  assign held_next = end_valid || (res_pending && !res_send);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       res_pending <= 1'b0;
+      res_send    <= 1'b0;
       res         <= '0;
-    end else if (end_valid) begin
-      res_pending <= 1'b1;
-      res         <= res_next;
-    end else if (res_send) begin
-      res_pending <= 1'b0;
+    end else begin
+      res_pending <= held_next;
+      res_send    <= held_next && !res_busy;
+      if (end_valid) begin
+        res <= res_next;
+      end
     end
   end
 
@@ -68,7 +74,7 @@ module dsg_srv_result
   else $error("result sent while the crossing is busy");
 
   a_no_overwrite :
-  assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> !res_pending)
+  assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> !(res_pending && !res_send))
   else $error("result written over one not yet sent");
 
   a_ok_complete :
