@@ -105,7 +105,9 @@ module dsg_srv_sym
     end
   end
 
-  // Look up the template and flag the lanes of the next symbol
+  // Look up the template and flag the lanes of the next symbol. The clear
+  // empties the stages ahead of the accumulators, because the delay line
+  // still carries the previous wedge when a new gate is taken soon after it.
   logic                                             tpl_live;
   logic                                             tpl_first;
   logic [ LANES-1:0][SMP_W-1:0]                     tpl_sample;
@@ -135,7 +137,7 @@ module dsg_srv_sym
       tpl_index   <= '0;
       last_parity <= '0;
     end else begin
-      tpl_live   <= live_in;
+      tpl_live   <= live_in && !clear;
       tpl_first  <= first_in;
       tpl_sample <= sample;
       for (int align = 0; align < ALIGNS; align++) begin
@@ -167,7 +169,7 @@ module dsg_srv_sym
       prod_new   <= '0;
       prod_index <= '0;
     end else begin
-      prod_live  <= tpl_live;
+      prod_live  <= tpl_live && !clear;
       prod_first <= tpl_first;
       prod_next  <= tpl_next;
       prod_new   <= tpl_new;
@@ -213,7 +215,7 @@ module dsg_srv_sym
       tree_new      <= '0;
       tree_index    <= '0;
     end else begin
-      tree_live  <= prod_live;
+      tree_live  <= prod_live && !clear;
       tree_first <= prod_first;
       tree_part  <= tree_part_next;
       tree_new   <= prod_new;
