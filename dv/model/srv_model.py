@@ -404,9 +404,6 @@ class Unit:
         if not inputs["rst_n"]:
             self.clear()
             return {"hold": 0, "idle": 0, "send": 0, "result": None}
-        # The result goes to the crossing in any clock in which it is held and the
-        # crossing is free
-        self.send = int(self.pending and not inputs["res_busy"])
         out = {"hold": self.hold, "idle": self.idle, "send": self.send,
                "result": dict(self.result) if self.send else None}
 
@@ -438,6 +435,7 @@ class Unit:
         if write is not None:
             self.result = write
             self.results.append((t, write))
+        self.send = int(pending_next and not inputs["res_busy"])
         self.pending = pending_next
         self.hold = int(bool(gate) and (taken or bool(self.hold)))
         self.idle = int(state_next == IDLE and not inputs["gate_next"])
