@@ -7,7 +7,7 @@ draws a format within the register ranges and the rules that tie fields together
 (the shortest preamble and the 20 servo bits before burst A's window), a step between
 0x1000 and 0x4000 that need not divide 65,536, and a few wedges with random tracks,
 head offsets, start phases, frequency offsets, noise, early gate falls, gates that rise
-again within a wedge, levels of the idle and valid inputs outside the rise clock, and
+again within a wedge, gates that rise in the first clocks the unit is idle again, levels of the idle and valid inputs outside the rise clock, and
 round trips of the crossing. Some cases load a random template or srv_phase_ofs, so
 that decisions and windows fall where the channel does not put them.
 """
@@ -82,7 +82,15 @@ def random_case(lanes, index):
                 levels = {"acq_idle": int(rng.random() < 0.8), "wr_idle": int(rng.random() < 0.8),
                           "set_valid": int(rng.random() < 0.9)}
             case.push(gate=gate[j], word=word, **levels)
+        end = case.clock
         case.idle(int(rng.integers(70, 140)))
+
+        # Cut the gap so that the next gate rises in the first clocks the unit is idle
+        if rng.random() < 0.5:
+            case.run()
+            idle = [t for t in range(end, case.clock) if case.unit_idle(t)]
+            if idle:
+                case.truncate(idle[0] + int(rng.integers(-1, 3)))
         if rng.random() < 0.3:
             case.force_busy(case.clock - int(rng.integers(20, 90)), int(rng.integers(1, 60)))
 

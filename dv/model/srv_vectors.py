@@ -19,8 +19,9 @@ lanes of dfe_sample, lane l at bits 8l+7..8l. expect is one hexadecimal digit: s
 srv_idle and res_send from bit 0 up, the unit's outputs in that clock. In a clock with
 res_send high the line ends with the packed dsg_srv_result_t that res must carry. The
 testbench drives a case's format and step in every clock of it. res_busy is the model's
-stand-in for the crossing: high from the clock after each send for ROUND_TRIP clocks, and
-in the clocks that a case forces. Every case begins with the reset low.
+stand-in for the crossing: high from the clock after each send for ROUND_TRIP clocks and
+then for as long as a case forces it, and low in reset. Every case begins with the reset
+low.
 """
 
 import pathlib
@@ -85,6 +86,11 @@ class Case:
         for _ in range(clocks):
             self.push(**levels)
 
+    def truncate(self, clocks):
+        for key in self.rows:
+            del self.rows[key][clocks:]
+        del self.samples[clocks:]
+
     def force_busy(self, first, count):
         self.forced.update(range(first, first + count))
 
@@ -125,10 +131,17 @@ class Case:
         samples = np.array(self.samples, dtype=np.int64)
         unit = srv_model.Unit(self.lanes)
         last_send = None
+        self.idle_at = []
         lines = []
+        busy = 0
         for t in range(count):
-            busy = int(t in self.forced or (last_send is not None and 0 < t - last_send
-                                            <= self.round_trip))
+            # The crossing turns busy only after a send, and a forced clock holds it busy
+            if not self.rows["rst_n"][t]:
+                busy = 0
+                last_send = None
+            else:
+                busy = int((last_send is not None and 0 < t - last_send <= self.round_trip)
+                           or (t in self.forced and bool(busy)))
             inputs = {"rst_n": self.rows["rst_n"][t], "gate": int(gate[t]),
                       "gate_next": int(gate[t + 1]), "set_valid": self.rows["set_valid"][t],
                       "acq_idle": self.rows["acq_idle"][t], "wr_idle": self.rows["wr_idle"][t],
@@ -136,10 +149,14 @@ class Case:
             out = unit.step(t, inputs, lambda c0: (samples[c0:], gate[c0:count]))
             if out["send"]:
                 last_send = t
+            self.idle_at.append(out["idle"])
             valid = int(bool(gate[t]) or t % 3 == 0)
             lines.append((inputs, valid, samples[t], out))
         self.unit = unit
         return lines
+
+    def unit_idle(self, t):
+        return bool(self.idle_at[t])
 
     def text(self):
         lines = self.run()
@@ -516,22 +533,23 @@ def case_resets(lanes):
         expect([r["track"] for _, r in case.unit.results] == [25], "reset_gate_fall: results")
     out.append((case, check))
 
-    # Result held by a busy crossing, a gate while it waits, then a reset and a wedge
+    # Result held by a crossing that stays busy after the previous send, a gate while it
+    # waits, then a reset and a wedge
     case = Case("reset_result_waiting", lanes, seed=23)
-    words, _ = case.wedge_samples(track=26, wedge_no=12)
     start = case.clock
-    case.play(words, gap=70)
+    case.play(case.wedge_samples(track=25, wedge_no=11)[0])
+    case.play(case.wedge_samples(track=26, wedge_no=12)[0], gap=70)
     early = case.play(case.wedge_samples(track=27, wedge_no=13)[0], gap=20)
-    case.force_busy(start, case.clock - start + 3)
+    case.force_busy(start, case.clock - start)
     case.reset(3)
     case.idle(1)
     after = case.play(case.wedge_samples(track=28, wedge_no=14)[0])
 
     def check(case=case, early=early, after=after):
         expect(all(c0 != early for c0, _ in case.unit.wedges), "reset_result_waiting: taken")
-        expect([r["track"] for _, r in case.unit.results] == [26, 28],
+        expect([r["track"] for _, r in case.unit.results] == [25, 26, 28],
                "reset_result_waiting: results")
-        expect(not any(case.run_sends[:after]), "reset_result_waiting: held result sent")
+        expect(sum(case.run_sends[:after]) == 1, "reset_result_waiting: held result sent")
     out.append((case, check))
     return out
 
@@ -651,6 +669,42 @@ def case_shortest_preamble(lanes):
             (exact, lambda: check(exact, plan_exact))]
 
 
+def case_quick_gates(lanes):
+    """Gates that rise in the first clocks in which the unit is idle again, after an OK wedge,
+    a missed SAM (which ends the wedge while the delay line still holds its samples) and a
+    gate drop, so that nothing of the previous wedge may reach the next."""
+    out = []
+    for name, first_wave, first_gate in (("quick_after_ok", {}, None),
+                                         ("quick_after_miss", {"pre_bits": 80}, None),
+                                         ("quick_after_drop", {}, 40)):
+        for delay in (-1, 0):
+            gap = None
+            for trial_gap in range(2, 200):
+                case = Case(f"{name}_{delay + 1}", lanes, seed=31)
+                case.wedge(track=70, wedge_no=7, gap=trial_gap, gate_clocks=first_gate,
+                           **first_wave)
+                second = case.clock
+                case.wedge(track=71, wedge_no=8, start=-0.6)
+                case.run()
+                idle = [t for t in range(second - trial_gap, second)
+                        if case.unit_idle(t)]
+                if idle:
+                    gap = trial_gap + delay
+                    break
+            expect(gap is not None, f"{name}: unit never idle")
+            case = Case(f"{name}_{delay + 1}", lanes, seed=31)
+            case.wedge(track=70, wedge_no=7, gap=gap, gate_clocks=first_gate, **first_wave)
+            second = case.clock
+            case.wedge(track=71, wedge_no=8, start=-0.6)
+
+            def check(case=case, second=second):
+                res = result_of(case, second).result
+                expect(res["status"] == srv_model.SRV_OK and res["track"] == 71,
+                       f"{case.name}: second wedge wrong")
+            out.append((case, check))
+    return out
+
+
 def case_noisy(lanes, rate):
     case = Case(f"noisy_{rate.replace('/', '_')}", lanes, rate=rate, seed=24)
     plan = []
@@ -686,6 +740,7 @@ def build_cases(lanes):
     cases += case_zero_sum(lanes)
     cases += case_burst_a_start(lanes)
     cases += case_shortest_preamble(lanes)
+    cases += case_quick_gates(lanes)
     for rate in ("4", "16/3", "16"):
         cases += case_noisy(lanes, rate)
     return cases
