@@ -17,6 +17,7 @@ module dsg_acq
     input  logic                                     read_gate_next,
     input  logic                                     write_gate,
     input  logic                                     zone_busy,
+    input  logic                                     srv_hold,
     input  dsg_corr_t                                corr,
     input  logic                                     eq_valid,
     input  logic          [CFG.lanes-1:0][ EQ_W-1:0] eq_sample,
@@ -510,8 +511,14 @@ module dsg_acq
 
       // Latch the refusal reason with the rising gate
       if (state == ST_IDLE && gate_rise) begin
-        refusal_set <= write_gate || zone_busy || !set.valid;
-        refusal     <= write_gate ? END_ABORTED : END_NO_ZONE;
+        refusal_set <= write_gate || srv_hold || zone_busy || !set.valid;
+        if (write_gate) begin
+          refusal <= END_ABORTED;
+        end else if (srv_hold) begin
+          refusal <= END_SERVO;
+        end else begin
+          refusal <= END_NO_ZONE;
+        end
       end
 
       // Count clocks in the waiting states
@@ -724,6 +731,15 @@ module dsg_acq
       sm1_closed
   )))
   else $error("tap hold outside the search after a missed SM1");
+
+  a_servo_no_sector :
+  assert property (@(posedge clk) disable iff (!rst_n) (state == ST_IDLE && gate_rise && srv_hold)
+    |=> refusal_set && (refusal inside {END_ABORTED, END_SERVO}))
+  else $error("read gate taken in a servo wedge");
+
+  a_servo_loops_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) srv_hold |-> !loop_ctl.gate)
+  else $error("loops running in a servo wedge");
 
   a_restore_with_close :
   assert property (@(posedge clk) disable iff (!rst_n) loop_ctl.restore |-> cap_req.close)

@@ -14,6 +14,7 @@ module dsg_agc
     input  logic                                     set_load,
     input  dsg_loop_ctl_t                            loop_ctl,
     input  logic                                     ta_active,
+    input  logic                                     srv_hold,
     input  dsg_corr_t                                corr,
     input  logic                                     eq_valid,
     input  logic          [CFG.lanes-1:0][ EQ_W-1:0] eq_level,
@@ -213,7 +214,7 @@ module dsg_agc
         saved_acc <= {set.zone.gain_init, {FRAC_W{1'b0}}};
       end else if (loop_ctl.restore) begin
         gain_acc <= saved_acc;
-      end else begin
+      end else if (!srv_hold) begin
         gain_acc <= acc_next;
         if (gate_rise) begin
           saved_acc <= gain_acc;
@@ -222,7 +223,21 @@ module dsg_agc
     end
   end
 
-  assign fe_gain = gain_acc[ACC_W-1:FRAC_W];
+  // Drive the servo gain in the clock after each held clock
+  logic              servo_on;
+  logic [GAIN_W-1:0] servo_gain;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      servo_on   <= 1'b0;
+      servo_gain <= '0;
+    end else begin
+      servo_on   <= srv_hold;
+      servo_gain <= set.glb.srv.gain;
+    end
+  end
+
+  assign fe_gain = servo_on ? servo_gain : gain_acc[ACC_W-1:FRAC_W];
 
   // Inputs and bits that this unit does not read
   // verilator lint_off UNUSEDSIGNAL
@@ -275,6 +290,18 @@ module dsg_agc
       gain_acc
   )))
   else $error("gain code moved without an update");
+
+  a_servo_gain :
+  assert property (@(posedge clk) disable iff (!rst_n) srv_hold |=> (fe_gain == $past(
+      set.glb.srv.gain
+  )))
+  else $error("fe_gain differs from the servo gain after a held clock");
+
+  a_servo_acc_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (srv_hold && !set_load) |=> $stable(
+      gain_acc
+  ))
+  else $error("gain accumulator moved in a servo wedge");
 `endif
 
 endmodule

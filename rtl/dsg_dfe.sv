@@ -10,6 +10,7 @@ module dsg_dfe
     input  dsg_set_t                                 set,
     input  logic                                     set_load,
     input  dsg_loop_ctl_t                            loop_ctl,
+    input  logic                                     srv_hold,
     input  logic                                     adc_valid,
     input  logic          [CFG.lanes-1:0][ADC_W-1:0] adc_sample,
     input  logic                                     eq_valid,
@@ -265,7 +266,7 @@ module dsg_dfe
       ta_quiet_count <= '0;
       ta_active      <= 1'b0;
       ta_erase       <= 1'b0;
-    end else begin
+    end else if (!srv_hold) begin
       ta_quiet_count <= ta_quiet_next;
       ta_active      <= ta_active_next;
       ta_erase       <= ta_erase_next;
@@ -340,7 +341,7 @@ module dsg_dfe
       retrip_count <= '0;
       step_flag    <= 1'b0;
       return_flag  <= 1'b0;
-    end else begin
+    end else if (!srv_hold) begin
       fe_pole      <= pole_next;
       step_count   <= step_count_next;
       retrip_count <= retrip_count_next;
@@ -461,7 +462,7 @@ module dsg_dfe
         offset_acc <= '0;
       end else if (loop_ctl.restore) begin
         offset_acc <= offset_saved;
-      end else if (step_live) begin
+      end else if (step_live && !srv_hold) begin
         offset_acc <= offset_next;
       end
       if (set_load) begin
@@ -576,6 +577,15 @@ module dsg_dfe
   assert_pole_normal_after_gate_rise :
   assert property (@(posedge clk) disable iff (!rst_n)
     (gate_rise_q && ta_run_q && !ta_active) |-> (fe_pole == pole_code_q));
+
+  assert_servo_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (srv_hold && !flush) |=> $stable(
+      offset_acc
+  ) && $stable(
+      fe_pole
+  ) && $stable(
+      ta_active
+  ));
 
   assert_pole_steps_one_code :
   assert property (@(posedge clk) disable iff (!rst_n)

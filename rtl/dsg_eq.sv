@@ -11,6 +11,7 @@ module dsg_eq
     input  logic                                     set_load,
     input  dsg_loop_ctl_t                            loop_ctl,
     input  logic                                     ta_active,
+    input  logic                                     srv_hold,
     input  logic                                     dfe_valid,
     input  logic          [CFG.lanes-1:0][SMP_W-1:0] dfe_sample,
     input  logic          [CFG.lanes-1:0]            dfe_erasure,
@@ -447,7 +448,7 @@ module dsg_eq
   logic [SHIFT_W-1:0] mu_now;
 
   assign lms_enable = eq_valid && loop_ctl.gate && started && !loop_ctl.hold &&
-      !loop_ctl.tap_hold && !set.glb.eq_freeze && !ta_active && !runaway && !tone;
+      !loop_ctl.tap_hold && !set.glb.eq_freeze && !ta_active && !runaway && !tone && !srv_hold;
   assign mu_now = (gear_count >= set.zone.eq_gear) ? set.zone.eq_mu_trk : set.zone.eq_mu_acq;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -594,7 +595,7 @@ module dsg_eq
           acc[i] <= ACC_W'($signed(set.zone.tap_init[i])) <<< ACC_FRAC;
         end else if (loop_ctl.restore || revert) begin
           acc[i] <= acc_saved[i];
-        end else if (lms_live_4 && !constrained(i)) begin
+        end else if (lms_live_4 && !srv_hold && !constrained(i)) begin
           acc[i] <= acc_next[i];
         end
         if (set_load) begin
@@ -663,6 +664,9 @@ module dsg_eq
   assert_started_in_gate :
   assert property (@(posedge clk) disable iff (!rst_n) started |-> gate_q);
 
+  assert_servo_taps_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (srv_hold && !flush) |=> $stable(acc));
+
   // Shadow of each tap change for the plain-expression form
   logic [TAPS-1:0] applying;
   logic [TAPS-1:0] change_up;
@@ -676,7 +680,7 @@ module dsg_eq
     for (int i = 0; i < TAPS; i++) begin
       logic signed [ACC_WIDE_W-1:0] change;
       change = -ACC_WIDE_W'(update[i]) - ACC_WIDE_W'(leak[i]);
-      applying[i] = lms_live_4 && !flush && !constrained(i);
+      applying[i] = lms_live_4 && !flush && !srv_hold && !constrained(i);
       change_up[i] = change > 0;
       change_down[i] = change < 0;
     end

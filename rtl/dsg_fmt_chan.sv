@@ -94,7 +94,7 @@ module dsg_fmt_chan
   // Push data words, then the status word
   always_comb begin
     status = '0;
-    status.seq = cur.seq;
+    status.seq = cur.seq[STAT_SEQ_W-1:0];
     status.zone_id = cur.zone_id;
     status.global_iters = cur.global_iters;
     status.local_iters = cur.local_iters;

@@ -29,19 +29,19 @@ module dsg_fmt_host
     FRAME_FILL = 1'b1
   } frame_mode_e;
 
-  frame_mode_e                mode;
-  logic                       out_credit;
-  logic        [ COUNT_W-1:0] loaded;
-  logic        [   SEQ_W-1:0] next_seq;
-  logic                       load_free;
-  logic                       load_fifo;
-  logic                       load_fill;
-  logic                       fill_status;
-  logic                       sent;
-  logic                       credit_sent;
-  logic        [CREDIT_W-1:0] credit_count;
-  logic        [   SEQ_W-1:0] fifo_seq;
-  dsg_status_t                aborted_status;
+  frame_mode_e                  mode;
+  logic                         out_credit;
+  logic        [   COUNT_W-1:0] loaded;
+  logic        [STAT_SEQ_W-1:0] next_seq;
+  logic                         load_free;
+  logic                         load_fifo;
+  logic                         load_fill;
+  logic                         fill_status;
+  logic                         sent;
+  logic                         credit_sent;
+  logic        [  CREDIT_W-1:0] credit_count;
+  logic        [STAT_SEQ_W-1:0] fifo_seq;
+  dsg_status_t                  aborted_status;
 
   assign load_free = !m_axis_tvalid || m_axis_tready;
   assign fifo_ready = load_free && (mode == FRAME_PASS) && !host_chan_reset;
@@ -49,7 +49,7 @@ module dsg_fmt_host
   assign load_fill = load_free && (mode == FRAME_FILL);
   assign fill_status = loaded == COUNT_W'(HOST_WORDS);
   assign sent = m_axis_tvalid && m_axis_tready;
-  assign fifo_seq = fifo_data[SEQ_W-1:0];
+  assign fifo_seq = fifo_data[STAT_SEQ_W-1:0];
 
   // Status word that closes a packet cut by a channel reset
   always_comb begin
@@ -83,7 +83,7 @@ module dsg_fmt_host
         out_credit    <= fifo_data[AXIS_W];
         if (fifo_data[AXIS_W]) begin
           loaded   <= '0;
-          next_seq <= fifo_seq + SEQ_W'(1);
+          next_seq <= fifo_seq + STAT_SEQ_W'(1);
         end else begin
           loaded <= loaded + COUNT_W'(1);
         end

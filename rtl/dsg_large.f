@@ -1,3 +1,5 @@
+dsg_srv_table_pkg.sv
+dsg_srv_pkg.sv
 dsg_pkg.sv
 dsg_code_pkg.sv
 dsg_det_pkg.sv
@@ -10,6 +12,7 @@ dsg_reset_sync.sv
 dsg_cdc_fifo.sv
 dsg_cdc_bundle.sv
 dsg_reset_bridge.sv
+dsg_regs_srv.sv
 dsg_regs_host.sv
 dsg_regs_chan.sv
 dsg_regs.sv
@@ -51,4 +54,11 @@ dsg_fmt.sv
 dsg_wr_enc.sv
 dsg_wr_frame.sv
 dsg_wr.sv
+dsg_srv_nco.sv
+dsg_srv_dft.sv
+dsg_srv_cordic.sv
+dsg_srv_sym.sv
+dsg_srv_burst.sv
+dsg_srv_result.sv
+dsg_srv.sv
 dsg_top.sv

@@ -89,6 +89,7 @@ package dsg_pkg;
   localparam int unsigned SLOT_IDX_W = 2;
   localparam int unsigned ENTRY_IDX_W = 4;
   localparam int unsigned SEQ_W = 8;
+  localparam int unsigned STAT_SEQ_W = 7;
   localparam int unsigned ZONE_IDX_W = 5;
   localparam int unsigned EPOCH_W = 4;
   localparam int unsigned ITER_W = 4;
@@ -161,12 +162,14 @@ package dsg_pkg;
 
   // Global settings that travel with the zone set
   typedef struct packed {
-    logic [31:0] sm1;
-    logic [31:0] sm2;
-    logic [5:0]  sm_len;
-    logic        eq_freeze;
-    logic        loop_freeze;
-    logic        ta_enable;
+    logic [31:0]                        sm1;
+    logic [31:0]                        sm2;
+    logic [5:0]                         sm_len;
+    logic                               eq_freeze;
+    logic                               loop_freeze;
+    logic                               ta_enable;
+    dsg_srv_pkg::dsg_srv_fmt_t          srv;
+    logic [dsg_srv_pkg::SRV_STEP_W-1:0] srv_step;
   } dsg_glb_t;
 
   // Active set as seen by the channel domain
@@ -198,15 +201,16 @@ package dsg_pkg;
   } dsg_corr_t;
 
   // Sector flags carried in records and the status word
-  typedef enum logic [2:0] {
-    END_OK           = 3'd0,
-    END_NO_TONE      = 3'd1,
-    END_SYNC_TIMEOUT = 3'd2,
-    END_GATE_DROP    = 3'd3,
-    END_NO_ZONE      = 3'd4,
-    END_NO_SLOT      = 3'd5,
-    END_RECLAIMED    = 3'd6,
-    END_ABORTED      = 3'd7
+  typedef enum logic [3:0] {
+    END_OK           = 4'd0,
+    END_NO_TONE      = 4'd1,
+    END_SYNC_TIMEOUT = 4'd2,
+    END_GATE_DROP    = 4'd3,
+    END_NO_ZONE      = 4'd4,
+    END_NO_SLOT      = 4'd5,
+    END_RECLAIMED    = 4'd6,
+    END_ABORTED      = 4'd7,
+    END_SERVO        = 4'd8
   } dsg_end_e;
 
   // Capture requests from the read sequencer to the buffer
@@ -344,7 +348,7 @@ package dsg_pkg;
     logic [ITER_W-1:0]     local_iters;
     logic [ITER_W-1:0]     global_iters;
     logic [ZONE_IDX_W-1:0] zone_id;
-    logic [SEQ_W-1:0]      seq;
+    logic [STAT_SEQ_W-1:0] seq;
   } dsg_status_t;
 
   // Write-path sector status

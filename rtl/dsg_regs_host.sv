@@ -8,33 +8,38 @@ module dsg_regs_host
     parameter dsg_cfg_t CFG = DSG_LARGE,
     parameter type set_t = dsg_pkg::dsg_set_t,
     parameter type status_t = dsg_pkg::dsg_status_t,
-    parameter type wr_status_t = dsg_pkg::dsg_wr_status_t
+    parameter type wr_status_t = dsg_pkg::dsg_wr_status_t,
+    parameter type srv_result_t = dsg_srv_pkg::dsg_srv_result_t
 ) (
-    input  logic                        host_clk,
-    input  logic                        host_rst_n,
-    input  logic                        host_chan_reset,
-    input  logic                        psel,
-    input  logic                        penable,
-    input  logic                        pwrite,
-    input  logic       [APB_ADDR_W-1:0] paddr,
-    input  logic       [          31:0] pwdata,
-    input  logic       [           3:0] pstrb,
-    output logic                        pready,
-    output logic       [          31:0] prdata,
-    output logic                        pslverr,
-    output logic                        irq,
-    input  logic                        stat_valid,
-    input  status_t                     stat,
-    output logic                        commit_send,
-    output set_t                        commit_set,
-    input  logic                        commit_busy,
-    input  logic                        active_update,
-    input  logic                        active_valid,
-    input  logic       [ZONE_IDX_W-1:0] active_zone,
-    input  logic       [   EPOCH_W-1:0] active_epoch,
-    input  logic                        overrun_event,
-    input  logic                        wr_event,
-    input  wr_status_t                  wr_status
+    input  logic                         host_clk,
+    input  logic                         host_rst_n,
+    input  logic                         host_chan_reset,
+    input  logic                         psel,
+    input  logic                         penable,
+    input  logic                         pwrite,
+    input  logic        [APB_ADDR_W-1:0] paddr,
+    input  logic        [          31:0] pwdata,
+    input  logic        [           3:0] pstrb,
+    output logic                         pready,
+    output logic        [          31:0] prdata,
+    output logic                         pslverr,
+    output logic                         irq,
+    input  logic                         stat_valid,
+    input  status_t                      stat,
+    output logic                         commit_send,
+    output set_t                         commit_set,
+    input  logic                         commit_busy,
+    input  logic                         active_update,
+    input  logic                         active_valid,
+    input  logic        [ZONE_IDX_W-1:0] active_zone,
+    input  logic        [   EPOCH_W-1:0] active_epoch,
+    input  logic                         overrun_event,
+    input  logic                         wr_event,
+    input  wr_status_t                   wr_status,
+    input  logic                         srv_event,
+    input  srv_result_t                  srv_data,
+    output logic                         srv_valid,
+    output srv_result_t                  srv_result
 );
   // verilator lint_on SYNCASYNCNET
 
@@ -61,7 +66,7 @@ module dsg_regs_host
   localparam logic [SM_LEN_W-1:0] SM_LEN_MIN = 6'd16;
   localparam logic [SM_LEN_W-1:0] SM_LEN_MID = 6'd24;
   localparam logic [SM_LEN_W-1:0] SM_LEN_MAX = 6'd32;
-  localparam int unsigned INT_W = 7;
+  localparam int unsigned INT_W = 9;
   localparam int unsigned WORD_IDX_W = $clog2(ZONE_WORDS);
   localparam int unsigned TABLE_DEPTH = ZONES * ZONE_WORDS;
   localparam int unsigned TABLE_ADDR_W = $clog2(TABLE_DEPTH);
@@ -74,6 +79,8 @@ module dsg_regs_host
   localparam int unsigned INT_WR_ERROR = 4;
   localparam int unsigned INT_COMMIT = 5;
   localparam int unsigned INT_CHAN_RESET = 6;
+  localparam int unsigned INT_SRV_RESULT = 7;
+  localparam int unsigned INT_SRV_ERROR = 8;
 
   // Build identification from the configuration
   localparam logic [31:0] BUILD_VALUE = {
@@ -243,69 +250,76 @@ module dsg_regs_host
     COMMIT_ACK
   } commit_state_e;
 
-  apb_state_e                       apb_state;
-  commit_state_e                    commit_state;
+  apb_state_e                                              apb_state;
+  commit_state_e                                           commit_state;
 
   // Software registers
-  logic          [             2:0] ctrl;
-  logic          [  ZONE_IDX_W-1:0] zone_sel;
-  logic          [            31:0] sm1;
-  logic          [            31:0] sm2;
-  logic          [    SM_LEN_W-1:0] sm_len;
-  logic          [       INT_W-1:0] int_status;
-  logic          [       INT_W-1:0] int_enable;
-  status_t                          last_status;
-  logic          [            31:0] record_count;
-  logic          [            31:0] error_count;
-  logic          [            31:0] overrun_count;
-  wr_status_t                       wr_status_q;
-  logic          [            31:0] wr_count;
+  logic                      [                        2:0] ctrl;
+  logic                      [             ZONE_IDX_W-1:0] zone_sel;
+  logic                      [                       31:0] sm1;
+  logic                      [                       31:0] sm2;
+  logic                      [               SM_LEN_W-1:0] sm_len;
+  logic                      [                  INT_W-1:0] int_status;
+  logic                      [                  INT_W-1:0] int_enable;
+  status_t                                                 last_status;
+  logic                      [                       31:0] record_count;
+  logic                      [                       31:0] error_count;
+  logic                      [                       31:0] overrun_count;
+  wr_status_t                                              wr_status_q;
+  logic                      [                       31:0] wr_count;
 
   // Active set as reported by the channel
-  logic                             active_valid_q;
-  logic          [  ZONE_IDX_W-1:0] active_zone_q;
-  logic          [     EPOCH_W-1:0] active_epoch_q;
+  logic                                                    active_valid_q;
+  logic                      [             ZONE_IDX_W-1:0] active_zone_q;
+  logic                      [                EPOCH_W-1:0] active_epoch_q;
 
   // Commit tracking
-  logic                             commit_made;
-  logic                             commit_open;
-  logic                             resend_pending;
-  logic          [     EPOCH_W-1:0] epoch_count;
-  logic                             chan_reset_q;
-  logic                             chan_reset_rise;
+  logic                                                    commit_made;
+  logic                                                    commit_open;
+  logic                                                    resend_pending;
+  logic                      [                EPOCH_W-1:0] epoch_count;
+  logic                                                    chan_reset_q;
+  logic                                                    chan_reset_rise;
 
   // Copy engine
-  logic                             copy_active;
-  logic          [  WORD_IDX_W-1:0] copy_word;
-  logic                             copy_data_valid;
-  logic          [  WORD_IDX_W-1:0] copy_data_word;
-  logic                             copy_read;
-  logic                             commit_start;
-  logic                             commit_done;
+  logic                                                    copy_active;
+  logic                      [             WORD_IDX_W-1:0] copy_word;
+  logic                                                    copy_data_valid;
+  logic                      [             WORD_IDX_W-1:0] copy_data_word;
+  logic                                                    copy_read;
+  logic                                                    commit_start;
+  logic                                                    commit_done;
 
   // Table port
-  logic                             table_en;
-  logic                             table_we;
-  logic          [TABLE_ADDR_W-1:0] table_addr;
-  logic          [            31:0] table_wdata;
-  logic          [            31:0] table_rdata;
+  logic                                                    table_en;
+  logic                                                    table_we;
+  logic                      [           TABLE_ADDR_W-1:0] table_addr;
+  logic                      [                       31:0] table_wdata;
+  logic                      [                       31:0] table_rdata;
 
   // Decode of the current APB address
-  logic                             access;
-  logic                             is_table;
-  logic                             is_zone_sel;
-  logic                             mapped;
-  logic                             refused;
-  logic                             table_blocked;
-  logic          [  ZONE_IDX_W-1:0] copy_zone_next;
-  logic                             apb_table_fetch;
-  logic                             apb_table_write;
-  logic                             apb_done;
-  logic                             reg_write;
-  logic          [            31:0] reg_rdata;
-  logic                             sel_started;
-  logic                             sel_now;
-  logic          [  ZONE_IDX_W-1:0] zone_sel_written;
+  logic                                                    access;
+  logic                                                    is_table;
+  logic                                                    is_zone_sel;
+  logic                                                    mapped;
+  logic                                                    refused;
+  logic                                                    table_blocked;
+  logic                      [             ZONE_IDX_W-1:0] copy_zone_next;
+  logic                                                    apb_table_fetch;
+  logic                                                    apb_table_write;
+  logic                                                    apb_done;
+  logic                                                    reg_write;
+  logic                      [                       31:0] reg_rdata;
+  logic                                                    sel_started;
+  logic                                                    sel_now;
+  logic                      [             ZONE_IDX_W-1:0] zone_sel_written;
+
+  // Servo registers
+  logic                                                    srv_mapped;
+  logic                                                    srv_refused;
+  logic                      [                       31:0] srv_rdata;
+  dsg_srv_pkg::dsg_srv_fmt_t                               srv_fmt;
+  logic                      [dsg_srv_pkg::SRV_STEP_W-1:0] srv_step;
 
   assign access = psel & penable;
   assign is_table = paddr[APB_ADDR_W-1] & (paddr[1:0] == 2'b00);
@@ -341,14 +355,17 @@ module dsg_regs_host
       ADDR_OVERRUN_COUNT: reg_rdata = overrun_count;
       ADDR_WR_STATUS: reg_rdata[$bits(wr_status_t)-1:0] = wr_status_q;
       ADDR_WR_COUNT: reg_rdata = wr_count;
-      default: mapped = is_table;
+      default: begin
+        mapped = is_table | srv_mapped;
+        reg_rdata = srv_rdata;
+      end
     endcase
   end
 
-  // Refuse a mark length that the write path cannot frame
-  assign refused = pwrite & (paddr == ADDR_SM_LEN) & pstrb[0] & ~sm_len_allowed(
+  // Refuse a mark length that the write path cannot frame, and a servo field out of range
+  assign refused = pwrite & (((paddr == ADDR_SM_LEN) & pstrb[0] & ~sm_len_allowed(
       pwdata[SM_LEN_W-1:0]
-  );
+  )) | srv_refused);
 
   // Table requests from the APB side
   assign apb_table_fetch = psel & is_table & ~table_blocked &
@@ -486,6 +503,8 @@ module dsg_regs_host
             commit_set.glb.eq_freeze   <= ctrl[0];
             commit_set.glb.loop_freeze <= ctrl[1];
             commit_set.glb.ta_enable   <= ctrl[2];
+            commit_set.glb.srv         <= srv_fmt;
+            commit_set.glb.srv_step    <= srv_step;
           end
         end
         COMMIT_COPY: begin
@@ -577,6 +596,28 @@ module dsg_regs_host
     end
   end
 
+  // Servo format, template, steps and results
+  dsg_regs_srv #(
+      .result_t(srv_result_t)
+  ) u_srv (
+      .host_clk  (host_clk),
+      .host_rst_n(host_rst_n),
+      .paddr     (paddr),
+      .pwdata    (pwdata),
+      .pstrb     (pstrb),
+      .reg_write (reg_write),
+      .mapped    (srv_mapped),
+      .refused   (srv_refused),
+      .rdata     (srv_rdata),
+      .step_zone (copy_zone_next),
+      .fmt       (srv_fmt),
+      .step      (srv_step),
+      .res_event (srv_event),
+      .res_data  (srv_data),
+      .srv_valid (srv_valid),
+      .srv_result(srv_result)
+  );
+
   // Count records, overruns and write sectors
   always_ff @(posedge host_clk or negedge host_rst_n) begin
     if (!host_rst_n) begin
@@ -621,9 +662,11 @@ module dsg_regs_host
     int_events[INT_COMMIT] = active_update & active_valid & commit_open &
         (active_epoch == commit_set.epoch);
     int_events[INT_CHAN_RESET] = chan_reset_rise;
+    int_events[INT_SRV_RESULT] = srv_event;
+    int_events[INT_SRV_ERROR] = srv_event & (srv_data.status != dsg_srv_pkg::SRV_OK);
     int_clear = '0;
-    if (reg_write && paddr == ADDR_INT_STATUS && pstrb[0]) begin
-      int_clear = pwdata[INT_W-1:0];
+    if (reg_write && paddr == ADDR_INT_STATUS) begin
+      int_clear = INT_W'(merge_bytes(32'd0, pwdata, pstrb));
     end
   end
 
@@ -634,8 +677,8 @@ module dsg_regs_host
       irq        <= 1'b0;
     end else begin
       int_status <= (int_status & ~int_clear) | int_events;
-      if (reg_write && paddr == ADDR_INT_ENABLE && pstrb[0]) begin
-        int_enable <= pwdata[INT_W-1:0];
+      if (reg_write && paddr == ADDR_INT_ENABLE) begin
+        int_enable <= INT_W'(merge_bytes(32'(int_enable), pwdata, pstrb));
       end
       irq <= |(int_status & int_enable);
     end

@@ -1,4 +1,6 @@
 +define+DSG_SMALL_BUILD
+dsg_srv_table_pkg.sv
+dsg_srv_pkg.sv
 dsg_pkg.sv
 dsg_code_pkg.sv
 dsg_det_pkg.sv
@@ -11,6 +13,7 @@ dsg_reset_sync.sv
 dsg_cdc_fifo.sv
 dsg_cdc_bundle.sv
 dsg_reset_bridge.sv
+dsg_regs_srv.sv
 dsg_regs_host.sv
 dsg_regs_chan.sv
 dsg_regs.sv
@@ -52,4 +55,11 @@ dsg_fmt.sv
 dsg_wr_enc.sv
 dsg_wr_frame.sv
 dsg_wr.sv
+dsg_srv_nco.sv
+dsg_srv_dft.sv
+dsg_srv_cordic.sv
+dsg_srv_sym.sv
+dsg_srv_burst.sv
+dsg_srv_result.sv
+dsg_srv.sv
 dsg_top.sv

@@ -1,6 +1,6 @@
-dsg_pkg.sv
 dsg_srv_table_pkg.sv
 dsg_srv_pkg.sv
+dsg_pkg.sv
 dsg_srv_nco.sv
 dsg_srv_dft.sv
 dsg_srv_cordic.sv

@@ -14,6 +14,7 @@ module dsg_tim
     input  logic                                     set_load,
     input  dsg_loop_ctl_t                            loop_ctl,
     input  logic                                     ta_active,
+    input  logic                                     srv_hold,
     input  logic                                     adc_valid,
     input  logic          [CFG.lanes-1:0][ADC_W-1:0] adc_sample,
     input  logic                                     eq_valid,
@@ -545,7 +546,9 @@ module dsg_tim
       saved_phase <= '0;
       saved_freq  <= '0;
     end else begin
-      phase_acc <= phase_next;
+      if (!srv_hold) begin
+        phase_acc <= phase_next;
+      end
       if (set_load) begin
         freq        <= set.zone.tim_freq;
         saved_phase <= '0;
@@ -553,7 +556,7 @@ module dsg_tim
       end else if (loop_ctl.restore) begin
         freq <= saved_freq;
       end else begin
-        if (ted_en3) begin
+        if (ted_en3 && !srv_hold) begin
           freq <= freq_next;
         end
         if (gate_rise) begin
@@ -606,6 +609,14 @@ module dsg_tim
   a_phase_move :
   assert property (@(posedge clk) disable iff (!rst_n) (fe_phase - $past(fe_phase)) != 7'h40)
   else $error("fe_phase moved by 64 codes");
+
+  a_servo_held :
+  assert property (@(posedge clk) disable iff (!rst_n) srv_hold |=> $stable(
+      phase_acc
+  ) && $stable(
+      freq
+  ))
+  else $error("timing loop moved in a servo wedge");
 
   a_tone_valid :
   assert property (@(posedge clk) disable iff (!rst_n) corr.tone |-> corr.valid)

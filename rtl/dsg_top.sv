@@ -2,6 +2,7 @@
 
 module dsg_top
   import dsg_pkg::*;
+  import dsg_srv_pkg::*;
 #(
     parameter dsg_cfg_t CFG = DSG_BUILD
 ) (
@@ -19,6 +20,7 @@ module dsg_top
     // Gates
     input logic read_gate,
     input logic write_gate,
+    input logic servo_gate,
 
     // Write driver
     output logic                                wd_valid,
@@ -54,7 +56,11 @@ module dsg_top
     input  logic              s_axis_tlast,
 
     // Interrupt
-    output logic irq
+    output logic irq,
+
+    // Servo result
+    output logic            srv_valid,
+    output dsg_srv_result_t srv_result
 );
 
   localparam int unsigned LANES = CFG.lanes;
@@ -81,30 +87,37 @@ module dsg_top
   // Gate synchronizers
   logic read_gate_next;
   logic write_gate_next;
+  logic servo_gate_next;
   logic read_gate_sync;
   logic write_gate_sync;
+  logic servo_gate_sync;
 
   dsg_gate_sync #(
-      .WIDTH(2)
+      .WIDTH(3)
   ) u_gate_sync (
       .clk   (clk),
       .rst_n (chan_rst_n),
-      .d     ({read_gate, write_gate}),
-      .q_next({read_gate_next, write_gate_next}),
-      .q     ({read_gate_sync, write_gate_sync})
+      .d     ({read_gate, write_gate, servo_gate}),
+      .q_next({read_gate_next, write_gate_next, servo_gate_next}),
+      .q     ({read_gate_sync, write_gate_sync, servo_gate_sync})
   );
 
   // Register file and zone table
-  dsg_set_t       active_set;
-  logic           set_load;
-  logic           zone_busy;
-  logic           read_idle;
-  logic           write_idle;
-  logic           overrun_pulse;
-  logic           wr_status_valid;
-  dsg_wr_status_t wr_status;
-  logic           stat_valid;
-  dsg_status_t    stat;
+  dsg_set_t        active_set;
+  logic            set_load;
+  logic            zone_busy;
+  logic            read_idle;
+  logic            write_idle;
+  logic            overrun_pulse;
+  logic            wr_status_valid;
+  dsg_wr_status_t  wr_status;
+  logic            stat_valid;
+  dsg_status_t     stat;
+  logic            servo_idle;
+  logic            srv_hold;
+  logic            srv_res_send;
+  logic            srv_res_busy;
+  dsg_srv_result_t srv_res;
 
   dsg_regs #(
       .CFG(CFG)
@@ -129,13 +142,18 @@ module dsg_top
       .clk            (clk),
       .rst_n          (chan_rst_n),
       .chan_xing_rst_n(chan_xing_rst_n),
-      .chan_idle      (read_idle & write_idle),
+      .chan_idle      (read_idle & write_idle & servo_idle),
       .set            (active_set),
       .set_load       (set_load),
       .zone_busy      (zone_busy),
       .overrun_pulse  (overrun_pulse),
       .wr_status_valid(wr_status_valid),
-      .wr_status      (wr_status)
+      .wr_status      (wr_status),
+      .srv_res_send   (srv_res_send),
+      .srv_res        (srv_res),
+      .srv_res_busy   (srv_res_busy),
+      .srv_valid      (srv_valid),
+      .srv_result     (srv_result)
   );
 
   // Front end
@@ -163,6 +181,7 @@ module dsg_top
       .set        (active_set),
       .set_load   (set_load),
       .loop_ctl   (loop_ctl),
+      .srv_hold   (srv_hold),
       .adc_valid  (adc_valid),
       .adc_sample (adc_sample),
       .eq_valid   (eq_valid),
@@ -185,6 +204,7 @@ module dsg_top
       .set_load    (set_load),
       .loop_ctl    (loop_ctl),
       .ta_active   (ta_active),
+      .srv_hold    (srv_hold),
       .dfe_valid   (dfe_valid),
       .dfe_sample  (dfe_sample),
       .dfe_erasure (dfe_erasure),
@@ -209,6 +229,7 @@ module dsg_top
       .set_load  (set_load),
       .loop_ctl  (loop_ctl),
       .ta_active (ta_active),
+      .srv_hold  (srv_hold),
       .adc_valid (adc_valid),
       .adc_sample(adc_sample),
       .eq_valid  (eq_valid),
@@ -229,6 +250,7 @@ module dsg_top
       .set_load  (set_load),
       .loop_ctl  (loop_ctl),
       .ta_active (ta_active),
+      .srv_hold  (srv_hold),
       .corr      (corr),
       .eq_valid  (eq_valid),
       .eq_level  (eq_level),
@@ -252,6 +274,7 @@ module dsg_top
       .read_gate_next(read_gate_next),
       .write_gate    (write_gate_sync),
       .zone_busy     (zone_busy),
+      .srv_hold      (srv_hold),
       .corr          (corr),
       .eq_valid      (eq_valid),
       .eq_sample     (eq_sample),
@@ -391,6 +414,7 @@ module dsg_top
       .write_gate_next(write_gate_next),
       .read_gate      (read_gate_sync),
       .zone_busy      (zone_busy),
+      .srv_hold       (srv_hold),
       .wd_valid       (wd_valid),
       .wd_nrz         (wd_nrz),
       .wd_precomp     (wd_precomp),
@@ -405,5 +429,43 @@ module dsg_top
       .s_axis_tdata   (s_axis_tdata),
       .s_axis_tlast   (s_axis_tlast)
   );
+
+  // Servo demodulator
+  dsg_srv #(
+      .CFG(CFG)
+  ) u_srv (
+      .clk          (clk),
+      .rst_n        (chan_rst_n),
+      .fmt          (active_set.glb.srv),
+      .step         (active_set.glb.srv_step),
+      .set_valid    (active_set.valid),
+      .srv_gate     (servo_gate_sync),
+      .srv_gate_next(servo_gate_next),
+      .acq_idle     (read_idle),
+      .wr_idle      (write_idle),
+      .dfe_sample   (dfe_sample),
+      .dfe_valid    (dfe_valid),
+      .srv_hold     (srv_hold),
+      .srv_idle     (servo_idle),
+      .res_send     (srv_res_send),
+      .res          (srv_res),
+      .res_busy     (srv_res_busy)
+  );
+
+`ifndef SYNTHESIS
+  // Servo and data sectors never overlap
+  servo_no_read_loops :
+  assert property (@(posedge clk) disable iff (!chan_rst_n) srv_hold |-> !loop_ctl.gate);
+
+  servo_taken_between_sectors :
+  assert property (@(posedge clk) disable iff (!chan_rst_n) $rose(
+      srv_hold
+  ) |-> $past(
+      read_idle && write_idle
+  ));
+
+  servo_gate_after_load :
+  assert property (@(posedge clk) disable iff (!chan_rst_n) srv_hold |-> active_set.valid);
+`endif
 
 endmodule

@@ -13,6 +13,7 @@ module dsg_wr_frame
     input  logic                                    write_gate_next,
     input  logic                                    read_gate,
     input  logic                                    zone_busy,
+    input  logic                                    srv_hold,
     output logic                                    enc_start,
     output logic                                    enc_abandon,
     input  logic                                    word_valid,
@@ -115,8 +116,8 @@ module dsg_wr_frame
       unique case (state)
         WR_IDLE: begin
           if (gate_rise) begin
-            state       <= (set.valid && !zone_busy && !read_gate) ? WR_SECTOR : WR_WAIT_LOW;
-            field       <= FIELD_PREAMBLE;
+            state <= (set.valid && !zone_busy && !read_gate && !srv_hold) ? WR_SECTOR : WR_WAIT_LOW;
+            field <= FIELD_PREAMBLE;
             field_clock <= '0;
           end
         end
@@ -143,7 +144,8 @@ module dsg_wr_frame
     end
   end
 
-  assign enc_start = (state == WR_IDLE) && gate_rise && set.valid && !zone_busy && !read_gate;
+  assign enc_start = (state == WR_IDLE) && gate_rise && set.valid && !zone_busy && !read_gate &&
+      !srv_hold;
 
   // Register idle from the next state and the gate of the next clock
   // write_gate_next is the gate that write_gate shows one clock later, so the
@@ -319,6 +321,9 @@ module dsg_wr_frame
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
   ) |-> (idle == ((state == WR_IDLE) && !write_gate)));
+
+  servo_refuses_sector :
+  assert property (@(posedge clk) disable iff (!rst_n) srv_hold |-> !enc_start && !word_ready);
 
   valid_follows_sector :
   assert property (@(posedge clk) disable iff (!rst_n) wd_valid |-> $past(cur_valid));

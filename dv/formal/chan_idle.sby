@@ -11,10 +11,11 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang --top chan_idle_formal dsg_pkg.sv dsg_regs_chan.sv dsg_acq_table_pkg.sv dsg_acq_sync.sv dsg_acq.sv dsg_wr_frame.sv chan_idle_formal.sv
+read_slang --top chan_idle_formal dsg_srv_pkg.sv dsg_pkg.sv dsg_regs_chan.sv dsg_acq_table_pkg.sv dsg_acq_sync.sv dsg_acq.sv dsg_wr_frame.sv chan_idle_formal.sv
 prep -top chan_idle_formal
 
 [files]
+../../rtl/dsg_srv_pkg.sv
 ../../rtl/dsg_pkg.sv
 ../../rtl/dsg_regs_chan.sv
 ../../rtl/dsg_acq_table_pkg.sv

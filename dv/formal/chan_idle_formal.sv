@@ -10,6 +10,7 @@ module chan_idle_formal
     input logic                                       active_busy,
     input logic                                       read_gate_next,
     input logic                                       write_gate_next,
+    input logic                                       srv_gate,
     input dsg_corr_t                                  corr,
     input logic                                       eq_valid,
     input logic      [DSG_SMALL.lanes-1:0][ EQ_W-1:0] eq_sample,
@@ -57,6 +58,14 @@ module chan_idle_formal
   logic                      read_idle;
   logic                      write_idle;
 
+  // Servo hold as the servo unit drives it, rising only after a clock in
+  // which both sequencers were idle
+  logic                      srv_hold = 1'b0;
+
+  always_ff @(posedge clk) begin
+    srv_hold <= rst_n && srv_gate && (srv_hold || (read_idle && write_idle));
+  end
+
   dsg_regs_chan u_regs (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -92,6 +101,7 @@ module chan_idle_formal
       .read_gate_next(read_gate_next),
       .write_gate    (write_gate),
       .zone_busy     (zone_busy),
+      .srv_hold      (srv_hold),
       .corr          (corr),
       .eq_valid      (eq_valid),
       .eq_sample     (eq_sample),
@@ -150,6 +160,7 @@ module chan_idle_formal
       .write_gate_next(write_gate_next),
       .read_gate      (read_gate),
       .zone_busy      (zone_busy),
+      .srv_hold       (srv_hold),
       .enc_start      (enc_start),
       .enc_abandon    (enc_abandon),
       .word_valid     (word_valid),

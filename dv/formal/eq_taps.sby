@@ -15,12 +15,13 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-sign_sign: read_slang --top eq_taps_formal dsg_pkg.sv dsg_loop_track.sv dsg_eq_guard.sv dsg_eq_erase.sv dsg_eq.sv eq_taps_formal.sv
-full_lms: read_slang -D EQ_FULL_LMS --top eq_taps_formal dsg_pkg.sv dsg_loop_track.sv dsg_eq_guard.sv dsg_eq_erase.sv dsg_eq.sv eq_taps_formal.sv
-large: read_slang -D EQ_LARGE --top eq_taps_formal dsg_pkg.sv dsg_loop_track.sv dsg_eq_guard.sv dsg_eq_erase.sv dsg_eq.sv eq_taps_formal.sv
+sign_sign: read_slang --top eq_taps_formal dsg_srv_pkg.sv dsg_pkg.sv dsg_loop_track.sv dsg_eq_guard.sv dsg_eq_erase.sv dsg_eq.sv eq_taps_formal.sv
+full_lms: read_slang -D EQ_FULL_LMS --top eq_taps_formal dsg_srv_pkg.sv dsg_pkg.sv dsg_loop_track.sv dsg_eq_guard.sv dsg_eq_erase.sv dsg_eq.sv eq_taps_formal.sv
+large: read_slang -D EQ_LARGE --top eq_taps_formal dsg_srv_pkg.sv dsg_pkg.sv dsg_loop_track.sv dsg_eq_guard.sv dsg_eq_erase.sv dsg_eq.sv eq_taps_formal.sv
 prep -top eq_taps_formal
 
 [files]
+../../rtl/dsg_srv_pkg.sv
 ../../rtl/dsg_pkg.sv
 ../../rtl/dsg_loop_track.sv
 ../../rtl/dsg_eq_guard.sv

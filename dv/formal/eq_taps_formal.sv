@@ -17,6 +17,7 @@ module eq_taps_formal
     input logic                                     set_load,
     input dsg_loop_ctl_t                            loop_ctl,
     input logic                                     ta_active,
+    input logic                                     srv_hold,
     input logic                                     dfe_valid,
     input logic          [CFG.lanes-1:0][SMP_W-1:0] dfe_sample,
     input logic          [CFG.lanes-1:0]            dfe_erasure,
@@ -63,6 +64,7 @@ module eq_taps_formal
       .set_load    (set_load),
       .loop_ctl    (loop_ctl),
       .ta_active   (ta_active),
+      .srv_hold    (srv_hold),
       .dfe_valid   (dfe_valid),
       .dfe_sample  (dfe_sample),
       .dfe_erasure (dfe_erasure),
@@ -87,7 +89,7 @@ module eq_taps_formal
   logic  [TAPS-1:0] change_up;
   logic  [TAPS-1:0] change_down;
 
-  assign adapting = dut.lms_live_4 && !dut.flush;
+  assign adapting = dut.lms_live_4 && !dut.flush && !srv_hold;
 
   always_comb begin
     for (int i = 0; i < TAPS; i++) begin

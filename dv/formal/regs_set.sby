@@ -9,10 +9,11 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang --top regs_set_formal dsg_pkg.sv dsg_regs_chan.sv regs_set_formal.sv
+read_slang --top regs_set_formal dsg_srv_pkg.sv dsg_pkg.sv dsg_regs_chan.sv regs_set_formal.sv
 prep -top regs_set_formal
 
 [files]
+../../rtl/dsg_srv_pkg.sv
 ../../rtl/dsg_pkg.sv
 ../../rtl/dsg_regs_chan.sv
 regs_set_formal.sv

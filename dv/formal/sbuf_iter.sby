@@ -17,11 +17,12 @@ prove: smtbmc yices
 last_run: smtbmc bitwuzla
 
 [script]
-prove: read_slang --top sbuf_iter_formal dsg_pkg.sv ram_stub.sv dsg_sbuf_recq.sv dsg_sbuf_order.sv dsg_sbuf_sched.sv dsg_sbuf_mem.sv dsg_sbuf.sv sbuf_iter_formal.sv
-last_run: read_slang -D ITER_LAST_RUN --top sbuf_iter_formal dsg_pkg.sv ram_stub.sv dsg_sbuf_recq.sv dsg_sbuf_order.sv dsg_sbuf_sched.sv dsg_sbuf_mem.sv dsg_sbuf.sv sbuf_iter_formal.sv
+prove: read_slang --top sbuf_iter_formal dsg_srv_pkg.sv dsg_pkg.sv ram_stub.sv dsg_sbuf_recq.sv dsg_sbuf_order.sv dsg_sbuf_sched.sv dsg_sbuf_mem.sv dsg_sbuf.sv sbuf_iter_formal.sv
+last_run: read_slang -D ITER_LAST_RUN --top sbuf_iter_formal dsg_srv_pkg.sv dsg_pkg.sv ram_stub.sv dsg_sbuf_recq.sv dsg_sbuf_order.sv dsg_sbuf_sched.sv dsg_sbuf_mem.sv dsg_sbuf.sv sbuf_iter_formal.sv
 prep -top sbuf_iter_formal
 
 [files]
+../../rtl/dsg_srv_pkg.sv
 ../../rtl/dsg_pkg.sv
 ram_stub.sv
 ../../rtl/dsg_sbuf_recq.sv

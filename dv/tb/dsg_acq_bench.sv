@@ -64,6 +64,7 @@ module dsg_acq_bench
       .read_gate_next(read_gate_next),
       .write_gate    (write_gate),
       .zone_busy     (zone_busy),
+      .srv_hold      (1'b0),
       .corr          (corr),
       .eq_valid      (eq_valid),
       .eq_sample     (eq_sample),

@@ -2,6 +2,7 @@
 
 module dsg_top_harness
   import dsg_pkg::*;
+  import dsg_srv_pkg::*;
 #(
     parameter dsg_cfg_t    CFG              = DSG_BUILD,
     parameter int unsigned FE_MODELS        = 1,
@@ -20,6 +21,7 @@ module dsg_top_harness
     // Gates
     input logic read_gate,
     input logic write_gate,
+    input logic servo_gate,
 
     // Front-end models
     input  logic [FE_MODELS-1:0]            fe_start,
@@ -76,7 +78,11 @@ module dsg_top_harness
     output logic                     source_all_sent,
     output int unsigned              source_errors,
 
-    output logic irq
+    output logic irq,
+
+    // Servo result
+    output logic            srv_valid,
+    output dsg_srv_result_t srv_result
 );
 
   logic [FE_MODELS-1:0]                           fe_valid;
@@ -97,6 +103,7 @@ module dsg_top_harness
       .fe_pole      (fe_pole),
       .read_gate    (read_gate),
       .write_gate   (write_gate),
+      .servo_gate   (servo_gate),
       .wd_valid     (wd_valid),
       .wd_nrz       (wd_nrz),
       .wd_precomp   (wd_precomp),
@@ -120,7 +127,9 @@ module dsg_top_harness
       .s_axis_tready(s_axis_tready),
       .s_axis_tdata (s_axis_tdata),
       .s_axis_tlast (s_axis_tlast),
-      .irq          (irq)
+      .irq          (irq),
+      .srv_valid    (srv_valid),
+      .srv_result   (srv_result)
   );
 
   // Keep every front-end model at its default depth, because a smaller depth cut the waveform at

@@ -1,3 +1,4 @@
+../../rtl/dsg_srv_pkg.sv
 ../../rtl/dsg_pkg.sv
 ../../rtl/dsg_sync.sv
 ../../rtl/dsg_reset_sync.sv

@@ -1,3 +1,4 @@
+../../rtl/dsg_srv_pkg.sv
 ../../rtl/dsg_pkg.sv
 ../../rtl/dsg_code_pkg.sv
 ../../rtl/dsg_ram_1rw.sv

@@ -115,6 +115,7 @@ module tb_loopback;
       .host_rst_n      (host_rst_n),
       .read_gate       (read_gate),
       .write_gate      (write_gate),
+      .servo_gate      (1'b0),
       .fe_start        (fe_start),
       .phase_offset    (phase_offset),
       .fe_phase        (fe_phase),
@@ -160,7 +161,9 @@ module tb_loopback;
       .source_in_sector(),
       .source_all_sent (),
       .source_errors   (),
-      .irq             ()
+      .irq             (),
+      .srv_valid       (),
+      .srv_result      ()
   );
 
   `include "dsg_tb_host.svh"

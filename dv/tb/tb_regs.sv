@@ -24,6 +24,48 @@ module tb_regs;
   localparam logic [11:0] A_OVERRUN_COUNT = 12'h034;
   localparam logic [11:0] A_WR_STATUS = 12'h038;
   localparam logic [11:0] A_WR_COUNT = 12'h03C;
+  localparam logic [11:0] A_SRV_PRE = 12'h040;
+  localparam logic [11:0] A_SRV_SAM = 12'h044;
+  localparam logic [11:0] A_SRV_FIELDS = 12'h048;
+  localparam logic [11:0] A_SRV_BURST = 12'h04C;
+  localparam logic [11:0] A_SRV_PHASE = 12'h050;
+  localparam logic [11:0] A_SRV_GAIN = 12'h054;
+  localparam logic [11:0] A_SRV_STATUS = 12'h080;
+  localparam logic [11:0] A_SRV_SAM_POS = 12'h084;
+  localparam logic [11:0] A_SRV_TRACK = 12'h088;
+  localparam logic [11:0] A_SRV_WEDGE = 12'h08C;
+  localparam logic [11:0] A_SRV_BURST_A = 12'h090;
+  localparam logic [11:0] A_SRV_AMP = 12'h0A0;
+  localparam logic [11:0] A_SRV_COUNT = 12'h0A4;
+  localparam logic [11:0] A_SRV_TEMPLATE = 12'h100;
+  localparam logic [11:0] A_SRV_STEP = 12'h180;
+
+  // Servo reset values as the interface chapter lists them, and the first
+  // half of the default template of the servo chapter
+  localparam logic [31:0] SRV_PRE_RESET = 32'h100C_0040;
+  localparam logic [31:0] SRV_SAM_RESET = 32'h1808_00F4;
+  localparam logic [31:0] SRV_FIELDS_RESET = 32'h0000_0810;
+  localparam logic [31:0] SRV_BURST_RESET = 32'h0002_0420;
+  localparam logic [31:0] SRV_GAIN_RESET = 32'h0000_0080;
+  localparam logic [15:0] SRV_STEP_RESET = 16'h1000;
+  localparam int TEMPLATE_HALF[16] = '{
+      96,
+      86,
+      72,
+      57,
+      45,
+      34,
+      24,
+      15,
+      6,
+      -5,
+      -19,
+      -36,
+      -57,
+      -83,
+      -109,
+      -127
+  };
   localparam logic [11:0] A_TABLE = 12'h800;
 
   // Zone entry fields as {word, lowest bit, width}
@@ -132,33 +174,38 @@ module tb_regs;
   endtask
 
   // Device under test with the reset bridge in front
-  logic                            rst_n = 1'b0;
-  logic                            host_rst_n = 1'b0;
-  logic                            chan_rst_n;
-  logic                            host_core_rst_n;
-  logic                            chan_xing_rst_n;
-  logic                            host_xing_rst_n;
-  logic                            host_chan_reset;
-  logic                            psel = 1'b0;
-  logic                            penable = 1'b0;
-  logic                            pwrite = 1'b0;
-  logic           [APB_ADDR_W-1:0] paddr = '0;
-  logic           [          31:0] pwdata = '0;
-  logic           [           3:0] pstrb = '0;
-  logic           [           2:0] pprot = '0;
-  logic                            pready;
-  logic           [          31:0] prdata;
-  logic                            pslverr;
-  logic                            irq;
-  logic                            stat_valid = 1'b0;
-  dsg_status_t                     stat = '0;
-  logic                            chan_idle = 1'b1;
-  dsg_set_t                        set;
-  logic                            set_load;
-  logic                            zone_busy;
-  logic                            overrun_pulse = 1'b0;
-  logic                            wr_status_valid = 1'b0;
-  dsg_wr_status_t                  wr_status = '0;
+  logic                                          rst_n = 1'b0;
+  logic                                          host_rst_n = 1'b0;
+  logic                                          chan_rst_n;
+  logic                                          host_core_rst_n;
+  logic                                          chan_xing_rst_n;
+  logic                                          host_xing_rst_n;
+  logic                                          host_chan_reset;
+  logic                                          psel = 1'b0;
+  logic                                          penable = 1'b0;
+  logic                                          pwrite = 1'b0;
+  logic                         [APB_ADDR_W-1:0] paddr = '0;
+  logic                         [          31:0] pwdata = '0;
+  logic                         [           3:0] pstrb = '0;
+  logic                         [           2:0] pprot = '0;
+  logic                                          pready;
+  logic                         [          31:0] prdata;
+  logic                                          pslverr;
+  logic                                          irq;
+  logic                                          stat_valid = 1'b0;
+  dsg_status_t                                   stat = '0;
+  logic                                          chan_idle = 1'b1;
+  dsg_set_t                                      set;
+  logic                                          set_load;
+  logic                                          zone_busy;
+  logic                                          overrun_pulse = 1'b0;
+  logic                                          wr_status_valid = 1'b0;
+  dsg_wr_status_t                                wr_status = '0;
+  logic                                          srv_res_send = 1'b0;
+  dsg_srv_pkg::dsg_srv_result_t                  srv_res = '0;
+  logic                                          srv_res_busy;
+  logic                                          srv_valid;
+  dsg_srv_pkg::dsg_srv_result_t                  srv_result;
 
   dsg_reset_bridge u_bridge (
       .clk            (clk),
@@ -201,7 +248,12 @@ module tb_regs;
       .zone_busy      (zone_busy),
       .overrun_pulse  (overrun_pulse),
       .wr_status_valid(wr_status_valid),
-      .wr_status      (wr_status)
+      .wr_status      (wr_status),
+      .srv_res_send   (srv_res_send),
+      .srv_res        (srv_res),
+      .srv_res_busy   (srv_res_busy),
+      .srv_valid      (srv_valid),
+      .srv_result     (srv_result)
   );
 
   // Shadow of the zone table and the global registers
@@ -281,8 +333,37 @@ module tb_regs;
     return z;
   endfunction
 
+  // Servo register words as written, and their fields
+  logic [31:0] srv_word_shadow[6];
+  logic [7:0] template_shadow[32];
+  logic [15:0] step_shadow[ZONES];
+
+  function automatic dsg_srv_pkg::dsg_srv_fmt_t expect_srv_fmt();
+    dsg_srv_pkg::dsg_srv_fmt_t f;
+    f.pre_len = srv_word_shadow[0][8:0];
+    f.settle = srv_word_shadow[0][21:16];
+    f.dft_len = srv_word_shadow[0][30:24];
+    f.sam = srv_word_shadow[1][15:0];
+    f.sam_len = srv_word_shadow[1][20:16];
+    f.sam_window = srv_word_shadow[1][27:24];
+    f.sam_tol = srv_word_shadow[1][29:28];
+    f.track_bits = srv_word_shadow[2][4:0];
+    f.wedge_bits = srv_word_shadow[2][11:8];
+    f.burst_len = srv_word_shadow[3][6:0];
+    f.burst_gap = srv_word_shadow[3][12:8];
+    f.burst_edge = srv_word_shadow[3][18:16];
+    f.phase_ofs = srv_word_shadow[4][15:0];
+    f.gain = srv_word_shadow[5][7:0];
+    for (int t = 0; t < 32; t++) begin
+      f.template_table[t] = template_shadow[t];
+    end
+    return f;
+  endfunction
+
   function automatic dsg_glb_t expect_glb();
     dsg_glb_t g;
+    g.srv = expect_srv_fmt();
+    g.srv_step = 'x;
     g.sm1 = sm1_shadow;
     g.sm2 = sm2_shadow;
     g.sm_len = sm_len_shadow;
@@ -297,6 +378,7 @@ module tb_regs;
                              input logic [31:0] w[ZONE_WORDS], input dsg_glb_t glb);
     dsg_zone_t z;
     z = expect_zone(w);
+    glb.srv_step = step_shadow[zone];
     if (!set.valid) fail($sformatf("%s: set not valid", label));
     if (set.zone_id !== zone)
       fail($sformatf("%s: zone_id %0d, expected %0d", label, set.zone_id, zone));
@@ -581,6 +663,35 @@ module tb_regs;
     sm1_shadow = '0;
     sm2_shadow = '0;
     sm_len_shadow = 6'd16;
+    expect_read(A_SRV_PRE, SRV_PRE_RESET, label);
+    expect_read(A_SRV_SAM, SRV_SAM_RESET, label);
+    expect_read(A_SRV_FIELDS, SRV_FIELDS_RESET, label);
+    expect_read(A_SRV_BURST, SRV_BURST_RESET, label);
+    expect_read(A_SRV_PHASE, 0, label);
+    expect_read(A_SRV_GAIN, SRV_GAIN_RESET, label);
+    for (int a = 0; a < 10; a++) begin
+      expect_read(A_SRV_STATUS + 12'(4 * a), 0, label);
+    end
+    if (srv_result !== '0 || srv_valid !== 1'b0) fail($sformatf("%s: servo result not 0", label));
+    srv_word_shadow = '{
+        SRV_PRE_RESET,
+        SRV_SAM_RESET,
+        SRV_FIELDS_RESET,
+        SRV_BURST_RESET,
+        32'd0,
+        SRV_GAIN_RESET
+    };
+    for (int t = 0; t < 16; t++) begin
+      template_shadow[t] = 8'(TEMPLATE_HALF[t]);
+      template_shadow[31-t] = 8'(TEMPLATE_HALF[t]);
+    end
+    for (int t = 0; t < 32; t++) begin
+      expect_read(A_SRV_TEMPLATE + 12'(4 * t), 32'(template_shadow[t]), label);
+    end
+    for (int z = 0; z < ZONES; z++) begin
+      step_shadow[z] = SRV_STEP_RESET;
+      expect_read(A_SRV_STEP + 12'(4 * z), 32'(SRV_STEP_RESET), label);
+    end
   endtask
 
   // Read, write and strobe behaviour of every register
@@ -614,7 +725,7 @@ module tb_regs;
     expect_read(A_CTRL, 32'h5, label);
     ctrl_shadow = 3'h5;
     apb_write(A_INT_ENABLE, 32'hFFFF_FFFF);
-    expect_read(A_INT_ENABLE, 32'h7F, label);
+    expect_read(A_INT_ENABLE, 32'h1FF, label);
     apb_write(A_INT_ENABLE, 32'h0);
 
     // Byte strobes on SM1 and SM2
@@ -659,7 +770,7 @@ module tb_regs;
     sm_len_shadow = 6'd24;
 
     // Unmapped addresses answer PSLVERR and change nothing
-    unmapped = '{12'h040, 12'h044, 12'h7FC, 12'h400, 12'h015, 12'h002, 12'h801, 12'hFFE};
+    unmapped = '{12'h058, 12'h0A8, 12'h7FC, 12'h400, 12'h015, 12'h102, 12'h801, 12'hFFE};
     foreach (unmapped[i]) begin
       apb(1'b0, unmapped[i], '0, 4'h0);
       if (!last_err) fail($sformatf("%s: read of %h without PSLVERR", label, unmapped[i]));
@@ -672,6 +783,164 @@ module tb_regs;
     expect_read(A_CTRL, 32'(ctrl_shadow), {label, " after unmapped writes"});
     expect_read(A_SM_LEN, 32'(sm_len_shadow), {label, " after unmapped writes"});
     $display("%s: access types, strobes and PSLVERR checked", label);
+  endtask
+
+  // Write one servo register with its whole word and check the answer
+  task automatic srv_write(input logic [11:0] addr, input logic [31:0] data, input bit refuse,
+                           input string label);
+    logic [31:0] old_word;
+    logic [31:0] new_word;
+    apb_read(addr, old_word);
+    apb(1'b1, addr, data, 4'hF);
+    if (last_err !== refuse) begin
+      fail($sformatf("%s: write of %h to %h answered PSLVERR %0d", label, data, addr, last_err));
+    end
+    apb_read(addr, new_word);
+    if (refuse && new_word !== old_word) begin
+      fail($sformatf("%s: refused write to %h changed %h to %h", label, addr, old_word, new_word));
+    end
+  endtask
+
+  // Servo format, template and step registers: ranges, refusals and read-back
+  task automatic check_servo_format(input string label);
+    logic [31:0] word;
+    logic [31:0] masks[6];
+    logic [11:0] addrs[6];
+    logic [31:0] old_word;
+    masks = '{
+        32'h7F3F_01FF,
+        32'h3F1F_FFFF,
+        32'h0000_0F1F,
+        32'h0007_1F7F,
+        32'h0000_FFFF,
+        32'h0000_00FF
+    };
+    addrs = '{A_SRV_PRE, A_SRV_SAM, A_SRV_FIELDS, A_SRV_BURST, A_SRV_PHASE, A_SRV_GAIN};
+
+    // Fields out of range, each in an otherwise valid word
+    srv_write(A_SRV_PRE, 32'h100C_001F, 1'b1, {label, " pre_len 31"});
+    srv_write(A_SRV_PRE, 32'h100C_0101, 1'b1, {label, " pre_len 257"});
+    srv_write(A_SRV_PRE, 32'h1009_0040, 1'b1, {label, " settle 9"});
+    srv_write(A_SRV_PRE, 32'h040C_0040, 1'b1, {label, " dft_len 4"});
+    srv_write(A_SRV_PRE, 32'h410C_0040, 1'b1, {label, " dft_len 65"});
+    srv_write(A_SRV_PRE, 32'h0A0C_0040, 1'b1, {label, " dft_len 10"});
+    srv_write(A_SRV_SAM, 32'h1807_00F4, 1'b1, {label, " sam_len 7"});
+    srv_write(A_SRV_SAM, 32'h1811_00F4, 1'b1, {label, " sam_len 17"});
+    srv_write(A_SRV_FIELDS, 32'h0000_0800, 1'b1, {label, " track_bits 0"});
+    srv_write(A_SRV_FIELDS, 32'h0000_0819, 1'b1, {label, " track_bits 25"});
+    srv_write(A_SRV_FIELDS, 32'h0000_0D10, 1'b1, {label, " wedge_bits 13"});
+    srv_write(A_SRV_BURST, 32'h0002_040F, 1'b1, {label, " burst_len 15"});
+    srv_write(A_SRV_BURST, 32'h0002_0441, 1'b1, {label, " burst_len 65"});
+    srv_write(A_SRV_BURST, 32'h0000_0420, 1'b1, {label, " burst_edge 0"});
+    srv_write(A_SRV_STEP + 12'h004, 32'h0000_0FFF, 1'b1, {label, " step 0x0FFF"});
+    srv_write(A_SRV_STEP + 12'h07C, 32'h0000_4001, 1'b1, {label, " step 0x4001"});
+
+    // A byte write whose merged field leaves the range is refused as well
+    apb_read(A_SRV_PRE, old_word);
+    apb(1'b1, A_SRV_PRE, 32'h0000_001F, 4'b0001);
+    if (!last_err) fail($sformatf("%s: byte write of pre_len 31 without PSLVERR", label));
+    expect_read(A_SRV_PRE, old_word, {label, " after a refused byte write"});
+
+    // Random words in range, with bits outside the fields set
+    for (int round = 0; round < 4; round++) begin
+      word = 32'($urandom) & ~masks[0];
+      word |= 32'($urandom_range(256, 32));
+      word |= 32'($urandom_range(63, 10)) << 16;
+      word |= 32'(4 * $urandom_range(16, 2)) << 24;
+      srv_word_shadow[0] = word & masks[0];
+      word = 32'($urandom) & ~masks[1];
+      word |= 32'($urandom_range(65535));
+      word |= 32'($urandom_range(16, 8)) << 16;
+      word |= 32'($urandom_range(15)) << 24;
+      word |= 32'($urandom_range(3)) << 28;
+      srv_word_shadow[1] = word & masks[1];
+      word = 32'($urandom) & ~masks[2];
+      word |= 32'($urandom_range(24, 1));
+      word |= 32'($urandom_range(12)) << 8;
+      srv_word_shadow[2] = word & masks[2];
+      word = 32'($urandom) & ~masks[3];
+      word |= 32'($urandom_range(64, 16));
+      word |= 32'($urandom_range(31)) << 8;
+      word |= 32'($urandom_range(7, 1)) << 16;
+      srv_word_shadow[3] = word & masks[3];
+      srv_word_shadow[4] = 32'($urandom) & masks[4];
+      srv_word_shadow[5] = 32'($urandom) & masks[5];
+      for (int r = 0; r < 6; r++) begin
+        apb_write(addrs[r], srv_word_shadow[r] | (32'($urandom) & ~masks[r]));
+        expect_read(addrs[r], srv_word_shadow[r], {label, " servo format"});
+      end
+    end
+    for (int t = 0; t < 32; t++) begin
+      template_shadow[t] = 8'($urandom);
+      apb_write(A_SRV_TEMPLATE + 12'(4 * t), {24'($urandom), template_shadow[t]});
+      expect_read(A_SRV_TEMPLATE + 12'(4 * t), 32'(template_shadow[t]), {label, " template"});
+    end
+    for (int z = 0; z < ZONES; z++) begin
+      step_shadow[z] = 16'($urandom_range(16'h4000, 16'h1000));
+      apb_write(A_SRV_STEP + 12'(4 * z), {16'($urandom), step_shadow[z]});
+      expect_read(A_SRV_STEP + 12'(4 * z), 32'(step_shadow[z]), {label, " step"});
+    end
+    $display("%s: servo format, template and steps written, refusals checked", label);
+  endtask
+
+  // Servo results from the channel side to the registers and the result port
+  task automatic check_servo_results(input string label);
+    logic [31:0] count_before;
+    logic [31:0] data;
+    logic [255:0] noise;
+    dsg_srv_pkg::dsg_srv_result_t result;
+    int waited;
+    apb_write(A_INT_STATUS, 32'h180);
+    apb_read(A_SRV_COUNT, count_before);
+    for (int k = 0; k < 8; k++) begin
+      noise = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      result = dsg_srv_pkg::dsg_srv_result_t'(noise[$bits(result)-1:0]);
+      result.status = dsg_srv_pkg::dsg_srv_status_e'(k % 4);
+
+      // Send on the channel side once the crossing is free
+      @(posedge clk);
+      while (srv_res_busy) @(posedge clk);
+      #1;
+      srv_res = result;
+      srv_res_send = 1'b1;
+      @(posedge clk);
+      #1;
+      srv_res_send = 1'b0;
+      srv_res = '0;
+
+      // Presented for one host clock, stable afterwards
+      waited = 0;
+      while (!srv_valid && waited < 64) begin
+        @(negedge host_clk);
+        waited++;
+      end
+      if (!srv_valid) fail($sformatf("%s: servo result %0d never presented", label, k));
+      if (srv_result !== result) begin
+        fail($sformatf("%s: servo result %h, expected %h", label, srv_result, result));
+      end
+      @(negedge host_clk);
+      if (srv_valid) fail($sformatf("%s: srv_valid high for two clocks", label));
+      wait_host(3);
+      if (srv_result !== result) fail($sformatf("%s: servo result changed", label));
+
+      // Registers
+      expect_read(A_SRV_STATUS, {16'd0, result.valid, 5'd0, 3'(result.status)}, label);
+      expect_read(A_SRV_SAM_POS, 32'(result.sam_pos), label);
+      expect_read(A_SRV_TRACK, 32'(result.track), label);
+      expect_read(A_SRV_WEDGE, 32'(result.wedge), label);
+      for (int b = 0; b < 4; b++) begin
+        expect_read(A_SRV_BURST_A + 12'(4 * b), 32'(result.burst[b]), label);
+      end
+      expect_read(A_SRV_AMP, 32'(result.amp), label);
+      expect_read(A_SRV_COUNT, count_before + 32'(k + 1), label);
+      apb_read(A_INT_STATUS, data);
+      if (data[8:7] !== {result.status != dsg_srv_pkg::SRV_OK, 1'b1}) begin
+        fail($sformatf("%s: INT_STATUS %h after servo status %0d", label, data, result.status));
+      end
+      apb_write(A_INT_STATUS, 32'h180);
+      wait_chan(64);
+    end
+    $display("%s: eight servo results crossed and presented", label);
   endtask
 
   // Write every table word and read it back
@@ -771,7 +1040,7 @@ module tb_regs;
     int unsigned wr_error_base;
 
     apb_write(A_OVERRUN_COUNT, 0);
-    apb_write(A_INT_STATUS, 32'h7F);
+    apb_write(A_INT_STATUS, 32'h1FF);
     apb_write(A_INT_ENABLE, 32'h7F);
     wait_host(4);
     stat_base = stat_sent;
@@ -1036,7 +1305,9 @@ module tb_regs;
     power_on(label);
     check_access(label);
     check_table(label);
+    check_servo_format(label);
     check_commit(label);
+    check_servo_results(label);
     check_pending(label);
     check_counting(label);
     check_chan_reset(label);

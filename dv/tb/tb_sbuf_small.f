@@ -1,4 +1,5 @@
 +define+DSG_SMALL_BUILD
+../../rtl/dsg_srv_pkg.sv
 ../../rtl/dsg_pkg.sv
 ../../rtl/dsg_ram_1rw.sv
 ../../rtl/dsg_ram_1r1w.sv

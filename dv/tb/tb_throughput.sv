@@ -114,6 +114,7 @@ module tb_throughput;
       .host_rst_n      (host_rst_n),
       .read_gate       (read_gate),
       .write_gate      (write_gate),
+      .servo_gate      (1'b0),
       .fe_start        (fe_start),
       .phase_offset    (phase_offset),
       .fe_phase        (),
@@ -159,7 +160,9 @@ module tb_throughput;
       .source_in_sector(),
       .source_all_sent (),
       .source_errors   (source_errors),
-      .irq             ()
+      .irq             (),
+      .srv_valid       (),
+      .srv_result      ()
   );
 
   `include "dsg_tb_host.svh"

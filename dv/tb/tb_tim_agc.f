@@ -1,3 +1,4 @@
+../../rtl/dsg_srv_pkg.sv
 ../../rtl/dsg_pkg.sv
 ../../rtl/dsg_loop_track.sv
 ../../rtl/dsg_acq_table_pkg.sv

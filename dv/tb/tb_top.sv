@@ -120,6 +120,7 @@ module tb_top;
       .host_rst_n      (host_rst_n),
       .read_gate       (read_gate),
       .write_gate      (write_gate),
+      .servo_gate      (1'b0),
       .fe_start        (fe_start),
       .phase_offset    (phase_offset),
       .fe_phase        (fe_phase),
@@ -165,7 +166,9 @@ module tb_top;
       .source_in_sector(source_in_sector),
       .source_all_sent (source_all_sent),
       .source_errors   (source_errors),
-      .irq             (irq)
+      .irq             (irq),
+      .srv_valid       (),
+      .srv_result      ()
   );
 
   `include "dsg_tb_host.svh"

@@ -62,6 +62,7 @@ module tb_wr;
       .write_gate_next(write_gate_next),
       .read_gate      (read_gate),
       .zone_busy      (zone_busy),
+      .srv_hold       (1'b0),
       .wd_valid       (wd_valid),
       .wd_nrz         (wd_nrz),
       .wd_precomp     (wd_precomp),
