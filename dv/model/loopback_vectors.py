@@ -23,9 +23,9 @@ DRAIN_CLOCKS = 200000
 PRECOMP = [0x0, 0x3, 0x5, 0x6, 0x9, 0xA, 0xC, 0xF]
 
 # Status word fields that the loopback checks
-STATUS_SEQ = 0xFF
-STATUS_ZONE = 0x1F << 8
-STATUS_REASON = 0x7 << 21
+STATUS_SEQ = records.field_mask("seq")
+STATUS_ZONE = records.field_mask("zone_id")
+STATUS_REASON = records.field_mask("reason")
 STATUS_HAS_DATA = 1 << 24
 STATUS_CRC_OK = 1 << 25
 STATUS_CONVERGED = 1 << 26
@@ -49,7 +49,7 @@ def zone_for(lanes, detector=False):
 
 
 def expected_status(seq):
-    return seq | (ZONE_INDEX << 8) | STATUS_HAS_DATA | STATUS_CRC_OK | STATUS_CONVERGED
+    return (seq % records.SEQ_MOD) | (ZONE_INDEX << records.FIELDS["zone_id"][0]) | STATUS_HAS_DATA | STATUS_CRC_OK | STATUS_CONVERGED
 
 
 def write_sector_files(out, index, words, bits, codes):

@@ -14,14 +14,15 @@ END_NO_ZONE = 4
 END_NO_SLOT = 5
 END_RECLAIMED = 6
 END_ABORTED = 7
+END_SERVO = 8
 
 # Status word fields as (low bit, width)
 FIELDS = {
-    "seq": (0, 8),
-    "zone_id": (8, 5),
-    "global_iters": (13, 4),
-    "local_iters": (17, 4),
-    "reason": (21, 3),
+    "seq": (0, 7),
+    "zone_id": (7, 5),
+    "global_iters": (12, 4),
+    "local_iters": (16, 4),
+    "reason": (20, 4),
     "has_data": (24, 1),
     "crc_ok": (25, 1),
     "converged": (26, 1),
@@ -34,7 +35,7 @@ FIELDS = {
 
 LENGTH_ANY = -1
 RECORD_WORDS = code.HOST_WORDS
-SEQ_MOD = 256
+SEQ_MOD = 128
 
 
 @dataclasses.dataclass
@@ -82,6 +83,15 @@ class Record:
         return RECORD_WORDS if self.has_data else 0
 
 
+def field_mask(*names):
+    """Status-word bits of the named fields."""
+    word = 0
+    for name in names:
+        low, width = FIELDS[name]
+        word |= ((1 << width) - 1) << low
+    return word
+
+
 def decode_status(word):
     return {name: (word >> low) & ((1 << width) - 1) for name, (low, width) in FIELDS.items()}
 
@@ -89,6 +99,11 @@ def decode_status(word):
 def no_data(seq, zone_id, reason, **extra):
     """Record of a read gate that produced no data."""
     return Record(seq=seq, zone_id=zone_id, reason=reason, **extra)
+
+
+def servo(seq, zone_id, **extra):
+    """Record of a read gate that rose during a servo wedge."""
+    return Record(seq=seq, zone_id=zone_id, reason=END_SERVO, **extra)
 
 
 def decoded(seq, zone_id, host_words, result, **extra):
@@ -158,6 +173,12 @@ class Scenario:
         if reason == END_NO_ZONE:
             unknown += ("zone_id",)
         rec = no_data(self._next(), zone_id, reason, unknown=unknown, **extra)
+        self.records.append(rec)
+        return rec
+
+    def servo(self, zone_id, **extra):
+        """A read gate taken while a servo wedge holds the front end."""
+        rec = servo(self._next(), zone_id, **extra)
         self.records.append(rec)
         return rec
 

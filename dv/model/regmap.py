@@ -95,3 +95,127 @@ def commit_zone(zone_index, zone, glb, lanes):
     mask = STATUS_VALID | STATUS_BUSY | 0x1F
     lines.append(f"P {ZONE_STATUS:03x} {status:08x} {mask:08x} {POLL_LIMIT}")
     return lines
+
+
+# Interrupt bits
+INT_STATUS = 0x020
+INT_ENABLE = 0x024
+LAST_STATUS = 0x028
+INT_RECORD = 1 << 0
+INT_RECORD_ERROR = 1 << 1
+INT_OVERRUN = 1 << 2
+INT_WR_DONE = 1 << 3
+INT_WR_ERROR = 1 << 4
+INT_COMMIT = 1 << 5
+INT_CHAN_RESET = 1 << 6
+INT_SRV_RESULT = 1 << 7
+INT_SRV_ERROR = 1 << 8
+INT_ALL = 0x1FF
+
+# Servo format, template and steps
+SRV_PRE = 0x040
+SRV_SAM = 0x044
+SRV_FIELDS = 0x048
+SRV_BURST = 0x04C
+SRV_PHASE = 0x050
+SRV_GAIN = 0x054
+SRV_TEMPLATE = 0x100
+SRV_STEP = 0x180
+SRV_STEP_RESET = 0x1000
+SRV_STEP_RANGE = (0x1000, 0x4000)
+
+# Servo result
+SRV_STATUS = 0x080
+SRV_SAM_POS = 0x084
+SRV_TRACK = 0x088
+SRV_WEDGE = 0x08C
+SRV_BURST_MAG = 0x090
+SRV_AMP = 0x0A0
+SRV_COUNT = 0x0A4
+
+# Format fields as (register, low bit, width, lowest, highest, multiple)
+SRV_FORMAT_FIELDS = {
+    "pre_len": (SRV_PRE, 0, 9, 32, 256, 1),
+    "settle": (SRV_PRE, 16, 6, 10, 63, 1),
+    "dft_len": (SRV_PRE, 24, 7, 8, 64, 4),
+    "sam": (SRV_SAM, 0, 16, 0, 0xFFFF, 1),
+    "sam_len": (SRV_SAM, 16, 5, 8, 16, 1),
+    "sam_window": (SRV_SAM, 24, 4, 0, 15, 1),
+    "sam_tol": (SRV_SAM, 28, 2, 0, 3, 1),
+    "track_bits": (SRV_FIELDS, 0, 5, 1, 24, 1),
+    "wedge_bits": (SRV_FIELDS, 8, 4, 0, 12, 1),
+    "burst_len": (SRV_BURST, 0, 7, 16, 64, 1),
+    "burst_gap": (SRV_BURST, 8, 5, 0, 31, 1),
+    "burst_edge": (SRV_BURST, 16, 3, 1, 7, 1),
+    "phase_ofs": (SRV_PHASE, 0, 16, 0, 0xFFFF, 1),
+    "gain": (SRV_GAIN, 0, 8, 0, 0xFF, 1),
+}
+SRV_FORMAT_REGISTERS = (SRV_PRE, SRV_SAM, SRV_FIELDS, SRV_BURST, SRV_PHASE, SRV_GAIN)
+
+
+def srv_format_in_range(fmt):
+    """True when every format field lies in its register range."""
+    for name, (_, _, _, lowest, highest, multiple) in SRV_FORMAT_FIELDS.items():
+        value = int(fmt[name])
+        if not lowest <= value <= highest or value % multiple:
+            return False
+    return True
+
+
+def srv_format_words(fmt):
+    """Values of the six format registers, keyed by address."""
+    words = dict.fromkeys(SRV_FORMAT_REGISTERS, 0)
+    for name, (address, low, width, _, _, _) in SRV_FORMAT_FIELDS.items():
+        words[address] |= field(fmt[name], width, low)
+    return words
+
+
+def srv_register_reset(lanes=8):
+    """Reset values of the format registers, the template and the steps, keyed by address."""
+    from .srv_model import DEFAULT_FMT
+    values = srv_format_words(DEFAULT_FMT)
+    for i, entry in enumerate(DEFAULT_FMT["template"]):
+        values[SRV_TEMPLATE + 4 * i] = field(entry, 8, 0)
+    for z in range(32):
+        values[SRV_STEP + 4 * z] = SRV_STEP_RESET
+    return values
+
+
+def srv_program(fmt, steps):
+    """Register-script lines that load a servo format, its template and zone steps.
+
+    steps maps zone index to srv_step. Each value is read back. The values take
+    effect at the next commit.
+    """
+    assert srv_format_in_range(fmt), "servo format outside the register ranges"
+    lines = []
+    writes = list(srv_format_words(fmt).items())
+    writes += [(SRV_TEMPLATE + 4 * i, field(v, 8, 0)) for i, v in enumerate(fmt["template"])]
+    for zone_index, step in sorted(steps.items()):
+        assert SRV_STEP_RANGE[0] <= step <= SRV_STEP_RANGE[1], "srv_step outside its range"
+        writes.append((SRV_STEP + 4 * zone_index, field(step, 16, 0)))
+    for address, value in writes:
+        lines.append(f"W {address:03x} {value:08x}")
+    for address, value in writes:
+        lines.append(f"R {address:03x} {value:08x} ffffffff")
+    return lines
+
+
+def srv_result_words(res):
+    """Expected values of the servo result registers, keyed by address."""
+    words = {
+        SRV_STATUS: field(res["status"], 3, 0) | field(res["valid"], 8, 8),
+        SRV_SAM_POS: field(res["sam_pos"], 12, 0),
+        SRV_TRACK: field(res["track"], 24, 0),
+        SRV_WEDGE: field(res["wedge"], 12, 0),
+        SRV_AMP: field(res["amp"], 27, 0),
+    }
+    for k in range(4):
+        words[SRV_BURST_MAG + 4 * k] = field(res["burst"][k], 27, 0)
+    return words
+
+
+def srv_int_bits(res):
+    """INT_STATUS bits that a presented servo result sets."""
+    from .srv_model import SRV_OK
+    return INT_SRV_RESULT | (INT_SRV_ERROR if res["status"] != SRV_OK else 0)

@@ -148,8 +148,8 @@ def write_scenario(out, s, check_data, check_records=True, gate_drop_bits=None,
             handle.write(" ".join(str(v) for v in fields) + "\n")
 
     # One record: sequence 0, this zone, captured and decoded
-    status = (ZONE_INDEX << 8) | (1 << 24)
-    mask = 0xFF | (0x1F << 8) | (0x7 << 21) | (1 << 24)
+    status = (ZONE_INDEX << records.FIELDS["zone_id"][0]) | (1 << 24)
+    mask = records.field_mask("seq", "zone_id", "reason", "has_data")
     with open(out / f"records_{build}.txt", "w") as handle:
         if check_data:
             status |= (1 << 25) | (1 << 26)
