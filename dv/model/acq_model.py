@@ -149,7 +149,7 @@ class Tim:
         return {"corr": dict(self.correlator.corr),
                 "fe_phase": self.phase_acc >> PHASE_FRAC}
 
-    def step(self, zone, set_load, ctl, ta_active, adc_valid, adc_sample, eq):
+    def step(self, zone, set_load, ctl, ta_active, adc_valid, adc_sample, eq, srv_hold=0):
         t = self.clock
         if set_load or ctl.restore:
             self.events.append(t)
@@ -184,8 +184,10 @@ class Tim:
         new_phase = (self.phase_acc + delta) % (1 << PHASE_ACC_W)
         new_freq = sat(self.freq + i, FREQ_W) if upd else self.freq
 
-        # Carry-over
-        if set_load:
+        # Carry-over, with both accumulators held through a servo wedge
+        if srv_hold and not set_load:
+            pass
+        elif set_load:
             self.phase_acc = toward(self.phase_acc, 0)
             self.freq = wrap_signed(zone["tim_freq"], FREQ_W)
             self.saved_phase = 0
@@ -250,6 +252,7 @@ class Agc:
         self.ctl = LoopControl()
         self.gain_acc = 0
         self.saved = 0
+        self.srv_gain_q = None
         self.mxmn_q = None
         self.m_q = None
         self.gstep_q = 0
@@ -260,10 +263,13 @@ class Agc:
         self.clock = 0
 
     def outputs(self):
+        if self.srv_gain_q is not None:
+            return {"fe_gain": self.srv_gain_q}
         return {"fe_gain": self.gain_acc >> PHASE_FRAC}
 
-    def step(self, zone, set_load, ctl, ta_active, corr, eq):
+    def step(self, zone, set_load, ctl, ta_active, corr, eq, srv_hold=0, srv_gain=0):
         t = self.clock
+        self.srv_gain_q = srv_gain if srv_hold else None
         if set_load or ctl.restore:
             self.events.append(t)
 
@@ -280,7 +286,9 @@ class Agc:
         new_acc = self.gain_acc - upd * dg + stp * self.gstep_q * (1 << PHASE_FRAC)
         new_acc = min(max(new_acc, 0), (1 << GAIN_ACC_W) - 1)
 
-        if set_load:
+        if srv_hold and not set_load:
+            pass
+        elif set_load:
             self.gain_acc = zone["gain_init"] << PHASE_FRAC
             self.saved = self.gain_acc
         elif ctl.restore:
@@ -621,7 +629,7 @@ class Acq:
                 ref_level[l] = eq_model.target_level(*g, (bit(i - 2), bit(i - 1), bit(i)))
         return ref_valid, ref_level
 
-    def step(self, zone, glb, read_gate, write_gate, zone_busy, set_valid, corr, eq):
+    def step(self, zone, glb, read_gate, write_gate, zone_busy, set_valid, corr, eq, srv_hold=0):
         t = self.clock
         L = self.lanes
         out = self._blank()
@@ -646,6 +654,8 @@ class Acq:
                     self.reason = END_ABORTED
                 elif zone_busy or not set_valid:
                     self.reason = END_NO_ZONE
+                elif srv_hold:
+                    self.reason = END_SERVO
                 else:
                     self.reason = None
                 # open is seen in the OPEN clock and answered in the next one

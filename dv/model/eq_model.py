@@ -208,7 +208,7 @@ class Dfe:
                 "ta_active": self.ta_state, "ta_erase": self.ta_erase}
 
     def step(self, zone, set_load, ctl, adc_valid, adc_sample, eq_valid, eq_err, glb=None,
-             eq_erasure=None):
+             eq_erasure=None, srv_hold=0):
         """Advance one clock with the inputs of this clock."""
         t = self.clock
         ta_enable = int(bool(glb and glb.get("ta_enable", 0)))
@@ -224,6 +224,12 @@ class Dfe:
         run = bool(ta_enable and ctl.gate)
         active_next, erase_next, quiet_next = self.ta_update(zone, run, window)
         pole_next = self.pole_update(zone, run, active_next)
+
+        # Hold the asperity state and the pole through a servo wedge
+        if srv_hold:
+            active_next, erase_next, quiet_next = self.ta_state, self.ta_erase, self.ta_quiet
+            pole_next = (self.pole, self.pole_count, self.ta_retrip, self.pole_flag,
+                         self.pole_return)
 
         # Clipped samples leave marked with the sample
         new_erasure = [int(bool(ta_enable and self.port_v and x in (ADC_MIN, ADC_MAX)))
@@ -248,7 +254,9 @@ class Dfe:
             live = not any(err_clock <= e <= t for e in self.events)
             if en and live:
                 acc = sat(acc + step, OFFSET_W)
-        if set_load:
+        if srv_hold and not set_load:
+            pass
+        elif set_load:
             self.offset_acc = 0
             self.offset_saved = 0
         elif ctl.restore:
@@ -346,7 +354,7 @@ class Eq:
                 "eq_err": err, "acc": list(self.acc)}
 
     def step(self, zone, glb, set_load, ctl, ta_active, dfe_valid, dfe_sample,
-             dfe_erasure, ref_valid, ref_level, ta_erase=0):
+             dfe_erasure, ref_valid, ref_level, ta_erase=0, srv_hold=0):
         """Advance one clock with the inputs of this clock; return this clock's outputs."""
         t = self.clock
         out = self.outputs(ref_valid, ref_level)
@@ -451,8 +459,10 @@ class Eq:
             stage1 = (products, en0, mu0, err_clock)
         self.lms = [lms0, stage1, stage2, stage3]
 
-        # Carry-over of the taps
-        if set_load:
+        # Carry-over of the taps, held through a servo wedge
+        if srv_hold and not set_load:
+            pass
+        elif set_load:
             init = [zone["tap_init"][i] << ACC_FRAC for i in range(self.taps)]
             self.acc = list(init)
             self.saved = list(init)

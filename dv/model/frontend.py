@@ -1,10 +1,61 @@
 """Closed-loop model of the read front end: front-end model, DFE, equalizer and loops."""
 
-from model import acq_model, eq_model, fe_model
+from model import acq_model, eq_model, fe_model, srv_model
 
 # Clocks the model runs with the zone set loaded before play starts
 LEAD_CLOCKS = 16
 GATE_SYNC = 2
+# Wedge clocks between two looks for a wedge's result while its samples arrive
+RESULT_RECHECK = 8
+
+
+def servo_set(zone, glb):
+    """Servo format and srv_step that travel with a zone set."""
+    return glb.get("srv_fmt", srv_model.DEFAULT_FMT), zone.get("srv_step", 0x1000)
+
+
+class GrowingWedge:
+    """A taken wedge fed clock by clock from the closed loop.
+
+    Every result of the unit comes at least 36 clocks after the last sample it
+    depends on, so the wedge is computed again from the samples so far every
+    few clocks and its result is taken from the first computation that has one.
+    """
+
+    def __init__(self, fmt, step, lanes):
+        self.fmt, self.step, self.lanes = fmt, step, lanes
+        self.samples = []
+        self.gates = []
+        self.final = None
+
+    def add(self, sample, gate):
+        self.samples.append(list(sample))
+        self.gates.append(int(gate))
+        if self.final is None and len(self.gates) % RESULT_RECHECK == 0:
+            self.look()
+
+    def look(self):
+        wedge = srv_model.Wedge(self.fmt, self.step, self.lanes, self.samples, self.gates)
+        if wedge.result_clock is not None:
+            assert wedge.result_clock >= len(self.gates), "wedge result found too late"
+            self.final = wedge
+
+    @property
+    def result_clock(self):
+        return None if self.final is None else self.final.result_clock
+
+    @property
+    def result(self):
+        return None if self.final is None else self.final.result
+
+
+class LoopUnit(srv_model.Unit):
+    """dsg_srv in the closed loop, its wedges taking the samples as the loop makes them."""
+
+    def make_wedge(self, t, inputs, future):
+        wedge = GrowingWedge(inputs["fmt"], inputs["step"], self.lanes)
+        wedge.add(*future(t))
+        return wedge
 
 
 class ReadFrontEnd:
@@ -26,13 +77,17 @@ class ReadFrontEnd:
         self.agc = acq_model.Agc(cfg)
         self.acq = acq_model.Acq(cfg)
         self.gate_sync = [0] * GATE_SYNC
+        self.srv_sync = [0] * GATE_SYNC
+        self.srv = LoopUnit(cfg["lanes"])
+        self.srv_events = []
         self.adc_valid = 0
         self.adc_sample = [0] * cfg["lanes"]
         self.clock = -LEAD_CLOCKS
         self.playing = False
         self.events = {}
 
-    def step(self, read_gate_pin, start_play=False, set_load=False, play=None, load=None):
+    def step(self, read_gate_pin, start_play=False, set_load=False, play=None, load=None,
+             servo_gate_pin=0):
         """One clock; returns this clock's record.
 
         play (wave, phase_offset) restarts the front-end model on another
@@ -56,16 +111,35 @@ class ReadFrontEnd:
         agc_out = self.agc.outputs()
         codes = (tim_out["fe_phase"], agc_out["fe_gain"], dfe_out["fe_pole"])
 
+        # Servo unit, with the read sequencer's idle register as its input
+        srv_fmt, srv_step = servo_set(zone, glb)
+        srv_gate = self.srv_sync[-1]
+        acq_idle = int(self.acq.state == acq_model.IDLE and not self.gate_sync[-1])
+        if self.srv.state == srv_model.RUN:
+            self.srv.wedge.add(dfe_out["dfe_sample"], srv_gate)
+        srv_in = {"rst_n": 1, "gate": srv_gate, "gate_next": self.srv_sync[0],
+                  "acq_idle": acq_idle, "wr_idle": 1, "set_valid": 1, "fmt": srv_fmt,
+                  "step": srv_step, "res_busy": 0}
+        srv_out = self.srv.step(self.clock, srv_in,
+                                lambda t: (dfe_out["dfe_sample"], srv_gate))
+        hold = srv_out["hold"]
+        if srv_out["send"]:
+            self.srv_events.append((self.clock, srv_out["result"]))
+
         # Equalizer output of this clock, then every unit's registers
         eq_out = self.eq.step(zone, glb, int(set_load), ctl, dfe_out["ta_active"],
                               dfe_out["dfe_valid"], dfe_out["dfe_sample"],
-                              dfe_out["dfe_erasure"], ref_valid, ref_level, dfe_out["ta_erase"])
+                              dfe_out["dfe_erasure"], ref_valid, ref_level, dfe_out["ta_erase"],
+                              srv_hold=hold)
         self.dfe.step(zone, int(set_load), ctl, self.adc_valid, self.adc_sample,
-                      eq_out["eq_valid"], eq_out["eq_err"], glb, eq_out["eq_erasure"])
+                      eq_out["eq_valid"], eq_out["eq_err"], glb, eq_out["eq_erasure"],
+                      srv_hold=hold)
         self.tim.step(zone, int(set_load), ctl, dfe_out["ta_active"], self.adc_valid,
-                      self.adc_sample, eq_out)
-        self.agc.step(zone, int(set_load), ctl, dfe_out["ta_active"], tim_out["corr"], eq_out)
-        self.acq.step(zone, glb, self.gate_sync[-1], 0, 0, 1, tim_out["corr"], eq_out)
+                      self.adc_sample, eq_out, srv_hold=hold)
+        self.agc.step(zone, int(set_load), ctl, dfe_out["ta_active"], tim_out["corr"], eq_out,
+                      srv_hold=hold, srv_gain=srv_fmt["gain"])
+        self.acq.step(zone, glb, self.gate_sync[-1], 0, 0, 1, tim_out["corr"], eq_out,
+                      srv_hold=hold)
 
         # Events for reports
         if ctl.start and "start" not in self.events:
@@ -83,7 +157,9 @@ class ReadFrontEnd:
                   "dfe_valid": dfe_out["dfe_valid"], "dfe_sample": list(dfe_out["dfe_sample"]),
                   "corr": tim_out["corr"], "ref_valid": ref_valid, "ref_level": ref_level,
                   "dfe_erasure": list(dfe_out["dfe_erasure"]), "ta_active": dfe_out["ta_active"],
-                  "ta_erase": dfe_out["ta_erase"]}
+                  "ta_erase": dfe_out["ta_erase"], "srv_gate": srv_gate, "srv_hold": hold,
+                  "srv_idle": srv_out["idle"], "srv_send": srv_out["send"],
+                  "srv_result": srv_out["result"], "acq_idle": acq_idle}
 
         # Front-end model: the codes of this clock give the next clock's samples
         if start_play:
@@ -100,6 +176,7 @@ class ReadFrontEnd:
                 self.adc_valid = 1
                 self.adc_sample = word
         self.gate_sync = [read_gate_pin] + self.gate_sync[:-1]
+        self.srv_sync = [servo_gate_pin] + self.srv_sync[:-1]
         self.clock += 1
         return record
 
@@ -116,11 +193,12 @@ def run(cfg, zone, glb, wave, phase_offset, gate_rise, gate_fall, clocks):
     return records, model
 
 
-def run_plan(cfg, zone, glb, clocks, plays, gates, loads=()):
+def run_plan(cfg, zone, glb, clocks, plays, gates, loads=(), servo_gates=()):
     """Closed loop over several plays, gates and set loads, in clocks from the first play.
 
-    plays holds (clock, wave, phase_offset), gates (rise, fall) and loads
-    (clock, zone, glb). The first set is loaded LEAD_CLOCKS before clock 0.
+    plays holds (clock, wave, phase_offset), gates and servo_gates (rise, fall)
+    and loads (clock, zone, glb). The first set is loaded LEAD_CLOCKS before
+    clock 0.
     """
     model = ReadFrontEnd(cfg, zone, glb, plays[0][1], plays[0][2])
     starts = {clock: (wave, offset) for clock, wave, offset in plays}
@@ -128,10 +206,11 @@ def run_plan(cfg, zone, glb, clocks, plays, gates, loads=()):
     records = []
     for t in range(-LEAD_CLOCKS, clocks):
         gate = int(any(rise <= t < fall for rise, fall in gates))
+        servo_gate = int(any(rise <= t < fall for rise, fall in servo_gates))
         if t in starts and model.playing:
             raise ValueError(f"play restarted in clock {t} before the last one ended")
         record = model.step(gate, set_load=(t == -LEAD_CLOCKS), play=starts.get(t),
-                            load=loaded.get(t))
+                            load=loaded.get(t), servo_gate_pin=servo_gate)
         if t >= 0:
             records.append(record)
     return records, model

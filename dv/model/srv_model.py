@@ -400,6 +400,10 @@ class Unit:
         self.wedge = None
         self.c0 = None
 
+    def make_wedge(self, t, inputs, future):
+        samples, gates = future(t)
+        return Wedge(inputs["fmt"], inputs["step"], self.lanes, samples, gates)
+
     def step(self, t, inputs, future):
         if not inputs["rst_n"]:
             self.clear()
@@ -417,8 +421,7 @@ class Unit:
                     taken = True
                     state_next = RUN
                     self.c0 = t
-                    samples, gates = future(t)
-                    self.wedge = Wedge(inputs["fmt"], inputs["step"], self.lanes, samples, gates)
+                    self.wedge = self.make_wedge(t, inputs, future)
                     self.wedges.append((t, self.wedge))
                 else:
                     write = empty_result(SRV_REFUSED)

@@ -1,0 +1,245 @@
+"""Servo wedges in the top-level scenarios: waveforms, plans and expected results."""
+
+import math
+
+import numpy as np
+
+from model import frontend, records, regmap, srv_model, srv_wedge, top_vectors, waveform
+
+# Wedge placement on the channel-bit grid
+LEAD_CLOCKS = 16
+START_BIT = 16
+TAIL_CLOCKS = 24
+# Servo bits the gate stays high past burst D
+GATE_TAIL_BITS = 4
+# Preamble tone peak at the port in ADC steps at srv_gain 128
+PEAK_LSB = 14.0
+SERVO_SNR_DB = 30.0
+# Clocks after a result's send at which its register check starts, and its length
+CHECK_DELAY = 40
+CHECK_CLOCKS = 400
+# Channel clocks between a servo gate's fall and the next servo gate's rise
+SERVO_GAP = 64
+
+INNER_FMT = dict(srv_model.DEFAULT_FMT, pre_len=32, settle=10, dft_len=16, sam_window=4)
+
+
+def step_of(samples_per_bit):
+    return srv_wedge.step_code(samples_per_bit)
+
+
+class WedgePlay:
+    """One servo wedge behind its own lead-in, rendered at 128 phases per channel bit.
+
+    The head sits offset tracks from the centre of track. start is the servo
+    bit of the preamble that the first preamble-clock sample falls on.
+    drop_bit, in servo bits from the first preamble bit, lowers the gate early.
+    sam overrides the written SAM pattern.
+    """
+
+    def __init__(self, cfg, fmt, samples_per_bit, seed, track=0, offset=0.0, wedge_no=0,
+                 start=0.25, ppm=0.0, snr_db=SERVO_SNR_DB, peak_lsb=PEAK_LSB, sam=None,
+                 drop_bit=None, gate_delay=0):
+        lanes = cfg["lanes"]
+        self.cfg, self.fmt, self.ratio = cfg, fmt, samples_per_bit
+        self.track, self.offset, self.wedge_no = track, offset, wedge_no
+        mag, places = srv_wedge.magnetization(fmt, track, wedge_no, offset, sam)
+        self.places = places
+        self.start_bit = START_BIT
+        lead_bits = START_BIT + lanes * LEAD_CLOCKS
+        end_bit = places["end"] + GATE_TAIL_BITS
+        wedge_channel = math.ceil((end_bit - start) * samples_per_bit)
+        count = lead_bits + wedge_channel + TAIL_CLOCKS * lanes
+        count += (-count) % lanes
+
+        # Servo bit of every point of the 128-phase grid
+        grid = np.arange(count * waveform.OVERSAMPLE) / waveform.OVERSAMPLE
+        servo_time = start + (grid - lead_bits) * (1.0 + ppm * 1e-6) / samples_per_bit
+        peak = peak_lsb * waveform.WAVE_PER_LSB / 2.0 ** ((fmt["gain"] - 128) / 32.0)
+        wave = peak * srv_wedge.readback(mag, servo_time)
+        self.places = places
+        if snr_db is not None:
+            rng = np.random.default_rng(seed)
+            wave += waveform.bandlimited_noise(count, peak * 10.0 ** (-snr_db / 20.0), rng)
+        self.wave = np.rint(wave).astype(np.int64)
+        self.phase_offset = 128 * START_BIT
+
+        # Clocks from the play's start
+        def clock_of(servo_bit):
+            channel = lead_bits + (servo_bit - start) * samples_per_bit
+            return 1 + int(channel - START_BIT) // lanes
+
+        self.preamble_offset = LEAD_CLOCKS + 1
+        self.gate_offset = self.preamble_offset + gate_delay
+        fall_bit = end_bit if drop_bit is None else drop_bit
+        self.fall_offset = clock_of(fall_bit)
+        self.play_clocks = (count - START_BIT) // lanes
+
+
+class ServoPlan(top_vectors.Plan):
+    """Reads, wedges, commits and bare gates of one scenario, in clocks from the first play.
+
+    A bare read gate has no play of its own and is placed within a wedge or a
+    read. A bare servo gate rises during a read.
+    """
+
+    def __init__(self, cfg, zone, glb, zone_index):
+        super().__init__(cfg, zone, glb, zone_index)
+        self.wedges = []
+        self.bare_reads = []
+        self.bare_servo = []
+        self.order = []
+        self.pes_rising = False
+
+    def read(self, read):
+        super().read(read)
+        self.order.append(("read", read))
+
+    def wedge(self, wedge):
+        wedge.play_clock = self.clock
+        wedge.gate_rise = self.clock + wedge.gate_offset
+        wedge.gate_fall = self.clock + wedge.fall_offset
+        self.wedges.append(wedge)
+        self.clock += max(wedge.play_clocks, wedge.fall_offset + SERVO_GAP) + top_vectors.PLAY_MARGIN
+        return wedge
+
+    def bare_read(self, rise, fall):
+        self.bare_reads.append((rise, fall))
+        self.order.append(("bare", (rise, fall)))
+
+    def servo_gate(self, rise, fall):
+        self.bare_servo.append((rise, fall))
+
+    def run(self):
+        self.clocks = self.clock
+        plays = sorted([(r.play_clock, r.wave, r.phase_offset) for r in self.reads]
+                       + [(w.play_clock, w.wave, w.phase_offset) for w in self.wedges],
+                       key=lambda p: p[0])
+        gates = [(r.gate_rise, r.gate_fall) for r in self.reads] + self.bare_reads
+        servo = [(w.gate_rise, w.gate_fall) for w in self.wedges] + self.bare_servo
+        loads = [((start + end) // 2, zone, glb) for start, end, zone, glb, _, _ in self.commits]
+        self.records, self.model = frontend.run_plan(self.cfg, self.zone, self.glb, self.clocks,
+                                                     plays, gates, loads, servo)
+        return self.records
+
+
+def read_outcomes(plan):
+    """Expected records of every read gate in gate order, reads and bare gates alike."""
+    reads = [item for kind, item in plan.order if kind == "read"]
+    saved = plan.reads
+    plan.reads = reads
+    outcomes, captured = top_vectors.sector_outcomes(plan)
+    plan.reads = saved
+    expected = records.Scenario()
+    index = 0
+    results = []
+    rises = sorted([(r.gate_rise, "read", r) for r in reads]
+                   + [(rise, "bare", (rise, fall)) for rise, fall in plan.bare_reads],
+                   key=lambda item: item[0])
+    for _, kind, item in rises:
+        if kind == "read":
+            rec = captured.records[index]
+            rec.seq = expected._next()
+            expected.records.append(rec)
+            results.append(outcomes[index])
+            index += 1
+            continue
+        rise, fall = item
+        closes = [r["cap"] for r in plan.records[rise:fall + 40] if r["cap"]["close"]]
+        if not closes:
+            raise top_vectors.VectorError(f"bare read gate at clock {rise} gives no record")
+        reason = closes[0]["reason"]
+        expected.missed(plan.zone_index, reason)
+        results.append({"bare": rise, "reason": reason})
+    return results, expected
+
+
+def servo_results(plan):
+    """Every result that the model sends, as (clock, result), and the wedges it took."""
+    return list(plan.model.srv_events), [(t, w.final) for t, w in plan.model.srv.wedges]
+
+
+def result_line(clock, res):
+    fields = [res["status"], res["valid"], res["sam_pos"], res["track"], res["wedge"]]
+    fields += list(res["burst"]) + [res["amp"]]
+    return f"{clock} " + " ".join(f"{int(v):x}" for v in fields)
+
+
+def check_script(res, count):
+    """Register reads of one presented result, and the clear of its interrupt bits."""
+    lines = [f"R {address:03x} {value:08x} ffffffff"
+             for address, value in regmap.srv_result_words(res).items()]
+    lines.append(f"R {regmap.SRV_COUNT:03x} {count & 0xFFFFFFFF:08x} ffffffff")
+    bits = regmap.srv_int_bits(res)
+    mask = regmap.INT_SRV_RESULT | regmap.INT_SRV_ERROR
+    lines.append(f"R {regmap.INT_STATUS:03x} {bits:08x} {mask:08x}")
+    lines.append(f"W {regmap.INT_STATUS:03x} {mask:08x}")
+    lines.append(f"R {regmap.INT_STATUS:03x} 00000000 {mask:08x}")
+    return "\n".join(lines) + "\n"
+
+
+def write_servo_scenario(out, plan, name, fmt, steps):
+    """Run a plan with wedges in the model and write its scenario folder for one build."""
+    lanes = plan.cfg["lanes"]
+    build = "large" if lanes == 8 else "small"
+    folder = out / name
+    folder.mkdir(parents=True, exist_ok=True)
+    plan.run()
+    outcomes, expected = read_outcomes(plan)
+    for index, outcome in enumerate(outcomes):
+        print(f"srv_top: {name} {build}: read {index}: {outcome}", flush=True)
+    sends, wedges = servo_results(plan)
+    for clock, res in sends:
+        print(f"srv_top: {name} {build}: servo result sent in clock {clock}: {res}", flush=True)
+
+    # Plays, gates, commits and register checks
+    lines = []
+    for index, read in enumerate(plan.reads):
+        wave_name = f"wave_{build}_{index}.hex"
+        waveform.write_hex(folder / wave_name, read.wave)
+        lines.append(f"P {read.play_clock} {wave_name} {read.wave.size} {read.phase_offset}")
+        lines.append(f"G {read.gate_rise} {read.gate_fall}")
+    for index, wedge in enumerate(plan.wedges):
+        wave_name = f"servo_{build}_{index}.hex"
+        waveform.write_hex(folder / wave_name, wedge.wave)
+        lines.append(f"P {wedge.play_clock} {wave_name} {wedge.wave.size} {wedge.phase_offset}")
+        lines.append(f"V {wedge.gate_rise} {wedge.gate_fall}")
+    for rise, fall in plan.bare_reads:
+        lines.append(f"G {rise} {fall}")
+    for rise, fall in plan.bare_servo:
+        lines.append(f"V {rise} {fall}")
+    for index, (start, end, zone, glb, zone_index, epoch) in enumerate(plan.commits):
+        script = f"commit_{build}_{index}.txt"
+        status = regmap.STATUS_VALID | zone_index | (epoch << 12)
+        mask = regmap.STATUS_VALID | regmap.STATUS_BUSY | 0x1F | (0xF << 12)
+        (folder / script).write_text(
+            f"W {regmap.ZONE_SEL:03x} {zone_index:08x}\n"
+            f"P {regmap.ZONE_STATUS:03x} {status:08x} {mask:08x} {regmap.POLL_LIMIT}\n")
+        lines.append(f"A {start} {end} {script}")
+    for index, (clock, res) in enumerate(sends):
+        script = f"servo_check_{build}_{index}.txt"
+        (folder / script).write_text(check_script(res, index + 1))
+        lines.append(f"B {clock + CHECK_DELAY} {clock + CHECK_DELAY + CHECK_CLOCKS} {script}")
+    if plan.pes_rising:
+        lines.append("M 1")
+    (folder / f"plan_{build}.txt").write_text("\n".join(lines) + "\n")
+    (folder / f"servo_{build}.txt").write_text(
+        "".join(result_line(clock, res) + "\n" for clock, res in sends))
+
+    top_vectors.write_loop(folder / f"loop_{build}.txt", plan.records)
+    expected.write(folder / f"records_{build}.txt")
+    top_vectors.write_zone(folder / f"zone_{build}.txt", plan.zone, plan.glb)
+
+    # Servo format and steps, every entry, then the first commit
+    script = regmap.srv_program(fmt, steps)
+    for zone_index, zone in plan.extra_entries:
+        base = regmap.ZONE_BASE + regmap.ZONE_STRIDE * zone_index
+        for w, word in enumerate(regmap.zone_words(zone)):
+            script.append(f"W {base + 4 * w:03x} {word:08x}")
+    script += regmap.commit_zone(plan.zone_index, plan.zone, plan.glb, lanes)
+    (folder / f"apb_{build}.txt").write_text("\n".join(script) + "\n")
+    first = plan.reads[0] if plan.reads else plan.wedges[0]
+    with open(folder / f"meta_{build}.txt", "w") as handle:
+        handle.write(f"{first.wave.size} {first.phase_offset} {plan.clocks} {first.gate_rise} "
+                     f"{first.gate_rise + 1} 400000 1 {first.gate_rise}\n")
+    return outcomes, sends, wedges
