@@ -979,7 +979,8 @@ the large build.
 The result registers, ``SRV_COUNT`` and ``INT_STATUS`` bits 7 and 8 change
 in the host clock in which ``srv_valid`` is high. Read them after the
 interrupt and before the next wedge ends, because a new result replaces
-every field at once.
+every field at once. A channel reset alone leaves the result registers,
+``SRV_COUNT`` and ``srv_result`` as they were, and a host reset clears them.
 
 Resets and the registers
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1143,7 +1144,9 @@ When requests meet
        and the data sector goes on. A servo gate that rises in the same
        clock as a data gate is refused the same way.
    * - Read gate during a servo wedge
-     - A record with no data and reason ``END_SERVO``.
+     - A record with no data and reason ``END_SERVO``, unless the write gate
+       is also high (``END_ABORTED``) or a commit is pending
+       (``END_NO_ZONE``).
    * - Write gate during a servo wedge
      - The write path refuses it: ``refused`` status and interrupt, and no
        word is taken. You must repeat the refused gate for the same sector

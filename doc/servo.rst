@@ -16,9 +16,9 @@ in registers and on a result port.
 
 This chapter gives every computation of the unit exactly, so that you can
 write a bit-exact model of it without the RTL. The format and ``srv_step``
-travel with the active zone set. The zone set structures do not carry them
-yet, and the integration of the unit adds them, together with the changes of
-the read status word (see :doc:`interface`, section Read stream).
+travel with the active zone set, as the fields ``srv`` and ``srv_step`` of
+``dsg_glb_t``. The integration of the unit also changed the read status word
+(see :doc:`interface`, section Read stream).
 
 Conventions
 -----------
@@ -794,6 +794,19 @@ Servo and data never overlap on the disk, so the gates are exclusive.
      - the same, and the gate is also ignored until the host reset has
        ended and a zone set is loaded. A result that the host side has not
        yet taken is discarded, so no stale result appears on ``srv_result``
+
+The read sequencer and the write path apply these rules in the clock in
+which they see their synchronized gate rise. A data gate that rises in c0 or
+earlier makes the unit refuse the servo gate. One that rises from c0 + 1 up
+to and including the first clock in which the synchronized servo gate is low
+finds ``srv_hold`` high and is refused. A data gate that rises after that
+clock is taken as usual, even while the unit is still working on the
+wedge's delayed samples. A read gate refused during a wedge keeps the
+reasons that come first in every case: ``END_ABORTED`` when the write gate
+is also high, and ``END_NO_ZONE`` when a commit is pending. A refused write
+gate is handled as one refused for a pending commit, so the write path
+writes its ``refused`` status at the end of the rise clock and waits for the
+gate to fall.
 
 Default template
 ----------------

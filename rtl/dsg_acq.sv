@@ -514,10 +514,10 @@ module dsg_acq
         refusal_set <= write_gate || srv_hold || zone_busy || !set.valid;
         if (write_gate) begin
           refusal <= END_ABORTED;
-        end else if (srv_hold) begin
-          refusal <= END_SERVO;
-        end else begin
+        end else if (zone_busy || !set.valid) begin
           refusal <= END_NO_ZONE;
+        end else begin
+          refusal <= END_SERVO;
         end
       end
 
@@ -734,7 +734,7 @@ module dsg_acq
 
   a_servo_no_sector :
   assert property (@(posedge clk) disable iff (!rst_n) (state == ST_IDLE && gate_rise && srv_hold)
-    |=> refusal_set && (refusal inside {END_ABORTED, END_SERVO}))
+    |=> refusal_set && (refusal inside {END_ABORTED, END_NO_ZONE, END_SERVO}))
   else $error("read gate taken in a servo wedge");
 
   a_servo_loops_idle :

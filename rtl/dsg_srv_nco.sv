@@ -153,6 +153,24 @@ module dsg_srv_nco
       clock_step
   )));
 
+  // Shadow of the gate and of lane 0 over the delay line's length
+  logic [SRV_DELAY:0]            gate_shadow;
+  logic [SRV_DELAY:0][SMP_W-1:0] lane_shadow;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_shadow <= '0;
+      lane_shadow <= '0;
+    end else begin
+      gate_shadow <= {gate_shadow[SRV_DELAY-1:0], in_gate};
+      lane_shadow <= {lane_shadow[SRV_DELAY-1:0], in_sample[0]};
+    end
+  end
+
+  assert_delay_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (dly_gate == gate_shadow[SRV_DELAY]) && (dly_sample[0] == lane_shadow[SRV_DELAY]));
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
     assert_lane_position :
     assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (pre_pos[lane] == $past(

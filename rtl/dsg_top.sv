@@ -466,6 +466,22 @@ module dsg_top
 
   servo_gate_after_load :
   assert property (@(posedge clk) disable iff (!chan_rst_n) srv_hold |-> active_set.valid);
+
+  // The gate synchronizer leaves reset low, so a servo gate held high through
+  // a channel reset rises again at the unit two clocks later. The set is not
+  // valid then, so the unit ignores that rise and waits for the gate to fall.
+  logic [1:0] reset_age;
+
+  always_ff @(posedge clk or negedge chan_rst_n) begin
+    if (!chan_rst_n) begin
+      reset_age <= '0;
+    end else if (reset_age != '1) begin
+      reset_age <= reset_age + 1'b1;
+    end
+  end
+
+  servo_rise_after_reset_ignored :
+  assert property (@(posedge clk) disable iff (!chan_rst_n) (reset_age != '1) |-> !active_set.valid);
 `endif
 
 endmodule

@@ -2,6 +2,7 @@
 
 module dsg_top
   import dsg_pkg::*;
+  import dsg_srv_pkg::*;
 #(
     parameter dsg_cfg_t CFG = DSG_BUILD
 ) (
@@ -16,6 +17,7 @@ module dsg_top
 
     input logic read_gate,
     input logic write_gate,
+    input logic servo_gate,
 
     output logic                                wd_valid,
     output logic [CFG.lanes-1:0]                wd_nrz,
@@ -45,32 +47,37 @@ module dsg_top
     input  logic [AXIS_W-1:0] s_axis_tdata,
     input  logic              s_axis_tlast,
 
-    output logic irq
+    output logic irq,
+
+    output logic            srv_valid,
+    output dsg_srv_result_t srv_result
 );
 
   localparam int unsigned LANES = CFG.lanes;
 
   // The testbench reads these internal signals, which the netlist no longer names,
   // so they are taken from the RTL shadow that runs beside it
-  dsg_cap_req_t                               cap_req;
-  dsg_loop_ctl_t                              loop_ctl;
-  logic          [  LANES-1:0][       EQ_W:0] cap_sample;
+  dsg_cap_req_t                                 cap_req;
+  dsg_loop_ctl_t                                loop_ctl;
+  logic            [  LANES-1:0][       EQ_W:0] cap_sample;
 
-  logic          [PHASE_W-1:0]                rtl_fe_phase;
-  logic          [ GAIN_W-1:0]                rtl_fe_gain;
-  logic          [ POLE_W-1:0]                rtl_fe_pole;
-  logic                                       rtl_wd_valid;
-  logic          [  LANES-1:0]                rtl_wd_nrz;
-  logic          [  LANES-1:0][PRECOMP_W-1:0] rtl_wd_precomp;
-  logic                                       rtl_pready;
-  logic          [       31:0]                rtl_prdata;
-  logic                                       rtl_pslverr;
-  logic                                       rtl_m_axis_tvalid;
-  logic          [ AXIS_W-1:0]                rtl_m_axis_tdata;
-  logic                                       rtl_m_axis_tlast;
-  logic                                       rtl_s_axis_tready;
-  logic                                       rtl_irq;
-  int                                         differences = 0;
+  logic            [PHASE_W-1:0]                rtl_fe_phase;
+  logic            [ GAIN_W-1:0]                rtl_fe_gain;
+  logic            [ POLE_W-1:0]                rtl_fe_pole;
+  logic                                         rtl_wd_valid;
+  logic            [  LANES-1:0]                rtl_wd_nrz;
+  logic            [  LANES-1:0][PRECOMP_W-1:0] rtl_wd_precomp;
+  logic                                         rtl_pready;
+  logic            [       31:0]                rtl_prdata;
+  logic                                         rtl_pslverr;
+  logic                                         rtl_m_axis_tvalid;
+  logic            [ AXIS_W-1:0]                rtl_m_axis_tdata;
+  logic                                         rtl_m_axis_tlast;
+  logic                                         rtl_s_axis_tready;
+  logic                                         rtl_irq;
+  logic                                         rtl_srv_valid;
+  dsg_srv_result_t                              rtl_srv_result;
+  int                                           differences = 0;
 
   // Netlist under test
   dsg_top_gates u_gates (
@@ -83,6 +90,7 @@ module dsg_top
       .fe_pole      (fe_pole),
       .read_gate    (read_gate),
       .write_gate   (write_gate),
+      .servo_gate   (servo_gate),
       .wd_valid     (wd_valid),
       .wd_nrz       (wd_nrz),
       .wd_precomp   (wd_precomp),
@@ -106,7 +114,9 @@ module dsg_top
       .s_axis_tready(s_axis_tready),
       .s_axis_tdata (s_axis_tdata),
       .s_axis_tlast (s_axis_tlast),
-      .irq          (irq)
+      .irq          (irq),
+      .srv_valid    (srv_valid),
+      .srv_result   (srv_result)
   );
 
   // RTL shadow on the same inputs
@@ -122,6 +132,7 @@ module dsg_top
       .fe_pole      (rtl_fe_pole),
       .read_gate    (read_gate),
       .write_gate   (write_gate),
+      .servo_gate   (servo_gate),
       .wd_valid     (rtl_wd_valid),
       .wd_nrz       (rtl_wd_nrz),
       .wd_precomp   (rtl_wd_precomp),
@@ -145,7 +156,9 @@ module dsg_top
       .s_axis_tready(rtl_s_axis_tready),
       .s_axis_tdata (s_axis_tdata),
       .s_axis_tlast (s_axis_tlast),
-      .irq          (rtl_irq)
+      .irq          (rtl_irq),
+      .srv_valid    (rtl_srv_valid),
+      .srv_result   (rtl_srv_result)
   );
 
   assign cap_req    = u_rtl.cap_req;
@@ -193,6 +206,8 @@ module dsg_top
       compare("m_axis_tlast", 256'(m_axis_tlast), 256'(rtl_m_axis_tlast));
       compare("s_axis_tready", 256'(s_axis_tready), 256'(rtl_s_axis_tready));
       compare("irq", 256'(irq), 256'(rtl_irq));
+      compare("srv_valid", 256'(srv_valid), 256'(rtl_srv_valid));
+      compare("srv_result", 256'(srv_result), 256'(rtl_srv_result));
     end
   end
 
