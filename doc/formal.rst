@@ -190,7 +190,8 @@ For every tap that adapts, the proof checks the property of ``dsg_eq`` (a
 positive change never lowers the tap and a negative change never raises it) and
 also the exact result. The accumulator takes the sum of its old value, the
 update and the leakage, or the limit on the side it crossed. The center tap and
-its two neighbours must not change in a clock that adapts. The update and
+its two neighbours must not change in a clock that adapts. The servo hold is
+free as well, and a clock with it high does not adapt. The update and
 leakage are read from the accumulator stage through the hierarchy, so the proof
 covers the saturation and not the arithmetic of the gradient pipeline.
 
@@ -208,7 +209,10 @@ The harness ``chan_idle_formal`` joins ``dsg_regs_chan``, ``dsg_acq`` and
 outputs. The gates follow free inputs by one clock, as the synchronized gates
 follow the first stage of their synchronizer, and the sequencers read those
 inputs as the gates of the next clock. The commits, equalizer outputs,
-correlator result and write data are free. The buffer answers every open with accept or refuse in the next
+correlator result and write data are free. The servo hold is driven as
+``dsg_srv`` drives it from a free servo gate: it rises only in the clock after
+one in which both sequencers were idle and stays high while the gate does.
+The buffer answers every open with accept or refuse in the next
 clock. A read sector is open while the read gate is high, and from the
 accepted open until ``cap_req`` carries ``close`` or ``last``. A write sector is
 open while the write gate is high, and from ``enc_start`` until its status is
