@@ -5,75 +5,77 @@
 module dsg_regs
   import dsg_pkg::*;
 #(
-    parameter dsg_cfg_t CFG = DSG_LARGE
+    parameter dsg_cfg_t CFG = DSG_LARGE,
+    parameter type srv_res_t = dsg_srv_pkg::dsg_srv_result_t
 ) (
-    input  logic                                          host_clk,
-    input  logic                                          host_rst_n,
-    input  logic                                          host_xing_rst_n,
-    input  logic                                          host_chan_reset,
-    input  logic                                          psel,
-    input  logic                                          penable,
-    input  logic                                          pwrite,
-    input  logic                         [APB_ADDR_W-1:0] paddr,
-    input  logic                         [          31:0] pwdata,
-    input  logic                         [           3:0] pstrb,
-    input  logic                         [           2:0] pprot,
-    output logic                                          pready,
-    output logic                         [          31:0] prdata,
-    output logic                                          pslverr,
-    output logic                                          irq,
-    input  logic                                          stat_valid,
-    input  dsg_status_t                                   stat,
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic                                          chan_xing_rst_n,
-    input  logic                                          chan_idle,
-    output dsg_set_t                                      set,
-    output logic                                          set_load,
-    output logic                                          zone_busy,
-    input  logic                                          overrun_pulse,
-    input  logic                                          wr_status_valid,
-    input  dsg_wr_status_t                                wr_status,
-    input  logic                                          srv_res_send,
-    input  dsg_srv_pkg::dsg_srv_result_t                  srv_res,
-    output logic                                          srv_res_busy,
-    output logic                                          srv_valid,
-    output dsg_srv_pkg::dsg_srv_result_t                  srv_result
+    input  logic                            host_clk,
+    input  logic                            host_rst_n,
+    input  logic                            host_xing_rst_n,
+    input  logic                            host_chan_reset,
+    input  logic                            psel,
+    input  logic                            penable,
+    input  logic                            pwrite,
+    input  logic           [APB_ADDR_W-1:0] paddr,
+    input  logic           [          31:0] pwdata,
+    input  logic           [           3:0] pstrb,
+    input  logic           [           2:0] pprot,
+    output logic                            pready,
+    output logic           [          31:0] prdata,
+    output logic                            pslverr,
+    output logic                            irq,
+    input  logic                            stat_valid,
+    input  dsg_status_t                     stat,
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            chan_xing_rst_n,
+    input  logic                            chan_idle,
+    output dsg_set_t                        set,
+    output logic                            set_load,
+    output logic                            zone_busy,
+    input  logic                            overrun_pulse,
+    input  logic                            wr_status_valid,
+    input  dsg_wr_status_t                  wr_status,
+    input  logic                            srv_res_send,
+    input  srv_res_t                        srv_res,
+    output logic                            srv_res_busy,
+    output logic                            srv_valid,
+    output srv_res_t                        srv_result
 );
   // verilator lint_on SYNCASYNCNET
 
   localparam int unsigned SET_W = $bits(dsg_set_t);
   localparam int unsigned ACTIVE_W = 1 + ZONE_IDX_W + EPOCH_W;
   localparam int unsigned WR_STATUS_W = $bits(dsg_wr_status_t);
-  localparam int unsigned SRV_RESULT_W = $bits(dsg_srv_pkg::dsg_srv_result_t);
+  localparam int unsigned SRV_RESULT_W = $bits(srv_res_t);
 
-  logic                                          commit_send;
-  dsg_set_t                                      commit_sent;
-  logic                                          commit_busy;
-  logic                                          commit_valid;
-  dsg_set_t                                      commit_received;
-  logic                                          active_send;
-  logic                                          active_busy;
-  logic                                          active_valid;
-  logic                         [ZONE_IDX_W-1:0] active_zone;
-  logic                         [   EPOCH_W-1:0] active_epoch;
-  logic                                          active_update;
-  logic                                          active_valid_host;
-  logic                         [ZONE_IDX_W-1:0] active_zone_host;
-  logic                         [   EPOCH_W-1:0] active_epoch_host;
-  logic                                          wr_event;
-  dsg_wr_status_t                                wr_status_host;
-  logic                                          wr_busy;
-  logic                                          overrun_toggle;
-  logic                                          overrun_toggle_host;
-  logic                                          overrun_toggle_seen;
-  logic                                          overrun_event;
-  logic                                          srv_event;
-  dsg_srv_pkg::dsg_srv_result_t                  srv_data;
+  logic                            commit_send;
+  dsg_set_t                        commit_sent;
+  logic                            commit_busy;
+  logic                            commit_valid;
+  dsg_set_t                        commit_received;
+  logic                            active_send;
+  logic                            active_busy;
+  logic                            active_valid;
+  logic           [ZONE_IDX_W-1:0] active_zone;
+  logic           [   EPOCH_W-1:0] active_epoch;
+  logic                            active_update;
+  logic                            active_valid_host;
+  logic           [ZONE_IDX_W-1:0] active_zone_host;
+  logic           [   EPOCH_W-1:0] active_epoch_host;
+  logic                            wr_event;
+  dsg_wr_status_t                  wr_status_host;
+  logic                            wr_busy;
+  logic                            overrun_toggle;
+  logic                            overrun_toggle_host;
+  logic                            overrun_toggle_seen;
+  logic                            overrun_event;
+  logic                            srv_event;
+  srv_res_t                        srv_data;
 
   // Host side
   dsg_regs_host #(
-      .CFG(CFG)
+      .CFG      (CFG),
+      .srv_res_t(srv_res_t)
   ) u_host (
       .host_clk       (host_clk),
       .host_rst_n     (host_rst_n),
@@ -221,9 +223,9 @@ module dsg_regs
   assert property (@(posedge clk) disable iff (!chan_xing_rst_n) srv_res_send |-> !srv_res_busy);
 
   // Results sent and presented, counted across the crossing
-  logic                         [1:0] srv_sent_count;
-  logic                         [1:0] srv_shown_count;
-  dsg_srv_pkg::dsg_srv_result_t       srv_last_sent;
+  logic     [1:0] srv_sent_count;
+  logic     [1:0] srv_shown_count;
+  srv_res_t       srv_last_sent;
 
   always_ff @(posedge clk or negedge chan_xing_rst_n) begin
     if (!chan_xing_rst_n) begin

@@ -4,42 +4,43 @@
 // verilator lint_off SYNCASYNCNET
 module dsg_regs_host
   import dsg_pkg::*;
+  import dsg_srv_pkg::*;
 #(
     parameter dsg_cfg_t CFG = DSG_LARGE,
     parameter type set_t = dsg_pkg::dsg_set_t,
     parameter type status_t = dsg_pkg::dsg_status_t,
     parameter type wr_status_t = dsg_pkg::dsg_wr_status_t,
-    parameter type srv_result_t = dsg_srv_pkg::dsg_srv_result_t
+    parameter type srv_res_t = dsg_srv_pkg::dsg_srv_result_t
 ) (
-    input  logic                         host_clk,
-    input  logic                         host_rst_n,
-    input  logic                         host_chan_reset,
-    input  logic                         psel,
-    input  logic                         penable,
-    input  logic                         pwrite,
-    input  logic        [APB_ADDR_W-1:0] paddr,
-    input  logic        [          31:0] pwdata,
-    input  logic        [           3:0] pstrb,
-    output logic                         pready,
-    output logic        [          31:0] prdata,
-    output logic                         pslverr,
-    output logic                         irq,
-    input  logic                         stat_valid,
-    input  status_t                      stat,
-    output logic                         commit_send,
-    output set_t                         commit_set,
-    input  logic                         commit_busy,
-    input  logic                         active_update,
-    input  logic                         active_valid,
-    input  logic        [ZONE_IDX_W-1:0] active_zone,
-    input  logic        [   EPOCH_W-1:0] active_epoch,
-    input  logic                         overrun_event,
-    input  logic                         wr_event,
-    input  wr_status_t                   wr_status,
-    input  logic                         srv_event,
-    input  srv_result_t                  srv_data,
-    output logic                         srv_valid,
-    output srv_result_t                  srv_result
+    input  logic                        host_clk,
+    input  logic                        host_rst_n,
+    input  logic                        host_chan_reset,
+    input  logic                        psel,
+    input  logic                        penable,
+    input  logic                        pwrite,
+    input  logic       [APB_ADDR_W-1:0] paddr,
+    input  logic       [          31:0] pwdata,
+    input  logic       [           3:0] pstrb,
+    output logic                        pready,
+    output logic       [          31:0] prdata,
+    output logic                        pslverr,
+    output logic                        irq,
+    input  logic                        stat_valid,
+    input  status_t                     stat,
+    output logic                        commit_send,
+    output set_t                        commit_set,
+    input  logic                        commit_busy,
+    input  logic                        active_update,
+    input  logic                        active_valid,
+    input  logic       [ZONE_IDX_W-1:0] active_zone,
+    input  logic       [   EPOCH_W-1:0] active_epoch,
+    input  logic                        overrun_event,
+    input  logic                        wr_event,
+    input  wr_status_t                  wr_status,
+    input  logic                        srv_event,
+    input  srv_res_t                    srv_data,
+    output logic                        srv_valid,
+    output srv_res_t                    srv_result
 );
   // verilator lint_on SYNCASYNCNET
 
@@ -250,76 +251,76 @@ module dsg_regs_host
     COMMIT_ACK
   } commit_state_e;
 
-  apb_state_e                                              apb_state;
-  commit_state_e                                           commit_state;
+  apb_state_e                       apb_state;
+  commit_state_e                    commit_state;
 
   // Software registers
-  logic                      [                        2:0] ctrl;
-  logic                      [             ZONE_IDX_W-1:0] zone_sel;
-  logic                      [                       31:0] sm1;
-  logic                      [                       31:0] sm2;
-  logic                      [               SM_LEN_W-1:0] sm_len;
-  logic                      [                  INT_W-1:0] int_status;
-  logic                      [                  INT_W-1:0] int_enable;
-  status_t                                                 last_status;
-  logic                      [                       31:0] record_count;
-  logic                      [                       31:0] error_count;
-  logic                      [                       31:0] overrun_count;
-  wr_status_t                                              wr_status_q;
-  logic                      [                       31:0] wr_count;
+  logic          [             2:0] ctrl;
+  logic          [  ZONE_IDX_W-1:0] zone_sel;
+  logic          [            31:0] sm1;
+  logic          [            31:0] sm2;
+  logic          [    SM_LEN_W-1:0] sm_len;
+  logic          [       INT_W-1:0] int_status;
+  logic          [       INT_W-1:0] int_enable;
+  status_t                          last_status;
+  logic          [            31:0] record_count;
+  logic          [            31:0] error_count;
+  logic          [            31:0] overrun_count;
+  wr_status_t                       wr_status_q;
+  logic          [            31:0] wr_count;
 
   // Active set as reported by the channel
-  logic                                                    active_valid_q;
-  logic                      [             ZONE_IDX_W-1:0] active_zone_q;
-  logic                      [                EPOCH_W-1:0] active_epoch_q;
+  logic                             active_valid_q;
+  logic          [  ZONE_IDX_W-1:0] active_zone_q;
+  logic          [     EPOCH_W-1:0] active_epoch_q;
 
   // Commit tracking
-  logic                                                    commit_made;
-  logic                                                    commit_open;
-  logic                                                    resend_pending;
-  logic                      [                EPOCH_W-1:0] epoch_count;
-  logic                                                    chan_reset_q;
-  logic                                                    chan_reset_rise;
+  logic                             commit_made;
+  logic                             commit_open;
+  logic                             resend_pending;
+  logic          [     EPOCH_W-1:0] epoch_count;
+  logic                             chan_reset_q;
+  logic                             chan_reset_rise;
 
   // Copy engine
-  logic                                                    copy_active;
-  logic                      [             WORD_IDX_W-1:0] copy_word;
-  logic                                                    copy_data_valid;
-  logic                      [             WORD_IDX_W-1:0] copy_data_word;
-  logic                                                    copy_read;
-  logic                                                    commit_start;
-  logic                                                    commit_done;
+  logic                             copy_active;
+  logic          [  WORD_IDX_W-1:0] copy_word;
+  logic                             copy_data_valid;
+  logic          [  WORD_IDX_W-1:0] copy_data_word;
+  logic                             copy_read;
+  logic                             commit_start;
+  logic                             commit_done;
 
   // Table port
-  logic                                                    table_en;
-  logic                                                    table_we;
-  logic                      [           TABLE_ADDR_W-1:0] table_addr;
-  logic                      [                       31:0] table_wdata;
-  logic                      [                       31:0] table_rdata;
+  logic                             table_en;
+  logic                             table_we;
+  logic          [TABLE_ADDR_W-1:0] table_addr;
+  logic          [            31:0] table_wdata;
+  logic          [            31:0] table_rdata;
 
   // Decode of the current APB address
-  logic                                                    access;
-  logic                                                    is_table;
-  logic                                                    is_zone_sel;
-  logic                                                    mapped;
-  logic                                                    refused;
-  logic                                                    table_blocked;
-  logic                      [             ZONE_IDX_W-1:0] copy_zone_next;
-  logic                                                    apb_table_fetch;
-  logic                                                    apb_table_write;
-  logic                                                    apb_done;
-  logic                                                    reg_write;
-  logic                      [                       31:0] reg_rdata;
-  logic                                                    sel_started;
-  logic                                                    sel_now;
-  logic                      [             ZONE_IDX_W-1:0] zone_sel_written;
+  logic                             access;
+  logic                             is_table;
+  logic                             is_zone_sel;
+  logic                             mapped;
+  logic                             refused;
+  logic                             table_blocked;
+  logic          [  ZONE_IDX_W-1:0] copy_zone_next;
+  logic                             apb_table_fetch;
+  logic                             apb_table_write;
+  logic                             apb_done;
+  logic                             reg_write;
+  logic          [            31:0] reg_rdata;
+  logic                             sel_started;
+  logic                             sel_now;
+  logic          [  ZONE_IDX_W-1:0] zone_sel_written;
 
   // Servo registers
-  logic                                                    srv_mapped;
-  logic                                                    srv_refused;
-  logic                      [                       31:0] srv_rdata;
-  dsg_srv_pkg::dsg_srv_fmt_t                               srv_fmt;
-  logic                      [dsg_srv_pkg::SRV_STEP_W-1:0] srv_step;
+  logic                             srv_mapped;
+  logic                             srv_refused;
+  logic          [            31:0] srv_rdata;
+  dsg_srv_fmt_t                     srv_fmt;
+  logic          [  SRV_STEP_W-1:0] srv_step;
 
   assign access = psel & penable;
   assign is_table = paddr[APB_ADDR_W-1] & (paddr[1:0] == 2'b00);
@@ -598,7 +599,7 @@ module dsg_regs_host
 
   // Servo format, template, steps and results
   dsg_regs_srv #(
-      .result_t(srv_result_t)
+      .result_t(srv_res_t)
   ) u_srv (
       .host_clk  (host_clk),
       .host_rst_n(host_rst_n),
@@ -663,7 +664,7 @@ module dsg_regs_host
         (active_epoch == commit_set.epoch);
     int_events[INT_CHAN_RESET] = chan_reset_rise;
     int_events[INT_SRV_RESULT] = srv_event;
-    int_events[INT_SRV_ERROR] = srv_event & (srv_data.status != dsg_srv_pkg::SRV_OK);
+    int_events[INT_SRV_ERROR] = srv_event & (srv_data.status != SRV_OK);
     int_clear = '0;
     if (reg_write && paddr == ADDR_INT_STATUS) begin
       int_clear = INT_W'(merge_bytes(32'd0, pwdata, pstrb));

@@ -92,6 +92,13 @@ module dsg_top
   logic write_gate_sync;
   logic servo_gate_sync;
 
+  // Servo unit hand-over
+  logic servo_idle;
+  logic srv_hold;
+  logic srv_res_send;
+  logic srv_res_busy;
+  dsg_srv_result_t srv_res;
+
   dsg_gate_sync #(
       .WIDTH(3)
   ) u_gate_sync (
@@ -103,21 +110,16 @@ module dsg_top
   );
 
   // Register file and zone table
-  dsg_set_t        active_set;
-  logic            set_load;
-  logic            zone_busy;
-  logic            read_idle;
-  logic            write_idle;
-  logic            overrun_pulse;
-  logic            wr_status_valid;
-  dsg_wr_status_t  wr_status;
-  logic            stat_valid;
-  dsg_status_t     stat;
-  logic            servo_idle;
-  logic            srv_hold;
-  logic            srv_res_send;
-  logic            srv_res_busy;
-  dsg_srv_result_t srv_res;
+  dsg_set_t       active_set;
+  logic           set_load;
+  logic           zone_busy;
+  logic           read_idle;
+  logic           write_idle;
+  logic           overrun_pulse;
+  logic           wr_status_valid;
+  dsg_wr_status_t wr_status;
+  logic           stat_valid;
+  dsg_status_t    stat;
 
   dsg_regs #(
       .CFG(CFG)
