@@ -17,7 +17,9 @@ PEAK_LSB = 14.0
 SERVO_SNR_DB = 30.0
 # Clocks after a result's send at which its register check starts, and its length
 CHECK_DELAY = 40
-CHECK_CLOCKS = 400
+CHECK_CLOCKS = 240
+# Clocks from a servo gate's fall by which its result has been sent
+RESULT_CLOCKS = 60
 # Channel clocks between a servo gate's fall and the next servo gate's rise
 SERVO_GAP = 64
 
@@ -100,7 +102,10 @@ class ServoPlan(top_vectors.Plan):
         wedge.gate_rise = self.clock + wedge.gate_offset
         wedge.gate_fall = self.clock + wedge.fall_offset
         self.wedges.append(wedge)
-        self.clock += max(wedge.play_clocks, wedge.fall_offset + SERVO_GAP) + top_vectors.PLAY_MARGIN
+        # Leave room for the result's register check before anything else starts
+        after = wedge.fall_offset + RESULT_CLOCKS + CHECK_DELAY + CHECK_CLOCKS
+        self.clock += max(wedge.play_clocks, after, wedge.fall_offset + SERVO_GAP)
+        self.clock += top_vectors.PLAY_MARGIN
         return wedge
 
     def bare_read(self, rise, fall):

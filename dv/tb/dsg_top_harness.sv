@@ -20,6 +20,11 @@ module dsg_top_harness
     // Gates
     input logic read_gate,
     input logic write_gate,
+    input logic servo_gate,
+
+    // Servo result
+    output logic                         srv_valid,
+    output dsg_srv_pkg::dsg_srv_result_t srv_result,
 
     // Front-end models
     input  logic [FE_MODELS-1:0]            fe_start,
@@ -97,6 +102,7 @@ module dsg_top_harness
       .fe_pole      (fe_pole),
       .read_gate    (read_gate),
       .write_gate   (write_gate),
+      .servo_gate   (servo_gate),
       .wd_valid     (wd_valid),
       .wd_nrz       (wd_nrz),
       .wd_precomp   (wd_precomp),
@@ -120,7 +126,9 @@ module dsg_top_harness
       .s_axis_tready(s_axis_tready),
       .s_axis_tdata (s_axis_tdata),
       .s_axis_tlast (s_axis_tlast),
-      .irq          (irq)
+      .irq          (irq),
+      .srv_valid    (srv_valid),
+      .srv_result   (srv_result)
   );
 
   // Keep every front-end model at its default depth, because a smaller depth cut the waveform at

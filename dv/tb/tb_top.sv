@@ -7,12 +7,17 @@
 
 module tb_top;
   import dsg_pkg::*;
+  import dsg_srv_pkg::*;
 
   localparam dsg_cfg_t CFG = DSG_BUILD;
   localparam int unsigned LANES = CFG.lanes;
   localparam string TB_NAME = "tb_top";
   localparam string BUILD = (LANES == 8) ? "large" : "small";
   localparam int LOOP_FIELDS = 16;
+  localparam int unsigned RESULT_W = $bits(dsg_srv_result_t);
+  // Host clocks from a result's send to srv_valid, and channel clocks of slack
+  localparam int SRV_HOST_CLOCKS = 5;
+  localparam int SRV_SLACK = 2;
 
   // Clocks and resets
   logic clk;
@@ -28,6 +33,7 @@ module tb_top;
   logic [POLE_W-1:0] fe_pole;
   logic read_gate;
   logic write_gate;
+  logic servo_gate;
   logic fe_start;
   int phase_offset;
   logic fe_playing;
@@ -94,6 +100,23 @@ module tb_top;
   string script_path[$];
   logic script_busy;
 
+  // Servo gates, register checks and expected results
+  int servo_rise[$];
+  int servo_fall[$];
+  int check_clock[$];
+  int check_end[$];
+  string check_path[$];
+  logic check_busy;
+  int pes_rising;
+  int srv_send_clock[$];
+  logic [RESULT_W-1:0] srv_expected[$];
+  int srv_seen;
+  logic srv_valid;
+  dsg_srv_result_t srv_result;
+  dsg_srv_result_t srv_last;
+  real pes_last;
+  int pes_count;
+
   // Earliest channel clock of a record's status word
   int earliest_seq[$];
   int earliest_clock[$];
@@ -120,6 +143,9 @@ module tb_top;
       .host_rst_n      (host_rst_n),
       .read_gate       (read_gate),
       .write_gate      (write_gate),
+      .servo_gate      (servo_gate),
+      .srv_valid       (srv_valid),
+      .srv_result      (srv_result),
       .fe_start        (fe_start),
       .phase_offset    (phase_offset),
       .fe_phase        (fe_phase),
@@ -218,6 +244,12 @@ module tb_top;
     script_path.delete();
     earliest_seq.delete();
     earliest_clock.delete();
+    servo_rise.delete();
+    servo_fall.delete();
+    check_clock.delete();
+    check_end.delete();
+    check_path.delete();
+    pes_rising = 0;
     model_failures = 0;
     fd = $fopen({dir, "/plan_", BUILD, ".txt"}, "r");
     if (fd == 0) begin
@@ -252,6 +284,17 @@ module tb_top;
         if ($fscanf(fd, "%d %d", seq, earliest) != 2) fail("bad E line in the plan");
         earliest_seq.push_back(seq);
         earliest_clock.push_back(earliest);
+      end else if (op == "V") begin
+        if ($fscanf(fd, "%d %d", rise, fall) != 2) fail("bad V line in the plan");
+        servo_rise.push_back(rise);
+        servo_fall.push_back(fall);
+      end else if (op == "B") begin
+        if ($fscanf(fd, "%d %d %s", clock, finish, file) != 3) fail("bad B line in the plan");
+        check_clock.push_back(clock);
+        check_end.push_back(finish);
+        check_path.push_back({dir, "/", file});
+      end else if (op == "M") begin
+        if ($fscanf(fd, "%d", pes_rising) != 1) fail("bad M line in the plan");
       end else if (op == "F") begin
         if ($fscanf(fd, "%d", model_failures) != 1) fail("bad F line in the plan");
       end else begin
@@ -262,6 +305,29 @@ module tb_top;
     if (play_clock.size() == 0) fail("plan without a play");
     $display("tb_top: plan of %0d plays, %0d gates, %0d register scripts and %0d record bounds",
              play_clock.size(), window_rise.size(), script_clock.size(), earliest_seq.size());
+    $display("tb_top: %0d servo gates and %0d servo register checks", servo_rise.size(),
+             check_clock.size());
+  endtask
+
+  // Read the servo results that the model sends, each with its channel clock
+  task automatic read_servo(input string dir);
+    int fd;
+    int clock;
+    logic [RESULT_W-1:0] value;
+    srv_send_clock.delete();
+    srv_expected.delete();
+    srv_seen = 0;
+    pes_count = 0;
+    fd = $fopen({dir, "/servo_", BUILD, ".txt"}, "r");
+    if (fd == 0) return;
+    while ($fscanf(
+        fd, "%d %h", clock, value
+    ) == 2) begin
+      srv_send_clock.push_back(clock);
+      srv_expected.push_back(value);
+    end
+    $fclose(fd);
+    $display("tb_top: %0d servo results expected", srv_expected.size());
   endtask
 
   // Start a play, a register script or a gate in this clock
@@ -281,10 +347,31 @@ module tb_top;
     gate = 1'b0;
     foreach (window_rise[i]) if (window_rise[i] <= t && t < window_fall[i]) gate = 1'b1;
     read_gate <= gate;
+    gate = 1'b0;
+    foreach (servo_rise[i]) if (servo_rise[i] <= t && t < servo_fall[i]) gate = 1'b1;
+    servo_gate <= gate;
+    foreach (check_clock[i]) begin
+      if (check_clock[i] == t) begin
+        automatic string path = check_path[i];
+        if (script_busy) fail($sformatf("servo check %s meets a register script", path));
+        check_busy = 1'b1;
+        fork
+          begin
+            run_apb_script(path);
+            check_busy = 1'b0;
+          end
+        join_none
+      end
+      if (check_end[i] == t && check_busy) begin
+        $display("tb_top: servo check %s still running in clock %0d", check_path[i], t);
+        errors++;
+      end
+    end
     masked = 1'b0;
     foreach (script_clock[i]) begin
       if (script_clock[i] == t) begin
         automatic string path = script_path[i];
+        if (check_busy) fail($sformatf("register script %s meets a servo check", path));
         script_busy = 1'b1;
         fork
           begin
@@ -430,6 +517,72 @@ module tb_top;
     end
   end
 
+  function automatic string show(input dsg_srv_result_t value);
+    return $sformatf(
+        "status %0d valid %02h sam_pos %0d track %0d wedge %0d bursts %0d %0d %0d %0d amp %0d",
+        value.status,
+        value.valid,
+        value.sam_pos,
+        value.track,
+        value.wedge,
+        value.burst[0],
+        value.burst[1],
+        value.burst[2],
+        value.burst[3],
+        value.amp
+    );
+  endfunction
+
+  // Position error of burst A against burst B
+  function automatic real position_error(input dsg_srv_result_t value);
+    real a;
+    real b;
+    a = real'(value.burst[0]);
+    b = real'(value.burst[1]);
+    return (a + b > 0.0) ? (a - b) / (a + b) : 0.0;
+  endfunction
+
+  // Check every presented servo result against the next one the model sends
+  always @(posedge host_clk) begin
+    if (host_rst_n && clock_zero >= 0 && srv_valid) begin
+      automatic longint now = chan_clock - clock_zero;
+      automatic int bound = (SRV_HOST_CLOCKS * host_half_ps + clk_half_ps - 1) / clk_half_ps;
+      if (srv_seen >= srv_expected.size()) begin
+        $display("tb_top: servo result %0d not expected: %s", srv_seen, show(srv_result));
+        errors++;
+      end else begin
+        if (srv_result !== dsg_srv_result_t'(srv_expected[srv_seen])) begin
+          $display("tb_top: servo result %0d: %s", srv_seen, show(srv_result));
+          $display("tb_top:   expected %s", show(dsg_srv_result_t'(srv_expected[srv_seen])));
+          errors++;
+        end
+        if (now <= longint'(srv_send_clock[srv_seen]) ||
+            now > longint'(srv_send_clock[srv_seen] + bound + SRV_SLACK)) begin
+          $display("tb_top: servo result %0d presented in clock %0d, sent in clock %0d", srv_seen,
+                   now, srv_send_clock[srv_seen]);
+          errors++;
+        end
+        $display("tb_top: servo result %0d in clock %0d: %s", srv_seen, now, show(srv_result));
+        if (pes_rising != 0 && srv_result.status == SRV_OK) begin
+          automatic real pes = position_error(srv_result);
+          $display("tb_top: servo result %0d: track %0d, position error %0.4f", srv_seen,
+                   srv_result.track, pes);
+          if (pes_count > 0 && pes <= pes_last) begin
+            $display("tb_top: position error %0.4f does not rise from %0.4f", pes, pes_last);
+            errors++;
+          end
+          pes_last = pes;
+          pes_count++;
+        end
+      end
+      srv_seen++;
+      srv_last = srv_result;
+    end else if (host_rst_n && clock_zero >= 0 && srv_seen > 0 && srv_result !== srv_last) begin
+      $display("tb_top: srv_result changed without srv_valid");
+      errors++;
+    end
+  end
+
   // Run one scenario from reset
   task automatic run_scenario(input string dir, input int index);
     int lock_clock;
@@ -442,12 +595,14 @@ module tb_top;
     rst_n <= 1'b0;
     host_rst_n <= 1'b0;
     read_gate <= 1'b0;
+    servo_gate <= 1'b0;
     fe_start <= 1'b0;
     repeat (10) @(posedge host_clk);
     repeat (4) @(posedge clk);
 
     read_meta(dir);
     read_plan(dir);
+    read_servo(dir);
     if (check_records != 0) u_harness.u_sink.load({dir, "/records_", BUILD, ".txt"});
     records_timed = 0;
     clock_zero = -1;
@@ -471,6 +626,7 @@ module tb_top;
     compared    = 0;
     beats_seen  = 0;
     script_busy = 1'b0;
+    check_busy  = 1'b0;
     for (cycle = 0; cycle < clocks; cycle++) begin
       logic masked;
       @(negedge clk);
@@ -488,10 +644,12 @@ module tb_top;
       end
     end
     @(negedge clk);
-    fe_start  <= 1'b0;
-    read_gate <= 1'b0;
+    fe_start   <= 1'b0;
+    read_gate  <= 1'b0;
+    servo_gate <= 1'b0;
     $fclose(loop_fd);
     if (script_busy) fail("a register script outlived the scenario");
+    if (check_busy) fail("a servo check outlived the scenario");
     $display("tb_top: scenario %0d (%s): compared %0d clocks, %0d beats, %0d mismatches so far",
              index, name, compared, beats_seen, errors);
     if (model_failures != 0) begin
@@ -532,6 +690,17 @@ module tb_top;
       // Let the status-word check see the last record
       repeat (2) @(posedge clk);
     end
+
+    // Every servo result the model sends is presented
+    if (srv_seen != srv_expected.size()) begin
+      $display("tb_top: scenario %0d: %0d servo results presented, %0d expected", index, srv_seen,
+               srv_expected.size());
+      errors++;
+    end
+    if (pes_rising != 0 && pes_count < 2) begin
+      $display("tb_top: scenario %0d: %0d position errors, too few to rise", index, pes_count);
+      errors++;
+    end
   endtask
 
   initial begin
@@ -555,6 +724,9 @@ module tb_top;
     host_rst_n = 1'b0;
     read_gate = 1'b0;
     write_gate = 1'b0;
+    servo_gate = 1'b0;
+    check_busy = 1'b0;
+    srv_seen = 0;
     fe_start = 1'b0;
     psel = 1'b0;
     penable = 1'b0;

@@ -1,0 +1,267 @@
+#!/usr/bin/env python3
+"""Vectors for servo wedges through dsg_top, between and within read sectors."""
+
+import functools
+import pathlib
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
+from model import records, srv_model, srv_top, top_vectors, zone_vectors  # noqa: E402
+
+SEED = 9900
+TOP = (31, 400.0)
+INNER = (0, -300.0)
+MIDDLE = 3
+SECTORS_PER_WEDGE = 8
+TRACK = 0x5A5
+# On an odd track burst A lies on the side of higher track numbers, so the position
+# error rises as the head steps outwards
+OFFSETS = [-0.5 + k / 8 for k in range(9)]
+# A SAM written as symbols 0 alone, and the search window that keeps the preamble's end
+# out of it
+SAM_BROKEN = 0x00
+CASES_WINDOW = 3
+SERVO_GAIN = 144
+
+# Ratios of samples per servo bit and their steps
+RATE_TOP = 16.0
+RATE_INNER = 4.0
+RATE_THIRD = 16.0 / 3.0
+RATE_TRACK = 8.0
+
+
+def servo_fmt(base=None):
+    return dict(srv_model.DEFAULT_FMT if base is None else base, gain=SERVO_GAIN)
+
+
+def with_servo(zone, glb, fmt, ratio):
+    zone = dict(zone, srv_step=srv_top.step_of(ratio))
+    glb = dict(glb, srv_fmt=fmt)
+    return zone, glb
+
+
+def build_name(cfg):
+    return "large" if cfg["lanes"] == 8 else "small"
+
+
+def wedge_result(sends, index):
+    return sends[index][1] if index < len(sends) else None
+
+
+def expect(condition, message):
+    if not condition:
+        raise top_vectors.VectorError(message)
+
+
+def sectors(cfg, out, seed):
+    """Back-to-back reads at the top zone with a wedge after every eighth."""
+    lanes = cfg["lanes"]
+    fmt = servo_fmt()
+    zone, glb = with_servo(zone_vectors.top_zone(lanes, TOP[1]), top_vectors.default_glb(),
+                           fmt, RATE_TOP)
+
+    def layout(wedges):
+        plan = srv_top.ServoPlan(cfg, zone, glb, TOP[0])
+        for index in range(SECTORS_PER_WEDGE + 1):
+            plan.read(top_vectors.Read(cfg, zone, glb, TOP[0], seed + index,
+                                       freq_ppm=TOP[1]))
+            if wedges and index == SECTORS_PER_WEDGE - 1:
+                plan.wedge(srv_top.WedgePlay(cfg, fmt, RATE_TOP, seed + 50, track=TRACK,
+                                             offset=0.2, wedge_no=17, ppm=100.0))
+        return plan
+
+    plan = layout(True)
+    outcomes, sends, _ = srv_top.write_servo_scenario(out, plan, "sectors", fmt,
+                                                      {TOP[0]: zone["srv_step"]})
+    name = build_name(cfg)
+    expect(all(o.get("decoded") for o in outcomes), f"sectors {name}: a read fails")
+    expect(len(sends) == 1 and sends[0][1]["status"] == srv_model.SRV_OK,
+           f"sectors {name}: the wedge does not read")
+
+    # The same reads without the wedge give the same records
+    bare = layout(False)
+    bare.run()
+    _, alone = srv_top.read_outcomes(bare)
+    _, with_wedge = srv_top.read_outcomes(plan)
+    for a, b in zip(alone.records, with_wedge.records):
+        same = a.status() == b.status() and (a.words is None) == (b.words is None)
+        if same and a.words is not None:
+            same = bool((a.words == b.words).all())
+        expect(same, f"sectors {name}: a record changes with the wedge")
+    print(f"srv_top_vectors: sectors {name}: {len(alone.records)} records as without the wedge",
+          flush=True)
+
+
+def rates(cfg, out, seed):
+    """Wedges at 4 samples per servo bit with the shortest preamble, and at 16/3."""
+    lanes = cfg["lanes"]
+    name = build_name(cfg)
+    fmt = servo_fmt(srv_top.INNER_FMT)
+    zone, glb = with_servo(zone_vectors.range_zone(lanes, INNER[1]), top_vectors.default_glb(),
+                           fmt, RATE_INNER)
+    plan = srv_top.ServoPlan(cfg, zone, glb, INNER[0])
+    plan.read(top_vectors.Read(cfg, zone, glb, INNER[0], seed, freq_ppm=INNER[1]))
+    plan.wedge(srv_top.WedgePlay(cfg, fmt, RATE_INNER, seed + 1, track=TRACK, offset=0.1,
+                                 wedge_no=3, start=0.25, ppm=-200.0))
+    plan.wedge(srv_top.WedgePlay(cfg, fmt, RATE_INNER, seed + 2, track=TRACK + 1, offset=0.6,
+                                 wedge_no=4, start=0.9, ppm=200.0))
+    plan.read(top_vectors.Read(cfg, zone, glb, INNER[0], seed + 3, freq_ppm=INNER[1]))
+    outcomes, sends, _ = srv_top.write_servo_scenario(out, plan, "inner", fmt,
+                                                      {INNER[0]: zone["srv_step"]})
+    expect(all(o.get("decoded") for o in outcomes), f"inner {name}: a read fails")
+    expect([r["status"] for _, r in sends] == [srv_model.SRV_OK] * 2,
+           f"inner {name}: a wedge does not read")
+
+    fmt = servo_fmt()
+    zone, glb = with_servo(top_vectors.corner_zone(lanes), top_vectors.default_glb(), fmt,
+                           RATE_THIRD)
+    plan = srv_top.ServoPlan(cfg, zone, glb, MIDDLE)
+    plan.wedge(srv_top.WedgePlay(cfg, fmt, RATE_THIRD, seed + 4, track=TRACK, offset=0.3,
+                                 wedge_no=200, start=0.1, ppm=200.0))
+    plan.read(top_vectors.Read(cfg, zone, glb, MIDDLE, seed + 5))
+    plan.wedge(srv_top.WedgePlay(cfg, fmt, RATE_THIRD, seed + 6, track=TRACK + 2, offset=0.8,
+                                 wedge_no=201, start=0.7, ppm=-200.0))
+    outcomes, sends, _ = srv_top.write_servo_scenario(out, plan, "third", fmt,
+                                                      {MIDDLE: zone["srv_step"]})
+    expect(all(o.get("decoded") for o in outcomes), f"third {name}: a read fails")
+    expect([r["status"] for _, r in sends] == [srv_model.SRV_OK] * 2,
+           f"third {name}: a wedge does not read")
+
+
+def track(cfg, out, seed):
+    """The head stepped across a whole track, from the side of burst B to that of burst A."""
+    assert TRACK % 2 == 1
+    lanes = cfg["lanes"]
+    name = build_name(cfg)
+    fmt = servo_fmt()
+    zone, glb = with_servo(top_vectors.corner_zone(lanes), top_vectors.default_glb(), fmt,
+                           RATE_TRACK)
+    plan = srv_top.ServoPlan(cfg, zone, glb, MIDDLE)
+    plan.pes_rising = True
+    for index, offset in enumerate(OFFSETS):
+        plan.wedge(srv_top.WedgePlay(cfg, fmt, RATE_TRACK, seed + index, track=TRACK,
+                                     offset=offset, wedge_no=index, start=0.4))
+    plan.read(top_vectors.Read(cfg, zone, glb, MIDDLE, seed + 20))
+    _, sends, _ = srv_top.write_servo_scenario(out, plan, "track", fmt,
+                                               {MIDDLE: zone["srv_step"]})
+    pes = []
+    for offset, (_, res) in zip(OFFSETS, sends):
+        expect(res["status"] == srv_model.SRV_OK, f"track {name}: a wedge does not read")
+        a, b = res["burst"][0], res["burst"][1]
+        pes.append((a - b) / (a + b))
+        print(f"srv_top_vectors: track {name}: offset {offset:+.3f}, track {res['track']}, "
+              f"position error {pes[-1]:+.4f}", flush=True)
+    expect(all(later > earlier for earlier, later in zip(pes, pes[1:])),
+           f"track {name}: the position error does not rise in the model")
+
+
+def cases(cfg, out, seed):
+    """A missed SAM, a servo gate during a read, a read gate during a wedge and a gate drop."""
+    lanes = cfg["lanes"]
+    name = build_name(cfg)
+    fmt = dict(servo_fmt(), sam_window=CASES_WINDOW)
+    zone, glb = with_servo(top_vectors.corner_zone(lanes), top_vectors.default_glb(), fmt,
+                           RATE_TRACK)
+    steps = {MIDDLE: zone["srv_step"]}
+    lists = {}
+
+    # Inverted SAM, which reads as the SAM at the other alignment one servo bit away, and a
+    # SAM of five symbol errors, which is missed
+    plan = srv_top.ServoPlan(cfg, zone, glb, MIDDLE)
+    inverted = fmt["sam"] ^ ((1 << fmt["sam_len"]) - 1)
+    plan.wedge(srv_top.WedgePlay(cfg, fmt, RATE_TRACK, seed, track=TRACK, sam=inverted))
+    plan.wedge(srv_top.WedgePlay(cfg, fmt, RATE_TRACK, seed + 8, track=TRACK, sam=SAM_BROKEN))
+    plan.read(top_vectors.Read(cfg, zone, glb, MIDDLE, seed + 1))
+    outcomes, sends, _ = srv_top.write_servo_scenario(out, plan, "sam", fmt, steps)
+    expect([r["status"] for _, r in sends] == [srv_model.SRV_OK, srv_model.SRV_SAM_MISSED],
+           f"sam {name}: the SAMs do not end as planned")
+    expect(abs(sends[0][1]["sam_pos"] - fmt["pre_len"]) <= 1 and sends[0][1]["track"] != TRACK,
+           f"sam {name}: the inverted SAM is not taken one servo bit away")
+    expect(outcomes[0].get("decoded"), f"sam {name}: the read fails")
+
+    # Servo gate rising in a read's data field
+    plan = srv_top.ServoPlan(cfg, zone, glb, MIDDLE)
+    read = top_vectors.Read(cfg, zone, glb, MIDDLE, seed + 2)
+    plan.read(read)
+    middle = (read.gate_rise + read.gate_fall) // 2
+    plan.servo_gate(middle, middle + 200)
+    plan.wedge(srv_top.WedgePlay(cfg, fmt, RATE_TRACK, seed + 3, track=TRACK))
+    outcomes, sends, _ = srv_top.write_servo_scenario(out, plan, "refused", fmt, steps)
+    expect([r["status"] for _, r in sends] == [srv_model.SRV_REFUSED, srv_model.SRV_OK],
+           f"refused {name}: the servo gate is not refused")
+    expect(outcomes[0].get("decoded"), f"refused {name}: the read fails")
+
+    # Read gate rising during a wedge, then a read
+    plan = srv_top.ServoPlan(cfg, zone, glb, MIDDLE)
+    wedge = plan.wedge(srv_top.WedgePlay(cfg, fmt, RATE_TRACK, seed + 4, track=TRACK))
+    plan.bare_read(wedge.gate_rise + 100, wedge.gate_rise + 160)
+    plan.read(top_vectors.Read(cfg, zone, glb, MIDDLE, seed + 5))
+    outcomes, sends, _ = srv_top.write_servo_scenario(out, plan, "read", fmt, steps)
+    expect(outcomes[0].get("reason") == records.END_SERVO,
+           f"read {name}: no END_SERVO record")
+    expect(outcomes[1].get("decoded"), f"read {name}: the read after the wedge fails")
+    expect([r["status"] for _, r in sends] == [srv_model.SRV_OK],
+           f"read {name}: the wedge does not read")
+
+    # Servo gate dropped in burst B
+    plan = srv_top.ServoPlan(cfg, zone, glb, MIDDLE)
+    probe = srv_top.WedgePlay(cfg, fmt, RATE_TRACK, seed + 6, track=TRACK, snr_db=None)
+    plan.wedge(srv_top.WedgePlay(cfg, fmt, RATE_TRACK, seed + 6, track=TRACK,
+                                 drop_bit=probe.places["B"] + fmt["burst_len"] // 2))
+    plan.read(top_vectors.Read(cfg, zone, glb, MIDDLE, seed + 7))
+    outcomes, sends, _ = srv_top.write_servo_scenario(out, plan, "drop", fmt, steps)
+    expect([r["status"] for _, r in sends] == [srv_model.SRV_GATE_DROP],
+           f"drop {name}: no gate drop")
+    expect(outcomes[0].get("decoded"), f"drop {name}: the read fails")
+    lists["scenarios"] = ["sam", "refused", "read", "drop"]
+    return lists
+
+
+def swap(cfg, out, seed):
+    """A zone swap right after a wedge, to a zone of another servo step."""
+    lanes = cfg["lanes"]
+    name = build_name(cfg)
+    fmt = servo_fmt(srv_top.INNER_FMT)
+    glb = dict(top_vectors.default_glb(), srv_fmt=fmt)
+    first = dict(top_vectors.corner_zone(lanes), srv_step=srv_top.step_of(RATE_THIRD))
+    second = dict(zone_vectors.range_zone(lanes, INNER[1]), srv_step=srv_top.step_of(RATE_INNER))
+    plan = srv_top.ServoPlan(cfg, first, glb, MIDDLE)
+    plan.read(top_vectors.Read(cfg, first, glb, MIDDLE, seed))
+    plan.wedge(srv_top.WedgePlay(cfg, fmt, RATE_THIRD, seed + 1, track=TRACK, wedge_no=5))
+    plan.commit(second, glb, INNER[0], epoch=2)
+    plan.wedge(srv_top.WedgePlay(cfg, fmt, RATE_INNER, seed + 2, track=TRACK, wedge_no=6))
+    plan.read(top_vectors.Read(cfg, second, glb, INNER[0], seed + 3, freq_ppm=INNER[1]))
+    steps = {MIDDLE: first["srv_step"], INNER[0]: second["srv_step"]}
+    outcomes, sends, _ = srv_top.write_servo_scenario(out, plan, "swap", fmt, steps)
+    expect(all(o.get("decoded") for o in outcomes), f"swap {name}: a read fails")
+    expect([r["status"] for _, r in sends] == [srv_model.SRV_OK] * 2,
+           f"swap {name}: a wedge does not read")
+
+
+GROUPS = {
+    "sectors": (sectors, ["sectors"]),
+    "rates": (rates, ["inner", "third"]),
+    "track": (track, ["track"]),
+    "cases": (cases, None),
+    "swap": (swap, ["swap"]),
+}
+
+
+def build(args, group):
+    out, cfg = args
+    writer, names = GROUPS[group]
+    lists = writer(cfg, out, SEED + 100 * cfg["lanes"])
+    if lists is None:
+        lists = {"scenarios": names}
+    return build_name(cfg), lists
+
+
+def main(group):
+    out = pathlib.Path(sys.argv[1]).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    top_vectors.run_builds(out, functools.partial(build, group=group), [],
+                           f"srv_top_vectors {group}")
+
+
+if __name__ == "__main__":
+    main(sys.argv[2])
