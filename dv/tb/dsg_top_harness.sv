@@ -2,6 +2,7 @@
 
 module dsg_top_harness
   import dsg_pkg::*;
+  import dsg_srv_pkg::*;
 #(
     parameter dsg_cfg_t    CFG              = DSG_BUILD,
     parameter int unsigned FE_MODELS        = 1,
@@ -21,10 +22,6 @@ module dsg_top_harness
     input logic read_gate,
     input logic write_gate,
     input logic servo_gate,
-
-    // Servo result
-    output logic                         srv_valid,
-    output dsg_srv_pkg::dsg_srv_result_t srv_result,
 
     // Front-end models
     input  logic [FE_MODELS-1:0]            fe_start,
@@ -81,7 +78,11 @@ module dsg_top_harness
     output logic                     source_all_sent,
     output int unsigned              source_errors,
 
-    output logic irq
+    output logic irq,
+
+    // Servo result
+    output logic            srv_valid,
+    output dsg_srv_result_t srv_result
 );
 
   logic [FE_MODELS-1:0]                           fe_valid;

@@ -116,8 +116,6 @@ module tb_loopback;
       .read_gate       (read_gate),
       .write_gate      (write_gate),
       .servo_gate      (1'b0),
-      .srv_valid       (),
-      .srv_result      (),
       .fe_start        (fe_start),
       .phase_offset    (phase_offset),
       .fe_phase        (fe_phase),
@@ -163,7 +161,9 @@ module tb_loopback;
       .source_in_sector(),
       .source_all_sent (),
       .source_errors   (),
-      .irq             ()
+      .irq             (),
+      .srv_valid       (),
+      .srv_result      ()
   );
 
   `include "dsg_tb_host.svh"

@@ -115,8 +115,6 @@ module tb_throughput;
       .read_gate       (read_gate),
       .write_gate      (write_gate),
       .servo_gate      (1'b0),
-      .srv_valid       (),
-      .srv_result      (),
       .fe_start        (fe_start),
       .phase_offset    (phase_offset),
       .fe_phase        (),
@@ -162,7 +160,9 @@ module tb_throughput;
       .source_in_sector(),
       .source_all_sent (),
       .source_errors   (source_errors),
-      .irq             ()
+      .irq             (),
+      .srv_valid       (),
+      .srv_result      ()
   );
 
   `include "dsg_tb_host.svh"

@@ -144,8 +144,6 @@ module tb_top;
       .read_gate       (read_gate),
       .write_gate      (write_gate),
       .servo_gate      (servo_gate),
-      .srv_valid       (srv_valid),
-      .srv_result      (srv_result),
       .fe_start        (fe_start),
       .phase_offset    (phase_offset),
       .fe_phase        (fe_phase),
@@ -191,7 +189,9 @@ module tb_top;
       .source_in_sector(source_in_sector),
       .source_all_sent (source_all_sent),
       .source_errors   (source_errors),
-      .irq             (irq)
+      .irq             (irq),
+      .srv_valid       (srv_valid),
+      .srv_result      (srv_result)
   );
 
   `include "dsg_tb_host.svh"
