@@ -165,9 +165,7 @@ def servo_results(plan):
 
 
 def result_line(clock, res):
-    fields = [res["status"], res["valid"], res["sam_pos"], res["track"], res["wedge"]]
-    fields += list(res["burst"]) + [res["amp"]]
-    return f"{clock} " + " ".join(f"{int(v):x}" for v in fields)
+    return f"{clock} {srv_model.pack_result(res):x}"
 
 
 def check_script(res, count):
