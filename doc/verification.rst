@@ -159,6 +159,16 @@ the servo bit's channel clock as the bit, so the noise is white Gaussian at
 one sample per channel clock with sigma = V_peak 10^(-SNR/20), and the
 generator's seed is fixed.
 
+The top-level rows render the same wedges on the channel-bit grid at 128
+phases per bit, as every other waveform, so that the front-end model plays
+them at the codes that the block drives. ``dv/model/srv_top.py`` places the
+first preamble bit where the plan raises the servo gate, spreads each
+servo bit over the zone's channel bits per servo bit (16/3 included) and
+adds white noise in the bit bandwidth, with the head at an offset across
+the track as above. The closed-loop model feeds the wedge's samples from
+its own ``dsg_dfe`` output to the servo unit's model, holds the front end
+while ``srv_hold`` is high and sends each result with the crossing free.
+
 Front-end model
 ---------------
 
@@ -702,6 +712,35 @@ Tests
        wedge, idle and valid inputs that fall after the rise clock, and
        round trips of 1 to 11 clocks in the crossing
      - ``srv_model.py``
+   * - ``srv_top_sectors``, ``srv_top_sectors_small``
+     - nine reads at the top zone with a wedge after the eighth, every clock
+       compared as in ``top_loop`` (``fe_gain`` at ``srv_gain`` included),
+       every servo result on ``srv_result`` and in the servo registers with
+       ``INT_STATUS`` bits 7 and 8, and the writer's check that the records
+       equal those of the same reads without the wedge
+     - ``frontend.py``, ``srv_model.py``
+   * - ``srv_top_rates``, ``srv_top_rates_small``
+     - wedges at 4 samples per servo bit in the inner zone with
+       ``srv_pre_len`` 32, ``srv_settle`` 10, ``srv_dft_len`` 16 and
+       ``srv_sam_window`` 4, and at 16/3 samples per servo bit, at start
+       phases of 0.1 to 0.9 servo bit and offsets of 200 ppm either way,
+       between reads
+     - ``frontend.py``, ``srv_model.py``
+   * - ``srv_top_track``, ``srv_top_track_small``
+     - the head stepped in eighths across a whole track, the track number
+       and bursts against the model and the position error
+       (A - B) / (A + B), formed by the testbench, rising at every step
+     - ``frontend.py``, ``srv_model.py``
+   * - ``srv_top_cases``, ``srv_top_cases_small``
+     - an inverted SAM and a SAM written as symbols 0 (missed), a servo
+       gate rising in a read's data field (refused, the read decodes), a
+       read gate rising during a wedge (``END_SERVO``) and a servo gate
+       dropped in burst B, each followed by a read
+     - ``frontend.py``, ``srv_model.py``
+   * - ``srv_top_swap``, ``srv_top_swap_small``
+     - a zone swap right after a wedge at 16/3 samples per servo bit, to a
+       zone of 4 samples per servo bit whose wedge and read follow
+     - ``frontend.py``, ``srv_model.py``
 
 Front-end corner cases
 ~~~~~~~~~~~~~~~~~~~~~~
