@@ -49,7 +49,9 @@ def zone_for(lanes, detector=False):
 
 
 def expected_status(seq):
-    return (seq % records.SEQ_MOD) | (ZONE_INDEX << records.FIELDS["zone_id"][0]) | STATUS_HAS_DATA | STATUS_CRC_OK | STATUS_CONVERGED
+    zone_id = ZONE_INDEX << records.FIELDS["zone_id"][0]
+    return ((seq % records.SEQ_MOD) | zone_id | STATUS_HAS_DATA | STATUS_CRC_OK
+            | STATUS_CONVERGED)
 
 
 def write_sector_files(out, index, words, bits, codes):

@@ -6,6 +6,7 @@
 
 module tb_loopback;
   import dsg_pkg::*;
+  import dsg_srv_pkg::*;
 
   localparam dsg_cfg_t CFG = DSG_BUILD;
   localparam int unsigned LANES = CFG.lanes;
@@ -30,6 +31,10 @@ module tb_loopback;
   localparam logic [31:0] WR_DONE = 32'h10;
   localparam logic [31:0] INT_WRITE_END = 32'h08;
   localparam logic [31:0] INT_WRITE_ERROR = 32'h10;
+  localparam logic [31:0] INT_SERVO = 32'h180;
+  localparam logic [31:0] WR_REFUSED = 32'h01;
+  localparam int unsigned RESULT_W = $bits(dsg_srv_result_t);
+  localparam int SERVO_WAIT_CLOCKS = 400;
 
   // Clocks and resets
   logic clk;
@@ -44,6 +49,7 @@ module tb_loopback;
   logic [GAIN_W-1:0] fe_gain;
   logic read_gate;
   logic write_gate;
+  logic servo_gate;
   logic fe_start;
   int phase_offset;
 
@@ -90,6 +96,22 @@ module tb_loopback;
   int errors;
   longint watchdog;
 
+  // Servo wedge with a write gate inside it
+  int wedge_on;
+  int wedge_words;
+  int wedge_offset;
+  int wedge_clocks;
+  int wedge_rise;
+  int wedge_fall;
+  int write_rise;
+  int write_fall;
+  int refused_gates;
+  int refused_bits;
+  logic [RESULT_W-1:0] srv_expected;
+  int srv_seen;
+  logic srv_valid;
+  dsg_srv_result_t srv_result;
+
   // Write port capture and expectations
   logic [AXIS_W-1:0] host_words[MAX_SECTORS*HOST_WORDS];
   logic exp_bits[MAX_BITS];
@@ -115,7 +137,7 @@ module tb_loopback;
       .host_rst_n      (host_rst_n),
       .read_gate       (read_gate),
       .write_gate      (write_gate),
-      .servo_gate      (1'b0),
+      .servo_gate      (servo_gate),
       .fe_start        (fe_start),
       .phase_offset    (phase_offset),
       .fe_phase        (fe_phase),
@@ -162,8 +184,8 @@ module tb_loopback;
       .source_all_sent (),
       .source_errors   (),
       .irq             (),
-      .srv_valid       (),
-      .srv_result      ()
+      .srv_valid       (srv_valid),
+      .srv_result      (srv_result)
   );
 
   `include "dsg_tb_host.svh"
@@ -185,6 +207,98 @@ module tb_loopback;
     end else begin
       $display("tb_loopback: %s reads %08h", name, data);
     end
+  endtask
+
+  // Read the wedge, when the scenario has one
+  task automatic read_wedge();
+    int fd;
+    wedge_on = 0;
+    fd = $fopen({vec, "/wedge_", BUILD, ".txt"}, "r");
+    if (fd == 0) return;
+    if ($fscanf(
+            fd,
+            "%d %d %d %d %d %d %d %h",
+            wedge_words,
+            wedge_offset,
+            wedge_clocks,
+            wedge_rise,
+            wedge_fall,
+            write_rise,
+            write_fall,
+            srv_expected
+        ) != 8)
+      fail("bad wedge file");
+    $fclose(fd);
+    wedge_on = 1;
+    $display("tb_loopback: servo gate %0d to %0d with a write gate %0d to %0d", wedge_rise,
+             wedge_fall, write_rise, write_fall);
+  endtask
+
+  // Check the servo result against the model
+  always @(posedge host_clk) begin
+    if (host_rst_n && srv_valid) begin
+      if (wedge_on == 0 || srv_seen > 0) begin
+        $display("tb_loopback: servo result %0d not expected", srv_seen);
+        errors++;
+      end else if (srv_result !== dsg_srv_result_t'(srv_expected)) begin
+        $display("tb_loopback: servo result status %0d track %0d wedge %0d amp %0d",
+                 srv_result.status, srv_result.track, srv_result.wedge, srv_result.amp);
+        $display("tb_loopback:   expected %0h", srv_expected);
+        errors++;
+      end else begin
+        $display("tb_loopback: servo result status %0d track %0d wedge %0d as the model",
+                 srv_result.status, srv_result.track, srv_result.wedge);
+      end
+      srv_seen++;
+    end
+  end
+
+  // Play the wedge and raise the write gate inside it; the write path must refuse it
+  task automatic write_in_wedge();
+    int waited;
+    logic [31:0] data;
+    got_bits.delete();
+    got_codes.delete();
+    u_harness.g_fe[0].u_fe.load({vec, "/servo_", BUILD, ".hex"}, wedge_words);
+    phase_offset = wedge_offset;
+    for (int cycle = 0; cycle < wedge_clocks; cycle++) begin
+      @(negedge clk);
+      fe_start   <= (cycle == 0);
+      servo_gate <= (wedge_rise <= cycle) && (cycle < wedge_fall);
+      write_gate <= (write_rise <= cycle) && (cycle < write_fall);
+    end
+    @(negedge clk);
+    fe_start   <= 1'b0;
+    servo_gate <= 1'b0;
+    write_gate <= 1'b0;
+    refused_gates++;
+    refused_bits = got_bits.size();
+    if (refused_bits != 0) begin
+      $display("tb_loopback: the write gate inside the wedge wrote %0d bits", refused_bits);
+      errors++;
+    end
+
+    // Wait for the result and the write status, check both, clear their interrupts
+    waited = 0;
+    while (srv_seen == 0 && waited < SERVO_WAIT_CLOCKS) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (srv_seen == 0) begin
+      $display("tb_loopback: no servo result within %0d clocks", SERVO_WAIT_CLOCKS);
+      errors++;
+    end
+    waited = 0;
+    do begin
+      apb_read(WR_COUNT, data);
+      waited++;
+      if (waited > STATUS_POLLS) fail($sformatf("WR_COUNT stays at %0d", data));
+    end while (data != 32'(1 + refused_gates));
+    expect_register("WR_STATUS", WR_STATUS, WR_REFUSED, 32'hFFFF_FFFF);
+    expect_register("INT_STATUS", INT_STATUS, INT_WRITE_END | INT_WRITE_ERROR | 32'h80,
+                    INT_WRITE_END | INT_WRITE_ERROR | INT_SERVO);
+    apb_write(INT_STATUS, INT_WRITE_END | INT_WRITE_ERROR | INT_SERVO);
+    expect_register("INT_STATUS", INT_STATUS, 32'h0, INT_WRITE_END | INT_WRITE_ERROR | INT_SERVO);
   endtask
 
   // Read the scenario
@@ -408,6 +522,9 @@ module tb_loopback;
     host_rst_n = 1'b0;
     read_gate = 1'b0;
     write_gate = 1'b0;
+    servo_gate = 1'b0;
+    refused_gates = 0;
+    srv_seen = 0;
     fe_start = 1'b0;
     phase_offset = 0;
     psel = 1'b0;
@@ -426,6 +543,7 @@ module tb_loopback;
     $display("tb_loopback: clock half periods %0d and %0d ps, write stream idle %0d%% of clocks",
              clk_half_ps, host_half_ps, source_gap_pct);
     read_meta({vec, "/meta_", BUILD, ".txt"});
+    read_wedge();
     for (int s = 0; s < sectors; s++) begin
       $readmemh($sformatf("%s/words_%0d.hex", vec, s), host_words, s * int'(HOST_WORDS),
                 (s + 1) * int'(HOST_WORDS) - 1);
@@ -450,6 +568,7 @@ module tb_loopback;
 
     // Write the sectors back to back
     for (int s = 0; s < sectors; s++) begin
+      if (wedge_on != 0 && s == 1) write_in_wedge();
       write_sector(s);
       repeat (BACK_TO_BACK_CLOCKS) @(posedge clk);
     end
@@ -460,8 +579,8 @@ module tb_loopback;
       apb_read(WR_COUNT, data);
       waited++;
       if (waited > STATUS_POLLS) fail($sformatf("WR_COUNT stays at %0d", data));
-    end while (data != 32'(sectors));
-    expect_register("WR_COUNT", WR_COUNT, 32'(sectors), 32'hFFFF_FFFF);
+    end while (data != 32'(sectors + refused_gates));
+    expect_register("WR_COUNT", WR_COUNT, 32'(sectors + refused_gates), 32'hFFFF_FFFF);
     expect_register("WR_STATUS", WR_STATUS, WR_DONE, 32'hFFFF_FFFF);
     expect_register("INT_STATUS", INT_STATUS, INT_WRITE_END, INT_WRITE_END | INT_WRITE_ERROR);
 
