@@ -738,9 +738,17 @@ Tests
        dropped in burst B, each followed by a read
      - ``frontend.py``, ``srv_model.py``
    * - ``srv_top_swap``, ``srv_top_swap_small``
-     - a zone swap right after a wedge at 16/3 samples per servo bit, to a
-       zone of 4 samples per servo bit whose wedge and read follow
+     - a zone swap written once the result of a wedge at 16/3 samples per
+       servo bit has been read, to a zone of 4 samples per servo bit whose
+       wedge and read follow
      - ``frontend.py``, ``srv_model.py``
+   * - ``srv_top_write``, ``srv_top_write_small``
+     - ``loopback`` with a wedge between the two writes and a write gate
+       inside it: no bit written, ``WR_STATUS`` ``refused``, ``WR_COUNT``
+       and ``INT_STATUS`` bits 3, 4 and 7, the wedge's result against the
+       model, and the same sector written whole at the next gate and read
+       back
+     - ``frontend.py``, ``srv_model.py``, ``write_model.py``
 
 Front-end corner cases
 ~~~~~~~~~~~~~~~~~~~~~~
