@@ -735,7 +735,9 @@ Tests
      - an inverted SAM and a SAM written as symbols 0 (missed), a servo
        gate rising in a read's data field (refused, the read decodes), a
        read gate rising during a wedge (``END_SERVO``) and a servo gate
-       dropped in burst B, each followed by a read
+       dropped in burst B, each followed by a read, then a servo gate rising
+       with a read gate (refused) and read gates rising in the last clock of
+       ``srv_hold`` (``END_SERVO``) and in the clock after it (taken)
      - ``frontend.py``, ``srv_model.py``
    * - ``srv_top_swap``, ``srv_top_swap_small``
      - a zone swap written once the result of a wedge at 16/3 samples per

@@ -21,6 +21,8 @@ OFFSETS = [-0.5 + k / 8 for k in range(9)]
 # out of it
 SAM_BROKEN = 0x00
 CASES_WINDOW = 3
+# A read gate short enough to fall within the wedge's play
+EDGE_READ_CLOCKS = 16
 SERVO_GAIN = 144
 
 # Ratios of samples per servo bit and their steps
@@ -214,7 +216,25 @@ def cases(cfg, out, seed):
     expect([r["status"] for _, r in sends] == [srv_model.SRV_GATE_DROP],
            f"drop {name}: no gate drop")
     expect(outcomes[0].get("decoded"), f"drop {name}: the read fails")
-    lists["scenarios"] = ["sam", "refused", "read", "drop"]
+    # Gates at the edges of the rules: a servo gate rising with a read gate, and read gates
+    # rising in the last clock of srv_hold and in the clock after it
+    plan = srv_top.ServoPlan(cfg, zone, glb, MIDDLE)
+    read = top_vectors.Read(cfg, zone, glb, MIDDLE, seed + 9)
+    plan.read(read)
+    plan.servo_gate(read.gate_rise, read.gate_rise + 100)
+    for index, late in enumerate((0, 1)):
+        wedge = plan.wedge(srv_top.WedgePlay(cfg, fmt, RATE_TRACK, seed + 10 + index,
+                                             track=TRACK, wedge_no=index))
+        plan.bare_read(wedge.gate_fall + late, wedge.gate_fall + late + EDGE_READ_CLOCKS)
+    outcomes, sends, _ = srv_top.write_servo_scenario(out, plan, "edges", fmt, steps)
+    expect([r["status"] for _, r in sends] == [srv_model.SRV_REFUSED] + [srv_model.SRV_OK] * 2,
+           f"edges {name}: the servo gates do not end as planned")
+    expect(outcomes[0].get("decoded"), f"edges {name}: the read fails")
+    expect(outcomes[1].get("reason") == records.END_SERVO,
+           f"edges {name}: the read gate in the last clock of srv_hold is taken")
+    expect(outcomes[2].get("reason") != records.END_SERVO,
+           f"edges {name}: the read gate after srv_hold is refused")
+    lists["scenarios"] = ["sam", "refused", "read", "drop", "edges"]
     return lists
 
 
