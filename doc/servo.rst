@@ -189,8 +189,10 @@ clock in which the synchronized gate is low. In every clock with
      - the phase and frequency accumulators hold, so ``fe_phase`` holds.
    * - ``dsg_dfe``
      - ``offset_acc`` holds and ``offset_q`` is still subtracted. The
-       asperity detector neither detects nor releases, and ``fe_pole``
-       holds, including a step back after a read gate's fall.
+       asperity detector's state, ``fe_pole`` and the pole's step count,
+       re-trip count and flags hold, so the detector neither detects nor
+       releases, and a step back after a read gate's fall resumes where it
+       stopped when ``srv_hold`` falls.
    * - ``dsg_eq``
      - the taps and every adaptation hold.
 
