@@ -140,6 +140,35 @@ A waveform is written as one 32-bit two's-complement hex word a line, 128
 lines a bit, from index 0. The testbench loads it with ``$readmemh``. A random
 seed is fixed in every generator, so a rerun writes the same file.
 
+Servo wedges
+~~~~~~~~~~~~
+
+``dv/model/srv_wedge.py`` writes servo wedges as ``dsg_dfe`` delivers them,
+as 8-bit integers at the zone's ratio of samples per servo bit, which need
+not be a whole number (16/3 and 6.7 are used). The servo channel is
+Lorentzian with PW50 of half a servo bit, as the default template assumes,
+and the read-back is summed over every transition without truncation.
+Sample k lies at s0 + k (1 + f 10^-6) / R servo bits from the first preamble
+bit, for a start phase s0, a frequency offset of f ppm and R samples per servo
+bit. The head sits a fraction of a track from a centre line, so the track
+field reads the mean of the two nearest tracks' Gray patterns weighted by
+that fraction, and each burst is weighted by the part of a head one track
+wide that lies over it (A and B meet on every centre line, C and D on every
+half-track line, and an erased track reads -1). SNR is defined as above with
+the servo bit's channel clock as the bit, so the noise is white Gaussian at
+one sample per channel clock with sigma = V_peak 10^(-SNR/20), and the
+generator's seed is fixed.
+
+The top-level rows render the same wedges on the channel-bit grid at 128
+phases per bit, as every other waveform, so that the front-end model plays
+them at the codes that the block drives. ``dv/model/srv_top.py`` places the
+first preamble bit where the plan raises the servo gate, spreads each
+servo bit over the zone's channel bits per servo bit (16/3 included) and
+adds white noise in the bit bandwidth, with the head at an offset across
+the track as above. The closed-loop model feeds the wedge's samples from
+its own ``dsg_dfe`` output to the servo unit's model, holds the front end
+while ``srv_hold`` is high and sends each result with the crossing free.
+
 Front-end model
 ---------------
 
@@ -596,6 +625,19 @@ on the closed-loop model of both builds and then runs the front-end
 testbench on the same scenario, so the figure holds for the RTL only when
 the testbench finds it equal to the model in every clock.
 
+The servo targets are measured in the model alone by ``make servo-wedges``:
+1,000 wedges of each build at 21 dB, a quarter of them at each of 4, 16/3, 8
+and 16 samples per servo bit, with the head spread evenly across the track,
+a start phase within one servo bit before the gate and a frequency offset of
+up to 200 ppm, in the default format. A SAM must be found and the wedge
+number must be exact in every wedge, and the track number must be exact
+wherever the head lies within a quarter track of a centre line and one of
+the two nearest tracks elsewhere. In both builds every target was met in
+1,000 of 1,000 wedges. The position error (A - B) / (A + B), measured on 200
+further wedges of each build with the head on a centre line, has a standard
+deviation of 0.025 in both builds, from 0.032 to 0.034 at 4 samples per servo
+bit down to 0.015 at 16. It has no target.
+
 Tests
 -----
 
@@ -641,6 +683,74 @@ Tests
    * - ``eq_target``
      - the equalization target on both builds
      - SciPy's solve of the Wiener equations
+   * - ``srv``, ``srv_small``
+     - ``dsg_srv`` of both builds, ``srv_hold``, ``srv_idle`` and
+       ``res_send`` in every clock and the result in the clock it is sent:
+       the NCO at 4, 16/3, 8, 16 and 6.7 samples per servo bit with offsets
+       of up to 200 ppm, the SAM at both edges of its window and one servo
+       bit beyond each at both alignments, hits at both alignments in one
+       clock and beside a candidate past the window, ``srv_sam_tol`` 0 to 3
+       against 0 to 4 symbol errors, every Gray bit between neighbouring
+       tracks with the head between them, symbol sums of exactly 0, samples
+       on each burst window's first servo bit and end (``srv_phase_ofs`` set
+       so that ``beta`` is 0 or 4), a burst window that begins in the clock
+       closing the one before, burst A at and inside the 20 servo bits of
+       its rule, the shortest preamble and one two servo bits shorter, the
+       CORDIC at every octant boundary and at I = Q = 0, the gate dropped in
+       each field and in the clock that would close burst D, refused and
+       ignored gates, channel resets in a wedge and with a result held by
+       ``res_busy``, and noisy wedges at 21 dB. The preamble's start phase
+       puts the DFT vector near each octant boundary, and a few samples of
+       the DFT window are then moved by one or two codes so that I or Q is
+       exactly 0 or |I| = |Q|
+     - ``srv_model.py``
+   * - ``srv_random``, ``srv_random_small``
+     - ``dsg_srv`` of both builds as in ``srv``, on 24 random formats a
+       build within the register ranges and the rules between fields, steps
+       that need not divide 65,536, random templates and ``srv_phase_ofs``
+       in some, noise, early gate falls, gates that rise again within a
+       wedge, idle and valid inputs that fall after the rise clock, and
+       round trips of 1 to 11 clocks in the crossing
+     - ``srv_model.py``
+   * - ``srv_top_sectors``, ``srv_top_sectors_small``
+     - nine reads at the top zone with a wedge after the eighth, every clock
+       compared as in ``top_loop`` (``fe_gain`` at ``srv_gain`` included),
+       every servo result on ``srv_result`` and in the servo registers with
+       ``INT_STATUS`` bits 7 and 8, and the writer's check that the records
+       equal those of the same reads without the wedge
+     - ``frontend.py``, ``srv_model.py``
+   * - ``srv_top_rates``, ``srv_top_rates_small``
+     - wedges at 4 samples per servo bit in the inner zone with
+       ``srv_pre_len`` 32, ``srv_settle`` 10, ``srv_dft_len`` 16 and
+       ``srv_sam_window`` 4, and at 16/3 samples per servo bit, at start
+       phases of 0.1 to 0.9 servo bit and offsets of 200 ppm either way,
+       between reads
+     - ``frontend.py``, ``srv_model.py``
+   * - ``srv_top_track``, ``srv_top_track_small``
+     - the head stepped in eighths across a whole track, the track number
+       and bursts against the model and the position error
+       (A - B) / (A + B), formed by the testbench, rising at every step
+     - ``frontend.py``, ``srv_model.py``
+   * - ``srv_top_cases``, ``srv_top_cases_small``
+     - an inverted SAM and a SAM written as symbols 0 (missed), a servo
+       gate rising in a read's data field (refused, the read decodes), a
+       read gate rising during a wedge (``END_SERVO``) and a servo gate
+       dropped in burst B, each followed by a read, then a servo gate rising
+       with a read gate (refused) and read gates rising in the last clock of
+       ``srv_hold`` (``END_SERVO``) and in the clock after it (taken)
+     - ``frontend.py``, ``srv_model.py``
+   * - ``srv_top_swap``, ``srv_top_swap_small``
+     - a zone swap written once the result of a wedge at 16/3 samples per
+       servo bit has been read, to a zone of 4 samples per servo bit whose
+       wedge and read follow
+     - ``frontend.py``, ``srv_model.py``
+   * - ``srv_top_write``, ``srv_top_write_small``
+     - ``loopback`` with a wedge between the two writes and a write gate
+       inside it: no bit written, ``WR_STATUS`` ``refused``, ``WR_COUNT``
+       and ``INT_STATUS`` bits 3, 4 and 7, the wedge's result against the
+       model, and the same sector written whole at the next gate and read
+       back
+     - ``frontend.py``, ``srv_model.py``, ``write_model.py``
 
 Front-end corner cases
 ~~~~~~~~~~~~~~~~~~~~~~
