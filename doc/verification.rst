@@ -694,6 +694,12 @@ Tests
        the DFT window are then moved by one or two codes so that I or Q is
        exactly 0 or |I| = |Q|
      - ``srv_model.py``
+   * - ``srv_model``
+     - the servo model's tables against the chapter, its CORDIC against
+       floating point (at most 2 units of angle and a gain error below
+       10^-4 for vectors of 2^16 and more, octant boundaries included) and
+       a preamble tone's magnitude against 1.6468 x 127.5 N A
+     - ``math.atan2``, the chapter's figures
    * - ``srv_random``, ``srv_random_small``
      - ``dsg_srv`` of both builds as in ``srv``, on 24 random formats a
        build within the register ranges and the rules between fields, steps
