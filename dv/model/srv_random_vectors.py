@@ -7,9 +7,10 @@ draws a format within the register ranges and the rules that tie fields together
 (the shortest preamble and the 20 servo bits before burst A's window), a step between
 0x1000 and 0x4000 that need not divide 65,536, and a few wedges with random tracks,
 head offsets, start phases, frequency offsets, noise, early gate falls, gates that rise
-again within a wedge, gates that rise in the first clocks the unit is idle again, levels of the idle and valid inputs outside the rise clock, and
-round trips of the crossing. Some cases load a random template or srv_phase_ofs, so
-that decisions and windows fall where the channel does not put them.
+again within a wedge, gates that rise in the first clocks the unit is idle again, levels
+of the idle and valid inputs outside the rise clock, and round trips of the crossing.
+Some cases load a random template or srv_phase_ofs, so that decisions and windows fall
+where the channel does not put them.
 """
 
 import pathlib
@@ -18,9 +19,7 @@ import sys
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
-import srv_model  # noqa: E402
 import srv_vectors  # noqa: E402
-import srv_wedge  # noqa: E402
 
 CASES = 24
 SEED = 7100
@@ -95,9 +94,7 @@ def random_case(lanes, index):
             case.force_busy(case.clock - int(rng.integers(20, 90)), int(rng.integers(1, 60)))
 
     def check():
-        expect_taken = len(case.unit.wedges)
-        if expect_taken == 0:
-            raise AssertionError(f"{case.name}: no wedge taken")
+        srv_vectors.expect(case.unit.wedges, f"{case.name}: no wedge taken")
     return case, check
 
 

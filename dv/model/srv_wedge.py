@@ -93,7 +93,8 @@ def readback(mag, times, pw50=PW50):
     out = np.zeros(times.size)
     for chunk in range(0, times.size, 4096):
         t = times[chunk:chunk + 4096, None] - edges[None, :]
-        out[chunk:chunk + 4096] = (steps[where][None, :] / (1.0 + (2.0 * t / pw50) ** 2)).sum(axis=1)
+        pulses = steps[where][None, :] / (1.0 + (2.0 * t / pw50) ** 2)
+        out[chunk:chunk + 4096] = pulses.sum(axis=1)
     return out
 
 
