@@ -621,9 +621,9 @@ before e_f + 22 gives ``SRV_SAM_MISSED``.
 The unit then waits until its result has been handed to the crossing and the
 synchronized gate is low before it is idle again. It is idle from the clock
 after the one in which ``res_send`` is high, or after the first later clock
-in which ``srv_gate`` is low. ``srv_idle`` is a register
-written from the next state and from the synchronizer's first stage, so it is
-high in exactly the clocks in which the unit is idle and ``srv_gate`` is low.
+in which ``srv_gate`` is low. ``srv_idle`` is a register written from the
+next state and from the synchronizer's first stage, so it is high in exactly
+the clocks in which the unit is idle and ``srv_gate`` is low.
 Like every register it leaves the reset low, so it follows this rule from the
 second clock after the reset.
 
