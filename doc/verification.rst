@@ -687,7 +687,8 @@ Tests
        closing the one before, burst A at and inside the 20 servo bits of
        its rule, the shortest preamble and one two servo bits shorter, the
        CORDIC at every octant boundary and at I = Q = 0, the gate dropped in
-       each field and in the clock that would close burst D, refused and
+       each field, in the clock that completes each field and in the clock
+       after it, and in the clock that would close burst D, refused and
        ignored gates, channel resets in a wedge and with a result held by
        ``res_busy``, and noisy wedges at 21 dB. The preamble's start phase
        puts the DFT vector near each octant boundary, and a few samples of

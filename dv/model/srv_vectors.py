@@ -469,6 +469,34 @@ def case_drops(lanes):
     return out
 
 
+def case_drops_after(lanes):
+    """The gate dropped in the clock in which the preamble window, the SAM, the track and
+    wedge fields and bursts A to C complete, which leaves that field out, and in the clock
+    after it, so that the field becomes valid after the fall and must be in the result."""
+    out = []
+    for rate in ("4", "16/3"):
+        case = Case(f"gate_drop_after_{rate.replace('/', '_')}", lanes, rate=rate, seed=32)
+        words, _ = case.wedge_samples(track=902, wedge_no=46)
+        probe = srv_model.Wedge(case.fmt, case.step, lanes, words,
+                                np.ones(len(words), dtype=np.int64))
+        done = {"preamble": probe.pre["close"], "sam": probe.sam["clock"],
+                "track": probe.track["clock"], "wedge": probe.wedge["clock"]}
+        for k, burst in enumerate(probe.bursts[:3]):
+            done[f"burst {k}"] = burst["close"]
+        after = [case.play(words, gate_clocks=clock + 1) for clock in done.values()]
+        at = [case.play(words, gate_clocks=clock) for clock in done.values()]
+
+        def check(case=case, after=after, at=at):
+            valid = [result_of(case, first).result["valid"] for first in after]
+            expect(valid == [0x01, 0x03, 0x07, 0x0F, 0x1F, 0x3F, 0x7F],
+                   f"{case.name}: valid bits {[hex(v) for v in valid]} after completion")
+            valid = [result_of(case, first).result["valid"] for first in at]
+            expect(valid == [0x00, 0x01, 0x03, 0x07, 0x0F, 0x1F, 0x3F],
+                   f"{case.name}: valid bits {[hex(v) for v in valid]} at completion")
+        out.append((case, check))
+    return out
+
+
 def case_gates(lanes):
     """Refused gates, a gate while the set is not valid, and the wedges after them."""
     case = Case("gate_rules", lanes, seed=20)
@@ -734,6 +762,7 @@ def build_cases(lanes):
         cases += case_burst_edges(lanes, rate)
     cases += case_octants(lanes)
     cases += case_drops(lanes)
+    cases += case_drops_after(lanes)
     cases += case_gates(lanes)
     cases += case_resets(lanes)
     cases += case_same_clock(lanes)
