@@ -687,13 +687,20 @@ Tests
        closing the one before, burst A at and inside the 20 servo bits of
        its rule, the shortest preamble and one two servo bits shorter, the
        CORDIC at every octant boundary and at I = Q = 0, the gate dropped in
-       each field and in the clock that would close burst D, refused and
+       each field, in the clock that completes each field and in the clock
+       after it, and in the clock that would close burst D, refused and
        ignored gates, channel resets in a wedge and with a result held by
        ``res_busy``, and noisy wedges at 21 dB. The preamble's start phase
        puts the DFT vector near each octant boundary, and a few samples of
        the DFT window are then moved by one or two codes so that I or Q is
        exactly 0 or |I| = |Q|
      - ``srv_model.py``
+   * - ``srv_model``
+     - the servo model's tables against the chapter, its CORDIC against
+       floating point (at most 2 units of angle and a gain error below
+       10^-4 for vectors of 2^16 and more, octant boundaries included) and
+       a preamble tone's magnitude against 1.6468 x 127.5 N A
+     - ``math.atan2``, the chapter's figures
    * - ``srv_random``, ``srv_random_small``
      - ``dsg_srv`` of both builds as in ``srv``, on 24 random formats a
        build within the register ranges and the rules between fields, steps
