@@ -32,6 +32,7 @@ UNIT_TESTS = [
     ("dsg_det", "det"),
     ("dsg_ldpc", "ldpc"),
     ("dsg_loop_track", "eq"),
+    ("dsg_srv", "srv"),
 ]
 
 # Fixed list of one-line operators, tried in this order
