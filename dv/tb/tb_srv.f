@@ -1,2 +1,4 @@
 -F ../../rtl/dsg_srv.f
+dsg_srv_order_check.sv
+dsg_cover_srv.sv
 tb_srv.sv

@@ -1,3 +1,5 @@
 +define+DSG_SMALL_BUILD
 -F ../../rtl/dsg_srv.f
+dsg_srv_order_check.sv
+dsg_cover_srv.sv
 tb_srv.sv
