@@ -128,6 +128,25 @@ sources.
      - smtbmc yices
      - unbounded, k-induction
      - PASS
+   * - Every servo gate that is taken or refused gives exactly one result,
+       the results leave in gate order, an ignored gate gives none, a
+       refused gate's result has status ``SRV_REFUSED`` and a taken gate's
+       has not, ``srv_hold`` is high only after a counted gate, and the unit
+       is idle only after its result is sent and exactly when the gate rules
+       say
+     - ``dsg_srv``
+     - ``srv_order_prove``
+     - abc pdr
+     - unbounded
+     - PASS
+   * - Results of each status, a refused gate, an ignored gate, a fourth
+       result and a result written while the crossing is busy are reachable
+       in the servo harness
+     - ``dsg_srv``
+     - ``srv_order_cover``
+     - smtbmc bitwuzla
+     - cover, depth 60
+     - PASS
 
 Iteration bound
 ---------------
@@ -220,6 +239,45 @@ not change while either sector is open. The write framer stands in for
 ``dsg_wr``, whose idle output is the framer's, so the host stream and its
 clock crossing are not part of the proof.
 
+Servo results
+-------------
+
+The harness ``srv_order_formal`` runs ``dsg_srv`` at the small build. Reset
+is held in the first clock only. ``srv_gate`` is a register of a free input,
+which is also ``srv_gate_next``, as the gate synchronizer gives them. The set's
+valid bit, ``acq_idle``, ``wr_idle``, the format, the step and the samples are
+free in every clock. The crossing is abstract: ``res_busy`` rises in the clock
+after every ``res_send`` and falls at a free time, so it can hold a result for
+any number of clocks, and its value in the first clock is free.
+
+The datapath is abstracted at its module boundaries. The proof front end
+flattens the unit, and the task then cuts with ``cutpoint`` every net that
+``dsg_srv_nco``, ``dsg_srv_dft``, ``dsg_srv_cordic``, ``dsg_srv_sym`` and
+``dsg_srv_burst`` drive into ``dsg_srv``, so these outputs are free in every
+clock. The gate rules, the wedge end events with their delay and drop
+counters, and ``dsg_srv_result`` are the RTL. A wedge can therefore end with
+any status in any clock that its datapath outputs allow, and the proof holds
+for every such order of events.
+
+The properties are those of the checker ``dsg_srv_order_check``, which the
+harness binds to the unit. It keeps the gate rules of the Servo demodulator
+chapter (sections Taking a wedge and Ending a wedge) from the ports alone: a
+rise of ``srv_gate`` while the unit is idle is counted if the set is valid and
+is marked refused if ``acq_idle`` or ``wr_idle`` is low, and the unit is idle
+again from the clock after the later of the result's send and a low gate. The
+checker counts the counted gates and the sent results with 3-bit tags. A send
+must find a result owed and carry the tag after the last one sent, no result
+may be owed once the tags agree, a refused gate's result must have status
+``SRV_REFUSED`` and any other must not, ``srv_hold`` must be low while the
+checker's unit is idle, and ``srv_idle`` must be high exactly when the
+checker's unit is idle and the gate is low, from the second clock after the
+reset.
+
+The proof does not show that a result is sent at all, because a wedge whose
+gate stays high with no end event runs on. Reset within a wedge is not part
+of it, and nor are the result fields other than the status and the timing of
+the end events, which the unit tests compare with the model.
+
 Concurrent assertions
 ---------------------
 
@@ -229,8 +287,9 @@ each module, which the simulator checks wherever the unit is simulated:
 buffer,
 ``metric_no_overflow`` in the add-compare-select, ``assert_tap_no_wrap_up``,
 ``assert_tap_no_wrap_down`` and ``assert_constrained_held`` in the equalizer,
-and ``set_changes_only_on_load`` and ``load_only_when_idle`` in the register
-file. The checks that exist only in the harnesses have no concurrent form
+``set_changes_only_on_load`` and ``load_only_when_idle`` in the register
+file, and the checker ``dsg_srv_order_check`` with the servo unit, which
+``srv`` and ``srv_small`` bind to ``dsg_srv``. The checks that exist only in the harnesses have no concurrent form
 yet: the bound carried by descriptors and records, the last-run check, the
 exact saturated tap value, and the idle checks of the read and write
 sequencers.

@@ -1278,6 +1278,13 @@ chapter, section Reload mark). The sync points compare the ``eq_sample``
 history of ``dsg_acq`` with the expected SM1 samples and the sync margin of
 the acquisition chapter on their own.
 
+The servo points watch the ports of ``dsg_srv`` and, for a result written
+while the crossing is busy, the net ``end_valid`` between the unit's control
+and ``dsg_srv_result``. A point that needs the wedge's format or step reads them in
+the clock in which ``srv_hold`` rises, because they stay fixed for the wedge.
+The field in which a dropped gate fell is read from the valid bits of its
+result, and the SAM's alignment from the parity of ``sam_pos``.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 50 24
@@ -1427,6 +1434,35 @@ the acquisition chapter on their own.
      - a read gate, or a write gate, in the first channel clock after the
        host reset alone
      - ``reset``, ``reset_first_write``
+   * - ``srv_status_ok``, ``srv_status_refused``,
+       ``srv_status_sam_missed``, ``srv_status_gate_drop``
+     - a servo result is sent with each status
+     - ``srv``, ``srv_small``, ``srv_random``, ``srv_random_small``
+   * - ``srv_sam_align_even``, ``srv_sam_align_odd``
+     - a result with a valid SAM is sent whose first servo bit is even, or
+       odd, which is the alignment that found it
+     - ``srv``, ``srv_small``, ``srv_random``, ``srv_random_small``
+   * - ``srv_sam_window_low``, ``srv_sam_window_high``
+     - a result is sent whose SAM lies on the lower, or the upper, edge of
+       its window
+     - ``srv``, ``srv_small``, ``srv_random``, ``srv_random_small``
+   * - ``srv_drop_preamble``, ``srv_drop_sam``, ``srv_drop_track``,
+       ``srv_drop_wedge``, ``srv_drop_burst_a``, ``srv_drop_burst_b``,
+       ``srv_drop_burst_c``, ``srv_drop_burst_d``
+     - a result with status ``SRV_GATE_DROP`` is sent whose valid fields
+       end just before that field
+     - ``srv``, ``srv_small``
+   * - ``srv_result_held``
+     - a servo result is written while ``res_busy`` is high
+     - ``srv``, ``srv_small``, ``srv_random_small``
+   * - ``srv_take_first_idle``
+     - a wedge is taken in the first clock in which the servo unit is idle
+       again
+     - ``srv``, ``srv_small``, ``srv_random``, ``srv_random_small``
+   * - ``srv_nco_4``, ``srv_nco_16``
+     - a wedge is taken with ``srv_step`` at 4, or at 16, samples per servo
+       bit
+     - ``srv``, ``srv_small``
 
 Known issues
 ~~~~~~~~~~~~
@@ -1467,37 +1503,63 @@ line takes the first operator of a fixed list that applies to it (``==`` to
 rows M32 to M42 were drawn with ``--files`` over the detector's statistics,
 set, update and engine, the loop tracker and the equalizer guard. M41 left
 the table before any run, because the shift operator turned ``>>>`` into
-text that does not compile, and M42 was drawn in its place.
+text that does not compile, and M42 was drawn in its place. The rows M43 to M48 were drawn with ``--files`` over the
+servo unit's seven modules, whose test is ``srv``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 14 20 14 24
+   :widths: 26 12 18 12 12 20
 
    * - Rows
      - Killed
      - Proved equivalent
      - Waived
+     - Survived
      - Measured by
    * - M01 to M31 (30 rows)
      - 24
      - 5
      - 1 (M09)
+     - 0
      - ``make mutants``
    * - M32 to M42 (10 rows)
      - 8
      - 2 (M38, M39)
      - 0
+     - 0
      - ``make mutants`` (its row step, ``dv/mutants/run.py``)
-   * - All 40 rows
-     - 32
+   * - M43 to M48 (6 rows)
+     - 4
+     - 0
+     - 0
+     - 2 (M43, M46)
+     - ``dv/mutants/run.py --ids M43 M44 M45 M46 M47 M48``
+   * - All 46 rows
+     - 36
      - 7
      - 1
+     - 2
      -
 
 The equalizer-guard and tracker rows M32 to M35 are killed by ``eq`` and the
 detector rows M36, M37, M40 and M42 by ``det``. M38 adds a lane pass that
 reads and writes past the arrays, and M39 changes only the lint sink of the
 tracker's unused loop-control fields, so neither can change an output.
+
+The servo rows M44 (a drop timed from a gate that has not fallen), M45 (the
+DFT engine held in reset), M47 and M48 (the SAM errors and the symbol sums)
+are killed by ``srv``. M43 and M46 survive and are neither proved nor waived.
+Each sets the reset value of a register of ``dsg_srv_sym`` to 1
+(``sam_valid`` and ``phased``), and the clear at the start of every taken
+wedge sets both to 0 again before either can reach an output. Between the
+reset and that clear ``sam_valid`` only feeds the result, which is written in
+no clock of that span, and ``phased`` only marks a gate as fallen, because the
+delayed gate is low until the first wedge. The unit is therefore unchanged
+from the reset on. eqy, run on ``dsg_srv_sym`` as ``prove_equivalent.py``
+runs it, reported M46 equal, but that proof is not taken: the module alone
+differs from its original after a reset, and the miter of eqy's partition for
+``phased`` shows the two registers apart when the reset is held low for two
+clocks. M43 was not given to eqy.
 
 Coverage
 --------
