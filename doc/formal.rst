@@ -139,7 +139,7 @@ sources.
      - abc pdr
      - unbounded
      - PASS
-   * - Results of each status, a refused gate, an ignored gate, a fourth
+   * - Results of each status, a refused gate, an ignored gate, a third
        result and a result written while the crossing is busy are reachable
        in the servo harness
      - ``dsg_srv``
@@ -259,8 +259,8 @@ counters, and ``dsg_srv_result`` are the RTL. A wedge can therefore end with
 any status in any clock that its datapath outputs allow, and the proof holds
 for every such order of events.
 
-The properties are those of the checker ``dsg_srv_order_check``, which the
-harness binds to the unit. It keeps the gate rules of the Servo demodulator
+The properties are those of the checker ``dsg_srv_order_check``, which is
+bound to the unit. It keeps the gate rules of the Servo demodulator
 chapter (sections Taking a wedge and Ending a wedge) from the ports alone: a
 rise of ``srv_gate`` while the unit is idle is counted if the set is valid and
 is marked refused if ``acq_idle`` or ``wr_idle`` is low, and the unit is idle

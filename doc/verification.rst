@@ -1546,16 +1546,17 @@ detector rows M36, M37, M40 and M42 by ``det``. M38 adds a lane pass that
 reads and writes past the arrays, and M39 changes only the lint sink of the
 tracker's unused loop-control fields, so neither can change an output.
 
-The servo rows M44 (a drop timed from a gate that has not fallen), M45 (the
-DFT engine held in reset), M47 and M48 (the SAM errors and the symbol sums)
+The servo rows M44 (a gate drop started whether or not the gate fell), M45 (the
+DFT's product stage held in reset), M47 and M48 (the SAM errors and the symbol sums)
 are killed by ``srv``. M43 and M46 survive and are neither proved nor waived.
 Each sets the reset value of a register of ``dsg_srv_sym`` to 1
 (``sam_valid`` and ``phased``), and the clear at the start of every taken
 wedge sets both to 0 again before either can reach an output. Between the
 reset and that clear ``sam_valid`` only feeds the result, which is written in
-no clock of that span, and ``phased`` only marks a gate as fallen, because the
-delayed gate is low until the first wedge. The unit is therefore unchanged
-from the reset on. eqy, run on ``dsg_srv_sym`` as ``prove_equivalent.py``
+no clock of that span, and the field decoder, which has no decision to take
+then, and ``phased`` only marks a gate as fallen, because the delayed gate is
+low until the first wedge. By this reading the ports of ``dsg_srv`` are
+unchanged from the reset on, but no proof shows it. eqy, run on ``dsg_srv_sym`` as ``prove_equivalent.py``
 runs it, reported M46 equal, but that proof is not taken: the module alone
 differs from its original after a reset, and the miter of eqy's partition for
 ``phased`` shows the two registers apart when the reset is held low for two
