@@ -1557,10 +1557,10 @@ no clock of that span, and the field decoder, which has no decision to take
 then, and ``phased`` only marks a gate as fallen, because the delayed gate is
 low until the first wedge. By this reading the ports of ``dsg_srv`` are
 unchanged from the reset on, but no proof shows it. eqy, run on ``dsg_srv_sym`` as ``prove_equivalent.py``
-runs it, reported M46 equal, but that proof is not taken: the module alone
-differs from its original after a reset, and the miter of eqy's partition for
-``phased`` shows the two registers apart when the reset is held low for two
-clocks. M43 was not given to eqy.
+runs it, reported both mutants equal, but these proofs are not taken, because
+the miters of eqy's own partitions for ``sam_valid`` (an output of
+``dsg_srv_sym``) and ``phased`` show the two registers apart when the reset
+is held low for two clocks.
 
 Coverage
 --------
