@@ -1556,11 +1556,30 @@ reset and that clear ``sam_valid`` only feeds the result, which is written in
 no clock of that span, and the field decoder, which has no decision to take
 then, and ``phased`` only marks a gate as fallen, because the delayed gate is
 low until the first wedge. By this reading the ports of ``dsg_srv`` are
-unchanged from the reset on, but no proof shows it. eqy, run on ``dsg_srv_sym`` as ``prove_equivalent.py``
-runs it, reported both mutants equal, but these proofs are not taken, because
-the miters of eqy's own partitions for ``sam_valid`` (an output of
-``dsg_srv_sym``) and ``phased`` show the two registers apart when the reset
-is held low for two clocks.
+unchanged from the reset on.
+
+The usual eqy proof cannot show this. It matches the registers of
+``dsg_srv_sym`` and compares the two copies at that unit's own ports, where
+the changed register differs after every reset, and on ``dsg_srv_sym`` alone
+its sat strategy even reported both mutants equal. The proofs of M43 and M46
+(``dv/mutants/eqy/M43.eqy`` and ``M46.eqy``) therefore compare the whole of
+``dsg_srv`` at its outputs. The harness ``dv/formal/srv_reset_formal.sv``
+asserts the reset in the first clock and leaves it free afterwards. Both
+copies are flattened, only the four outputs are matched, and the sby strategy
+runs ``abc pdr``, which proves from that initial state for every later input.
+None of the other proved rows changes a reset value, so their proofs keep the
+matched registers.
+
+You can check that such a proof fails when it should. On a copy whose
+``gate_q`` in ``dsg_srv`` leaves reset at 0, so that a gate held high through
+the reset is taken, the same job reports FAIL at ``srv_idle`` in 106 s.
+On M43 the proof had not finished after 20 minutes, with ``abc pdr`` at
+frame 18 and none of the four outputs proved, and the proof of M46 was
+stopped after 3 minutes, at frame 16, to free its job slot. Neither mutant is
+therefore proved. Both stay survivors, and ``make mutants`` fails on them, in
+the proofs and in the row step, until a proof of the whole unit finishes. Note
+that each copy of the unit holds about 7,300 register bits, and the solver
+has to find the equality of every pair on its own.
 
 Coverage
 --------
