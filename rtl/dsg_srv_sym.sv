@@ -530,6 +530,10 @@ module dsg_srv_sym
   assert property (@(posedge clk) disable iff (!rst_n)
     (take || track_valid || wedge_valid) |-> sam_valid)
   else $error("field decoded without a SAM");
+
+  a_sam_valid_searched :
+  assert property (@(posedge clk) disable iff (!rst_n) sam_valid |-> searched)
+  else $error("SAM flag set without a search decision");
 `endif
 
 endmodule

@@ -7,12 +7,6 @@ from rtl/ and dv/ of the project. The copy is made here,
 from the mutant table, in a run folder under the build folder. Anything but a
 proof of every partition fails: a failed or undecided partition, a read error,
 a missing status or a time-out.
-
-Most proofs match the registers of one unit and compare the partitions between
-them. A mutant that changes only a reset value cannot be shown equal that way,
-because its register differs from the original's after every reset. Its .eqy
-flattens the whole unit, matches only the unit's outputs, and proves with the
-sby strategy from the reset state.
 """
 
 import argparse
