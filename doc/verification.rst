@@ -1578,16 +1578,16 @@ servo unit's seven modules, whose test is ``srv``.
      - 0
      - ``make mutants`` (its row step, ``dv/mutants/run.py``)
    * - M43 to M48 (6 rows)
-     - 4
+     - 5
      - 0
+     - 1 (M46)
      - 0
-     - 2 (M43, M46)
      - ``dv/mutants/run.py --ids M43 M44 M45 M46 M47 M48``
    * - All 46 rows
-     - 36
+     - 37
      - 7
-     - 1
      - 2
+     - 0
      -
 
 The equalizer-guard and tracker rows M32 to M35 are killed by ``eq`` and the
@@ -1595,40 +1595,26 @@ detector rows M36, M37, M40 and M42 by ``det``. M38 adds a lane pass that
 reads and writes past the arrays, and M39 changes only the lint sink of the
 tracker's unused loop-control fields, so neither can change an output.
 
-The servo rows M44 (a gate drop started whether or not the gate fell), M45 (the
-DFT's product stage held in reset), M47 and M48 (the SAM errors and the symbol sums)
-are killed by ``srv``. M43 and M46 survive and are neither proved nor waived.
-Each sets the reset value of a register of ``dsg_srv_sym`` to 1
-(``sam_valid`` and ``phased``), and the clear at the start of every taken
-wedge sets both to 0 again before either can reach an output. Between the
-reset and that clear ``sam_valid`` only feeds the result, which is written in
-no clock of that span, and the field decoder, which has no decision to take
-then, and ``phased`` only marks a gate as fallen, because the delayed gate is
-low until the first wedge. By this reading the ports of ``dsg_srv`` are
-unchanged from the reset on.
+The servo rows M44 (a gate drop started whether or not the gate fell), M45
+(the DFT's product stage held in reset), M47 and M48 (the SAM errors and the
+symbol sums) are killed by ``srv``. M43 sets the reset value of ``sam_valid``
+in ``dsg_srv_sym`` to 1. It is killed by ``srv`` through the assertion
+``a_sam_valid_searched`` (the SAM flag is set only together with the
+search's decision), which fails in the first clock after the reset.
 
-The usual eqy proof cannot show this. It matches the registers of
-``dsg_srv_sym`` and compares the two copies at that unit's own ports, where
-the changed register differs after every reset, and on ``dsg_srv_sym`` alone
-its sat strategy even reported both mutants equal. The proofs of M43 and M46
-(``dv/mutants/eqy/M43.eqy`` and ``M46.eqy``) therefore compare the whole of
-``dsg_srv`` at its outputs. The harness ``dv/formal/srv_reset_formal.sv``
-asserts the reset in the first clock and leaves it free afterwards. Both
-copies are flattened, only the four outputs are matched, and the sby strategy
-runs ``abc pdr``, which proves from that initial state for every later input.
-None of the other proved rows changes a reset value, so their proofs keep the
-matched registers.
-
-You can check that such a proof fails when it should. On a copy whose
-``gate_q`` in ``dsg_srv`` leaves reset at 0, so that a gate held high through
-the reset is taken, the same job reports FAIL at ``srv_idle`` in 106 s.
-On M43 the proof had not finished after 20 minutes, with ``abc pdr`` at
-frame 18 and none of the four outputs proved, and the proof of M46 was
-stopped after 3 minutes, at frame 16, to free its job slot. Neither mutant is
-therefore proved. Both stay survivors, and ``make mutants`` fails on them, in
-the proofs and in the row step, until a proof of the whole unit finishes. Note
-that each copy of the unit holds about 7,300 register bits, and the solver
-has to find the equality of every pair on its own.
+M46 sets the reset value of ``phased`` in ``dsg_srv_sym`` to 1 and is waived
+(``dv/mutants/waived.list``). The clear at the start of every taken wedge sets
+``phased`` to 0 again before the symbol path can start. Until then the delayed
+gate is low, so ``phased`` only marks a gate as fallen, which the same clear
+undoes, and no output of ``dsg_srv`` changes. The usual eqy proof matches the
+registers of ``dsg_srv_sym`` and compares the two copies at that unit's own
+ports, where the changed register differs after every reset, so it cannot
+show this. A proof of the whole of ``dsg_srv`` from reset (both copies
+flattened, only the four outputs matched, eqy's sby strategy with ``abc
+pdr``) was stopped unfinished after 3 minutes on M46 and after 20 minutes on
+M43, with each copy holding about 7,300 register bits. On a copy whose
+``gate_q`` in ``dsg_srv`` leaves reset at 0 the same job reported FAIL in
+106 s, so the method can fail, but it is not part of ``make mutants``.
 
 Coverage
 --------
