@@ -1032,9 +1032,14 @@ The margin and SM1 come from a search over every shift. For every margin
 from 8 to 15 it computes the chance that a window at each shift from a mark's
 place is a hit, over the preamble, both marks, a 64-bit gap and random data,
 and picks the best SM1 and then the best SM2 for that margin. Of the margins
-that keep the chance of a miss at a mark's place under 0.2 % it takes the one
-with the fewest reads framed more than two bits off or not at all, which is
-12 with SM1 ``0xd273``.
+that keep the chance of a miss at a mark's place under 0.2 % it took the one
+with the fewest reads framed more than two bits off or not at all, 12 with
+SM1 ``0xd273``, before the search was confined to windows. The windows give
+no reason to change them, so the generator keeps them. Its search over every
+shift picks among marks whose figures lie close together, and on the windowed
+model it prefers SM1 ``0xd866`` at the same margin (8.8e-5 reads framed more
+than two bits off or not at all, against 6.8e-5 for ``0xd273`` when it was
+chosen).
 
 SM2 and the window are then chosen from the windows that the windowed search
 looks at. For SM1 these are the end of the preamble and the start of the gap.
@@ -1050,7 +1055,9 @@ The SM2 that was chosen over every shift, ``0x5866``, has a window 10 bits
 before its place at a ``gap_len`` of 400 that is taken for it in 7.5 % of the
 reads that search SM2 alone, so SM2 was chosen again. Of the 32 best of the
 4,096 best marks on the default gap, ``0x5a66`` frames the worst read wrongly
-least often at a window of 12.
+least often at a window of 12. The generator keeps it unless a mark of that
+shortlist does better, because the shortlist itself moves with small changes
+of the measured sample error.
 
 .. list-table:: Windowed search at 21 dB, model estimate (``make sync-defaults``)
    :header-rows: 1

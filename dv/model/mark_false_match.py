@@ -45,6 +45,14 @@ SHORTLIST = 32
 PREAMBLE_WINDOWS = 104
 # Limit on the chance of missing a mark at its place
 MISS_LIMIT = 2e-3
+# SM1 and margin kept from the search over every shift before the windows, which leave them
+# alone. A run of that search picks among marks whose figures lie close together, so the
+# kept pair is not taken again from each run.
+KEPT_SM1 = 0xD273
+KEPT_MARGIN = 12
+# SM2 of the last choice from the windows, kept unless a mark of the shortlist beats it, for
+# the same reason
+KEPT_SM2 = 0x5A66
 DATA_BITS = 36864
 DISTANCES = 129
 
@@ -424,7 +432,8 @@ def choose_sm2(zone, chosen, components, tol, window):
     candidates = rank(layout, 2, pooled, tol)[:PREFILTER]
     candidates = rank_sm2_windowed(zone, sm1, candidates, pooled, tol, 2 * window)
     best = None
-    for number, mark in enumerate(candidates[:SHORTLIST], 1):
+    shortlist = [KEPT_SM2] + [m for m in candidates[:SHORTLIST] if m != KEPT_SM2]
+    for number, mark in enumerate(shortlist, 1):
         rows = windowed(zone, sm1, mark, tables, tol, 2 * window)
         figure = worst_read(rows, window)[0]["wrong"]
         if best is None or figure < best[0]:
@@ -491,15 +500,18 @@ def render(components, designs, chosen, sm2, window, rows, table, reads):
             f"{s2['early']:.2e}     {d['random']:.2e}  {d['fail']:.2e}")
     lines += [
         "#",
-        f"# Margin {chosen['margin']} is the one with the fewest failing reads among those that "
-        f"keep the miss",
-        f"# of both marks under {MISS_LIMIT:g}. Its SM1 is kept. SM2 is chosen again from the "
-        f"windows",
+        f"# Of the margins that keep the miss of both marks under {MISS_LIMIT:g}, margin "
+        f"{chosen['best']['margin']} with SM1",
+        f"# {chosen['best']['sm1']['mark']:#06x} fails fewest reads in this run. The defaults keep "
+        f"margin {chosen['margin']} and SM1",
+        f"# {chosen['sm1']['mark']:#06x}, which this search chose before the windows. SM2 is chosen "
+        f"again from the windows",
         f"# that the windowed search looks at, at every gap_len from {GAP_LENS[0]} to "
         f"{GAP_LENS[-1]} in steps",
-        f"# of {GAP_LENS.step}: of the {SHORTLIST} best of the {PREFILTER} best marks on the "
-        f"default gap, the one",
-        "# whose worst read frames wrongly least often at the default sync_window.",
+        f"# of {GAP_LENS.step}: of the last choice and the {SHORTLIST} best of the {PREFILTER} best "
+        f"marks on the",
+        "# default gap, the one whose worst read frames wrongly least often at the default",
+        "# sync_window, the last choice on a tie.",
         "#",
         "# Windowed search. A read's windows lie offset bits from the marks' places (the place",
         "# minus the window's centre, from -sync_window to +sync_window). Wrong framing counts",
@@ -575,7 +587,11 @@ def main():
     if not usable:
         print(f"mark_false_match: no margin keeps the miss under {MISS_LIMIT:g}")
         return 1
-    chosen = min(usable, key=lambda d: d["fail"])
+    best = min(usable, key=lambda d: d["fail"])
+    print(f"mark_false_match: over every shift margin {best['margin']} with SM1 "
+          f"{best['sm1']['mark']:#06x} fails fewest reads; keeping margin {KEPT_MARGIN} and SM1 "
+          f"{KEPT_SM1:#06x}", flush=True)
+    chosen = {"margin": KEPT_MARGIN, "sm1": {"mark": KEPT_SM1}, "best": best}
 
     # Window and SM2 from the windows that the search looks at
     window = SPREAD + PLACEMENT
