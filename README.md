@@ -7,17 +7,20 @@ into a four-sector buffer, detects with a 16-state soft-output Viterbi
 detector and decodes with a quasi-cyclic LDPC decoder that iterates with the
 detector. Decoded sectors leave in order on an AXI4-Stream, and a write path
 encodes and frames sectors from a second stream for the write driver. APB4
-registers and a 32-entry zone table configure it. A large and a small build
-come from one configuration struct.
+registers and a 32-entry zone table configure it. A servo demodulator reads
+the burst and Gray-code fields of the servo wedges between sectors and hands
+each wedge's result to the host. A large and a small build come from one
+configuration struct.
 
 ```
              channel domain (clk)                                   host domain (host_clk)
  ADC x8 --> dsg_dfe --> dsg_eq ---------------> dsg_acq --> dsg_sbuf <--> dsg_det
-  ^            ^          |  level, error         | capture    |   ^
-  |            +----------+----> dsg_agc ---------+------------+---+--> fe_gain
-  |                       +----> dsg_tim ------------------------------> fe_phase
-  |                                                        |   +------> dsg_ldpc
-  |                                                        v
+  ^            ^  |       |  level, error         | capture    |   ^
+  |            +--|-------+----> dsg_agc ---------+------------+---+--> fe_gain
+  |               |       +----> dsg_tim ------------------------------> fe_phase
+  |               |                                        |   +------> dsg_ldpc
+  |               +--> dsg_srv ==bundle====================|=========> srv_valid, srv_result
+  |                     ^ servo_gate, hold of the loops    v
   |                                                   dsg_fmt ==FIFO==> m_axis (records)
  write driver <-- dsg_wr <=============FIFO=================================== s_axis (sectors)
                      ^                                      dsg_regs <--> APB4, irq
@@ -58,8 +61,11 @@ the tests that run the feature (see `dv/tests.list`).
 - Preamble correlator with zero-phase start and one-stage gain step, Mueller-
   Muller timing loop and gain loop (`tim_agc`), read sequencer with both sync
   marks searched at every lane offset on the equalized samples against the
-  zone's sync margin, the best window near the first hit, and SM2 searched
-  where SM1 puts it (`acq_sync`).
+  zone's sync margin, each only inside its window counted from the read gate,
+  the best window near the first hit, SM2 searched where SM1 puts it or alone
+  in its own window after a missed SM1, and the taps held until SM2 frames a
+  sector whose SM1 was missed (`acq_sync`, `eq`; through `dsg_top` in
+  `top_sync_window`, `top_sync_window_short` and their small rows).
 - Closed read front end against the NumPy model in every clock (`frontend`,
   `frontend_small`, `acquisition`).
 - Four-slot buffer with separate sample and LLR owners, twelve result entries,
@@ -122,9 +128,23 @@ the tests that run the feature (see `dv/tests.list`).
 - Proofs with SymbiYosys (`make formal`, chapter `doc/formal.rst`) and a
   mutant table of deliberate test bugs (`make mutants`, `dv/mutants/`). A
   mutant that changes no output of its unit is proved equal to the original
-  with eqy and listed in `dv/mutants/equivalent.list`. Of the 40 rows,
-  32 are killed, 7 proved equivalent and 1 waived (section Mutant table of
+  with eqy and listed in `dv/mutants/equivalent.list`. Of the 46 rows,
+  37 are killed, 7 proved equivalent and 2 waived (section Mutant table of
   the verification chapter).
+- Servo demodulator: NCO at 4 to 16 samples per servo bit, whole or not,
+  preamble DFT and one shared CORDIC, a delay line of the DFT-to-phase
+  latency, Manchester symbols by template correlation at both alignments,
+  SAM search in its window, Gray-coded track and binary wedge numbers, four
+  burst magnitudes, and results to the host in registers, an interrupt and
+  the `srv_valid` port (`srv`, `srv_small`, `srv_random`, `srv_random_small`
+  bit for bit against the model; the proof `srv_order` of one result per
+  taken gate in gate order). Through `dsg_top` on both builds: wedges between
+  back-to-back sectors, the inner zone at 4 samples per servo bit with the
+  shortest servo preamble, 16/3 samples per servo bit, the head stepped
+  across a track, gate rules against the read and write gates, a gate
+  dropped in the bursts and a zone swap after a wedge (`srv_top_sectors`,
+  `srv_top_rates`, `srv_top_track`, `srv_top_cases`, `srv_top_swap`,
+  `srv_top_write`, each with a `_small` row).
 
 ## Measured results
 
@@ -148,6 +168,8 @@ from the `dsg_top` step of `make synth`.
 | The same with the default zone's PR4 taps | not stated | 32 of 32 framed by SM1, one point locks at 216 bits | `make acquisition ACQUISITION_FLAGS=--pr4` |
 | Sync marks over 1,000 reads of each build, 16-bit marks, PW50/T 2.5, 21 dB (zone taps trained on another sector) | no read misses both marks or misplaces its data field, at most 10 miss SM1 | no read misses a mark or misplaces its data field, in either build | `make sync-reads` |
 | The same with the default zone's PR4 taps | not stated | large: 10 miss SM1, 1 misses both, none misplaced; small: 2 miss SM1, none misplaced | `make sync-reads` |
+| A read framed at a wrong place, windowed search, `sync_window` 12, worst `gap_len` from 32 to 1,024, 21 dB (model estimate over every window searched) | not stated | 3.6e-5 a read at `gap_len` 584; each mark missed at its place 1.6e-3 | `make sync-defaults` |
+| Servo wedges, 1,000 of each build in the model at 21 dB, 4, 16/3, 8 and 16 samples per servo bit, head spread across the track | SAM found in every wedge, wedge number exact, track exact within a quarter track of a centre line and one of the two nearest elsewhere | met in both builds; standard deviation of (A - B) / (A + B) on the centre line 0.025 (0.032 at 4 down to 0.016 at 16 samples per servo bit) | `make servo-wedges` |
 | Equalizer MSE over the Wiener optimum, PW50/T 2.0, 25 dB | within 0.5 dB | 0.23 dB large, 0.25 dB small (zone taps trained on another sector) | `make equalization` |
 | Tone guard on random data, 20 sectors per build, 21 dB | never holds | held in 0 of 92,440 data clocks (large) and 0 of 184,760 (small) | `make tone-guard` |
 | Line and branch coverage of the RTL, both builds | 90 % | 99.0 % of lines, 97.5 % of branch arms | `make coverage` after `make test` |
@@ -248,8 +270,33 @@ This is release 1.0 of Dashoguz-PRML. Its RTL is that of commit `2f1031e`.
   its status word. The other entries of `dv/known_issues.list` are thin
   margins, runs not made and weaknesses found by reasoning.
 - Every target is given in the table of measured results with its make
-  target. The misses are the 21 dB rows above and the ten-minute aim of
-  `make ci`: `.ci/run` took 36.5 minutes on a fresh clone of commit `31abc63`, whose RTL is the release's. The block is laid out unit by unit, not whole.
+  target. The misses are the detection target on one of three sets of 200
+  sectors (5 against 2, `make detection DETECTION_SEED=193000`), the 21 dB
+  rows above, and the ten-minute aim of `make ci`: `.ci/run` took 36.5
+  minutes on a fresh clone of commit `31abc63`, whose RTL is the release's. The block is laid out unit by unit, not whole.
+
+## Since release 1.0
+
+The main branch has moved on from the release in three ways, and no release
+is stated for it yet.
+
+- Each sync mark is searched only inside a window counted from the read
+  gate (zone fields `sync_window` and `lock_timeout`, acquisition chapter,
+  section Sync windows). `top_asperity_21db` and `top_sync_21db` now pass,
+  and `top_zone_swap_busy_21db` and its small row stay listed because their
+  writer stops on a later read of the scenario.
+- The servo demodulator `dsg_srv` is in the RTL of both builds and runs
+  through `dsg_top` (chapter `doc/servo.rst`).
+- The schedule model lets a cancelled decoder run finish only from the
+  decoder's first write-back write, 148 clocks before its end (`ldpc_cancel`),
+  and the detection figures were measured again on the current front end.
+
+The RTL of `dsg_acq`, `dsg_acq_sync`, `dsg_eq`, `dsg_dfe`, `dsg_agc`,
+`dsg_tim`, `dsg_wr`, `dsg_wr_frame`, `dsg_regs`, `dsg_regs_host`, `dsg_fmt`
+and `dsg_top` has changed since the synthesis, layout, equivalence and
+gate-level runs in the tables above, and the servo unit has been synthesized
+only by hand, outside `make synth`. Those runs, and the statement of a
+release with the servo demodulator, are still to come.
 
 ## Known issues
 
@@ -285,6 +332,6 @@ limit while the rows share the machine.
 `make equivalence`, `make gate-x`, `make gate-top`, `make detection`,
 `make detection-float`,
 `make detection-noprediction`, `make detection-training`, `make throughput`, `make acquisition`,
-`make sync-reads`, `make asperity-seeds` and `make equalization` run outside
+`make sync-reads`, `make sync-defaults`, `make servo-wedges`, `make asperity-seeds` and `make equalization` run outside
 CI. The house tools
 behind these steps are described in `tools/README.rst`.
