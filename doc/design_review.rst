@@ -8,7 +8,8 @@ found on the plan, its severity, the fix now in the design, and the test or
 run that covers it. A row whose test does not exist yet says so. Row 21
 was found by a top-level test and not on the plan. Rows 22 to 26 come from
 a later review of the changed sync search, asperity handling and unit
-constraints, made on the same terms.
+constraints, made on the same terms. Rows 27 to 31 come from the review of the
+sync windows and the servo demodulator, made on the same terms.
 
 .. list-table::
    :header-rows: 1
@@ -307,3 +308,80 @@ constraints, made on the same terms.
        ``make pnr-synth``, whose ``ports_through.txt`` names each output that
        an input reaches through logic alone (none after the fixes in
        ``dsg_eq``, ``dsg_acq``, ``dsg_fmt`` and ``dsg_wr``)
+   * - 27
+     - Large build at 0.9 Gb/s, 4 samples and so 2 servo bits a clock,
+       ``srv_pre_len`` 32. The DFT, its adder tree and accumulator and the
+       CORDIC give the preamble's phase about 19 clocks after the gate, while
+       the SAM window must open by servo bit 30, so half of an 8-symbol SAM
+       passes before any symbol can be decided and every wedge misses its SAM.
+     - serious
+     - The samples, the NCO positions and the gate's fall pass through a
+       delay line of the fixed DFT-to-phase latency (26 clocks). The servo
+       chapter gives the latency and the shortest ``srv_pre_len``,
+       ``srv_settle`` + ``srv_dft_len`` + ``srv_sam_window`` + 2.
+     - ``srv`` and ``srv_small`` (the shortest preamble and one 2 servo bits
+       shorter, at 4 samples per servo bit); ``srv_top_rates`` and
+       ``srv_top_rates_small`` (the inner zone at 4 samples per servo bit
+       with ``srv_pre_len`` 32 through ``dsg_top``, SAM found)
+   * - 28
+     - Gate on the preamble's first bit, ``preamble_len`` 200, 16-bit marks,
+       a window of 12 bits. The synchronizer and the sample pipeline take 2
+       to 3 clocks, so counted from the clock that takes the gate SM1 ends 16
+       to 24 bits before the centre of a window placed at 216, and SM2 is off
+       by the same amount. Every read times out.
+     - serious
+     - The windows are centred on the expected place less the sync latency,
+       a constant of the specification (35 bits in the large build, 18 in
+       the small one, Acquisition chapter, section Sync windows). The window
+       covers only the synchronizer's one-clock spread and the gate's
+       placement error.
+     - ``acq_sync`` (each mark at the first and last position of its window
+       and one bit beyond each, at every lane offset of both builds);
+       ``top_sync_window`` and ``top_sync_window_small`` (the gate at the
+       earliest and latest place the window allows, SM1 at each edge of its
+       window, SM1 one bit beyond each edge framed by SM2, both marks beyond
+       their windows ending with ``END_SYNC_TIMEOUT``). The large-build row
+       is a known issue: one of its reads misses SM2 at its place at 21 dB
+   * - 29
+     - ``preamble_len`` 64. SM1's window closes before lock, so every read
+       takes the missed-SM1 path. If the gap were then used as known data
+       placed only within the window, seven reads in eight would adapt the
+       taps against a shifted PRBS-7 reference and miss SM2 on clean media.
+     - serious
+     - The gap is used for data-directed adaptation only after an SM1 hit.
+       After a miss the taps hold (``loop_ctl.tap_hold``) until SM2 frames
+       the sector, while gain and timing go on. The acquisition chapter gives
+       the shortest preamble at which a read locks and SM1 can frame it (104
+       bits in the large build, 68 in the small one).
+     - ``acq_sync`` (the tap-hold clock after a missed SM1); ``eq`` (taps held
+       under ``tap_hold``); ``top_sync_window`` and ``top_sync_window_small``
+       (a missed SM1 with a 1,024-bit gap framed by SM2, a 32-bit gap);
+       ``top_sync_window_short`` and ``top_sync_window_short_small``
+       (``preamble_len`` 64, framed by SM2 and decoded). Both short rows are
+       known issues: the large build cannot lock on a 64-bit preamble
+   * - 30
+     - Write gates for locations N and N+1 with both sectors queued. Gate N
+       rises during a servo wedge, is refused and takes no words, so gate N+1
+       writes sector N, and every later sector lands one place late if the
+       controller does not repeat the refused gate.
+     - moderate
+     - None in the design. A refused gate takes no words and its sector waits
+       for the next accepted gate, with a ``refused`` status and interrupt.
+       The write path chapter says that the controller repeats a refused gate
+       before it moves on, and the servo chapter names the servo gate among
+       the causes of a refusal.
+     - ``srv_top_write`` and ``srv_top_write_small`` (a write gate during a
+       wedge is refused with no word taken, and the same sector is written
+       whole at the next gate)
+   * - 31
+     - Host reset held for 200 us at the top zone, a wedge every eight
+       sectors. Two wedges are taken while the host side accepts nothing, so
+       a result is dropped or the unit stalls, and after the reset a result
+       up to 200 us old pulses ``srv_valid`` as if current.
+     - serious
+     - The servo gate comes under the host-reset rule like the other gates: a
+       wedge in progress is dropped, the gate is ignored until the reset has
+       ended and a zone set is loaded, and a result that the host side has
+       not taken is discarded.
+     - No top-level test yet (known issues). The order and the one result per
+       taken gate are proved at the unit (``srv_order``)
