@@ -80,6 +80,7 @@ class ReadFrontEnd:
         self.srv_sync = [0] * GATE_SYNC
         self.srv = LoopUnit(cfg["lanes"])
         self.srv_events = []
+        self.load_clocks = []
         self.adc_valid = 0
         self.adc_sample = [0] * cfg["lanes"]
         self.clock = -LEAD_CLOCKS
@@ -204,13 +205,21 @@ def run_plan(cfg, zone, glb, clocks, plays, gates, loads=(), servo_gates=()):
     starts = {clock: (wave, offset) for clock, wave, offset in plays}
     loaded = {clock: (z, g) for clock, z, g in loads}
     records = []
+    pending = None
     for t in range(-LEAD_CLOCKS, clocks):
         gate = int(any(rise <= t < fall for rise, fall in gates))
         servo_gate = int(any(rise <= t < fall for rise, fall in servo_gates))
         if t in starts and model.playing:
             raise ValueError(f"play restarted in clock {t} before the last one ended")
+
+        # Hold a set that arrives during a wedge until the servo unit is idle again
+        pending = loaded.get(t, pending)
+        load = None
+        if pending is not None and model.srv.state == srv_model.IDLE and not servo_gate:
+            load, pending = pending, None
+            model.load_clocks.append(t)
         record = model.step(gate, set_load=(t == -LEAD_CLOCKS), play=starts.get(t),
-                            load=loaded.get(t), servo_gate_pin=servo_gate)
+                            load=load, servo_gate_pin=servo_gate)
         if t >= 0:
             records.append(record)
     return records, model

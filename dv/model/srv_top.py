@@ -22,6 +22,9 @@ CHECK_CLOCKS = 240
 RESULT_CLOCKS = 60
 # Channel clocks between a servo gate's fall and the next servo gate's rise
 SERVO_GAP = 64
+# Channel clocks from a ZONE_SEL write to the set's arrival, and the window of a status poll
+BUNDLE_CLOCKS = 80
+POLL_CLOCKS = 300
 
 INNER_FMT = dict(srv_model.DEFAULT_FMT, pre_len=32, settle=10, dft_len=16, sam_window=4)
 
@@ -92,6 +95,8 @@ class ServoPlan(top_vectors.Plan):
         self.bare_servo = []
         self.order = []
         self.pes_rising = False
+        self.busy_reads = []
+        self.commit_polls = []
 
     def read(self, read):
         super().read(read)
@@ -108,6 +113,21 @@ class ServoPlan(top_vectors.Plan):
         self.clock += top_vectors.PLAY_MARGIN
         return wedge
 
+    def commit_during(self, wedge, zone, glb, zone_index, epoch, delay, old_index, old_epoch):
+        """Write ZONE_SEL delay clocks into a wedge and find the commit busy, then poll it.
+
+        The set arrives in the model BUNDLE_CLOCKS after the write starts and waits there
+        for the servo unit. The first window runs past the wedge's result check, so the
+        codes stay masked over the load.
+        """
+        start = wedge.gate_rise + delay
+        poll = self.clock
+        self.commits.append((start, poll, zone, glb, zone_index, epoch))
+        self.busy_reads.append((start, old_index, old_epoch))
+        self.commit_polls.append((poll, poll + POLL_CLOCKS, zone_index, epoch))
+        self.extra_entries.append((zone_index, zone))
+        self.clock += POLL_CLOCKS + top_vectors.PLAY_MARGIN
+
     def bare_read(self, rise, fall):
         self.bare_reads.append((rise, fall))
         self.order.append(("bare", (rise, fall)))
@@ -122,7 +142,9 @@ class ServoPlan(top_vectors.Plan):
                        key=lambda p: p[0])
         gates = [(r.gate_rise, r.gate_fall) for r in self.reads] + self.bare_reads
         servo = [(w.gate_rise, w.gate_fall) for w in self.wedges] + self.bare_servo
-        loads = [((start + end) // 2, zone, glb) for start, end, zone, glb, _, _ in self.commits]
+        during = {start for start, _, _ in self.busy_reads}
+        loads = [(start + BUNDLE_CLOCKS if start in during else (start + end) // 2, zone, glb)
+                 for start, end, zone, glb, _, _ in self.commits]
         self.records, self.model = frontend.run_plan(self.cfg, self.zone, self.glb, self.clocks,
                                                      plays, gates, loads, servo)
         return self.records
@@ -211,12 +233,27 @@ def write_servo_scenario(out, plan, name, fmt, steps):
         lines.append(f"G {rise} {fall}")
     for rise, fall in plan.bare_servo:
         lines.append(f"V {rise} {fall}")
+    mask = regmap.STATUS_VALID | regmap.STATUS_BUSY | 0x1F | (0xF << 12)
+    busy = {start: (old_index, old_epoch) for start, old_index, old_epoch in plan.busy_reads}
     for index, (start, end, zone, glb, zone_index, epoch) in enumerate(plan.commits):
         script = f"commit_{build}_{index}.txt"
         status = regmap.STATUS_VALID | zone_index | (epoch << 12)
-        mask = regmap.STATUS_VALID | regmap.STATUS_BUSY | 0x1F | (0xF << 12)
+        if start in busy:
+            # The old set stays active and the commit busy while the wedge runs
+            old_index, old_epoch = busy[start]
+            old = regmap.STATUS_VALID | regmap.STATUS_BUSY | old_index | (old_epoch << 12)
+            (folder / script).write_text(
+                f"W {regmap.ZONE_SEL:03x} {zone_index:08x}\n"
+                f"R {regmap.ZONE_STATUS:03x} {old:08x} {mask:08x}\n")
+        else:
+            (folder / script).write_text(
+                f"W {regmap.ZONE_SEL:03x} {zone_index:08x}\n"
+                f"P {regmap.ZONE_STATUS:03x} {status:08x} {mask:08x} {regmap.POLL_LIMIT}\n")
+        lines.append(f"A {start} {end} {script}")
+    for index, (start, end, zone_index, epoch) in enumerate(plan.commit_polls):
+        script = f"commit_poll_{build}_{index}.txt"
+        status = regmap.STATUS_VALID | zone_index | (epoch << 12)
         (folder / script).write_text(
-            f"W {regmap.ZONE_SEL:03x} {zone_index:08x}\n"
             f"P {regmap.ZONE_STATUS:03x} {status:08x} {mask:08x} {regmap.POLL_LIMIT}\n")
         lines.append(f"A {start} {end} {script}")
     for index, (clock, res) in enumerate(sends):

@@ -24,6 +24,8 @@ CASES_WINDOW = 3
 # A read gate short enough to fall within the wedge's play
 EDGE_READ_CLOCKS = 16
 SERVO_GAIN = 144
+# Clocks from a wedge's gate to the ZONE_SEL write within it
+COMMIT_DELAY = 50
 
 # Ratios of samples per servo bit and their steps
 RATE_TOP = 16.0
@@ -259,12 +261,46 @@ def swap(cfg, out, seed):
            f"swap {name}: a wedge does not read")
 
 
+def commit(cfg, out, seed):
+    """A ZONE_SEL write early in a wedge, to a zone of another servo step."""
+    lanes = cfg["lanes"]
+    name = build_name(cfg)
+    fmt = servo_fmt(srv_top.INNER_FMT)
+    glb = dict(top_vectors.default_glb(), srv_fmt=fmt)
+    first = dict(top_vectors.corner_zone(lanes), srv_step=srv_top.step_of(RATE_TOP))
+    second = dict(zone_vectors.range_zone(lanes, INNER[1]), srv_step=srv_top.step_of(RATE_INNER))
+    plan = srv_top.ServoPlan(cfg, first, glb, MIDDLE)
+    wedge = plan.wedge(srv_top.WedgePlay(cfg, fmt, RATE_TOP, seed, track=TRACK, offset=0.2,
+                                         wedge_no=9))
+    plan.commit_during(wedge, second, glb, INNER[0], 2, COMMIT_DELAY, MIDDLE, 1)
+    plan.wedge(srv_top.WedgePlay(cfg, fmt, RATE_INNER, seed + 1, track=TRACK, wedge_no=10))
+    plan.read(top_vectors.Read(cfg, second, glb, INNER[0], seed + 2, freq_ppm=INNER[1]))
+    steps = {MIDDLE: first["srv_step"], INNER[0]: second["srv_step"]}
+    outcomes, sends, _ = srv_top.write_servo_scenario(out, plan, "commit", fmt, steps)
+    expect(all(o.get("decoded") for o in outcomes), f"commit {name}: the read fails")
+    expect([r["status"] for _, r in sends] == [srv_model.SRV_OK] * 2,
+           f"commit {name}: a wedge does not read")
+
+    # The set waits for the wedge's result, and the wedge reads as it does without the commit
+    loads = plan.model.load_clocks
+    expect(len(loads) == 1 and loads[0] > sends[0][0],
+           f"commit {name}: the set is loaded at {loads} before the result in {sends[0][0]}")
+    alone = srv_top.ServoPlan(cfg, first, glb, MIDDLE)
+    alone.wedge(srv_top.WedgePlay(cfg, fmt, RATE_TOP, seed, track=TRACK, offset=0.2, wedge_no=9))
+    alone.run()
+    expect(alone.model.srv_events == plan.model.srv_events[:1],
+           f"commit {name}: the commit changes the wedge's result")
+    print(f"srv_top_vectors: commit {name}: set loaded in clock {loads[0]}, result sent in "
+          f"clock {sends[0][0]}", flush=True)
+
+
 GROUPS = {
     "sectors": (sectors, ["sectors"]),
     "rates": (rates, ["inner", "third"]),
     "track": (track, ["track"]),
     "cases": (cases, None),
     "swap": (swap, ["swap"]),
+    "commit": (commit, ["commit"]),
 }
 
 
