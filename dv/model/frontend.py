@@ -70,7 +70,8 @@ class ReadFrontEnd:
         self.cfg = cfg
         self.zone = zone
         self.glb = glb
-        self.front_end = fe_model.FrontEnd(wave, cfg["lanes"], phase_offset)
+        self.front_end = None if wave is None else fe_model.FrontEnd(wave, cfg["lanes"],
+                                                                      phase_offset)
         self.dfe = eq_model.Dfe(cfg)
         self.eq = eq_model.Eq(cfg)
         self.tim = acq_model.Tim(cfg)
@@ -86,6 +87,27 @@ class ReadFrontEnd:
         self.clock = -LEAD_CLOCKS
         self.playing = False
         self.events = {}
+        self.set_valid = True
+
+    def after_reset(self, domain):
+        """The loop as it leaves a channel ("chan") or host ("host") reset in this clock.
+
+        Both resets clear the channel core and the set, and the unit then waits for a
+        load. The testbench's front-end model is reset with the channel only, so a
+        host reset leaves the play running.
+        """
+        fresh = ReadFrontEnd(self.cfg, self.zone, self.glb, None, 0)
+        fresh.clock = self.clock
+        fresh.srv_events = self.srv_events
+        fresh.load_clocks = self.load_clocks
+        fresh.srv.wedges = self.srv.wedges
+        fresh.set_valid = False
+        if domain == "host":
+            fresh.front_end = self.front_end
+            fresh.playing = self.playing
+            fresh.adc_valid = self.adc_valid
+            fresh.adc_sample = list(self.adc_sample)
+        return fresh
 
     def step(self, read_gate_pin, start_play=False, set_load=False, play=None, load=None,
              servo_gate_pin=0):
@@ -98,6 +120,8 @@ class ReadFrontEnd:
         if load is not None:
             self.zone, self.glb = load
             set_load = True
+        if set_load:
+            self.set_valid = True
         if play is not None:
             self.front_end = fe_model.FrontEnd(play[0], lanes, play[1])
             start_play = True
@@ -119,7 +143,7 @@ class ReadFrontEnd:
         if self.srv.state == srv_model.RUN:
             self.srv.wedge.add(dfe_out["dfe_sample"], srv_gate)
         srv_in = {"rst_n": 1, "gate": srv_gate, "gate_next": self.srv_sync[0],
-                  "acq_idle": acq_idle, "wr_idle": 1, "set_valid": 1, "fmt": srv_fmt,
+                  "acq_idle": acq_idle, "wr_idle": 1, "set_valid": int(self.set_valid), "fmt": srv_fmt,
                   "step": srv_step, "res_busy": 0}
         srv_out = self.srv.step(self.clock, srv_in,
                                 lambda t: (dfe_out["dfe_sample"], srv_gate))
@@ -194,19 +218,28 @@ def run(cfg, zone, glb, wave, phase_offset, gate_rise, gate_fall, clocks):
     return records, model
 
 
-def run_plan(cfg, zone, glb, clocks, plays, gates, loads=(), servo_gates=()):
+def run_plan(cfg, zone, glb, clocks, plays, gates, loads=(), servo_gates=(), resets=()):
     """Closed loop over several plays, gates and set loads, in clocks from the first play.
 
     plays holds (clock, wave, phase_offset), gates and servo_gates (rise, fall)
     and loads (clock, zone, glb). The first set is loaded LEAD_CLOCKS before
-    clock 0.
+    clock 0. resets holds (clock, domain, resend): the reset ends in that
+    clock, and resend, if not None, is the clock in which the host side's
+    resend of the active set arrives.
     """
     model = ReadFrontEnd(cfg, zone, glb, plays[0][1], plays[0][2])
     starts = {clock: (wave, offset) for clock, wave, offset in plays}
     loaded = {clock: (z, g) for clock, z, g in loads}
+    cleared = {clock: (domain, resend) for clock, domain, resend in resets}
     records = []
     pending = None
     for t in range(-LEAD_CLOCKS, clocks):
+        if t in cleared:
+            domain, resend = cleared[t]
+            model = model.after_reset(domain)
+            pending = None
+            if resend is not None:
+                loaded[resend] = (model.zone, model.glb)
         gate = int(any(rise <= t < fall for rise, fall in gates))
         servo_gate = int(any(rise <= t < fall for rise, fall in servo_gates))
         if t in starts and model.playing:

@@ -25,6 +25,10 @@ SERVO_GAP = 64
 # Channel clocks from a ZONE_SEL write to the set's arrival, and the window of a status poll
 BUNDLE_CLOCKS = 80
 POLL_CLOCKS = 300
+# Channel clocks before a reset within which a sent result is still in the crossing, and the
+# clocks after which it has surely left it
+LOST_CLOCKS = 4
+LEFT_CLOCKS = 40
 
 INNER_FMT = dict(srv_model.DEFAULT_FMT, pre_len=32, settle=10, dft_len=16, sam_window=4)
 
@@ -97,6 +101,9 @@ class ServoPlan(top_vectors.Plan):
         self.pes_rising = False
         self.busy_reads = []
         self.commit_polls = []
+        self.resets = []
+        self.scripts = []
+        self.script_loads = []
 
     def read(self, read):
         super().read(read)
@@ -128,6 +135,25 @@ class ServoPlan(top_vectors.Plan):
         self.extra_entries.append((zone_index, zone))
         self.clock += POLL_CLOCKS + top_vectors.PLAY_MARGIN
 
+    def wedge_at(self, wedge, rise):
+        """Place a wedge so that its gate rises in clock rise."""
+        self.clock = rise - wedge.gate_offset
+        return self.wedge(wedge)
+
+    def reset(self, domain, clock, hold, quiet_end, resend=None):
+        """Pull the channel ("chan") or host ("host") reset for hold clocks of its domain.
+
+        No loop field is compared from clock to quiet_end. resend is the clock in
+        which the model loads the set that the host side sends again.
+        """
+        self.resets.append((clock, domain, hold, quiet_end, resend))
+
+    def script(self, start, end, lines, load=None):
+        """A register script in clocks start to end; load (clock, zone, glb) goes to the model."""
+        self.scripts.append((start, end, lines))
+        if load is not None:
+            self.script_loads.append(load)
+
     def bare_read(self, rise, fall):
         self.bare_reads.append((rise, fall))
         self.order.append(("bare", (rise, fall)))
@@ -145,8 +171,10 @@ class ServoPlan(top_vectors.Plan):
         during = {start for start, _, _ in self.busy_reads}
         loads = [(start + BUNDLE_CLOCKS if start in during else (start + end) // 2, zone, glb)
                  for start, end, zone, glb, _, _ in self.commits]
+        loads += self.script_loads
+        resets = [(clock, domain, resend) for clock, domain, _, _, resend in self.resets]
         self.records, self.model = frontend.run_plan(self.cfg, self.zone, self.glb, self.clocks,
-                                                     plays, gates, loads, servo)
+                                                     plays, gates, loads, servo, resets)
         return self.records
 
 
@@ -186,6 +214,31 @@ def servo_results(plan):
     return list(plan.model.srv_events), [(t, w.final) for t, w in plan.model.srv.wedges]
 
 
+def presented(plan, sends):
+    """The sent results that reach srv_valid, each with its SRV_COUNT, and those lost.
+
+    A reset within LOST_CLOCKS after a send loses the result in the crossing, a
+    host reset clears SRV_COUNT, and a reset in between the two bounds is refused
+    as a plan whose outcome the rules leave open.
+    """
+    kept, lost = [], []
+    count = 0
+    resets = sorted((clock, domain) for clock, domain, _, _, _ in plan.resets)
+    for clock, res in sends:
+        gaps = [reset - clock for reset, _ in resets if reset >= clock]
+        if gaps and gaps[0] <= LOST_CLOCKS:
+            lost.append((clock, res))
+            continue
+        if gaps and gaps[0] < LEFT_CLOCKS:
+            raise top_vectors.VectorError(f"reset {gaps[0]} clocks after the send in clock "
+                                          f"{clock} may or may not lose the result")
+        count = 1 + sum(1 for kept_clock, _, _ in kept
+                        if not any(kept_clock < reset < clock
+                                   for reset, domain in resets if domain == "host"))
+        kept.append((clock, res, count))
+    return kept, lost
+
+
 def result_line(clock, res):
     return f"{clock} {srv_model.pack_result(res):x}"
 
@@ -216,6 +269,12 @@ def write_servo_scenario(out, plan, name, fmt, steps):
     sends, wedges = servo_results(plan)
     for clock, res in sends:
         print(f"srv_top: {name} {build}: servo result sent in clock {clock}: {res}", flush=True)
+    kept, lost = presented(plan, sends)
+    plan.lost = lost
+    for clock, _ in lost:
+        print(f"srv_top: {name} {build}: servo result of clock {clock} lost in the crossing",
+              flush=True)
+    sends = [(clock, res) for clock, res, _ in kept]
 
     # Plays, gates, commits and register checks
     lines = []
@@ -256,9 +315,15 @@ def write_servo_scenario(out, plan, name, fmt, steps):
         (folder / script).write_text(
             f"P {regmap.ZONE_STATUS:03x} {status:08x} {mask:08x} {regmap.POLL_LIMIT}\n")
         lines.append(f"A {start} {end} {script}")
-    for index, (clock, res) in enumerate(sends):
+    for index, (start, end, script_lines) in enumerate(plan.scripts):
+        script = f"script_{build}_{index}.txt"
+        (folder / script).write_text("\n".join(script_lines) + "\n")
+        lines.append(f"A {start} {end} {script}")
+    for clock, domain, hold, quiet_end, _ in plan.resets:
+        lines.append(f"X {clock} {domain} {hold} {quiet_end}")
+    for index, (clock, res, count) in enumerate(kept):
         script = f"servo_check_{build}_{index}.txt"
-        (folder / script).write_text(check_script(res, index + 1))
+        (folder / script).write_text(check_script(res, count))
         lines.append(f"B {clock + CHECK_DELAY} {clock + CHECK_DELAY + CHECK_CLOCKS} {script}")
     if plan.pes_rising:
         lines.append("M 1")

@@ -6,7 +6,7 @@ import pathlib
 import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
-from model import records, srv_model, srv_top, top_vectors, zone_vectors  # noqa: E402
+from model import corner, records, regmap, srv_model, srv_top, top_vectors, zone_vectors  # noqa: E402
 
 SEED = 9900
 TOP = (31, 400.0)
@@ -26,6 +26,19 @@ EDGE_READ_CLOCKS = 16
 SERVO_GAIN = 144
 # Clocks from a wedge's gate to the ZONE_SEL write within it
 COMMIT_DELAY = 50
+# Reset holds in clocks of their own domain, channel clocks per host clock, and the clocks
+# from a reset's end to its register script
+CHAN_HOLD = 20
+HOST_HOLD = 8
+HOST_CHAN = 3
+SCRIPT_GAP = 8
+# Channel clocks that a resend takes after a channel reset, per host access and for a
+# commit, and the margin after the set is back
+CHAN_RESEND = 120
+HOST_ACCESS = 7
+HOST_COMMIT = 100
+RELOAD_MARGIN = 40
+ALL = 0xFFFFFFFF
 
 # Ratios of samples per servo bit and their steps
 RATE_TOP = 16.0
@@ -294,6 +307,97 @@ def commit(cfg, out, seed):
           f"clock {sends[0][0]}", flush=True)
 
 
+def reset_plan(cfg, seed, domain, in_crossing):
+    """A wedge read whole, a wedge cut by a reset, and a wedge as soon as the set is back.
+
+    The reset falls in mid-wedge, or LOST_CLOCKS - 2 clocks after the second
+    wedge's result is sent, while that result is still in the crossing.
+    """
+    lanes = cfg["lanes"]
+    fmt = servo_fmt()
+    glb = dict(top_vectors.default_glb(), srv_fmt=fmt)
+    zone = dict(top_vectors.corner_zone(lanes), srv_step=srv_top.step_of(RATE_TRACK))
+    plan = srv_top.ServoPlan(cfg, zone, glb, MIDDLE)
+    plays = [srv_top.WedgePlay(cfg, fmt, RATE_TRACK, seed + k, track=TRACK, offset=0.1 * k,
+                               wedge_no=20 + k) for k in range(3)]
+    plan.wedge(plays[0])
+    cut = plan.wedge(plays[1])
+    if in_crossing:
+        probe = srv_top.ServoPlan(cfg, zone, glb, MIDDLE)
+        probe.wedge(plays[0])
+        probe.wedge(plays[1])
+        probe.run()
+        clock = probe.model.srv_events[1][0] + srv_top.LOST_CLOCKS - 2
+    else:
+        clock = (cut.gate_rise + cut.gate_fall) // 2
+    first = probe.model.srv_events[0][1] if in_crossing else None
+
+    # Registers after the reset, then the set loaded again
+    status = regmap.STATUS_VALID | regmap.STATUS_BUSY | 0x1F | (0xF << 12)
+    if domain == "chan":
+        hold = CHAN_HOLD
+        start = clock + hold + SCRIPT_GAP
+        checks = [("R", regmap.INT_STATUS, regmap.INT_CHAN_RESET, regmap.INT_CHAN_RESET),
+                  ("W", regmap.INT_STATUS, regmap.INT_CHAN_RESET),
+                  ("R", regmap.SRV_COUNT, 1, ALL)]
+        if first is not None:
+            checks += [("R", address, value, ALL)
+                       for address, value in regmap.srv_result_words(first).items()]
+        checks.append(("P", regmap.ZONE_STATUS, regmap.STATUS_VALID | MIDDLE | (2 << 12),
+                       status, regmap.POLL_LIMIT))
+        load = clock + hold + CHAN_RESEND
+        end = load + RELOAD_MARGIN
+        resend, script_load = load, None
+    else:
+        hold = HOST_HOLD
+        start = clock + HOST_CHAN * hold + SCRIPT_GAP
+        reset_values = dict(regmap.srv_format_words(srv_model.DEFAULT_FMT))
+        reset_values[regmap.SRV_STEP + 4 * MIDDLE] = regmap.SRV_STEP_RESET
+        cleared = regmap.srv_result_words(srv_model.empty_result(0))
+        checks = [("R", regmap.CTRL, 0, ALL), ("R", regmap.SM_LEN, 16, ALL),
+                  ("R", regmap.ZONE_SEL, 0, ALL), ("R", regmap.ZONE_STATUS, 0, status),
+                  ("R", regmap.SRV_COUNT, 0, ALL),
+                  ("R", regmap.INT_STATUS, 0, regmap.INT_SRV_RESULT | regmap.INT_SRV_ERROR)]
+        checks += [("R", address, value, ALL) for address, value in cleared.items()]
+        checks += [("R", address, value, ALL) for address, value in reset_values.items()]
+        checks += [("W", address, value) for address, value in regmap.srv_format_words(fmt).items()]
+        checks.append(("W", regmap.SRV_STEP + 4 * MIDDLE, zone["srv_step"]))
+        checks += corner.write_globals(glb) + [("W", regmap.ZONE_SEL, MIDDLE)]
+        checks.append(("P", regmap.ZONE_STATUS, regmap.STATUS_VALID | MIDDLE | (1 << 12),
+                       status, regmap.POLL_LIMIT))
+        load = start + HOST_ACCESS * len(checks) + HOST_COMMIT
+        end = load + RELOAD_MARGIN
+        resend, script_load = None, (load, zone, glb)
+
+    # Next wedge once the cut wedge's gate has fallen and its play ended
+    rise = max(end, cut.gate_fall + srv_top.SERVO_GAP, cut.play_clock + cut.play_clocks
+               + plays[2].gate_offset + 1)
+    plan.reset(domain, clock, hold, rise, resend)
+    plan.script(start, rise, corner.register_lines(checks), script_load)
+    plan.wedge_at(plays[2], rise)
+    return plan
+
+
+def resets(cfg, out, seed):
+    """Channel and host resets in mid-wedge and with a result in the crossing."""
+    name = build_name(cfg)
+    names = []
+    for index, (domain, in_crossing) in enumerate(
+            [("chan", False), ("chan", True), ("host", False), ("host", True)]):
+        label = f"{domain}_{'crossing' if in_crossing else 'wedge'}"
+        plan = reset_plan(cfg, seed + 10 * index, domain, in_crossing)
+        _, sends, _ = srv_top.write_servo_scenario(out, plan, label, servo_fmt(),
+                                                   {MIDDLE: plan.zone["srv_step"]})
+        expect([r["status"] for _, r in sends] == [srv_model.SRV_OK] * 2,
+               f"{label} {name}: the wedges around the reset do not read")
+        expect(len(plan.lost) == int(in_crossing),
+               f"{label} {name}: {len(plan.lost)} results lost in the crossing")
+        print(f"srv_top_vectors: {label} {name}: reset in clock {plan.resets[0][0]}, "
+              f"next wedge in clock {plan.wedges[-1].gate_rise}", flush=True)
+        names.append(label)
+    return {"scenarios": names}
+
+
 GROUPS = {
     "sectors": (sectors, ["sectors"]),
     "rates": (rates, ["inner", "third"]),
@@ -301,6 +405,7 @@ GROUPS = {
     "cases": (cases, None),
     "swap": (swap, ["swap"]),
     "commit": (commit, ["commit"]),
+    "resets": (resets, None),
 }
 
 

@@ -108,6 +108,12 @@ module tb_top;
   string check_path[$];
   logic check_busy;
   int pes_rising;
+
+  // Resets within a scenario, and the clocks over which no loop field is compared
+  int reset_clock[$];
+  string reset_domain[$];
+  int reset_hold[$];
+  int quiet_end[$];
   int srv_send_clock[$];
   logic [RESULT_W-1:0] srv_expected[$];
   int srv_seen;
@@ -249,6 +255,10 @@ module tb_top;
     check_clock.delete();
     check_end.delete();
     check_path.delete();
+    reset_clock.delete();
+    reset_domain.delete();
+    reset_hold.delete();
+    quiet_end.delete();
     pes_rising = 0;
     model_failures = 0;
     fd = $fopen({dir, "/plan_", BUILD, ".txt"}, "r");
@@ -293,6 +303,14 @@ module tb_top;
         check_clock.push_back(clock);
         check_end.push_back(finish);
         check_path.push_back({dir, "/", file});
+      end else if (op == "X") begin
+        if ($fscanf(fd, "%d %s %d %d", clock, file, words, finish) != 4)
+          fail("bad X line in the plan");
+        if (file != "chan" && file != "host") fail({"unknown reset domain ", file});
+        reset_clock.push_back(clock);
+        reset_domain.push_back(file);
+        reset_hold.push_back(words);
+        quiet_end.push_back(finish);
       end else if (op == "M") begin
         if ($fscanf(fd, "%d", pes_rising) != 1) fail("bad M line in the plan");
       end else if (op == "F") begin
@@ -305,8 +323,8 @@ module tb_top;
     if (play_clock.size() == 0) fail("plan without a play");
     $display("tb_top: plan of %0d plays, %0d gates, %0d register scripts and %0d record bounds",
              play_clock.size(), window_rise.size(), script_clock.size(), earliest_seq.size());
-    $display("tb_top: %0d servo gates and %0d servo register checks", servo_rise.size(),
-             check_clock.size());
+    $display("tb_top: %0d servo gates, %0d servo register checks and %0d resets",
+             servo_rise.size(), check_clock.size(), reset_clock.size());
   endtask
 
   // Read the servo results that the model sends, each with its channel clock
@@ -331,7 +349,7 @@ module tb_top;
   endtask
 
   // Start a play, a register script or a gate in this clock
-  task automatic drive_plan(input int t, output logic masked);
+  task automatic drive_plan(input int t, output logic masked, output logic quiet);
     logic start;
     logic gate;
     start = 1'b0;
@@ -377,6 +395,7 @@ module tb_top;
           begin
             run_apb_script(path);
             script_busy = 1'b0;
+            $display("tb_top: register script %s done in clock %0d", path, cycle);
           end
         join_none
       end
@@ -385,6 +404,35 @@ module tb_top;
         $display("tb_top: register script %s still running in clock %0d", script_path[i], t);
         errors++;
       end
+    end
+
+    // Pull a reset for its hold in its own domain's clocks
+    quiet = 1'b0;
+    foreach (reset_clock[i]) begin
+      if (reset_clock[i] == t) begin
+        automatic int hold = reset_hold[i];
+        if (script_busy || check_busy)
+          fail($sformatf("reset in clock %0d meets a register script", t));
+        $display("tb_top: %s reset for %0d clocks from clock %0d", reset_domain[i], hold, t);
+        if (reset_domain[i] == "chan") begin
+          rst_n <= 1'b0;
+          fork
+            begin
+              repeat (hold) @(negedge clk);
+              rst_n <= 1'b1;
+            end
+          join_none
+        end else begin
+          host_rst_n <= 1'b0;
+          fork
+            begin
+              repeat (hold) @(negedge host_clk);
+              host_rst_n <= 1'b1;
+            end
+          join_none
+        end
+      end
+      if (reset_clock[i] <= t && t < quiet_end[i]) quiet = 1'b1;
     end
   endtask
 
@@ -435,7 +483,7 @@ module tb_top;
   endtask
 
   // Compare one clock against the loop model
-  task automatic compare_clock(input int t, input logic masked);
+  task automatic compare_clock(input int t, input logic masked, input logic quiet);
     int count;
     int expected[LOOP_FIELDS+LANES];
     int got[LOOP_FIELDS+LANES];
@@ -465,9 +513,11 @@ module tb_top;
       got[LOOP_FIELDS+l] = u_harness.u_dut.cap_req.beat ? int'(u_harness.u_dut.cap_sample[l])
           : expected[LOOP_FIELDS+l];
     end
+    // Skip every field from a reset until the set is loaded again
+    if (quiet) for (int i = 0; i < LOOP_FIELDS + LANES; i++) got[i] = expected[i];
     bad = 0;
     for (int i = 0; i < LOOP_FIELDS + LANES; i++) if (got[i] != expected[i]) bad = 1;
-    if (u_harness.u_dut.cap_req.beat) begin
+    if (!quiet && u_harness.u_dut.cap_req.beat) begin
       count_erasures();
       beats_seen++;
     end
@@ -581,6 +631,8 @@ module tb_top;
       $display("tb_top: srv_result changed without srv_valid");
       errors++;
     end
+    // A host reset clears srv_result, which then holds 0 until the next result
+    if (!host_rst_n) srv_last = '0;
   end
 
   // Run one scenario from reset
@@ -629,10 +681,11 @@ module tb_top;
     check_busy  = 1'b0;
     for (cycle = 0; cycle < clocks; cycle++) begin
       logic masked;
+      logic quiet;
       @(negedge clk);
       if (cycle == 0) clock_zero = chan_clock;
-      drive_plan(cycle, masked);
-      compare_clock(cycle, masked);
+      drive_plan(cycle, masked, quiet);
+      compare_clock(cycle, masked, quiet);
       if (lock_clock < 0 && u_harness.u_dut.loop_ctl.locked) lock_clock = cycle;
       if (first_clock < 0 && u_harness.u_dut.cap_req.first) begin
         first_clock = cycle;
