@@ -34,10 +34,12 @@ HOST_CHAN = 3
 SCRIPT_GAP = 8
 # Channel clocks that a resend takes after a channel reset, per host access and for a
 # commit, and the margin after the set is back
-CHAN_RESEND = 120
+CHAN_RESEND = 104
 HOST_ACCESS = 7
-HOST_COMMIT = 100
-RELOAD_MARGIN = 40
+HOST_COMMIT = 80
+RELOAD_MARGIN = 16
+# Length of a servo gate raised before the set is loaded again
+BARE_CLOCKS = 40
 ALL = 0xFFFFFFFF
 
 # Ratios of samples per servo bit and their steps
@@ -372,6 +374,12 @@ def reset_plan(cfg, seed, domain, in_crossing):
     # Next wedge once the cut wedge's gate has fallen and its play ended
     rise = max(end, cut.gate_fall + srv_top.SERVO_GAP, cut.play_clock + cut.play_clocks
                + plays[2].gate_offset + 1)
+    # A servo gate before the set is back, which the unit ignores, where the cut gate allows
+    ratio = 1 if domain == "chan" else HOST_CHAN
+    bare = max(clock + ratio * hold + SCRIPT_GAP, cut.gate_fall + srv_top.SERVO_GAP)
+    if (bare + BARE_CLOCKS + 2 * SCRIPT_GAP < load
+            and bare + BARE_CLOCKS + srv_top.SERVO_GAP <= rise):
+        plan.servo_gate(bare, bare + BARE_CLOCKS)
     plan.reset(domain, clock, hold, rise, resend)
     plan.script(start, rise, corner.register_lines(checks), script_load)
     plan.wedge_at(plays[2], rise)
@@ -393,7 +401,8 @@ def resets(cfg, out, seed):
         expect(len(plan.lost) == int(in_crossing),
                f"{label} {name}: {len(plan.lost)} results lost in the crossing")
         print(f"srv_top_vectors: {label} {name}: reset in clock {plan.resets[0][0]}, "
-              f"next wedge in clock {plan.wedges[-1].gate_rise}", flush=True)
+              f"ignored gates {plan.bare_servo}, next wedge in clock "
+              f"{plan.wedges[-1].gate_rise}", flush=True)
         names.append(label)
     return {"scenarios": names}
 
