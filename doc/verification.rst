@@ -347,6 +347,22 @@ reads the front end does not play, so the clock of the load changes nothing
 else. ``+scenarios=NAME`` selects the list ``NAME_<build>.txt`` in place of
 ``scenarios_<build>.txt``.
 
+A line ``X clock domain hold end`` pulls ``rst_n`` (domain ``chan``) or
+``host_rst_n`` (domain ``host``) low at that clock for ``hold`` clocks of its
+own domain. No loop field is compared from ``clock`` to ``end``, because the
+set comes back in a clock that the crossing chooses, and the model starts
+its loop afresh at ``clock`` and loads the set again within that window. A
+host reset clears ``srv_result``, so the testbench then expects 0 on it
+until the next ``srv_valid``. A commit that the plan writes during a wedge
+reaches the model in the window as well, and the model holds it until the
+servo unit is idle.
+
+The servo reset rows run in ``tb_top`` and not in ``tb_corner``, although
+``tb_corner`` holds the other reset tests. ``tb_top`` already drives wedges
+and checks every servo result, its registers and every clock against the
+closed-loop model, and it needed only the ``X`` line. ``tb_corner`` ties
+``servo_gate`` low and has no closed-loop model of the read front end.
+
 Each scenario starts from a reset of both domains. After the register script
 the testbench starts the front-end model and, in every clock, drives the read
 gate and compares the codes, the capture requests and the captured samples
@@ -743,6 +759,35 @@ Tests
      - a zone swap written once the result of a wedge at 16/3 samples per
        servo bit has been read, to a zone of 4 samples per servo bit whose
        wedge and read follow
+     - ``frontend.py``, ``srv_model.py``
+   * - ``srv_top_commit``, ``srv_top_commit_small``
+     - a ``ZONE_SEL`` write 50 clocks into a wedge at 16 samples per servo
+       bit: ``ZONE_STATUS`` read at once shows ``busy`` with the old zone
+       and epoch still active, the poll after the result shows the new zone
+       and epoch 2, and a wedge at 4 samples per servo bit and a read in the
+       new zone follow. The writer checks that the model loads the set only
+       after the wedge's result is sent and that the result equals that of
+       the same wedge without the commit
+     - ``frontend.py``, ``srv_model.py``
+   * - ``srv_top_resets``, ``srv_top_resets_small``
+     - four scenarios of three wedges each. A channel reset of 20 clocks in
+       the middle of the second wedge with its gate held high through it,
+       or 2 clocks after the second wedge's result was sent and while it is
+       in the crossing, and a host reset of 8 host clocks at the same two
+       points. The reset wedge's result never appears on ``srv_valid``.
+       After a channel reset ``INT_STATUS`` bit 6, ``SRV_COUNT`` and the
+       result registers of the first wedge are read back unchanged and the
+       set is polled until it is back with epoch 2. After a host reset the
+       result registers, ``SRV_COUNT``, the servo format registers,
+       ``SRV_STEP``, ``CTRL``, ``SM_LEN``, ``ZONE_SEL`` and ``ZONE_STATUS``
+       are read at their reset values, ``srv_result`` must stay 0, and the
+       format, step, globals and zone are written and committed again with
+       epoch 1. Where the wedges leave room, a servo gate of 40 clocks rises
+       before the set is back and must give no result. The third wedge rises
+       64 clocks after the cut gate falls or about 16 clocks after the set is
+       back, whichever is later, and its result and registers are checked
+       against the model with ``SRV_COUNT`` 2 after a channel reset and 1
+       after a host reset
      - ``frontend.py``, ``srv_model.py``
    * - ``srv_top_write``, ``srv_top_write_small``
      - ``loopback`` with a wedge between the two writes and a write gate
@@ -1217,7 +1262,7 @@ and both pass now.
 Random start state
 ~~~~~~~~~~~~~~~~~~
 
-Seven tests run a second time with every flop and memory word of the design
+Eight tests run a second time with every flop and memory word of the design
 under test started from a random value. Each one reads the same vectors and
 makes the same checks as the test it repeats.
 
@@ -1257,6 +1302,10 @@ makes the same checks as the test it repeats.
      - ``ldpc``
      - ``dsg_ldpc``
      - 107
+   * - ``srv_top_sectors_random``
+     - ``srv_top_sectors``
+     - ``dsg_top``
+     - 108
 
 A row of ``dv/tests.list`` asks for a random start with ``random=MODULE`` and
 fixes its own seed with ``seed=N``, which the runner's ``--seed`` does not
