@@ -143,8 +143,8 @@ class ReadFrontEnd:
         if self.srv.state == srv_model.RUN:
             self.srv.wedge.add(dfe_out["dfe_sample"], srv_gate)
         srv_in = {"rst_n": 1, "gate": srv_gate, "gate_next": self.srv_sync[0],
-                  "acq_idle": acq_idle, "wr_idle": 1, "set_valid": int(self.set_valid), "fmt": srv_fmt,
-                  "step": srv_step, "res_busy": 0}
+                  "acq_idle": acq_idle, "wr_idle": 1, "set_valid": int(self.set_valid),
+                  "fmt": srv_fmt, "step": srv_step, "res_busy": 0}
         srv_out = self.srv.step(self.clock, srv_in,
                                 lambda t: (dfe_out["dfe_sample"], srv_gate))
         hold = srv_out["hold"]

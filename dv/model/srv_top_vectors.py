@@ -6,7 +6,8 @@ import pathlib
 import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
-from model import corner, records, regmap, srv_model, srv_top, top_vectors, zone_vectors  # noqa: E402
+from model import (corner, records, regmap, srv_model, srv_top, top_vectors,  # noqa: E402
+                   zone_vectors)
 
 SEED = 9900
 TOP = (31, 400.0)
