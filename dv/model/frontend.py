@@ -223,8 +223,8 @@ def run_plan(cfg, zone, glb, clocks, plays, gates, loads=(), servo_gates=(), res
 
     plays holds (clock, wave, phase_offset), gates and servo_gates (rise, fall)
     and loads (clock, zone, glb). The first set is loaded LEAD_CLOCKS before
-    clock 0. resets holds (clock, domain, resend): the reset ends in that
-    clock, and resend, if not None, is the clock in which the host side's
+    clock 0. resets holds (clock, domain, resend): the loop starts afresh in
+    that clock, and resend, if not None, is the clock in which the host side's
     resend of the active set arrives.
     """
     model = ReadFrontEnd(cfg, zone, glb, plays[0][1], plays[0][2])

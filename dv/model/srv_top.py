@@ -222,7 +222,6 @@ def presented(plan, sends):
     as a plan whose outcome the rules leave open.
     """
     kept, lost = [], []
-    count = 0
     resets = sorted((clock, domain) for clock, domain, _, _, _ in plan.resets)
     for clock, res in sends:
         gaps = [reset - clock for reset, _ in resets if reset >= clock]
