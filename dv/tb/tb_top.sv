@@ -239,6 +239,8 @@ module tb_top;
     int finish;
     int seq;
     int earliest;
+    string domain;
+    int hold;
     play_clock.delete();
     play_wave.delete();
     play_words.delete();
@@ -304,12 +306,12 @@ module tb_top;
         check_end.push_back(finish);
         check_path.push_back({dir, "/", file});
       end else if (op == "X") begin
-        if ($fscanf(fd, "%d %s %d %d", clock, file, words, finish) != 4)
+        if ($fscanf(fd, "%d %s %d %d", clock, domain, hold, finish) != 4)
           fail("bad X line in the plan");
-        if (file != "chan" && file != "host") fail({"unknown reset domain ", file});
+        if (domain != "chan" && domain != "host") fail({"unknown reset domain ", domain});
         reset_clock.push_back(clock);
-        reset_domain.push_back(file);
-        reset_hold.push_back(words);
+        reset_domain.push_back(domain);
+        reset_hold.push_back(hold);
         quiet_end.push_back(finish);
       end else if (op == "M") begin
         if ($fscanf(fd, "%d", pes_rising) != 1) fail("bad M line in the plan");
