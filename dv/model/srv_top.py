@@ -22,6 +22,13 @@ CHECK_CLOCKS = 240
 RESULT_CLOCKS = 60
 # Channel clocks between a servo gate's fall and the next servo gate's rise
 SERVO_GAP = 64
+# Channel clocks from a ZONE_SEL write to the set's arrival, and the window of a status poll
+BUNDLE_CLOCKS = 80
+POLL_CLOCKS = 300
+# Channel clocks before a reset within which a sent result is still in the crossing, and the
+# clocks after which it has surely left it
+LOST_CLOCKS = 4
+LEFT_CLOCKS = 40
 
 INNER_FMT = dict(srv_model.DEFAULT_FMT, pre_len=32, settle=10, dft_len=16, sam_window=4)
 
@@ -92,6 +99,11 @@ class ServoPlan(top_vectors.Plan):
         self.bare_servo = []
         self.order = []
         self.pes_rising = False
+        self.busy_reads = []
+        self.commit_polls = []
+        self.resets = []
+        self.scripts = []
+        self.script_loads = []
 
     def read(self, read):
         super().read(read)
@@ -108,6 +120,40 @@ class ServoPlan(top_vectors.Plan):
         self.clock += top_vectors.PLAY_MARGIN
         return wedge
 
+    def commit_during(self, wedge, zone, glb, zone_index, epoch, delay, old_index, old_epoch):
+        """Write ZONE_SEL delay clocks into a wedge and find the commit busy, then poll it.
+
+        The set arrives in the model BUNDLE_CLOCKS after the write starts and waits there
+        for the servo unit. The first window runs past the wedge's result check, so the
+        codes stay masked over the load.
+        """
+        start = wedge.gate_rise + delay
+        poll = self.clock
+        self.commits.append((start, poll, zone, glb, zone_index, epoch))
+        self.busy_reads.append((start, old_index, old_epoch))
+        self.commit_polls.append((poll, poll + POLL_CLOCKS, zone_index, epoch))
+        self.extra_entries.append((zone_index, zone))
+        self.clock += POLL_CLOCKS + top_vectors.PLAY_MARGIN
+
+    def wedge_at(self, wedge, rise):
+        """Place a wedge so that its gate rises in clock rise."""
+        self.clock = rise - wedge.gate_offset
+        return self.wedge(wedge)
+
+    def reset(self, domain, clock, hold, quiet_end, resend=None):
+        """Pull the channel ("chan") or host ("host") reset for hold clocks of its domain.
+
+        No loop field is compared from clock to quiet_end. resend is the clock in
+        which the model loads the set that the host side sends again.
+        """
+        self.resets.append((clock, domain, hold, quiet_end, resend))
+
+    def script(self, start, end, lines, load=None):
+        """A register script in clocks start to end; load (clock, zone, glb) goes to the model."""
+        self.scripts.append((start, end, lines))
+        if load is not None:
+            self.script_loads.append(load)
+
     def bare_read(self, rise, fall):
         self.bare_reads.append((rise, fall))
         self.order.append(("bare", (rise, fall)))
@@ -122,9 +168,13 @@ class ServoPlan(top_vectors.Plan):
                        key=lambda p: p[0])
         gates = [(r.gate_rise, r.gate_fall) for r in self.reads] + self.bare_reads
         servo = [(w.gate_rise, w.gate_fall) for w in self.wedges] + self.bare_servo
-        loads = [((start + end) // 2, zone, glb) for start, end, zone, glb, _, _ in self.commits]
+        during = {start for start, _, _ in self.busy_reads}
+        loads = [(start + BUNDLE_CLOCKS if start in during else (start + end) // 2, zone, glb)
+                 for start, end, zone, glb, _, _ in self.commits]
+        loads += self.script_loads
+        resets = [(clock, domain, resend) for clock, domain, _, _, resend in self.resets]
         self.records, self.model = frontend.run_plan(self.cfg, self.zone, self.glb, self.clocks,
-                                                     plays, gates, loads, servo)
+                                                     plays, gates, loads, servo, resets)
         return self.records
 
 
@@ -164,6 +214,30 @@ def servo_results(plan):
     return list(plan.model.srv_events), [(t, w.final) for t, w in plan.model.srv.wedges]
 
 
+def presented(plan, sends):
+    """The sent results that reach srv_valid, each with its SRV_COUNT, and those lost.
+
+    A reset within LOST_CLOCKS after a send loses the result in the crossing, a
+    host reset clears SRV_COUNT, and a reset in between the two bounds is refused
+    as a plan whose outcome the rules leave open.
+    """
+    kept, lost = [], []
+    resets = sorted((clock, domain) for clock, domain, _, _, _ in plan.resets)
+    for clock, res in sends:
+        gaps = [reset - clock for reset, _ in resets if reset >= clock]
+        if gaps and gaps[0] <= LOST_CLOCKS:
+            lost.append((clock, res))
+            continue
+        if gaps and gaps[0] < LEFT_CLOCKS:
+            raise top_vectors.VectorError(f"reset {gaps[0]} clocks after the send in clock "
+                                          f"{clock} may or may not lose the result")
+        count = 1 + sum(1 for kept_clock, _, _ in kept
+                        if not any(kept_clock < reset < clock
+                                   for reset, domain in resets if domain == "host"))
+        kept.append((clock, res, count))
+    return kept, lost
+
+
 def result_line(clock, res):
     return f"{clock} {srv_model.pack_result(res):x}"
 
@@ -194,6 +268,12 @@ def write_servo_scenario(out, plan, name, fmt, steps):
     sends, wedges = servo_results(plan)
     for clock, res in sends:
         print(f"srv_top: {name} {build}: servo result sent in clock {clock}: {res}", flush=True)
+    kept, lost = presented(plan, sends)
+    plan.lost = lost
+    for clock, _ in lost:
+        print(f"srv_top: {name} {build}: servo result of clock {clock} lost in the crossing",
+              flush=True)
+    sends = [(clock, res) for clock, res, _ in kept]
 
     # Plays, gates, commits and register checks
     lines = []
@@ -211,17 +291,38 @@ def write_servo_scenario(out, plan, name, fmt, steps):
         lines.append(f"G {rise} {fall}")
     for rise, fall in plan.bare_servo:
         lines.append(f"V {rise} {fall}")
+    mask = regmap.STATUS_VALID | regmap.STATUS_BUSY | 0x1F | (0xF << 12)
+    busy = {start: (old_index, old_epoch) for start, old_index, old_epoch in plan.busy_reads}
     for index, (start, end, zone, glb, zone_index, epoch) in enumerate(plan.commits):
         script = f"commit_{build}_{index}.txt"
         status = regmap.STATUS_VALID | zone_index | (epoch << 12)
-        mask = regmap.STATUS_VALID | regmap.STATUS_BUSY | 0x1F | (0xF << 12)
+        if start in busy:
+            # The old set stays active and the commit busy while the wedge runs
+            old_index, old_epoch = busy[start]
+            old = regmap.STATUS_VALID | regmap.STATUS_BUSY | old_index | (old_epoch << 12)
+            (folder / script).write_text(
+                f"W {regmap.ZONE_SEL:03x} {zone_index:08x}\n"
+                f"R {regmap.ZONE_STATUS:03x} {old:08x} {mask:08x}\n")
+        else:
+            (folder / script).write_text(
+                f"W {regmap.ZONE_SEL:03x} {zone_index:08x}\n"
+                f"P {regmap.ZONE_STATUS:03x} {status:08x} {mask:08x} {regmap.POLL_LIMIT}\n")
+        lines.append(f"A {start} {end} {script}")
+    for index, (start, end, zone_index, epoch) in enumerate(plan.commit_polls):
+        script = f"commit_poll_{build}_{index}.txt"
+        status = regmap.STATUS_VALID | zone_index | (epoch << 12)
         (folder / script).write_text(
-            f"W {regmap.ZONE_SEL:03x} {zone_index:08x}\n"
             f"P {regmap.ZONE_STATUS:03x} {status:08x} {mask:08x} {regmap.POLL_LIMIT}\n")
         lines.append(f"A {start} {end} {script}")
-    for index, (clock, res) in enumerate(sends):
+    for index, (start, end, script_lines) in enumerate(plan.scripts):
+        script = f"script_{build}_{index}.txt"
+        (folder / script).write_text("\n".join(script_lines) + "\n")
+        lines.append(f"A {start} {end} {script}")
+    for clock, domain, hold, quiet_end, _ in plan.resets:
+        lines.append(f"X {clock} {domain} {hold} {quiet_end}")
+    for index, (clock, res, count) in enumerate(kept):
         script = f"servo_check_{build}_{index}.txt"
-        (folder / script).write_text(check_script(res, index + 1))
+        (folder / script).write_text(check_script(res, count))
         lines.append(f"B {clock + CHECK_DELAY} {clock + CHECK_DELAY + CHECK_CLOCKS} {script}")
     if plan.pes_rising:
         lines.append("M 1")
