@@ -383,5 +383,9 @@ sync windows and the servo demodulator, made on the same terms.
        wedge in progress is dropped, the gate is ignored until the reset has
        ended and a zone set is loaded, and a result that the host side has
        not taken is discarded.
-     - No top-level test yet (known issues). The order and the one result per
-       taken gate are proved at the unit (``srv_order``)
+     - ``srv_top_resets`` and ``srv_top_resets_small`` (a channel reset and a
+       host reset alone, each in mid-wedge and with a result in the
+       crossing, then a wedge in the first clocks the rules allow, no stale
+       result); ``srv_top_commit`` and ``srv_top_commit_small`` (a commit
+       during a wedge waits for its end); ``srv_order`` (one result per taken
+       gate, in gate order, proved at the unit)
