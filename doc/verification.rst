@@ -899,7 +899,12 @@ the L local iterations that the back-end model gives each run. It prints the
 passes and runs of every sector, the sectors that still iterate over the
 commit window, the read that is not captured and the later passes of zone 3
 that start after the reload. Both overlaps must hold with 500 clocks to
-spare, and the replay must neither reclaim nor refuse a sector. The writer
+spare, and the replay must neither reclaim nor refuse a sector. In the small
+build the only later pass of zone 3, read 2's second pass, becomes ready while
+the first read of zone 31 is still being captured. The hold of later passes
+keeps it off the detector until that read's first pass has reloaded the set,
+so the writer also counts a later pass that becomes ready 500 clocks after
+that read's first beat when no detector pass ends before the reload. The writer
 then runs the passes on one detector set in the replayed order and checks
 that they give the records of the sector order. It also checks that each of
 two faults would change a record: a running set that is not reloaded for

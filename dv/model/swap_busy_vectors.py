@@ -225,8 +225,22 @@ def build(args, old_snr=None, new_snr=NEW_SNR_DB):
         f"later passes of zone {OLD} after it: "
         + (", ".join(f"read {i} pass {p + 1} (ready at {ready})" for i, p, ready in late)
            or "none"))
-    if not any(ready >= reload_at + MARGIN for _, _, ready in late):
-        fail(f"no later pass of the old zone is ready {MARGIN} clocks after the reload")
+
+    # With fewer than four slots a later pass that becomes ready during the capture of the
+    # reloading sector is held back until that sector's first pass, unless a pass ends in
+    # between, so it counts as after the reload when it is ready MARGIN clocks into the capture
+    held_from = first_new.capture if len(timeline.slots) < 4 else reload_at
+    pass_ends = [span[1] for r in timeline.sectors for span in r.passes]
+
+    def after_reload(ready):
+        if ready >= reload_at + MARGIN:
+            return True
+        return (ready >= held_from + MARGIN
+                and not any(ready - MARGIN <= end < reload_at for end in pass_ends))
+
+    if not any(after_reload(ready) for _, _, ready in late):
+        fail(f"no later pass of the old zone is ready {MARGIN} clocks after the reload "
+             f"or held back until it")
 
     # Check that the replayed order gives the records of the sector order
     written = [rec for rec in plan.expected.records if rec.has_data]
