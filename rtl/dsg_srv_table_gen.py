@@ -7,10 +7,13 @@ with --check to confirm that the committed package matches the generator.
 
 import argparse
 import pathlib
-import subprocess
 import sys
 
 import numpy as np
+
+# Share the list layout and formatting of the acquisition tables' generator
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+from dsg_acq_table_gen import formatted, wrap  # noqa: E402
 
 QUARTER = 64
 CORDIC_ITERS = 16
@@ -81,22 +84,6 @@ def render():
         "",
     ]
     return "\n".join(lines)
-
-
-def wrap(items, per_line=16):
-    out = []
-    for start in range(0, len(items), per_line):
-        chunk = ", ".join(items[start:start + per_line])
-        tail = "," if start + per_line < len(items) else ""
-        out.append("    " + chunk + tail)
-    return out
-
-
-def formatted(text):
-    """Lay the package out as the formatter does, so that the format check passes."""
-    result = subprocess.run(["verible-verilog-format", "-"], input=text, capture_output=True,
-                            text=True, check=True)
-    return result.stdout
 
 
 def main():
