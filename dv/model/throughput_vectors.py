@@ -36,7 +36,7 @@ HARD_GLOBAL = 6
 HARD_BURST_START = 9000
 HARD_BURSTS = {
     "large": (800, 790, 810, 780, 820, 770, 830),
-    "small": (763, 778, 776, 779, 774, 781, 773, 783),
+    "small": (749, 763, 778, 776, 779, 774, 781, 773, 783),
 }
 HARD_LEAD = 2
 # Hard sectors that need four or five global iterations
