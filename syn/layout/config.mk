@@ -20,6 +20,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
 # A second attempt at a unit may set its own utilization and density
+# dsg_agc has 1,128 port bits on 1,280 cells, and at 45% its die edge holds
+# only 964 pin positions, so its core is placed at 25%.
+ifeq ($(LAYOUT_UNIT),dsg_agc)
+CORE_UTILIZATION ?= 25
+endif
 CORE_UTILIZATION ?= 45
 PLACE_DENSITY    ?= 0.60
 export CORE_UTILIZATION
