@@ -959,7 +959,9 @@ places, with a halo of 2 µm. The platform gives the macros one Liberty model,
 so they are timed with the same model at both corners. The SDC is
 ``syn/dsg_unit.sdc``, with a maximum and a minimum delay on every port. A
 second attempt at a unit can set its own ``CORE_UTILIZATION`` and
-``PLACE_DENSITY`` in the environment of the layout step.
+``PLACE_DENSITY`` in the environment of the layout step. ``dsg_agc`` is
+placed at 25% utilization, because its 1,128 port bits need more pin
+positions than the edge of its die holds at 45%.
 
 After the flow's final report, ``syn/layout/signoff_report.tcl`` writes
 ``6_signoff.rpt`` into the run's reports. It counts the signal nets with two
@@ -1066,6 +1068,14 @@ three at once, and read back and proved in one call of
 neither the detector's RTL nor the timing of its ports changed after
 ``719f616``. The earlier attempts of ``dsg_sbuf`` are given below the table.
 
+The servo holds and the sync windows then changed the RTL of ``dsg_eq``,
+``dsg_dfe``, ``dsg_agc``, ``dsg_tim`` and ``dsg_fmt``. Their six runs were
+synthesized on the RTL of commit ``20731b8`` in one call of
+``make pnr-synth`` on the six runs, and each run was then laid out with
+``make pnr PNR_RUNS=<run> PNR_CORES=2``, read back with ``make pnr-report``
+and proved with ``make equivalence``, two runs at a time. ``dsg_agc`` reached
+placement at its third attempt, as described below the table.
+
 .. list-table::
    :header-rows: 1
 
@@ -1094,45 +1104,45 @@ neither the detector's RTL nor the timing of its ports changed after
      - equivalent (10 s)
      - ``d1477c5``
    * - ``large:dsg_dfe``
-     - +414.3
-     - +12.3
-     - +14.4
-     - 91/51
+     - +413.7
+     - +12.4
+     - +13.9
+     - 89/49
      - all routed, 0
-     - equivalent (19 s)
-     - ``d1477c5``
+     - equivalent (3 s)
+     - ``20731b8``
    * - ``large:dsg_eq``
-     - +65.5
-     - +20.8
-     - +16.0
-     - 177/107
+     - +67.7
+     - +13.6
+     - +15.4
+     - 161/100
      - all routed, 0
-     - equivalent (58 s)
-     - ``d1477c5``
+     - equivalent (18 s)
+     - ``20731b8``
    * - ``small:dsg_eq``
-     - +203.4
-     - +19.0
-     - +17.7
-     - 126/78
+     - +165.4
+     - +12.9
+     - +11.2
+     - 121/77
      - all routed, 0
-     - equivalent (47 s)
-     - ``d1477c5``
+     - equivalent (9 s)
+     - ``20731b8``
    * - ``large:dsg_tim``
-     - +242.8
-     - +14.4
-     - +12.2
-     - 89/56
+     - +185.3
+     - +15.4
+     - +14.2
+     - 89/55
      - all routed, 0
-     - equivalent (91 s)
-     - ``d1477c5``
+     - equivalent (12 s)
+     - ``20731b8``
    * - ``large:dsg_agc``
-     - +483.2
-     - +18.0
-     - +17.6
-     - 68/36
+     - +420.7
+     - +15.1
+     - +16.5
+     - 69/36
      - all routed, 0
-     - equivalent (6 s)
-     - ``d1477c5``
+     - equivalent (3 s)
+     - ``20731b8``
    * - ``large:dsg_acq``
      - +283.6
      - +21.3
@@ -1182,13 +1192,13 @@ neither the detector's RTL nor the timing of its ports changed after
      - equivalent (155 s)
      - ``2f1031e``
    * - ``large:dsg_fmt``
-     - +272.7
-     - +25.5
-     - +19.6
-     - clk 89/55; host_clk 74/40
+     - +273.1
+     - +26.1
+     - +18.9
+     - clk 90/56; host_clk 42/28
      - all routed, 0
      - equivalent (2 s)
-     - ``2f1031e``
+     - ``20731b8``
    * - ``large:dsg_wr``
      - +148.2
      - +38.4
@@ -1235,14 +1245,54 @@ the worst slack of each corner. That run took 944 s on three threads.
 ``dsg_ldpc`` meets with 60.2 ps less setup slack than on ``d1477c5``
 (+178.2 ps). In the same kind of timing run its worst setup path runs from
 the state register (``state[0]``) through the read address logic to
-``chn_rd[0]``, which leaves the decoder without a register. ``dsg_fmt`` meets with the same setup slack
-as on ``d1477c5`` (+272.7 ps), at ``rec_release``.
+``chn_rd[0]``, which leaves the decoder without a register.
+
+On ``20731b8`` all six runs of the changed units meet. Their worst paths
+are the following:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Worst setup path, WC
+     - Worst hold path, WC
+   * - ``large:dsg_eq``
+     - ``dfe_sample[2]`` to ``product[17]``
+     - ``set[752]`` to ``leak_shift[3]``
+   * - ``small:dsg_eq``
+     - ``dfe_sample[1]`` to ``product[16]``
+     - ``dfe_sample[10]`` to ``window_pipe[66]``
+   * - ``large:dsg_dfe``
+     - ``adc_sample[7]`` to ``port_clips[2]``
+     - ``set[628]`` to ``asym_coef[7]``
+   * - ``large:dsg_agc``
+     - ``servo_on`` to ``fe_gain[2]``
+     - ``srv_hold`` to ``servo_on``
+   * - ``large:dsg_tim``
+     - ``set_load`` to ``phase_acc[14]``
+     - ``adc_sample[8]`` to ``port_sample[8]``
+   * - ``large:dsg_fmt``
+     - ``u_credit_sync.q[4]`` to ``rec_release``
+     - ``rec[15]`` to ``u_chan.cur[15]``
+
+Against ``d1477c5``, setup slack at WC fell by 57.5 ps in ``dsg_tim``, by
+62.5 ps in ``dsg_agc``, whose worst path now ends at ``fe_gain`` through the
+servo gain select, and by 38.0 ps in the small ``dsg_eq``. It moved by less
+than 3 ps in the other three runs. ``dsg_fmt`` meets at ``rec_release`` as
+before.
+
+``dsg_agc`` did not reach placement at its first two attempts. Its zone set
+port now carries the servo format, so the unit has 1,128 port bits on 1,280
+cells, and pin placement found only 964 positions on the edge of the die at
+45% utilization and 1,080 at 35%. At 25% (a die 31.7 µm wide) every pin was
+placed, and ``syn/layout/config.mk`` now sets that utilization for
+``dsg_agc``. The row in the table comes from a run with that file.
 
 Every other run meets 450 MHz with every net routed, no router DRC and
 positive setup and hold at both corners, and every routed netlist is proved
 equal to its RTL, the RAM macros of ``dsg_regs``, ``dsg_sbuf`` and
 ``dsg_ldpc`` compared at their pins. The insertion delay at the reference
-pin is 1.6 to 2 times as long at WC as at BC in every run (559 ps against
+pin is 1.5 to 2 times as long at WC as at BC in every run (559 ps against
 347 ps in ``dsg_ldpc``), so one latency for both corners would have shifted
 every port of ``dsg_ldpc`` by about 210 ps at one of them. While the port
 delays referred to the ideal edge, ``dsg_ldpc`` missed hold at BC and
@@ -1256,12 +1306,15 @@ The layout times of the runs on ``d1477c5`` were 84 s (``dsg_tim``) to
 ``dsg_det+engines=2`` 1,127 s on two, beside simulations on the same
 machine. On ``2f1031e`` ``dsg_fmt`` took 51 s, ``dsg_sbuf`` 502 s and
 ``dsg_ldpc`` 835 s, each on two threads and the three at once, on a machine
-loaded beyond its eight cores. The times are only a guide.
+loaded beyond its eight cores. On ``20731b8`` the six layouts took 30 s
+(``dsg_dfe``) to 78 s (the large ``dsg_eq``), each on two threads with two
+at once, and their proofs took 2 s to 18 s. The times are only a guide.
 
 The same fourteen runs were synthesized by ``make pnr-synth``, each through
 ``bash tools/synth.sh <build> <unit>``, on the same RTL as their layout
-(``719f616`` for ``dsg_det+engines=2`` and ``2f1031e`` for ``dsg_sbuf``,
-``dsg_fmt`` and ``dsg_ldpc``), except ``dsg_acq``, whose row was not
+(``719f616`` for ``dsg_det+engines=2``, ``2f1031e`` for ``dsg_sbuf`` and
+``dsg_ldpc``, and ``20731b8`` for ``dsg_eq``, ``dsg_dfe``, ``dsg_agc``,
+``dsg_tim`` and ``dsg_fmt``), except ``dsg_acq``, whose row was not
 updated from its synthesis on ``9992780``.
 Slacks are in picoseconds at the slow corner, by the estimate and with ideal
 clocks, the worse of the two clocks where a unit has both.
@@ -1288,35 +1341,35 @@ clocks, the worse of the two clocks where a unit has both.
      - +25
      - ``stat_valid`` to ``u_host.record_count[31]``
    * - ``large:dsg_dfe``
-     - 3,338
+     - 3,373
      - 0
-     - +12
-     - -57
-     - ``asym_coef[1]`` to ``dfe_sample[16]``
+     - +87
+     - +37
+     - ``asym_coef[0]`` to ``dfe_sample[0]``
    * - ``large:dsg_eq``
-     - 35,458
+     - 35,629
      - 0
-     - +24
-     - -82
-     - ``dfe_sample[2]`` to ``product[17]``
+     - +1
+     - -116
+     - ``dfe_sample[0]`` to ``product[17]``
    * - ``small:dsg_eq``
-     - 12,730
+     - 12,740
      - 0
-     - +7
-     - +42
-     - ``dfe_sample[0]`` to ``product[16]``
-   * - ``large:dsg_tim``
-     - 6,784
-     - 0
-     - +12
      - +24
-     - ``int_shift[2]`` to ``freq[2]``
-   * - ``large:dsg_agc``
-     - 1,229
+     - -25
+     - ``set_load`` to ``acc[164]``
+   * - ``large:dsg_tim``
+     - 6,738
      - 0
-     - +321
-     - +256
-     - ``gain_shift[0]`` to ``gain_acc[1]``
+     - +16
+     - +17
+     - ``int_shift[2]`` to ``freq[4]``
+   * - ``large:dsg_agc``
+     - 1,280
+     - 0
+     - +241
+     - +212
+     - ``gain_shift[1]`` to ``gain_acc[0]``
    * - ``large:dsg_acq``
      - 23,193
      - 0
@@ -1348,11 +1401,11 @@ clocks, the worse of the two clocks where a unit has both.
      - +246
      - ``state[0]`` to ``chn_rd[1]``
    * - ``large:dsg_fmt``
-     - 5,084
+     - 5,063
      - 0
-     - +16
-     - +148
-     - ``u_chan.sub[0]`` to ``u_chan.crc[20]``
+     - +39
+     - +193
+     - ``u_chan.buf_head`` to ``u_chan.crc[12]``
    * - ``large:dsg_wr``
      - 44,253
      - 0
@@ -1372,12 +1425,54 @@ path by the estimate runs from the record queue into ``rec``, and its worst
 ideal-clock path still starts at the ``cap_req`` port with its full input
 budget. The ``make pnr-synth`` call of its three runs passed.
 ``dsg_ldpc`` meets the estimate by 2 ps, on the path from its state to the
-``chn_rd`` read address.
+``chn_rd`` read address. On ``20731b8`` the ``make pnr-synth`` call of the
+six runs of the changed units passed in 10 s. The large ``dsg_eq`` meets the
+estimate by 1 ps, on its path from ``dfe_sample`` into the products, and the
+worst ideal-clock path of the small ``dsg_eq`` now starts at the
+``set_load`` port.
 Most other negative ideal-clock figures
 start at a register (``dsg_det``'s statistics sums into the step registers,
 ``dsg_acq``'s state into the gap levels, ``dsg_dfe``'s correction stage), and
 those of ``dsg_eq`` and ``dsg_wr`` start at an input port with its full
 budget (``dfe_sample``, ``set``). Every layout above meets.
+
+Servo unit
+~~~~~~~~~~
+
+``dsg_srv`` was synthesized alone under the unit constraints on the RTL of
+commit ``20731b8``, with
+``make pnr-synth PNR_RUNS="large:dsg_srv small:dsg_srv"`` (7 s for both
+runs). It has not been laid out, because its RTL is still changing. Slacks
+are in picoseconds at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Registers
+     - Area (µm²)
+     - Estimate
+     - Ideal clocks
+     - Worst path with ideal clocks
+   * - ``large:dsg_srv``
+     - 27,460
+     - 6,712
+     - 4,682
+     - +156
+     - +70
+     - ``u_dft.table_sample[9]`` to ``u_dft.prod_i[31]``
+   * - ``small:dsg_srv``
+     - 19,350
+     - 5,021
+     - 3,349
+     - +128
+     - +22
+     - ``u_cordic.stage[447]`` to ``u_cordic.stage[554]``
+
+Both builds meet the estimate, place no macro and reach no output from an
+input through logic alone. At fewer than 40,000 cells in either build the
+unit can be laid out whole, without a reduced size or a split into parts.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
@@ -1430,13 +1525,16 @@ What was not run
   builds were simulated on the RTL of commit ``2f1031e`` and never proved
   equal to their RTL as a whole.
 - ``dsg_det`` was laid out only at two engines and by its set, and
-  ``dsg_det_engine`` alone could not be placed. Only ``dsg_sbuf``,
-  ``dsg_fmt`` and ``dsg_ldpc`` were laid out on ``2f1031e``, and
-  ``dsg_det+engines=2`` was last laid out on ``719f616``. ``dsg_det_set``
-  and the other nine runs were not laid out again after ``d1477c5``
-  (``dsg_acq`` after ``9992780``). Their figures come from the RTL named in
-  their rows. The RTL of those units has not changed since their runs,
-  except for assertions in ``dsg_wr`` that synthesis does not read.
+  ``dsg_det_engine`` alone could not be placed. ``dsg_eq`` (both builds),
+  ``dsg_dfe``, ``dsg_agc``, ``dsg_tim`` and ``dsg_fmt`` were laid out on
+  ``20731b8``, ``dsg_sbuf`` and ``dsg_ldpc`` on ``2f1031e``, and
+  ``dsg_det+engines=2`` on ``719f616``. ``dsg_reset_bridge``, ``dsg_regs``,
+  ``dsg_wr`` and ``dsg_det_set`` were not laid out again after ``d1477c5``,
+  nor ``dsg_acq`` after ``9992780``. Each figure comes from the RTL named in
+  its row. The RTL of ``dsg_acq``, ``dsg_regs`` and ``dsg_wr`` has changed
+  since their runs, and their rows are still to be run again.
+- ``dsg_srv`` was synthesized alone in both builds, but not laid out or
+  proved.
 - Equivalence was proved unit by unit on the routed netlists, never on the
   top-level netlist. The proofs check neither clock-domain crossings nor
   glitches on clocks and resets. Gate-level simulation runs without timing.
