@@ -9,7 +9,9 @@ run that covers it. A row whose test does not exist yet says so. Row 21
 was found by a top-level test and not on the plan. Rows 22 to 26 come from
 a later review of the changed sync search, asperity handling and unit
 constraints, made on the same terms. Rows 27 to 31 come from the review of the
-sync windows and the servo demodulator, made on the same terms.
+sync windows and the servo demodulator, made on the same terms. Rows 32 to 37
+come from the review of the corrected SAM search, the gate synchronizers and
+the shortest preamble, made on the same terms.
 
 .. list-table::
    :header-rows: 1
@@ -389,3 +391,99 @@ sync windows and the servo demodulator, made on the same terms.
        result); ``srv_top_commit`` and ``srv_top_commit_small`` (a commit
        during a wedge waits for its end); ``srv_order`` (one result per taken
        gate, in gate order, proved at the unit)
+   * - 32
+     - SAM 11000011 (8 symbols), tolerance 2, window 8, searched at one
+       alignment on whole tone periods. Written inverted, the candidate 8
+       servo bits early holds four preamble symbols and then the inverted
+       first half, which equals the second half, so it hits whenever two of
+       the four preamble decisions agree, in 11 of 16 wedges, with an OK
+       status and the track read 8 servo bits early.
+     - serious
+     - A symbol whose correlation is below a threshold from the preamble's
+       amplitude (``srv_weak``, register ``SRV_WEAK``) is weak and counts as
+       an error in the SAM compare, and every preamble symbol is weak at the
+       searched alignment. The default SAM is chosen against inverted and
+       shifted copies, and ``SRV_SAM`` refuses a length, window and
+       tolerance outside ``srv_sam_len`` >= 2 K + 2 ``srv_sam_tol`` + 1
+       (servo chapter, section SAM search).
+     - ``srv_top_sam`` and ``srv_top_sam_small`` (an inverted SAM ends with
+       ``SRV_SAM_MISSED`` and no field but the amplitude); ``regs`` and
+       ``regs_small`` (each refused combination); ``make servo-wedges``
+       (no wedge with an OK status and a wrong track or wedge number, with
+       inverted and damaged SAMs among the wedges); ``make servo-defaults``
+       (the probability per wedge of a wrong place taken with an OK status)
+   * - 33
+     - Window 16 or more. The candidate 16 servo bits early lies wholly in
+       the preamble, whose symbols at the searched alignment are decided by
+       noise, and hits in about 14 % of wedges whatever the SAM.
+     - serious
+     - The weak-symbol rule of row 32, and the refusal rule of ``SRV_SAM``,
+       which bounds the window by the SAM's length and tolerance.
+     - ``srv_top_sam`` and ``srv_top_sam_small`` (a wedge at the widest
+       window that ``SRV_SAM`` takes, SAM found at its place)
+   * - 34
+     - Window 3 and the gate 2.5 servo bits late. The phase snaps positions
+       to the tone, so the SAM appears one tone period (4 servo bits) from
+       its expected place, outside a window of 3, and the wedge reports a
+       missed SAM although the gate was placed within the window.
+     - moderate
+     - The search looks at every place a whole number of tone periods from
+       the expected one that a gate error of up to ``srv_sam_window`` can
+       give, up to ``srv_sam_window`` + 2 servo bits either side, and the
+       shortest servo preamble accounts for the earliest of them.
+     - ``srv_top_sam`` and ``srv_top_sam_small`` (the gate at each end of the
+       window and 2.5 servo bits late with window 3, SAM found);
+       ``srv_top_rates`` and ``srv_top_rates_small`` (the shortest preamble
+       of the rule at 4 samples per servo bit)
+   * - 35
+     - ``srv_phase_ofs`` off by two servo bits (half a tone period). Symbols
+       stay on the searched alignment but every candidate is one symbol off,
+       and a SAM with only two transitions matches its own one-symbol shift
+       within tolerance 2, so half or more of the wedges report OK with
+       fields one symbol off.
+     - moderate
+     - The default SAM is chosen against shifts by whole symbols, not only
+       whole tone periods, and against ``srv_phase_ofs`` off by one and by
+       two servo bits.
+     - ``srv_top_sam`` and ``srv_top_sam_small`` (``srv_phase_ofs`` wrong by
+       one and by two servo bits, each wedge ``SRV_SAM_MISSED``);
+       ``make servo-defaults``
+   * - 36
+     - Synchronizer and gate register both reset to 0 and the servo gate high
+       through a channel reset. The second stage rises two clocks after the
+       release while the gate register is 0, so a rise is taken in the middle
+       of a wedge. A host reset does not reset the channel-side synchronizer
+       at all.
+     - moderate
+     - The servo stages of the synchronizer and the servo unit's gate
+       registers leave a channel reset at 1, and the gate registers are held
+       at 1 while the host reset state is seen, so a servo gate rising within
+       two clocks of a reset's end is ignored until it falls and rises
+       again. No logic reads a synchronizer's first stage, and each unit
+       takes its gate one register after the synchronizer.
+     - ``srv`` and ``srv_small`` (the gate held high through each reset and
+       rising in each of the first three clocks after it, with the zone set
+       held valid); ``srv_top_reset_gates`` and ``srv_top_reset_gates_small``
+       (the same through ``dsg_top``, no result until the gate falls and
+       rises again); ``srv_top_commit_gates`` and
+       ``srv_top_commit_gates_small`` (read, write and servo gates rising in
+       every clock from three before to three after a zone commit lands)
+   * - 37
+     - Large build. The lock check's first samples reach the port 12 clocks
+       after the gate, so below about 104 bits no read locks, a certain
+       bound. A figure measured over many reads marks where lock becomes
+       reliable, and some reads below it still lock, so a model that times
+       out every read below the measured figure disagrees with the RTL. With
+       preamble 64, gap 1,024 and a lock timeout under about 1,120 bits, the
+       lock timeout ends the read before SM2's window closes.
+     - moderate
+     - The acquisition chapter gives the timing bound per build and, apart
+       from it, the lock rate against ``preamble_len`` at 21 dB from
+       ``make lock-rate``. The bit-exact model decides the reads between
+       them, and the chapter says which timeout ends a read that never
+       locks.
+     - ``make lock-rate``; ``top_sync_window_short`` and
+       ``top_sync_window_short_small`` (``preamble_len`` 64);
+       ``top_sync_preamble_lock`` and ``top_sync_preamble_lock_small`` (a
+       read at the shortest preamble at which every read of the lock-rate
+       run locked, SM1 damaged, framed by SM2 and decoded)
