@@ -15,10 +15,12 @@ GAIN_ACC_W = 20
 FREQ_W = 16
 STEP_LIMIT = 63 << PHASE_FRAC
 EN_DELAY = 10
-# Stages of the sync latency: port to dfe_sample, dfe_sample to the eq output, gate synchronizer
+# Stages of the sync latency: port to dfe_sample and dfe_sample to the eq output, less the
+# gate synchronizer and the sequencer's gate register
 PORT_TO_DFE = 2
 DFE_TO_EQ = 4
 GATE_SYNC = 2
+GATE_REGISTER = 1
 # Clocks from the eq clock of a window's last position to the sequencer's decision
 DECISION_DELAY = 5
 
@@ -379,9 +381,9 @@ def best_window(first, counts, last=None):
 
 def sync_latency(cfg):
     """Sync latency A in bits: the sample pipeline and the equalizer's main cursor C - 1,
-    less the gate synchronizer."""
+    less the gate synchronizer and the gate register."""
     cursor = (cfg["taps"] - 1) // 2
-    return (PORT_TO_DFE + DFE_TO_EQ - GATE_SYNC) * cfg["lanes"] + cursor - 1
+    return (PORT_TO_DFE + DFE_TO_EQ - GATE_SYNC - GATE_REGISTER) * cfg["lanes"] + cursor - 1
 
 
 class Windows:
@@ -564,6 +566,7 @@ class Acq:
         self.beats = (CODEWORD_BITS + POST_BITS) // self.lanes
         self.accept = accept
         self.state = IDLE
+        self.gate_reg = 0
         self.gate_q = 1
         self.reason = None
         self.counter = 0
@@ -629,9 +632,17 @@ class Acq:
                 ref_level[l] = eq_model.target_level(*g, (bit(i - 2), bit(i - 1), bit(i)))
         return ref_valid, ref_level
 
+    def idle(self):
+        """The idle register: IDLE with the gate register low."""
+        return int(self.state == IDLE and not self.gate_reg)
+
     def step(self, zone, glb, read_gate, write_gate, zone_busy, set_valid, corr, eq, srv_hold=0):
+        """End of clock t. read_gate is the synchronized gate, which the sequencer takes
+        through its gate register, so it acts on the gate of the clock before."""
         t = self.clock
         L = self.lanes
+        gate_in = read_gate
+        read_gate = self.gate_reg
         out = self._blank()
         levels = preamble_levels(zone)
         s = self.state
@@ -787,6 +798,7 @@ class Acq:
             self.sync.windows = self.windows
         self.state = nxt
         self.gate_q = read_gate
+        self.gate_reg = int(bool(gate_in))
         self.hold = glb["loop_freeze"]
         self.outputs_reg = out
         self.clock += 1

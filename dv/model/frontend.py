@@ -139,7 +139,7 @@ class ReadFrontEnd:
         # Servo unit, with the read sequencer's idle register as its input
         srv_fmt, srv_step = servo_set(zone, glb)
         srv_gate = self.srv_sync[-1]
-        acq_idle = int(self.acq.state == acq_model.IDLE and not self.gate_sync[-1])
+        acq_idle = self.acq.idle()
         if self.srv.state == srv_model.RUN:
             self.srv.wedge.add(dfe_out["dfe_sample"], srv_gate)
         srv_in = {"rst_n": 1, "gate": srv_gate, "gate_next": self.srv_sync[0],
