@@ -28,8 +28,9 @@ SEARCH (0, 1 or 2), first clock with locked, clock in which the mark is taken,
 the sample indices of the chosen ends of SM1 and SM2 and of codeword bit 0,
 sm2_framed of beat 0, the clock and reason of a close and the first clock of
 tap_hold; -1 where one does not occur, and reason 0 without a close. The gate
-rises in clock GATE_ON, where the sequencer takes it, so sample index i stands
-at gate position i - (GATE_ON + 4) L of the sync windows. The plain search of
+rises in clock GATE_ON and the sequencer takes it through its gate register in clock
+TAKE, so sample index i stands at gate position i - TAKE L - A of the sync windows.
+The plain search of
 the model is run on every case from its lock clock and must agree with the
 sequencer, and every case checks what its construction implies.
 """
@@ -45,6 +46,7 @@ from model import acq_model, code, eq_model, sync_defaults  # noqa: E402
 BUILDS = (("large", eq_model.LARGE), ("small", eq_model.SMALL))
 # Late enough that the preamble can start 63 bits before gate position 0
 GATE_ON = 12
+TAKE = GATE_ON + acq_model.GATE_REGISTER
 TAIL = 4
 # Clocks the gate stays high after SM2's place, or after the timeout's close
 GATE_AFTER_SM2 = 18
@@ -68,7 +70,7 @@ MARK_TRIES = 4000
 
 def origin(cfg):
     """Sample index of gate position 0."""
-    return GATE_ON * cfg["lanes"] + acq_model.sync_latency(cfg)
+    return TAKE * cfg["lanes"] + acq_model.sync_latency(cfg)
 
 
 class Case:
@@ -112,7 +114,7 @@ class Case:
         self.marked = np.zeros(self.bits.size, dtype=np.int64)
 
         # Gate through SM2 and a few beats, and past the close when SM2's window closes
-        self.windows = acq_model.Windows(self.zone, self.glb, cfg, GATE_ON)
+        self.windows = acq_model.Windows(self.zone, self.glb, cfg, TAKE)
         self.gate_off = max(self.sm2_end // self.lanes + GATE_AFTER_SM2,
                             self.timeout_close() + GATE_AFTER_CLOSE)
         self.clocks = self.gate_off + TAIL
@@ -223,7 +225,7 @@ class Case:
         # The plain search from the lock clock must agree with the sequencer
         if lock >= 0:
             plain = acq_model.search_stream(self.zone, self.glb, self.cfg, samples.tolist(),
-                                            GATE_ON,
+                                            TAKE,
                                             search_from=lock, marks=marked.tolist())
             want = (record["mark"], record["s1"] if record["mark"] == 1 else record["s2"],
                     record["s2"], record["start"])
@@ -593,7 +595,7 @@ def lock_cases(cfg):
     marks = {"sm1": LOCK_MARKS[L]}
     frame = Case(cfg, "probe", zone=zone, marks=marks).windows
     lock_clock = frame.clock_of(frame.span[1][0]) + 2
-    first = (lock_clock - GATE_ON) * L - frame.latency
+    first = frame.position(lock_clock, 0)
     for name, position, want in (("late_lock_sm1_in_lock_clock", first, 1),
                                  ("late_lock_sm1_before_lock_clock", first - 1, 2)):
         case = Case(cfg, name, zone=zone, marks=marks, offset=position - frame.q1,
@@ -630,7 +632,7 @@ def lock_cases(cfg):
     case = Case(cfg, "gate_drop_as_sm2_window_closes", seed=330)
     case.damage(1, 1)
     case.damage(2, 1)
-    case.gate_off = case.windows.c2 + acq_model.DECISION_DELAY
+    case.gate_off = case.windows.c2 + acq_model.DECISION_DELAY - acq_model.GATE_REGISTER
     case.clocks = case.gate_off + TAIL
     out.append(require(case.run(), case.record["mark"] == 0
                        and case.record["close"] == case.timeout_close()
@@ -642,7 +644,7 @@ def lock_cases(cfg):
     zone = {"sync_window": 4, "gap_len": 32}
     probe = Case(cfg, "probe", zone=zone)
     held = probe.windows.c2 + acq_model.DECISION_DELAY - 1
-    last_tone = GATE_ON + 3 + (probe.zone["preamble_len"] >> (L.bit_length() - 1)) + 16
+    last_tone = TAKE + 3 + (probe.zone["preamble_len"] >> (L.bit_length() - 1)) + 16
     if held <= last_tone:
         case = Case(cfg, "tone_after_sm2_window", zone=zone, tone_lag=held - W // 2 - GATE_ON,
                     seed=340).run()
@@ -660,7 +662,7 @@ def lock_cases(cfg):
         case = Case(cfg, name, zone={"eq_err_thresh": 0, "lock_timeout": timeout}, seed=320)
         case.unlockable()
         case.run()
-        start = GATE_ON + 3 + 1
+        start = TAKE + 3 + 1
         want = case.timeout_close() if timeout == 1023 else start + timeout + 1
         out.append(require(case, case.record["lock"] == -1 and case.record["mark"] == 0
                            and case.record["close"] == want
