@@ -8,8 +8,8 @@ import sys
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
-from model import (asperity_vectors, code, records, sync_reads, top_21db_vectors,  # noqa: E402
-                   top_vectors, zone_vectors)
+from model import (acq_model, asperity_vectors, code, records, sync_reads,  # noqa: E402
+                   top_21db_vectors, top_vectors, zone_vectors)
 
 SEED = 9700
 ZONE_INDEX = 9
@@ -24,12 +24,10 @@ LONG_GAP = 1024
 SHORT_GAP = 32
 # Shortest preamble_len at which SM1 can frame a read, from the acquisition chapter
 SM1_SHORTEST = {8: 104, 4: 68}
-# Synchronizer clocks from the gate at the pin to the clock in which the sequencer takes it
-GATE_SYNC = 2
+# Clocks from the gate at the pin to the clock in which the sequencer takes it
+GATE_TAKEN = acq_model.GATE_SYNC + acq_model.GATE_REGISTER
 # Clocks from the eq clock of the last position of SM2's window to the close
-CLOSE_AFTER_C2 = 6
-# Sync latency A in bits, from the acquisition chapter
-SYNC_LATENCY = {8: 35, 4: 18}
+CLOSE_AFTER_C2 = acq_model.DECISION_DELAY + 1
 
 
 def window_zone(lanes, **fields):
@@ -58,12 +56,10 @@ class Case:
         self.framed, self.decoded, self.timeout = framed, decoded, timeout
 
 
-def timeout_clock(read, zone, glb, lanes):
-    """Clock of the close when SM2's window closes, from the acquisition chapter."""
-    q2 = zone["preamble_len"] + zone["gap_len"] + 2 * glb["sm_len"] - 1
-    c2 = (read.gate_rise + GATE_SYNC
-          + ((q2 + zone["sync_window"] + SYNC_LATENCY[lanes]) >> (lanes.bit_length() - 1)))
-    return c2 + CLOSE_AFTER_C2
+def timeout_clock(read, zone, glb, cfg):
+    """Clock of the close when SM2's window closes, from the model's sync windows."""
+    windows = acq_model.Windows(zone, glb, cfg, read.gate_rise + GATE_TAKEN)
+    return windows.c2 + CLOSE_AFTER_C2
 
 
 def window_cases(cfg, seed):
@@ -151,18 +147,18 @@ def placement(plan, case):
 
 def judge(plan, cases, outcomes, build_name, scenario):
     """Compare each read's outcome with its case; returns the failures."""
-    lanes = plan.cfg["lanes"]
+    cfg = plan.cfg
     failures = []
     for case, outcome in zip(cases, outcomes):
         problems = []
         if case.timeout:
             closes = [r["clock"] for r in plan.records[case.read.gate_rise:case.read.gate_fall]
                       if r["cap"]["close"]]
-            want = timeout_clock(case.read, plan.zone, plan.glb, lanes)
+            want = timeout_clock(case.read, plan.zone, plan.glb, cfg)
             if outcome["reason"] != records.END_SYNC_TIMEOUT:
                 problems.append(f"reason {outcome['reason']}, not END_SYNC_TIMEOUT")
             if closes[:1] != [want]:
-                problems.append(f"close in clock {closes[:1]}, the chapter gives {want}")
+                problems.append(f"close in clock {closes[:1]}, the model gives {want}")
         else:
             placed = placement(plan, case)
             if placed is None:
