@@ -22,7 +22,9 @@ module dsg_acq_bench
   localparam int MARGIN = 3;
   localparam int DAMAGE = 8;
   localparam int BEAT_LAG = 7;
-  localparam int SYNC_LATENCY = 4 * L + (CFG.taps - 1) / 2 - 1;
+  localparam int GATE_REG = 1;
+  localparam int SYNC_LATENCY = 3 * L + (CFG.taps - 1) / 2 - 1;
+  localparam int STREAM_LAG = GATE_REG * L + SYNC_LATENCY;
   localparam int WINDOW = 8;
 
   typedef enum int {
@@ -36,7 +38,6 @@ module dsg_acq_bench
   logic                             rst_n;
   dsg_set_t                         set;
   logic                             read_gate;
-  logic                             read_gate_next;
   logic                             write_gate;
   logic                             zone_busy;
   dsg_corr_t                        corr;
@@ -57,28 +58,27 @@ module dsg_acq_bench
   dsg_acq #(
       .CFG(CFG)
   ) u_acq (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .set           (set),
-      .read_gate     (read_gate),
-      .read_gate_next(read_gate_next),
-      .write_gate    (write_gate),
-      .zone_busy     (zone_busy),
-      .srv_hold      (1'b0),
-      .corr          (corr),
-      .eq_valid      (eq_valid),
-      .eq_sample     (eq_sample),
-      .eq_level      (eq_level),
-      .eq_err        (eq_err),
-      .eq_erasure    (eq_erasure),
-      .loop_ctl      (loop_ctl),
-      .ref_valid     (ref_valid),
-      .ref_level     (ref_level),
-      .ref_preamble  (ref_preamble),
-      .cap_req       (cap_req),
-      .cap_sample    (cap_sample),
-      .cap_rsp       (cap_rsp),
-      .idle          (idle)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .set         (set),
+      .read_gate   (read_gate),
+      .write_gate  (write_gate),
+      .zone_busy   (zone_busy),
+      .srv_hold    (1'b0),
+      .corr        (corr),
+      .eq_valid    (eq_valid),
+      .eq_sample   (eq_sample),
+      .eq_level    (eq_level),
+      .eq_err      (eq_err),
+      .eq_erasure  (eq_erasure),
+      .loop_ctl    (loop_ctl),
+      .ref_valid   (ref_valid),
+      .ref_level   (ref_level),
+      .ref_preamble(ref_preamble),
+      .cap_req     (cap_req),
+      .cap_sample  (cap_sample),
+      .cap_rsp     (cap_rsp),
+      .idle        (idle)
   );
 
   // Stream built by the scenario
@@ -177,9 +177,7 @@ module dsg_acq_bench
     c = cyc + 1;
     cyc <= c;
     rst_n <= !(c >= reset_at && c < reset_at + reset_len);
-    // Form the gate one clock ahead, as the gate synchronizer's first stage does
-    read_gate_next <= (c + 1 >= gate_on) && (c + 1 < gate_off);
-    read_gate <= read_gate_next;
+    read_gate <= (c >= gate_on) && (c < gate_off);
     write_gate <= write_gate_mode && (c >= gate_on - 3) && (c < gate_off);
     corr.valid <= 1'b1;
     corr.tone <= (c >= tone_from) && (c < gate_off);
@@ -188,7 +186,7 @@ module dsg_acq_bench
     eq_valid <= 1'b1;
     for (int l = 0; l < L; l++) begin
       int index;
-      index = (c - gate_on) * L + l - SYNC_LATENCY;
+      index = (c - gate_on) * L + l - STREAM_LAG;
       if (gate_on != NEVER && index >= 0 && index < stream_len) begin
         eq_level[l]   <= stream_level[index];
         eq_sample[l]  <= stream_sample[index];
@@ -208,7 +206,6 @@ module dsg_acq_bench
       write_gate <= 1'b0;
       corr.in_phase <= '0;
       corr.quadrature <= '0;
-      read_gate_next <= (t + 1 >= 0 && t + 1 < vec_clocks) ? vec_gate[t+1] : 1'b0;
       if (t >= 0 && t < vec_clocks) begin
         read_gate  <= vec_gate[t];
         corr.valid <= vec_tone[t];
@@ -278,7 +275,7 @@ module dsg_acq_bench
       end
       for (int l = 0; l < L; l++) begin
         int index;
-        index = (cyc + 1 - gate_on) * L + l - SYNC_LATENCY;
+        index = (cyc + 1 - gate_on) * L + l - STREAM_LAG;
         if (read_gate && (ref_valid[l] || (ref_preamble && eq_valid && misses <= 1))
             && index >= 0 && index < stream_len) begin
           if (stream_known[index]) begin
@@ -657,6 +654,7 @@ module dsg_acq_bench
   task automatic run_sector(input string label, input outcome_e outcome, input int drop_after,
                             input dsg_end_e reason, input int close_at);
     int start_clock;
+    int take_clock;
     int mark_last;
     int extra;
     int mark_clock;
@@ -667,16 +665,17 @@ module dsg_acq_bench
     clear_observations();
     wait_clocks(2);
     start_clock = cyc + 4;
+    take_clock = start_clock + GATE_REG;
     gate_on = start_clock;
     gate_off = NEVER;
     if (tone_from != NEVER) tone_from = start_clock + tone_lag;
-    expected_start = ((start_clock + 3 > tone_from + TONE_HOLD - 1) ? start_clock + 3
+    expected_start = ((take_clock + 3 > tone_from + TONE_HOLD - 1) ? take_clock + 3
                       : tone_from + TONE_HOLD - 1) + 1;
 
     // Expected data placement from how the stream was built
     mark_last = (outcome == EXPECT_SM2) ? sm2_last : sm1_last;
     extra = (outcome == EXPECT_SM2) ? 0 : int'(set.zone.gap_len) + int'(set.glb.sm_len);
-    mark_clock = start_clock + (mark_last + SYNC_LATENCY) / L;
+    mark_clock = take_clock + (mark_last + SYNC_LATENCY) / L;
     offset = (mark_last + SYNC_LATENCY) % L + 1 + extra;
     q = offset / L;
     expected_first = mark_clock + q + BEAT_LAG;
@@ -702,7 +701,7 @@ module dsg_acq_bench
     wait_clocks(4);
 
     // Judge the outcome
-    check(seen_open == start_clock + 1, {label, ": open one clock after the rising gate"});
+    check(seen_open == take_clock + 1, {label, ": open one clock after the gate is taken"});
     case (outcome)
       EXPECT_SM1, EXPECT_SM2: begin
         check(seen_start == expected_start, $sformatf(
@@ -720,21 +719,23 @@ module dsg_acq_bench
           check(seen_beats == BEATS, $sformatf("%s: %0d beats", label, seen_beats));
           check(seen_close == NEVER, {label, ": no close after the last beat"});
         end else begin
-          check(seen_close == expected_first + drop_after + 1 && seen_reason == END_GATE_DROP, {
-                label, ": close on gate drop"});
-          check(seen_beats == drop_after + 1, $sformatf(
+          check(
+              seen_close == expected_first + drop_after + GATE_REG + 1
+                && seen_reason == END_GATE_DROP,
+              {label, ": close on gate drop"});
+          check(seen_beats == drop_after + GATE_REG + 1, $sformatf(
                 "%s: %0d beats before the drop", label, seen_beats));
         end
         if (outcome == EXPECT_SM1) begin
           check(ref_checked > 0, {label, ": gap levels driven"});
           check(seen_tap_hold == NEVER, {label, ": no tap hold after SM1"});
         end else begin
-          check(seen_tap_hold == sm1_closed_at(start_clock) + 1, $sformatf(
+          check(seen_tap_hold == sm1_closed_at(take_clock) + 1, $sformatf(
                 "%s: tap hold at %0d, expected %0d",
                 label,
                 seen_tap_hold,
                 sm1_closed_at(
-                    start_clock
+                    take_clock
                 ) + 1
                 ));
         end
@@ -841,7 +842,8 @@ module dsg_acq_bench
     build_stream(2, 200, 64, sm_len, sm1, sm2);
     damage_mark(sm1_last, sm_len, 2);
     damage_mark(sm2_last, sm_len, 2);
-    run_sector("timeout", EXPECT_CLOSE, NEVER, END_SYNC_TIMEOUT, sync_closed_at(cyc + 2 + 4) + 1);
+    run_sector("timeout", EXPECT_CLOSE, NEVER, END_SYNC_TIMEOUT, sync_closed_at(
+               cyc + 2 + 4 + GATE_REG) + 1);
 
     // Whole sectors to the last beat
     load_zone(8, 16, 8, 200, 64, 16, sm1, sm2, 1, 400);
@@ -861,25 +863,27 @@ module dsg_acq_bench
     build_stream(0, 200, 64, 16, sm1, sm2);
     tone_from = NEVER;
     run_sector("gate drop while waiting for the tone", EXPECT_CLOSE, 6, END_NO_TONE,
-               cyc + 2 + 4 + 6 + 1);
+               cyc + 2 + 4 + 6 + GATE_REG + 1);
     tone_from = NEVER;
     run_sector("tone limit", EXPECT_CLOSE, NEVER, END_NO_TONE,
-               cyc + 2 + 4 + 3 + (200 / L + 16) + 1);
-    run_sector("gate drop before lock", EXPECT_CLOSE, 8, END_GATE_DROP, cyc + 2 + 4 + 8 + 1);
-    run_sector("gate drop before the mark", EXPECT_CLOSE, 18, END_GATE_DROP, cyc + 2 + 4 + 18 + 1);
+               cyc + 2 + 4 + GATE_REG + 3 + (200 / L + 16) + 1);
+    run_sector("gate drop before lock", EXPECT_CLOSE, 8, END_GATE_DROP,
+               cyc + 2 + 4 + 8 + GATE_REG + 1);
+    run_sector("gate drop before the mark", EXPECT_CLOSE, 18, END_GATE_DROP,
+               cyc + 2 + 4 + 18 + GATE_REG + 1);
     want_restore = 1'b0;
-    run_sector("gate drop before the first beat", EXPECT_CLOSE, (sm1_last + SYNC_LATENCY) / L + 8,
-               END_GATE_DROP, cyc + 2 + 4 + (sm1_last + SYNC_LATENCY) / L + 8 + 1);
+    run_sector("gate drop before the first beat", EXPECT_CLOSE, (sm1_last + STREAM_LAG) / L + 8,
+               END_GATE_DROP, cyc + 2 + 4 + (sm1_last + STREAM_LAG) / L + 8 + GATE_REG + 1);
 
     // Gates refused at the start
     zone_busy = 1'b1;
-    run_sector("busy zone", EXPECT_CLOSE, NEVER, END_NO_ZONE, cyc + 2 + 4 + 3);
+    run_sector("busy zone", EXPECT_CLOSE, NEVER, END_NO_ZONE, cyc + 2 + 4 + GATE_REG + 3);
     zone_busy = 1'b0;
     set.valid = 1'b0;
-    run_sector("invalid set", EXPECT_CLOSE, NEVER, END_NO_ZONE, cyc + 2 + 4 + 3);
+    run_sector("invalid set", EXPECT_CLOSE, NEVER, END_NO_ZONE, cyc + 2 + 4 + GATE_REG + 3);
     set.valid = 1'b1;
     write_gate_mode = 1'b1;
-    run_sector("both gates", EXPECT_CLOSE, NEVER, END_ABORTED, cyc + 2 + 4 + 3);
+    run_sector("both gates", EXPECT_CLOSE, NEVER, END_ABORTED, cyc + 2 + 4 + GATE_REG + 3);
     write_gate_mode = 1'b0;
     want_restore    = 1'b1;
     refuse_mode = 1'b1;
