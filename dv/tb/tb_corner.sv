@@ -15,7 +15,7 @@ module tb_corner;
   localparam int MAX_WAVES = 8;
   localparam int MAX_BITS = 40000;
   localparam int WRITE_START_LIMIT = 200;
-  localparam int WRITE_LATENCY = 6;
+  localparam int WRITE_LATENCY = 7;
   localparam int GATE_CLOCKS = 8;
   localparam int SECOND_GATE_CLOCK = 16;
   localparam int SWAP_DELAY_CLOCKS = 200;
@@ -407,8 +407,9 @@ module tb_corner;
     end
     @(posedge clk);
 
-    // The gate is high behind the synchronizer from edge 2, the first bits are driven from
-    // edge 5 and the capture process first takes them at edge 6
+    // The gate is high behind the synchronizer from edge 2 and in the write path's gate
+    // register from edge 3, the first bits are driven from edge 6 and the capture process
+    // first takes them at edge 7
     if (int'(first_valid_clock - gate_clock) != WRITE_LATENCY)
       flag($sformatf(
            "sector %0d: first bits %0d clocks after the gate, expected %0d",

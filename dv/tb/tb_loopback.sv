@@ -17,7 +17,7 @@ module tb_loopback;
   localparam int FIFO_FILL_CLOCKS = 100;
   localparam int WRITE_START_LIMIT = 200;
   localparam int BACK_TO_BACK_CLOCKS = 4;
-  localparam int WRITE_LATENCY = 6;
+  localparam int WRITE_LATENCY = 7;
   localparam int STATUS_POLLS = 200;
   localparam longint WATCHDOG = 400000;
 
@@ -464,8 +464,9 @@ module tb_loopback;
     end
     write_gate <= 1'b0;
 
-    // The gate is set after clock edge 0 and is high behind the synchronizer from edge 2, so
-    // the first bits are driven from edge 5 and the capture process first takes them at edge 6
+    // The gate is set after clock edge 0, is high behind the synchronizer from edge 2 and in
+    // the write path's gate register from edge 3, so the first bits are driven from edge 6
+    // and the capture process first takes them at edge 7
     latency = int'(first_valid_clock - gate_clock);
     $display("tb_loopback: sector %0d: first bits taken %0d clocks after the gate, %0d clocks long",
              s, latency, got_bits.size() / int'(LANES));
