@@ -5,6 +5,9 @@ from model import acq_model, eq_model, fe_model, srv_model
 # Clocks the model runs with the zone set loaded before play starts
 LEAD_CLOCKS = 16
 GATE_SYNC = 2
+# Reset values of the synchronizer's read and servo bits
+READ_SYNC_RESET = 0
+SERVO_SYNC_RESET = 1
 # Wedge clocks between two looks for a wedge's result while its samples arrive
 RESULT_RECHECK = 8
 
@@ -77,8 +80,8 @@ class ReadFrontEnd:
         self.tim = acq_model.Tim(cfg)
         self.agc = acq_model.Agc(cfg)
         self.acq = acq_model.Acq(cfg)
-        self.gate_sync = [0] * GATE_SYNC
-        self.srv_sync = [0] * GATE_SYNC
+        self.gate_sync = [READ_SYNC_RESET] * GATE_SYNC
+        self.srv_sync = [SERVO_SYNC_RESET] * GATE_SYNC
         self.srv = LoopUnit(cfg["lanes"])
         self.srv_events = []
         self.load_clocks = []
