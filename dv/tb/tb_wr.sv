@@ -31,7 +31,6 @@ module tb_wr;
   always #1.5 host_clk = ~host_clk;
 
   dsg_set_t                                   set;
-  logic                                       write_gate_next = 1'b0;
   logic                                       write_gate = 1'b0;
   logic                                       read_gate = 1'b0;
   logic                                       zone_busy = 1'b0;
@@ -46,11 +45,6 @@ module tb_wr;
   logic           [AXIS_W-1:0]                s_axis_tdata = '0;
   logic                                       s_axis_tlast = 1'b0;
 
-  // Give the gate one clock ahead, as the gate synchronizer's first stage does
-  always @(posedge clk) begin
-    write_gate <= write_gate_next;
-  end
-
   dsg_wr #(
       .CFG(CFG)
   ) dut (
@@ -59,7 +53,6 @@ module tb_wr;
       .chan_xing_rst_n(chan_xing_rst_n),
       .set            (set),
       .write_gate     (write_gate),
-      .write_gate_next(write_gate_next),
       .read_gate      (read_gate),
       .zone_busy      (zone_busy),
       .srv_hold       (1'b0),
@@ -172,13 +165,13 @@ module tb_wr;
     got_bits.delete();
     got_codes.delete();
     @(posedge clk);
-    write_gate_next <= 1'b1;
+    write_gate <= 1'b1;
     if (drop_after > 0) begin
       repeat (drop_after) @(posedge clk);
-      write_gate_next <= 1'b0;
+      write_gate <= 1'b0;
     end
     while (status_count == start_count) @(posedge clk);
-    write_gate_next <= 1'b0;
+    write_gate <= 1'b0;
     repeat (8) @(posedge clk);
   endtask
 
@@ -448,9 +441,9 @@ module tb_wr;
     rst_n <= 1'b1;
     @(posedge clk);
     early_count = status_count;
-    write_gate_next <= 1'b1;
+    write_gate <= 1'b1;
     repeat (8) @(posedge clk);
-    write_gate_next <= 1'b0;
+    write_gate <= 1'b0;
     repeat (4) @(posedge clk);
     if (status_count != early_count) begin
       $display("tb_wr: status sent while the crossing is in reset");
