@@ -566,7 +566,8 @@ class Acq:
         self.beats = (CODEWORD_BITS + POST_BITS) // self.lanes
         self.accept = accept
         self.state = IDLE
-        self.gate_reg = 0
+        self.gate_reg = 1
+        self.write_gate_reg = 1
         self.gate_q = 1
         self.reason = None
         self.counter = 0
@@ -633,16 +634,17 @@ class Acq:
         return ref_valid, ref_level
 
     def idle(self):
-        """The idle register: IDLE with the gate register low."""
+        """The idle register: IDLE with the read gate register low."""
         return int(self.state == IDLE and not self.gate_reg)
 
     def step(self, zone, glb, read_gate, write_gate, zone_busy, set_valid, corr, eq, srv_hold=0):
-        """End of clock t. read_gate is the synchronized gate, which the sequencer takes
-        through its gate register, so it acts on the gate of the clock before."""
+        """End of clock t. read_gate and write_gate are the synchronized gates, which the
+        sequencer takes through its gate registers, so it acts on the gates of the clock
+        before."""
         t = self.clock
         L = self.lanes
-        gate_in = read_gate
-        read_gate = self.gate_reg
+        gates_in = (read_gate, write_gate)
+        read_gate, write_gate = self.gate_reg, self.write_gate_reg
         out = self._blank()
         levels = preamble_levels(zone)
         s = self.state
@@ -798,7 +800,7 @@ class Acq:
             self.sync.windows = self.windows
         self.state = nxt
         self.gate_q = read_gate
-        self.gate_reg = int(bool(gate_in))
+        self.gate_reg, self.write_gate_reg = (int(bool(g)) for g in gates_in)
         self.hold = glb["loop_freeze"]
         self.outputs_reg = out
         self.clock += 1
