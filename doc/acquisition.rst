@@ -32,9 +32,9 @@ the first preamble sample reaches the ADC port (clock 0):
    * - Step
      - Clocks
      - Clock reached
-   * - Gate synchronizer, then ``open`` and ``accept``
-     - 5
-     - sequencer waits for the tone from clock 5
+   * - Gate synchronizer and gate register, then ``open`` and ``accept``
+     - 6
+     - sequencer waits for the tone from clock 6
    * - Correlator window (port clocks 0 to 3) and its four stages
      - 8
      - window wholly in the preamble in clock 7
@@ -59,7 +59,9 @@ the first preamble sample reaches the ADC port (clock 0):
 
 The rows after the tone assume the earliest start. The tone test passes on a
 window that is half preamble, so the start waits until the tone has held for
-W/2 + 1 clocks, by which time the window lies wholly in the preamble. With a
+W/2 + 1 clocks, by which time the window lies wholly in the preamble. The
+sequencer is already waiting by then, so the path of the gate does not
+delay the start when the gate is placed on the preamble's first bit. With a
 preamble of 200 bits, SM1 reaches the slicer from clock 31, so the search has
 at least 9 clocks of margin. The small build takes 24 to 28 clocks (96 to 112
 bits) to lock, because its window is 8 clocks long. The lock clock is the
@@ -268,8 +270,8 @@ A start in clock s uses phi_ref of clock s+1, so a start must come at least
 three clocks after ``set_load``. ``dsg_tim`` asserts this.
 
 The sequencer keeps that distance for every read gate. A set is loaded only
-after a clock in which ``dsg_acq`` was idle with its synchronized
-``read_gate`` low, so the first gate after a load reaches ``dsg_acq`` in the
+after a clock in which ``dsg_acq`` was idle with its read gate register
+low, so the first gate after a load reaches ``dsg_acq`` in the
 clock of ``set_load`` at the earliest. It then passes OPEN, ANSWER and TONE,
 and ``start`` follows at least four clocks after the gate. The first read
 gate may therefore come in the clock of ``set_load`` or any clock after it.
@@ -440,10 +442,13 @@ Loop latencies
 Sequencer
 ---------
 
-The sequencer in ``dsg_acq`` sees ``read_gate`` and ``write_gate`` after the
-top level's synchronizer. It keeps ``gate_q``, the read gate of the previous
-clock, which resets to 1. A gate that is high when the channel reset ends is
-therefore taken only after it falls and rises again.
+The sequencer in ``dsg_acq`` takes ``read_gate`` and ``write_gate`` from the
+top level's synchronizer and registers each of them once more, in
+``read_gate_reg`` and ``write_gate_reg``. It acts only on these gate
+registers, one clock after the synchronized gates. It also keeps
+``gate_q``, the read gate register of the previous clock. All three reset
+to 1, so a gate that is high at the port of ``dsg_acq`` when the channel
+reset ends is taken only after it falls and rises again.
 
 .. list-table::
    :header-rows: 1
@@ -452,8 +457,8 @@ therefore taken only after it falls and rises again.
      - In clock t
      - Next
    * - IDLE
-     - ``read_gate`` and not ``gate_q``: latch the refusal reason
-       (``END_ABORTED`` if ``write_gate``, else ``END_NO_ZONE`` if
+     - ``read_gate_reg`` and not ``gate_q``: latch the refusal reason
+       (``END_ABORTED`` if ``write_gate_reg``, else ``END_NO_ZONE`` if
        ``zone_busy`` or not ``set.valid``, else none)
      - OPEN
    * - OPEN
@@ -470,14 +475,14 @@ therefore taken only after it falls and rises again.
      - ``accept``
      - TONE
    * - TONE
-     - ``read_gate`` low, or no tone after the limit: ``close`` with
+     - ``read_gate_reg`` low, or no tone after the limit: ``close`` with
        ``END_NO_TONE`` and ``restore``
      - IDLE
    * -
      - tone held: ``start`` in clock t+1
      - SETTLE
    * - SETTLE
-     - ``read_gate`` low: ``close`` with ``END_GATE_DROP`` and ``restore``
+     - ``read_gate_reg`` low: ``close`` with ``END_GATE_DROP`` and ``restore``
      - IDLE
    * -
      - SM2's window closed: ``close`` with ``END_SYNC_TIMEOUT`` and
@@ -491,7 +496,7 @@ therefore taken only after it falls and rises again.
        ``END_SYNC_TIMEOUT`` and ``restore``
      - IDLE
    * - SEARCH
-     - ``read_gate`` low: ``close`` with ``END_GATE_DROP`` and ``restore``
+     - ``read_gate_reg`` low: ``close`` with ``END_GATE_DROP`` and ``restore``
      - IDLE
    * -
      - a mark found
@@ -501,13 +506,13 @@ therefore taken only after it falls and rises again.
        ``restore``
      - IDLE
    * - WAIT
-     - ``read_gate`` low: ``close`` with ``END_GATE_DROP``
+     - ``read_gate_reg`` low: ``close`` with ``END_GATE_DROP``
      - IDLE
    * -
      - the first beat is formed (``first`` in clock t+1)
      - DATA
    * - DATA
-     - ``read_gate`` low: ``close`` with ``END_GATE_DROP``
+     - ``read_gate_reg`` low: ``close`` with ``END_GATE_DROP``
      - IDLE
    * -
      - the last beat is formed (``last`` in clock t+1)
@@ -634,10 +639,11 @@ sample of lane o in eq clock t stands at the gate position
    q(t, o) = (t - g) L + o - A
 
 which counts bits from the bit that reached the ADC port in lane 0 of the
-clock in which the gate rose at the pin, when the synchronizer takes the gate
-in its second clock. A is the sync latency in bits, 35 in the large build and
-18 in the small one. It is the sample pipeline up to the compared samples
-less the gate's synchronizer, which the count already contains. The
+clock in which the gate rose at the pin, when the synchronizer's first stage
+resolves at once. A is the sync latency in bits, 27 in the large build and
+14 in the small one. It is the sample pipeline up to the compared samples
+less the path of the gate to the sequencer (synchronizer and gate register),
+which the count already contains. The
 equalizer's main cursor lies on tap C (section Constrained taps of the
 :doc:`equalizer` chapter), so the eq sample that carries a bit as its newest
 one comes C - 1 samples after it:
@@ -658,12 +664,12 @@ one comes C - 1 samples after it:
      - 3
      - 2
    * - Read gate at the pin to the clock in which the sequencer takes it
-       (two-flop synchronizer, 2 clocks), subtracted
-     - -16
-     - -8
+       (two-flop synchronizer and gate register, 3 clocks), subtracted
+     - -24
+     - -12
    * - Sync latency A
-     - 35
-     - 18
+     - 27
+     - 14
 
 With n = ``glb.sm_len`` and w = ``sync_window``, a mark's end position is the
 gate position of its last sample. SM1 is expected to end at Q1 and SM2 at Q2:
@@ -708,7 +714,7 @@ The window must cover the synchronizer's one-clock spread and the error with
 which the drive places the read gate. With the gate rising at the pin in
 clock 0 and the preamble's first bit reaching the ADC port d bits after lane
 0 of clock 0 (d is negative when the preamble comes first), the sequencer
-takes the gate in clock 2, or in clock 3 when the synchronizer's first stage
+takes the gate in clock 3, or in clock 4 when the synchronizer's first stage
 resolves late, so SM1's last sample stands at position Q1 + d or Q1 + d - L.
 Both lie inside SM1's window, and SM2's at the same offset inside its own,
 when
@@ -721,21 +727,96 @@ which needs w of at least L/2 (4 in the large build, 2 in the small one),
 and each further bit of w widens the range by one bit at each end. In the
 simulator the first stage never resolves late, so there the range is -w to w.
 
-A read locks only on the preamble, so the preamble must still reach the
-eq outputs that the lock check looks at. The earliest of these is eq clock 18
-in the large build and 22 in the small one, counted from the gate's clock at
-the pin (section Overview of one sector), and every lane of it must carry a
-preamble level. With the gate on the preamble's first bit (d = 0) a read can
-therefore lock only when ``preamble_len`` is at least 104 in the large build
-and 68 in the small one. Below that a read locks only where the first bits of
-SM1 happen to continue the 1100 pattern, and otherwise it ends with
-``END_SYNC_TIMEOUT`` when SM2's window closes, or earlier by ``lock_timeout``.
+Shortest read preamble
+~~~~~~~~~~~~~~~~~~~~~~
+
+A read locks only on the preamble, so every lane of the first eq output that
+the lock check looks at must still carry a preamble level. That output is
+the one of eq clock s + 10, which carries the port samples of clock s + 4,
+where s is the clock of the start. With the gate rising at the pin in clock
+0, the preamble's first bit d bits after lane 0 of clock 0, and the
+sequencer taking the gate in clock g (3, or 4 after a late first stage),
+the earliest start is
+
+.. code-block:: none
+
+   s = max(g + 4, ceil((d + 16) / L) + W/2 + 4)
+
+The first term is the gate's path through IDLE, OPEN, ANSWER and TONE. The
+second is the tone, which passes at the earliest on the first correlator
+window whose last 16 samples are preamble and must then hold for W/2 + 1
+clocks. No read can lock when
+
+.. code-block:: none
+
+   preamble_len < (s + 5) L - d
+
+Over every placement of the gate and both outcomes of the synchronizer,
+the bound is never below the values of the table, which hold for d = 0.
+A gate placed so late that the first term is the larger raises it, because
+the sequencer then starts from the gate and not from the tone. In the large
+build that is d <= -16 with an early first stage and d <= -8 with a late
+one, and in the small build d <= -24 and d <= -20. A d that is not a multiple of L raises it
+by up to L - 1 bits. Below the bound a read locks only where the first bits
+of SM1 happen to continue the 1100 pattern.
+
+.. list-table:: Bound below which no read can lock (gate on the preamble's first bit)
+   :header-rows: 1
+
+   * - Build
+     - First lock eq clock
+     - ``preamble_len`` bound
+     - Range over the default window (w = 12)
+   * - Large
+     - 18
+     - 104
+     - 104 to 111 for d = -4 .. 12
+   * - Small
+     - 22
+     - 68
+     - 68 to 71 for d = -8 .. 12
+
 Each clock by which the start or the lock comes later than the earliest adds
 L bits to these lengths.
 
+Reads that never lock
+~~~~~~~~~~~~~~~~~~~~~
+
+A read that never locks stays in SETTLE from its start in clock s. It ends
+in the first clock t in which either t - s >= ``lock_timeout`` or SM2's
+window has closed (t >= c2 + 5 of section Sync windows), whichever comes
+first, and ``cap_req.close`` carries ``END_SYNC_TIMEOUT`` in clock t + 1.
+Both timeouts give the same reason, and ``restore`` comes with the close.
+For example, with ``preamble_len`` 64, a 16-bit mark, ``gap_len`` 1,024, the
+default window and the gate on the preamble's first bit, the large build
+starts in clock 8 and reaches c2 + 5 in clock 152, so a ``lock_timeout``
+below 144 ends such a read before SM2's window closes. In the same clock a
+gate drop wins over both timeouts, SM2's window closing wins over a lock,
+and a lock wins over the lock timeout.
+
+Lock rate
+~~~~~~~~~
+
+Between the bound and the preamble length at which every read locks, the
+noise and the initial phase and gain decide whether a read locks, and the
+bit-exact model decides each read. ``make lock-rate`` measures the share of
+reads that lock against ``preamble_len`` at 21 dB and PW50/T 2.5, with at
+least 100 reads per length, a random initial phase and a gain error of up
+to 6 dB either way, in both builds.
+
+.. list-table:: Lock rate at 21 dB (``make lock-rate``)
+   :header-rows: 1
+
+   * - ``preamble_len``
+     - Large build
+     - Small build
+   * - not yet measured
+     - not yet measured
+     - not yet measured
+
 SM1 can frame a read at its place only if lock comes no later than the eq
 clock of SM1's last sample, because the search starts at lock. That eq clock
-is 2 + ((Q1 + A) >> log2(L)), and the earliest lock is in clock 20 in the
+is 3 + ((Q1 + A) >> log2(L)), and the earliest lock is in clock 20 in the
 large build and 24 in the small one, so SM1 can frame a read only when
 ``preamble_len`` + n - 1 >= 109 (large) or >= 70 (small). For every mark
 length from 16 to 32 the length at which a read locks at all is the longer
@@ -941,11 +1022,13 @@ same clock. In clock t, for the eq output of clock t+1:
      - the sequencer is in SEARCH with the preamble levels running, takes no
        mark and does not time out in clock t
 
-Lane l of the output of clock t+1 has a known level when ``read_gate`` is
-high in clock t and either ``ref_valid_l`` is high, or ``ref_preamble`` and
-``eq_valid`` are high and ``eq_level`` equals ``ref_level`` in at least L-1
-lanes in clock t. These are the known levels of the two sections above, in
-the same clocks.
+Lane l of the output of clock t+1 has a known level when the equalizer's
+``read_gate`` is high in clock t and either ``ref_valid_l`` is high, or
+``ref_preamble`` and ``eq_valid`` are high and ``eq_level`` equals
+``ref_level`` in at least L-1 lanes in clock t. These are the known levels of the two sections above, in
+the same clocks. The top level drives the equalizer's ``read_gate`` from a
+register of the synchronized read gate, so it equals the sequencer's
+``read_gate_reg`` in every clock.
 
 Capture
 -------
@@ -977,11 +1060,11 @@ which the last postamble sample reaches the ADC port, the last beat is driven
 in clock P+13 (P+12 when a > 0), so you must keep the read gate high at the
 pin through clock P+10.
 
-``idle`` is high in a clock in which the state is IDLE and ``read_gate`` is
-low. It is a register, written from the next state and from
-``read_gate_next``, the first stage of the top level's gate synchronizer,
-which holds in each clock the gate that ``read_gate`` shows in the next. It is
-low in the first clock after reset.
+``idle`` is high in a clock in which the state is IDLE and
+``read_gate_reg`` is low. It is a register, written from the next state and
+from the synchronized ``read_gate``, which ``read_gate_reg`` shows one clock
+later. It is therefore already low in the clock in which the sequencer
+takes a rising gate, and it is low in the first clock after reset.
 
 Acquisition sweep
 -----------------
@@ -1150,8 +1233,8 @@ Resets
 ------
 
 A channel reset returns all three units to their reset state at once: the
-sequencer to IDLE with ``gate_q`` high, the accumulators to zero and the
-saved copies to zero. The loop states are not valid again until the next
+sequencer to IDLE with both gate registers and ``gate_q`` high, the
+accumulators to zero and the saved copies to zero. The loop states are not valid again until the next
 ``set_load``, which the register block sends when it has copied the zone set
 again.
 
@@ -1262,9 +1345,10 @@ index of codeword bit 0, ``close`` the clock of ``cap_req.close`` and
 testbench also checks that beat 0 comes in clock (``start`` >> log2(L)) + 7
 and that every beat up to the close holds the samples from ``start`` on.
 
-The line's gate is the synchronized gate of ``dsg_acq`` and its samples are
-the eq outputs, so with the gate taken in clock g of the case, sample index
-i stands at gate position i - g L - A of section Sync windows. A case that
+The line's gate is the synchronized ``read_gate`` at the port of
+``dsg_acq`` and its samples are the eq outputs. A gate that rises in line
+clock r is taken by the sequencer in clock g = r + 1, and sample index i
+stands at gate position i - g L - A of section Sync windows. A case that
 places a mark at a given position therefore puts its last sample at sample
 index g L + A plus that position.
 

@@ -246,7 +246,8 @@ of each clock.
    * - ``servo_gate``
      - in
      - 1
-     - servo gate, asynchronous to ``clk`` (two-flop synchronizer)
+     - servo gate, asynchronous to ``clk`` (two-flop synchronizer that
+       leaves reset high)
    * - ``wd_valid``
      - out
      - 1
@@ -1050,6 +1051,30 @@ always starts with both pointers at zero. The two ends are released a few
 clocks apart, and the end released first sees an empty FIFO or a peer that
 does not yet answer until the other end is released.
 
+Gates after a reset
+~~~~~~~~~~~~~~~~~~~
+
+Each gate passes through a two-flop synchronizer and then through a gate
+register in every unit that acts on it, so a unit acts on a gate edge three
+channel clocks after the pin (four when the synchronizer's first stage
+resolves late). The read and write synchronizer stages leave a reset low.
+A read or write gate that is high through a channel reset therefore shows
+as a rise three clocks after the release. The channel's zone set is not
+valid then, so the read gate gives a record with no data and reason
+``END_NO_ZONE``, and the write gate is refused.
+
+The servo synchronizer stages leave a reset high, and so do the servo
+unit's gate register and the register after it that forms the rise. The
+unit also holds both of these at 1 while the channel end of the crossings is
+in reset (``chan_xing_rst_n`` low), which is how the channel domain sees the
+host reset state. After either reset that hold lasts a few clocks past the
+release of the channel core. The unit therefore takes a servo gate only
+after the gate has been low at the pin in some clock from two clocks before
+the crossings' release on. In particular, a servo gate that is high when
+``rst_n`` or ``host_rst_n`` rises, or that rises in either of the two
+channel clocks after it, is taken only after it has fallen and risen again,
+whatever the zone set.
+
 Crossings
 ~~~~~~~~~
 
@@ -1090,13 +1115,14 @@ A zone set becomes active in the channel domain only while the channel is
 between sectors, which means both gates low, the read sequencer idle and the
 write path idle. ``chan_idle`` is the AND of three registers, the idle outputs
 of ``dsg_acq``, ``dsg_wr`` and ``dsg_srv``, so a commit also waits for the
-end of a servo wedge. Each is written from its sequencer's next state
-and from the first stage of the gate synchronizer, which holds the gate of the
-next clock, so ``chan_idle`` is high in exactly the clocks in which the three
-units are idle and the three synchronized gates are low, except the first
-clock after a channel reset, in which it is low. A gate that the sequencer
-takes in clock t therefore always finds ``chan_idle`` low in clock t, and no
-``set_load`` follows in clock t+1. Back-end parameters travel with each sector in its
+end of a servo wedge. Each unit acts on its gate register, which holds the
+synchronized gate of the clock before, and writes its idle register from its
+sequencer's next state and the synchronized gate. ``chan_idle`` is therefore
+high in exactly the clocks in which the three units are idle and their three
+gate registers are low. The gate registers leave a reset high, so this holds
+in the first clock after a reset too. A gate that a unit takes in clock t
+therefore always finds ``chan_idle`` low in clock t, and no ``set_load``
+follows in clock t+1. Back-end parameters travel with each sector in its
 descriptor, so sectors of two zones can be in the back end at once. A commit
 reloads the equalizer taps, the gain and the timing frequency from the zone's
 initial values. The detector reloads its adaptive set when the first pass of

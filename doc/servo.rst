@@ -145,12 +145,22 @@ Taking a wedge
 --------------
 
 The top level synchronizes ``servo_gate`` with ``dsg_gate_sync``, as it does
-the read gate, and gives the unit ``srv_gate`` and its first stage. The unit
-keeps ``gate_q``, the synchronized gate of the previous clock, which resets
-to 1, so a gate that is high when the channel reset ends is taken only after
-it has fallen and risen again. A gate that rises in the first clock after the
-reset is ignored in the same way. The rise clock c0 is a clock in which the unit
-is idle, ``srv_gate`` is high and ``gate_q`` is low. In c0 the unit:
+the read gate, and gives the unit the synchronized gate ``srv_gate``. The
+unit registers it once more in its gate register ``srv_gate_reg`` and keeps
+``gate_q``, the gate register of the previous clock. The servo stages of
+the synchronizer, ``srv_gate_reg`` and ``gate_q`` all leave a reset at 1.
+``srv_gate_reg`` and ``gate_q`` are also written 1 at the end of every clock
+in which ``host_reset`` is high, which the top level drives while the
+channel end of the crossings is in reset (``chan_xing_rst_n`` low). A gate
+that is high when a channel or host reset ends, or that rises within two
+clocks of its end, is therefore taken only after it has fallen and risen
+again, whatever the zone set. The :doc:`interface` chapter, section Gates
+after a reset, gives the rule from the pins.
+
+The rise clock c0 is a clock in which the unit is idle, ``srv_gate_reg`` is
+high and ``gate_q`` is low. With the gate rising at the port in clock 0, c0
+is clock 3, or clock 4 when the synchronizer's first stage resolves late.
+In c0 the unit:
 
 * ignores the gate, with no result, if ``set.valid`` is low;
 * refuses it if ``acq_idle`` or ``wr_idle`` is low in c0, which means that
@@ -159,10 +169,13 @@ is idle, ``srv_gate`` is high and ``gate_q`` is low. In c0 the unit:
 * otherwise takes the wedge, and registers the format and ``srv_step`` of
   the active set at the end of c0. They stay fixed for the whole wedge.
 
-Sample k of the wedge is lane l of ``dfe_sample`` in clock c0 + j, with
-k = L j + l. If the gate is placed on the first bit of the servo preamble,
-sample 0 is the first preamble sample, because the synchronizer and
-``dsg_dfe`` both take two clocks. A late capture by the synchronizer moves
+The unit registers ``dfe_sample`` once more in its sample register, and
+wedge clock j is clock c0 + j at that register. Sample k of the wedge is
+lane l of the sample register in clock c0 + j (``dfe_sample`` of clock
+c0 + j - 1), with k = L j + l. If the gate is placed on the first bit of
+the servo preamble, sample 0 is the first preamble sample, because the gate
+(synchronizer and gate register) and the samples (``dsg_dfe`` and the
+sample register) both take three clocks. A late capture by the synchronizer moves
 sample 0 one clock (L samples, at most 2 servo bits) into the preamble. The
 front end must deliver samples in every clock while the servo gate is high
 (``adc_valid`` high), and the unit does not look at ``dfe_valid``.
@@ -170,9 +183,9 @@ front end must deliver samples in every clock while the servo gate is high
 Front end during a wedge
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``srv_hold`` is written at the end of clock t as ``srv_gate(t) and (taken(t)
-or srv_hold(t))``, so it is high from c0 + 1 up to and including the first
-clock in which the synchronized gate is low. In every clock with
+``srv_hold`` is written at the end of clock t as ``srv_gate_reg(t) and
+(taken(t) or srv_hold(t))``, so it is high from c0 + 1 up to and including
+the first clock in which the gate register is low. In every clock with
 ``srv_hold`` high:
 
 .. list-table::
@@ -196,10 +209,12 @@ clock in which the synchronized gate is low. In every clock with
    * - ``dsg_eq``
      - the taps and every adaptation hold.
 
-With c0 = 2 (gate and first sample at the ports in clock 0), ``fe_gain``
-carries ``srv_gain`` from clock 4 and the first sample at that gain leaves
-``dsg_dfe`` in clock 7. The samples of wedge clocks 0 to 4 are therefore at
-the previous gain, which is what ``srv_settle`` must cover.
+With c0 = 3 (gate and first sample at the ports in clock 0), ``fe_gain``
+carries ``srv_gain`` from clock 5 and the first sample at that gain leaves
+``dsg_dfe`` in clock 8, which is wedge clock 6. The samples of wedge clocks
+0 to 5 are therefore at the previous gain, so ``srv_settle`` must cover six
+wedge clocks (12 servo bits at 4 samples per servo bit in the large build,
+6 in the small build) and the gate's placement error.
 
 NCO and lane positions
 ----------------------
@@ -220,15 +235,15 @@ reaches 4,096 servo bits before its result.
    * - Clock
      - Registers
    * - c + 1
-     - ``x_l`` = ``dfe_sample`` lane l of clock c, ``g`` = ``srv_gate`` of
-       clock c, ``acc``
+     - ``x_l`` = lane l of the sample register in clock c, ``g`` = the gate
+       bit of clock c, ``acc``
    * - c + 2
      - ``pos_l = (acc + ls_l) mod 2^28`` and ``x_l``, ``g``, into the DFT
        engine (preamble)
 
 The gate bit ``g`` is the value that ``srv_hold`` takes at the end of clock c,
-so it is low from the first clock in which ``srv_gate`` is low to the end of
-the wedge, and a gate that rises again within the wedge adds no samples.
+so it is low from the first clock in which ``srv_gate_reg`` is low to the end
+of the wedge, and a gate that rises again within the wedge adds no samples.
 
 The NCO does not follow the wedge's frequency. The wedge may differ from the
 NCO by 200 ppm, and rounding ``srv_step`` to 16 fraction bits adds at most
@@ -621,13 +636,14 @@ one. The first of the events in the table ends the wedge, so a SAM missed
 before e_f + 22 gives ``SRV_SAM_MISSED``.
 
 The unit then waits until its result has been handed to the crossing and the
-synchronized gate is low before it is idle again. It is idle from the clock
+gate register is low before it is idle again. It is idle from the clock
 after the one in which ``res_send`` is high, or after the first later clock
-in which ``srv_gate`` is low. ``srv_idle`` is a register written from the
-next state and from the synchronizer's first stage, so it is high in exactly
-the clocks in which the unit is idle and ``srv_gate`` is low.
-Like every register it leaves the reset low, so it follows this rule from the
-second clock after the reset.
+in which ``srv_gate_reg`` is low. ``srv_idle`` is a register written from
+the next state and from the value that ``srv_gate_reg`` takes at the same
+edge (``srv_gate``, or 1 while ``host_reset`` is high), so it is high in
+exactly the clocks in which the unit is idle and ``srv_gate_reg`` is low.
+It leaves a reset low while ``srv_gate_reg`` leaves it high, so the rule
+holds in the first clock after a reset too.
 
 Results
 -------
@@ -701,7 +717,8 @@ Pipeline
 --------
 
 With the servo gate and the first preamble sample at the ports in clock 0 and
-an early capture by the synchronizer (a late one adds a clock to every row):
+an early capture by the synchronizer (a late one adds a clock to every row).
+Wedge clock c is clock c0 + c at the sample register:
 
 .. list-table::
    :header-rows: 1
@@ -710,17 +727,20 @@ an early capture by the synchronizer (a late one adds a clock to every row):
    * - Step
      - Clock
      - Relative to
-   * - ``srv_gate`` high, rise clock c0
+   * - ``srv_gate`` high
      - 2
      - port
-   * - ``srv_hold`` high; a refused result
+   * - ``srv_gate_reg`` high, rise clock c0
      - 3
      - port
-   * - ``fe_gain`` at ``srv_gain``
+   * - ``srv_hold`` high; a refused result
      - 4
      - port
-   * - first sample at ``srv_gain`` at the unit
-     - 7 (wedge clock 5)
+   * - ``fe_gain`` at ``srv_gain``
+     - 5
+     - port
+   * - first sample at ``srv_gain`` on ``dfe_sample``
+     - 8 (wedge clock 6)
      - port
    * - lane positions into the engine
      - c + 2
@@ -790,15 +810,21 @@ Servo and data never overlap on the disk, so the gates are exclusive.
    * - Servo gate rises while the set is not valid
      - ignored, no result
    * - Channel reset
-     - a wedge in progress is dropped without a result, a result still in
-       the crossing is lost, and the gate is ignored until it has fallen
+     - a wedge in progress is dropped without a result, and a result still
+       in the crossing is lost. A gate that is high when the reset ends, or
+       rises within two clocks of its end, is ignored until it has fallen
+       and risen again
    * - Host reset
-     - the same, and the gate is also ignored until the host reset has
-       ended and a zone set is loaded. A result that the host side has not
-       yet taken is discarded, so no stale result appears on ``srv_result``
+     - the same, with the gate registers held at 1 until the crossings are
+       released, and the gate is also ignored until a zone set is loaded. A
+       result that the host side has not yet taken is discarded, so no stale
+       result appears on ``srv_result``
 
 The read sequencer and the write path apply these rules in the clock in
-which they see their synchronized gate rise. A data gate that rises in c0 or
+which their gate registers rise. Every gate takes the same three clocks from
+its pin to the gate register of its unit, so gates that rise at the pins in
+the same clock rise at the units in the same clock, unless a synchronizer
+resolves late. A data gate that rises in c0 or
 earlier makes the unit refuse the servo gate. One that rises from c0 + 1 up
 to and including the first clock in which the synchronized servo gate is low
 finds ``srv_hold`` high and is refused. A data gate that rises after that

@@ -13,9 +13,11 @@ You send a sector as 1,023 words on the write stream, the last with
 The write stream sustains one word per host clock, and at 125 MHz or more the
 host side keeps ahead of the write port at the top zone's rate.
 
-A sector is written when the synchronized write gate rises while the write
-path is idle, the active zone set is valid, no commit is pending and the read
-gate is low. The write path then drives the sector from its first preamble bit
+A sector is written when the write gate rises while the write path is
+idle, the active zone set is valid, no commit is pending and the read gate
+is low. The write path registers the synchronized write and read gates once
+more and applies these rules to its gate registers, so it sees both gates
+in the same clock as the read sequencer does. The write path then drives the sector from its first preamble bit
 with ``wd_valid`` high in every clock, and ``wd_valid`` falls after the last
 postamble bit. One sector is written per rising write gate, and you must lower
 the gate before the next sector. Data words that are already in the FIFO when
@@ -138,11 +140,32 @@ Timing
 ------
 
 The first preamble bits appear on ``wd_nrz`` with ``wd_valid`` in the third
-clock after the clock in which the write path sees the synchronized write gate
-high (the gate itself passes a two-flop synchronizer first). After the write
-gate falls mid-sector, ``wd_valid`` is low from the third clock on.
+clock after the clock in which the write gate register is first high. After
+the write gate falls mid-sector, ``wd_valid`` is low from the second clock
+after the clock in which the gate register is first low. From the pin, the gate passes a two-flop
+synchronizer and the gate register:
 
-``idle`` is high in a clock in which the framer is idle and the synchronized
-write gate is low. It is a register, written from the framer's next state and
-from ``write_gate_next``, the first stage of the gate synchronizer, and it is
-low in the first clock after reset.
+.. list-table:: Write gate at the pin in clock 0
+   :header-rows: 1
+
+   * - Event
+     - Early first stage
+     - Late first stage
+   * - Gate register high, sector started
+     - 3
+     - 4
+   * - First preamble bits with ``wd_valid``
+     - 6
+     - 7
+   * - ``wd_valid`` low after a fall at the pin in clock 0
+     - 5
+     - 6
+
+``idle`` is high in a clock in which the framer is idle and the write gate
+register is low. It is a register, written from the framer's next state and
+from the synchronized write gate, which the gate register shows one clock
+later, so it is already low in the clock in which the framer takes a rising
+gate. It is low in the first clock after reset. The gate registers and the
+register that forms the rise leave reset high, so a gate that is high at the
+port of ``dsg_wr`` when the channel reset ends is taken only after it falls
+and rises again.
