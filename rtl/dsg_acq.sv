@@ -14,7 +14,6 @@ module dsg_acq
     input  logic                                     rst_n,
     input  dsg_set_t                                 set,
     input  logic                                     read_gate,
-    input  logic                                     read_gate_next,
     input  logic                                     write_gate,
     input  logic                                     zone_busy,
     input  logic                                     srv_hold,
@@ -142,6 +141,8 @@ module dsg_acq
   // Sequencer state
   state_e                    state;
   state_e                    state_next;
+  logic                      read_gate_reg;
+  logic                      write_gate_reg;
   logic                      gate_q;
   logic                      gate_rise;
   dsg_end_e                  refusal;
@@ -162,7 +163,7 @@ module dsg_acq
   logic     [    PRBS_W-1:0] gap_ptr;
   logic                      preamble_q;
 
-  assign gate_rise = read_gate && !gate_q;
+  assign gate_rise = read_gate_reg && !gate_q;
 
   // Lock check
   logic       lock_hit;
@@ -276,7 +277,7 @@ module dsg_acq
   logic [INDEX_W-1:0] gap_base_next;
   logic [ PRBS_W-1:0] gap_ptr_next;
 
-  assign gap_take = (state == ST_SEARCH) && read_gate && found;
+  assign gap_take = (state == ST_SEARCH) && read_gate_reg && found;
 
   always_comb begin
     gap_refs_next = gap_refs;
@@ -290,7 +291,7 @@ module dsg_acq
       gap_base_next = gap_base_step;
       gap_ptr_next  = gap_ptr_step;
     end
-    if (gap_refs && (!read_gate || gap_base >= known_end)) begin
+    if (gap_refs && (!read_gate_reg || gap_base >= known_end)) begin
       gap_refs_next = 1'b0;
     end
   end
@@ -371,7 +372,7 @@ module dsg_acq
         end
       end
       ST_TONE: begin
-        if (!read_gate || (!tone_ok && tone_count == tone_limit)) begin
+        if (!read_gate_reg || (!tone_ok && tone_count == tone_limit)) begin
           req_next.close  = 1'b1;
           req_next.reason = END_NO_TONE;
           restore_next    = 1'b1;
@@ -382,7 +383,7 @@ module dsg_acq
         end
       end
       ST_SETTLE: begin
-        if (!read_gate) begin
+        if (!read_gate_reg) begin
           req_next.close  = 1'b1;
           req_next.reason = END_GATE_DROP;
           restore_next    = 1'b1;
@@ -402,7 +403,7 @@ module dsg_acq
         end
       end
       ST_SEARCH: begin
-        if (!read_gate) begin
+        if (!read_gate_reg) begin
           req_next.close  = 1'b1;
           req_next.reason = END_GATE_DROP;
           restore_next    = 1'b1;
@@ -417,7 +418,7 @@ module dsg_acq
         end
       end
       ST_WAIT: begin
-        if (!read_gate) begin
+        if (!read_gate_reg) begin
           req_next.close  = 1'b1;
           req_next.reason = END_GATE_DROP;
           state_next      = ST_IDLE;
@@ -429,7 +430,7 @@ module dsg_acq
         end
       end
       ST_DATA: begin
-        if (!read_gate) begin
+        if (!read_gate_reg) begin
           req_next.close  = 1'b1;
           req_next.reason = END_GATE_DROP;
           state_next      = ST_IDLE;
@@ -478,6 +479,17 @@ module dsg_acq
     end
   end
 
+  // Take the gates one register after the synchronizer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_gate_reg  <= 1'b1;
+      write_gate_reg <= 1'b1;
+    end else begin
+      read_gate_reg  <= read_gate;
+      write_gate_reg <= write_gate;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state         <= ST_IDLE;
@@ -507,12 +519,12 @@ module dsg_acq
       preamble_q    <= 1'b0;
     end else begin
       state  <= state_next;
-      gate_q <= read_gate;
+      gate_q <= read_gate_reg;
 
       // Latch the refusal reason with the rising gate
       if (state == ST_IDLE && gate_rise) begin
-        refusal_set <= write_gate || srv_hold || zone_busy || !set.valid;
-        if (write_gate) begin
+        refusal_set <= write_gate_reg || srv_hold || zone_busy || !set.valid;
+        if (write_gate_reg) begin
           refusal <= END_ABORTED;
         end else if (zone_busy || !set.valid) begin
           refusal <= END_NO_ZONE;
@@ -595,15 +607,14 @@ module dsg_acq
   // pattern.
   assign ref_preamble = preamble_q && !found && !sync_closed;
 
-  // Register idle from the next state and the gate of the next clock
-  // read_gate_next is the gate that read_gate shows one clock later, so the
-  // register equals the idle state of its own clock and no input reaches the
-  // port. It leaves reset low, because the gate of that clock is not known.
+  // Register idle from the next state and the synchronized gate
+  // The gate register shows that gate one clock later, so the register equals
+  // the idle state of its own clock and no input reaches the port.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       idle <= 1'b0;
     end else begin
-      idle <= (state_next == ST_IDLE) && !read_gate_next;
+      idle <= (state_next == ST_IDLE) && !read_gate;
     end
   end
 
@@ -681,14 +692,20 @@ module dsg_acq
   else $error("first beat clock passed in WAIT");
 
   a_idle_only_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) idle |-> (state == ST_IDLE) && !read_gate)
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> (state == ST_IDLE) && !read_gate_reg)
   else $error("idle while the sequencer or its gate is active");
 
   a_idle_matches_state :
+  assert property (@(posedge clk) disable iff (!rst_n) idle == ((state == ST_IDLE) && !read_gate_reg))
+  else $error("registered idle differs from the sequencer state");
+
+  a_idle_after_gate :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
-  ) |-> (idle == ((state == ST_IDLE) && !read_gate)))
-  else $error("registered idle differs from the sequencer state");
+  ) |-> (idle == ((state == ST_IDLE) && !$past(
+      read_gate
+  ))))
+  else $error("registered idle differs from the synchronized gate of the clock before");
 
   a_gap_step :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -712,7 +729,7 @@ module dsg_acq
 
   a_timeout_clock :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (state == ST_SEARCH && read_gate && !found && sync_closed)
+    (state == ST_SEARCH && read_gate_reg && !found && sync_closed)
     |=> (cap_req.close && cap_req.reason == END_SYNC_TIMEOUT))
   else $error("no timeout after SM2's window closed");
 

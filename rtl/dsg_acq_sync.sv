@@ -44,9 +44,10 @@ module dsg_acq_sync
   // The SM2 countdown runs from clock m+6 to clock c2+3, three clocks fewer
   // than the eq clocks from m to c2
   localparam int unsigned WINDOW_LEAD = 3;
-  // Sync latency in bits: four clocks of sample pipeline past the gate synchronizer, and
-  // the equalizer's main cursor, which places a bit C - 1 samples late
-  localparam int unsigned SYNC_LATENCY = 4 * LANES + (CFG.taps - 1) / 2 - 1;
+  // Sync latency in bits: three clocks of sample pipeline past the gate synchronizer and
+  // the sequencer's gate register, and the equalizer's main cursor, which places a bit
+  // C - 1 samples late
+  localparam int unsigned SYNC_LATENCY = 3 * LANES + (CFG.taps - 1) / 2 - 1;
   localparam int unsigned PLACE_W = 12;
   localparam int unsigned CLOCK_W = PLACE_W - LANE_W;
 

@@ -1,26 +1,26 @@
-// Gate synchronizer with its first stage
+// Gate synchronizer
 
 module dsg_gate_sync #(
-    parameter int unsigned WIDTH = 1
+    parameter int unsigned WIDTH = 1,
+    parameter logic [WIDTH-1:0] RESET = '0
 ) (
     input  logic             clk,
     input  logic             rst_n,
     input  logic [WIDTH-1:0] d,
-    output logic [WIDTH-1:0] q_next,
     output logic [WIDTH-1:0] q
 );
 
+  // First stage, read by nothing but the second
+  logic [WIDTH-1:0] meta;
+
   // Two stages for metastability
-  // The first stage also goes out as q_next, the value that q takes at the next
-  // edge. Only registers that must agree with q one clock ahead may read it,
-  // each through a gate or two, and they see the same settled value as q.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      q_next <= '0;
-      q      <= '0;
+      meta <= RESET;
+      q    <= RESET;
     end else begin
-      q_next <= d;
-      q      <= q_next;
+      meta <= d;
+      q    <= meta;
     end
   end
 

@@ -12,7 +12,7 @@ module dsg_srv
     input  logic            [SRV_STEP_W-1:0]            step,
     input  logic                                        set_valid,
     input  logic                                        srv_gate,
-    input  logic                                        srv_gate_next,
+    input  logic                                        host_in_reset,
     input  logic                                        acq_idle,
     input  logic                                        wr_idle,
     input  logic            [ CFG.lanes-1:0][SMP_W-1:0] dfe_sample,
@@ -39,16 +39,19 @@ module dsg_srv
   // Gate rules
   state_e state;
   state_e state_next;
+  logic   gate_reg_next;
+  logic   srv_gate_reg;
   logic   gate_q;
   logic   rise;
   logic   taken;
   logic   refused;
   logic   hold_next;
 
-  assign rise = (state == ST_IDLE) && srv_gate && !gate_q;
+  assign gate_reg_next = srv_gate || host_in_reset;
+  assign rise = (state == ST_IDLE) && srv_gate_reg && !gate_q;
   assign taken = rise && set_valid && acq_idle && wr_idle;
   assign refused = rise && set_valid && !(acq_idle && wr_idle);
-  assign hold_next = srv_gate && (taken || srv_hold);
+  assign hold_next = srv_gate_reg && (taken || srv_hold);
 
   // Wedge end events
   logic            end_valid;
@@ -90,7 +93,7 @@ module dsg_srv
         end
       end
       ST_WAIT: begin
-        if (res_handed && !srv_gate) begin
+        if (res_handed && !srv_gate_reg) begin
           state_next = ST_IDLE;
         end
       end
@@ -98,21 +101,42 @@ module dsg_srv
     endcase
   end
 
-  // The gate register leaves reset high, so a gate that is already up is
-  // taken only after it has fallen and risen again.
+  // Hold both gate registers high through a reset and the host reset state
+  // A gate that is already up then is taken only after it has fallen and risen
+  // again, whatever the zone set.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      srv_gate_reg <= 1'b1;
+      gate_q       <= 1'b1;
+    end else begin
+      srv_gate_reg <= gate_reg_next;
+      gate_q       <= srv_gate_reg || host_in_reset;
+    end
+  end
+
+  // Wedge control, with idle from the next state and the gate register's next value
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state       <= ST_IDLE;
-      gate_q      <= 1'b1;
       srv_hold    <= 1'b0;
       srv_idle    <= 1'b0;
       res_pending <= 1'b0;
     end else begin
       state       <= state_next;
-      gate_q      <= srv_gate;
       srv_hold    <= hold_next;
-      srv_idle    <= (state_next == ST_IDLE) && !srv_gate_next;
+      srv_idle    <= (state_next == ST_IDLE) && !gate_reg_next;
       res_pending <= end_valid || (res_pending && !res_send);
+    end
+  end
+
+  // Delay the samples by the clock that the gate register adds
+  logic [LANES-1:0][SMP_W-1:0] sample_reg;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_reg <= '0;
+    end else begin
+      sample_reg <= dfe_sample;
     end
   end
 
@@ -154,7 +178,7 @@ module dsg_srv
       .rst_n     (rst_n),
       .start     (taken),
       .step      (step),
-      .sample    (dfe_sample),
+      .sample    (sample_reg),
       .gate      (hold_next),
       .pre_sample(pre_sample),
       .pre_pos   (pre_pos),
@@ -453,7 +477,9 @@ module dsg_srv
 
   assert_samples_in_wedge :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (taken || (srv_hold && srv_gate)) |-> dfe_valid);
+    (taken || (srv_hold && srv_gate_reg)) |-> $past(
+      dfe_valid
+  ));
 
   assert_hold_taken :
   assert property (@(posedge clk) disable iff (!rst_n) srv_hold |-> (state != ST_IDLE));
@@ -471,9 +497,19 @@ module dsg_srv
   assert property (@(posedge clk) disable iff (!rst_n) srv_hold |-> !srv_idle);
 
   assert_idle_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) srv_idle == ((state == ST_IDLE) && !srv_gate_reg));
+
+  assert_idle_after_gate :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) |-> (srv_idle == ((state == ST_IDLE) && !srv_gate)));
+      rst_n && !host_in_reset
+  ) |-> (srv_idle == ((state == ST_IDLE) && !$past(
+      srv_gate
+  ))));
+
+  assert_gate_held_in_host_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      host_in_reset
+  ) |-> srv_gate_reg && gate_q);
 `endif
 
 endmodule

@@ -85,12 +85,11 @@ module dsg_top
   );
 
   // Gate synchronizers
-  logic read_gate_next;
-  logic write_gate_next;
-  logic servo_gate_next;
   logic read_gate_sync;
   logic write_gate_sync;
   logic servo_gate_sync;
+  logic eq_read_gate;
+  logic host_reset_seen;
 
   // Servo unit hand-over
   logic servo_idle;
@@ -99,15 +98,28 @@ module dsg_top
   logic srv_res_busy;
   dsg_srv_result_t srv_res;
 
+  // Leave the servo stages high after a reset, like the servo unit's gate registers
   dsg_gate_sync #(
-      .WIDTH(3)
+      .WIDTH(3),
+      .RESET(3'b001)
   ) u_gate_sync (
-      .clk   (clk),
-      .rst_n (chan_rst_n),
-      .d     ({read_gate, write_gate, servo_gate}),
-      .q_next({read_gate_next, write_gate_next, servo_gate_next}),
-      .q     ({read_gate_sync, write_gate_sync, servo_gate_sync})
+      .clk  (clk),
+      .rst_n(chan_rst_n),
+      .d    ({read_gate, write_gate, servo_gate}),
+      .q    ({read_gate_sync, write_gate_sync, servo_gate_sync})
   );
+
+  // Give the equalizer the read gate as the sequencer's gate register holds it
+  always_ff @(posedge clk or negedge chan_rst_n) begin
+    if (!chan_rst_n) begin
+      eq_read_gate <= 1'b1;
+    end else begin
+      eq_read_gate <= read_gate_sync;
+    end
+  end
+
+  // The channel end of the crossings stays in reset until the host side is out of reset
+  assign host_reset_seen = !chan_xing_rst_n;
 
   // Register file and zone table
   dsg_set_t       active_set;
@@ -211,7 +223,7 @@ module dsg_top
       .dfe_sample  (dfe_sample),
       .dfe_erasure (dfe_erasure),
       .ta_erase    (ta_erase),
-      .read_gate   (read_gate_sync),
+      .read_gate   (eq_read_gate),
       .ref_valid   (ref_valid),
       .ref_level   (ref_level),
       .ref_preamble(ref_preamble),
@@ -269,28 +281,27 @@ module dsg_top
   dsg_acq #(
       .CFG(CFG)
   ) u_acq (
-      .clk           (clk),
-      .rst_n         (chan_rst_n),
-      .set           (active_set),
-      .read_gate     (read_gate_sync),
-      .read_gate_next(read_gate_next),
-      .write_gate    (write_gate_sync),
-      .zone_busy     (zone_busy),
-      .srv_hold      (srv_hold),
-      .corr          (corr),
-      .eq_valid      (eq_valid),
-      .eq_sample     (eq_sample),
-      .eq_level      (eq_level),
-      .eq_err        (eq_err),
-      .eq_erasure    (eq_erasure),
-      .loop_ctl      (loop_ctl),
-      .ref_valid     (ref_valid),
-      .ref_level     (ref_level),
-      .ref_preamble  (ref_preamble),
-      .cap_req       (cap_req),
-      .cap_sample    (cap_sample),
-      .cap_rsp       (cap_rsp),
-      .idle          (read_idle)
+      .clk         (clk),
+      .rst_n       (chan_rst_n),
+      .set         (active_set),
+      .read_gate   (read_gate_sync),
+      .write_gate  (write_gate_sync),
+      .zone_busy   (zone_busy),
+      .srv_hold    (srv_hold),
+      .corr        (corr),
+      .eq_valid    (eq_valid),
+      .eq_sample   (eq_sample),
+      .eq_level    (eq_level),
+      .eq_err      (eq_err),
+      .eq_erasure  (eq_erasure),
+      .loop_ctl    (loop_ctl),
+      .ref_valid   (ref_valid),
+      .ref_level   (ref_level),
+      .ref_preamble(ref_preamble),
+      .cap_req     (cap_req),
+      .cap_sample  (cap_sample),
+      .cap_rsp     (cap_rsp),
+      .idle        (read_idle)
   );
 
   // Sector buffer and scheduler
@@ -413,7 +424,6 @@ module dsg_top
       .chan_xing_rst_n(chan_xing_rst_n),
       .set            (active_set),
       .write_gate     (write_gate_sync),
-      .write_gate_next(write_gate_next),
       .read_gate      (read_gate_sync),
       .zone_busy      (zone_busy),
       .srv_hold       (srv_hold),
@@ -442,7 +452,7 @@ module dsg_top
       .step         (active_set.glb.srv_step),
       .set_valid    (active_set.valid),
       .srv_gate     (servo_gate_sync),
-      .srv_gate_next(servo_gate_next),
+      .host_in_reset(host_reset_seen),
       .acq_idle     (read_idle),
       .wr_idle      (write_idle),
       .dfe_sample   (dfe_sample),
@@ -469,21 +479,40 @@ module dsg_top
   servo_gate_after_load :
   assert property (@(posedge clk) disable iff (!chan_rst_n) srv_hold |-> active_set.valid);
 
-  // The gate synchronizer leaves reset low, so a servo gate held high through
-  // a channel reset rises again at the unit two clocks later. The set is not
-  // valid then, so the unit ignores that rise and waits for the gate to fall.
-  logic [1:0] reset_age;
+  // Servo gate seen low by the synchronizer since the crossings were released
+  logic servo_fell;
 
   always_ff @(posedge clk or negedge chan_rst_n) begin
     if (!chan_rst_n) begin
-      reset_age <= '0;
-    end else if (reset_age != '1) begin
-      reset_age <= reset_age + 1'b1;
+      servo_fell <= 1'b0;
+    end else begin
+      servo_fell <= chan_xing_rst_n && (servo_fell || !servo_gate_sync);
     end
   end
 
-  servo_rise_after_reset_ignored :
-  assert property (@(posedge clk) disable iff (!chan_rst_n) (reset_age != '1) |-> !active_set.valid);
+  // A servo gate that is high at a reset's end is taken only after it falls
+  servo_rise_after_fall :
+  assert property (@(posedge clk) disable iff (!chan_rst_n) $rose(
+      srv_hold
+  ) |-> $past(
+      servo_fell, 2
+  ));
+
+  servo_result_after_fall :
+  assert property (@(posedge clk) disable iff (!chan_rst_n) srv_res_send |-> servo_fell);
+
+  // Idle registers follow the synchronized gates of the clock before
+  read_idle_after_gate :
+  assert property (@(posedge clk) disable iff (!chan_rst_n) read_idle |-> !$past(read_gate_sync));
+
+  write_idle_after_gate :
+  assert property (@(posedge clk) disable iff (!chan_rst_n) write_idle |-> !$past(write_gate_sync));
+
+  servo_idle_after_gate :
+  assert property (@(posedge clk) disable iff (!chan_rst_n) servo_idle |-> !$past(servo_gate_sync));
+
+  equalizer_gate_matches :
+  assert property (@(posedge clk) disable iff (!chan_rst_n) eq_read_gate == u_acq.read_gate_reg);
 `endif
 
 endmodule

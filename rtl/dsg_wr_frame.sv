@@ -10,7 +10,6 @@ module dsg_wr_frame
     input  logic                                    rst_n,
     input  dsg_set_t                                set,
     input  logic                                    write_gate,
-    input  logic                                    write_gate_next,
     input  logic                                    read_gate,
     input  logic                                    zone_busy,
     input  logic                                    srv_hold,
@@ -56,6 +55,8 @@ module dsg_wr_frame
   field_e                  field;
   logic      [COUNT_W-1:0] field_clock;
   logic      [COUNT_W-1:0] field_clocks;
+  logic                    write_gate_reg;
+  logic                    read_gate_reg;
   logic                    gate_seen;
   logic                    gate_rise;
   logic                    last_clock;
@@ -88,7 +89,7 @@ module dsg_wr_frame
   // Round the mark length down to whole bytes
   assign mark_len  = {set.glb.sm_len[5:3], 3'b000};
 
-  assign gate_rise = write_gate && !gate_seen;
+  assign gate_rise = write_gate_reg && !gate_seen;
 
   // Field lengths in clocks
   always_comb begin
@@ -104,6 +105,17 @@ module dsg_wr_frame
 
   assign last_clock = (field_clock == field_clocks - 1'b1);
 
+  // Take the gates one register after the synchronizer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_gate_reg <= 1'b1;
+      read_gate_reg  <= 1'b1;
+    end else begin
+      write_gate_reg <= write_gate;
+      read_gate_reg  <= read_gate;
+    end
+  end
+
   // Sequence one sector per rising gate
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,17 +124,17 @@ module dsg_wr_frame
       field       <= FIELD_PREAMBLE;
       field_clock <= '0;
     end else begin
-      gate_seen <= write_gate;
+      gate_seen <= write_gate_reg;
       unique case (state)
         WR_IDLE: begin
           if (gate_rise) begin
-            state <= (set.valid && !zone_busy && !read_gate && !srv_hold) ? WR_SECTOR : WR_WAIT_LOW;
+            state <= (set.valid && !zone_busy && !read_gate_reg && !srv_hold) ? WR_SECTOR : WR_WAIT_LOW;
             field <= FIELD_PREAMBLE;
             field_clock <= '0;
           end
         end
         WR_SECTOR: begin
-          if (!write_gate) begin
+          if (!write_gate_reg) begin
             state <= WR_IDLE;
           end else if (last_clock) begin
             field_clock <= '0;
@@ -136,7 +148,7 @@ module dsg_wr_frame
           end
         end
         default: begin
-          if (!write_gate) begin
+          if (!write_gate_reg) begin
             state <= WR_IDLE;
           end
         end
@@ -144,16 +156,15 @@ module dsg_wr_frame
     end
   end
 
-  assign enc_start = (state == WR_IDLE) && gate_rise && set.valid && !zone_busy && !read_gate &&
+  assign enc_start = (state == WR_IDLE) && gate_rise && set.valid && !zone_busy && !read_gate_reg &&
       !srv_hold;
 
-  // Register idle from the next state and the gate of the next clock
-  // write_gate_next is the gate that write_gate shows one clock later, so the
-  // register equals the idle state of its own clock and no input reaches the
-  // port. It leaves reset low, because the gate of that clock is not known.
+  // Register idle from the next state and the synchronized gate
+  // The gate register shows that gate one clock later, so the register equals
+  // the idle state of its own clock and no input reaches the port.
   logic idle_next;
 
-  assign idle_next = ((state == WR_IDLE) ? !gate_rise : !write_gate) && !write_gate_next;
+  assign idle_next = ((state == WR_IDLE) ? !gate_rise : !write_gate_reg) && !write_gate;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,7 +175,7 @@ module dsg_wr_frame
   end
 
   // Fetch the next data word one clock before it is written
-  assign fetch = (state == WR_SECTOR) && write_gate
+  assign fetch = (state == WR_SECTOR) && write_gate_reg
                && (((field == FIELD_SM2) && last_clock)
                    || ((field == FIELD_DATA) && (chunk == CHUNK_W'(CHUNKS - 1)) && !last_clock));
   assign word_ready = fetch && !zero_fill && word_valid;
@@ -201,7 +212,7 @@ module dsg_wr_frame
 
   // Give up the rest of the host sector after an underrun or a dropped gate
   assign enc_abandon = (fetch && !zero_fill && !word_valid)
-                     || ((state == WR_SECTOR) && !write_gate);
+                     || ((state == WR_SECTOR) && !write_gate_reg);
 
   // Load the sync marks and the training sequence at their fields
   always_ff @(posedge clk) begin
@@ -241,7 +252,7 @@ module dsg_wr_frame
     end
   end
 
-  assign gen_valid = (state == WR_SECTOR) && write_gate;
+  assign gen_valid = (state == WR_SECTOR) && write_gate_reg;
 
   // Register the bits, then add precompensation from the neighbours
   always_ff @(posedge clk or negedge rst_n) begin
@@ -291,13 +302,13 @@ module dsg_wr_frame
             bad_last: 1'b0,
             refused: 1'b1
         };
-      end else if (state == WR_SECTOR && (!write_gate || (field == FIELD_POSTAMBLE && last_clock)))
+      end else if (state == WR_SECTOR && (!write_gate_reg || (field == FIELD_POSTAMBLE && last_clock)))
       begin
         status_valid <= 1'b1;
         status <= '{
             done: 1'b1,
             underrun: flag_underrun,
-            gate_drop: !write_gate,
+            gate_drop: !write_gate_reg,
             bad_last: bad_last,
             refused: 1'b0
         };
@@ -315,12 +326,17 @@ module dsg_wr_frame
   assert property (@(posedge clk) disable iff (!rst_n) word_ready |-> state == WR_SECTOR);
 
   idle_only_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) idle |-> (state == WR_IDLE) && !write_gate);
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> (state == WR_IDLE) && !write_gate_reg);
 
   idle_matches_state :
+  assert property (@(posedge clk) disable iff (!rst_n) idle == ((state == WR_IDLE) && !write_gate_reg));
+
+  idle_after_gate :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
-  ) |-> (idle == ((state == WR_IDLE) && !write_gate)));
+  ) |-> (idle == ((state == WR_IDLE) && !$past(
+      write_gate
+  ))));
 
   servo_refuses_sector :
   assert property (@(posedge clk) disable iff (!rst_n) srv_hold |-> !enc_start && !word_ready);
