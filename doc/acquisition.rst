@@ -1255,7 +1255,9 @@ Each unit carries concurrent assertions that are checked in simulation:
   ``refuse`` in the next clock; ``open``, ``close`` and ``beat`` are never
   high together; ``first`` and ``last`` come only with ``beat``; every
   accepted sector ends with exactly one ``close`` or ``last``; N beats lie
-  between ``first`` and ``last``; ``start`` comes only with ``gate``.
+  between ``first`` and ``last``; ``start`` comes only with ``gate``;
+  ``idle`` equals the idle state with ``read_gate_reg`` low, and with the
+  synchronized ``read_gate`` of the clock before low.
 * ``dsg_acq_sync``: a found mark is taken only in SEARCH, at most one mark
   is taken per sector, the SM2 window is armed only by a taken SM1 and
   decided only in WAIT, a chosen position lies within two bits after the

@@ -585,6 +585,14 @@ module dsg_dfe
       fe_pole
   ) && $stable(
       ta_active
+  ) && $stable(
+      step_count
+  ) && $stable(
+      retrip_count
+  ) && $stable(
+      step_flag
+  ) && $stable(
+      return_flag
   ));
 
   assert_pole_steps_one_code :
