@@ -150,7 +150,7 @@ unit registers it once more in its gate register ``srv_gate_reg`` and keeps
 ``gate_q``, the gate register of the previous clock. The servo stages of
 the synchronizer, ``srv_gate_reg`` and ``gate_q`` all leave a reset at 1.
 ``srv_gate_reg`` and ``gate_q`` are also written 1 at the end of every clock
-in which ``host_reset`` is high, which the top level drives while the
+in which ``host_in_reset`` is high, which the top level drives while the
 channel end of the crossings is in reset (``chan_xing_rst_n`` low). A gate
 that is high when a channel or host reset ends, or that rises within two
 clocks of its end, is therefore taken only after it has fallen and risen
@@ -640,7 +640,7 @@ gate register is low before it is idle again. It is idle from the clock
 after the one in which ``res_send`` is high, or after the first later clock
 in which ``srv_gate_reg`` is low. ``srv_idle`` is a register written from
 the next state and from the value that ``srv_gate_reg`` takes at the same
-edge (``srv_gate``, or 1 while ``host_reset`` is high), so it is high in
+edge (``srv_gate``, or 1 while ``host_in_reset`` is high), so it is high in
 exactly the clocks in which the unit is idle and ``srv_gate_reg`` is low.
 It leaves a reset low while ``srv_gate_reg`` leaves it high, so the rule
 holds in the first clock after a reset too.
