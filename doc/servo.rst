@@ -175,8 +175,9 @@ lane l of the sample register in clock c0 + j (``dfe_sample`` of clock
 c0 + j - 1), with k = L j + l. If the gate is placed on the first bit of
 the servo preamble, sample 0 is the first preamble sample, because the gate
 (synchronizer and gate register) and the samples (``dsg_dfe`` and the
-sample register) both take three clocks. A late capture by the synchronizer moves
-sample 0 one clock (L samples, at most 2 servo bits) into the preamble. The
+sample register) both take three clocks. A late capture by the synchronizer
+moves sample 0 one clock (L samples, at most 2 servo bits) into the
+preamble. The
 front end must deliver samples in every clock while the servo gate is high
 (``adc_valid`` high), and the unit does not look at ``dfe_valid``.
 
