@@ -31,10 +31,9 @@ module tb_frontend;
 
   // Gates and set
   logic read_gate;
-  logic read_gate_next;
-  logic write_gate_next;
   logic read_gate_sync;
   logic write_gate_sync;
+  logic eq_read_gate;
   dsg_set_t active_set;
   logic set_load;
 
@@ -79,12 +78,20 @@ module tb_frontend;
   dsg_gate_sync #(
       .WIDTH(2)
   ) u_gate_sync (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .d     ({read_gate, 1'b0}),
-      .q_next({read_gate_next, write_gate_next}),
-      .q     ({read_gate_sync, write_gate_sync})
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    ({read_gate, 1'b0}),
+      .q    ({read_gate_sync, write_gate_sync})
   );
+
+  // Equalizer's read gate, registered after the synchronizer as in the top level
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_read_gate <= 1'b1;
+    end else begin
+      eq_read_gate <= read_gate_sync;
+    end
+  end
 
   dsg_dfe #(
       .CFG(CFG)
@@ -122,7 +129,7 @@ module tb_frontend;
       .dfe_sample  (dfe_sample),
       .dfe_erasure (dfe_erasure),
       .ta_erase    (ta_erase),
-      .read_gate   (read_gate_sync),
+      .read_gate   (eq_read_gate),
       .ref_valid   (ref_valid),
       .ref_level   (ref_level),
       .ref_preamble(ref_preamble),
@@ -175,28 +182,27 @@ module tb_frontend;
   dsg_acq #(
       .CFG(CFG)
   ) u_acq (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .set           (active_set),
-      .read_gate     (read_gate_sync),
-      .read_gate_next(read_gate_next),
-      .write_gate    (write_gate_sync),
-      .zone_busy     (1'b0),
-      .srv_hold      (1'b0),
-      .corr          (corr),
-      .eq_valid      (eq_valid),
-      .eq_sample     (eq_sample),
-      .eq_level      (eq_level),
-      .eq_err        (eq_err),
-      .eq_erasure    (eq_erasure),
-      .loop_ctl      (loop_ctl),
-      .ref_valid     (ref_valid),
-      .ref_level     (ref_level),
-      .ref_preamble  (ref_preamble),
-      .cap_req       (cap_req),
-      .cap_sample    (cap_sample),
-      .cap_rsp       (cap_rsp),
-      .idle          (read_idle)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .set         (active_set),
+      .read_gate   (read_gate_sync),
+      .write_gate  (write_gate_sync),
+      .zone_busy   (1'b0),
+      .srv_hold    (1'b0),
+      .corr        (corr),
+      .eq_valid    (eq_valid),
+      .eq_sample   (eq_sample),
+      .eq_level    (eq_level),
+      .eq_err      (eq_err),
+      .eq_erasure  (eq_erasure),
+      .loop_ctl    (loop_ctl),
+      .ref_valid   (ref_valid),
+      .ref_level   (ref_level),
+      .ref_preamble(ref_preamble),
+      .cap_req     (cap_req),
+      .cap_sample  (cap_sample),
+      .cap_rsp     (cap_rsp),
+      .idle        (read_idle)
   );
 
   // Accept every capture in the clock after it is asked for
