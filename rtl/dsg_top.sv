@@ -492,11 +492,7 @@ module dsg_top
 
   // A servo gate that is high at a reset's end is taken only after it falls
   servo_rise_after_fall :
-  assert property (@(posedge clk) disable iff (!chan_rst_n) $rose(
-      srv_hold
-  ) |-> $past(
-      servo_fell, 2
-  ));
+  assert property (@(posedge clk) disable iff (!chan_rst_n) u_srv.rise |-> $past(servo_fell));
 
   servo_result_after_fall :
   assert property (@(posedge clk) disable iff (!chan_rst_n) srv_res_send |-> servo_fell);
