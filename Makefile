@@ -11,7 +11,7 @@ SV_FILES    := $(sort $(wildcard rtl/*.sv rtl/asap7/*.sv dv/tb/*.sv dv/tb/*.svh 
 
 .PHONY: all lint test coverage elab formal mutants ci clean codegen detection detection-float \
         detection-noprediction detection-training acquisition equalization tone-guard asperity-seeds \
-        synth pnr throughput pnr-synth pnr-report equivalence gate-x gate-top sync-reads sync-defaults servo-wedges
+        synth pnr throughput pnr-synth pnr-report equivalence gate-x gate-top sync-reads sync-defaults servo-defaults servo-wedges
 
 all: lint elab test
 
@@ -92,6 +92,12 @@ sync-reads:
 # (outside CI)
 sync-defaults:
 	$(PYTHON) dv/model/mark_false_match.py --jobs $(SYNC_READS_JOBS)
+
+# Choose the default SAM, its length, tolerance and window and srv_weak, and write
+# dv/model/srv_defaults.py (outside CI)
+SERVO_DEFAULTS_JOBS ?= 3
+servo-defaults:
+	$(PYTHON) dv/model/srv_sam_choice.py --jobs $(SERVO_DEFAULTS_JOBS)
 
 # Decode 1,000 servo wedges of each build in the model at 21 dB, spread over 4, 16/3, 8 and
 # 16 samples per servo bit and across the track, and measure the position error on the
