@@ -119,6 +119,7 @@ SRV_FIELDS = 0x048
 SRV_BURST = 0x04C
 SRV_PHASE = 0x050
 SRV_GAIN = 0x054
+SRV_WEAK = 0x058
 SRV_TEMPLATE = 0x100
 SRV_STEP = 0x180
 SRV_STEP_RESET = 0x1000
@@ -149,12 +150,29 @@ SRV_FORMAT_FIELDS = {
     "burst_edge": (SRV_BURST, 16, 3, 1, 7, 1),
     "phase_ofs": (SRV_PHASE, 0, 16, 0, 0xFFFF, 1),
     "gain": (SRV_GAIN, 0, 8, 0, 0xFF, 1),
+    "weak": (SRV_WEAK, 0, 12, 0, 4095, 1),
 }
-SRV_FORMAT_REGISTERS = (SRV_PRE, SRV_SAM, SRV_FIELDS, SRV_BURST, SRV_PHASE, SRV_GAIN)
+SRV_FORMAT_REGISTERS = (SRV_PRE, SRV_SAM, SRV_FIELDS, SRV_BURST, SRV_PHASE, SRV_GAIN, SRV_WEAK)
+
+
+def srv_sam_places(window):
+    """Candidate places either side of the expected one, K = floor((window + 2) / 4)."""
+    return (int(window) + 2) // 4
+
+
+def srv_sam_accepted(fmt):
+    """True when SRV_SAM takes the SAM length, window and tolerance of fmt.
+
+    A write is refused unless srv_sam_len >= 2 K + 2 srv_sam_tol + 1.
+    """
+    places = srv_sam_places(fmt["sam_window"])
+    return int(fmt["sam_len"]) >= 2 * places + 2 * int(fmt["sam_tol"]) + 1
 
 
 def srv_format_in_range(fmt):
-    """True when every format field lies in its register range."""
+    """True when every format field lies in its register range and SRV_SAM takes its fields."""
+    if not srv_sam_accepted(fmt):
+        return False
     for name, (_, _, _, lowest, highest, multiple) in SRV_FORMAT_FIELDS.items():
         value = int(fmt[name])
         if not lowest <= value <= highest or value % multiple:
@@ -163,7 +181,7 @@ def srv_format_in_range(fmt):
 
 
 def srv_format_words(fmt):
-    """Values of the six format registers, keyed by address."""
+    """Values of the seven format registers, keyed by address."""
     words = dict.fromkeys(SRV_FORMAT_REGISTERS, 0)
     for name, (address, low, width, _, _, _) in SRV_FORMAT_FIELDS.items():
         words[address] |= field(fmt[name], width, low)

@@ -5,6 +5,11 @@ import pathlib
 
 import numpy as np
 
+if __package__:
+    from .srv_defaults import SAM_DEFAULTS
+else:
+    from srv_defaults import SAM_DEFAULTS
+
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 
 
@@ -49,9 +54,11 @@ VALID_BURST = (16, 32, 64, 128)
 
 # Reset values of the format registers
 DEFAULT_FMT = {
-    "pre_len": 64, "settle": 12, "dft_len": 16, "sam": 0x00F4, "sam_len": 8, "sam_window": 8,
-    "sam_tol": 1, "track_bits": 16, "wedge_bits": 8, "burst_len": 32, "burst_gap": 4,
-    "burst_edge": 2, "phase_ofs": 0, "gain": 128, "template": DEFAULT_TEMPLATE,
+    "pre_len": 64, "settle": 12, "dft_len": 16, "sam": SAM_DEFAULTS["sam"],
+    "sam_len": SAM_DEFAULTS["sam_len"], "sam_window": SAM_DEFAULTS["sam_window"],
+    "sam_tol": SAM_DEFAULTS["sam_tol"], "weak": SAM_DEFAULTS["weak"], "track_bits": 16,
+    "wedge_bits": 8, "burst_len": 32, "burst_gap": 4, "burst_edge": 2, "phase_ofs": 0,
+    "gain": 128, "template": DEFAULT_TEMPLATE,
 }
 
 # Widths of dsg_srv_result_t, most significant field first
@@ -182,7 +189,8 @@ class Wedge:
         self.track = None
         self.wedge = None
         self.bursts = []
-        self.decisions = {}
+        self.decisions = None
+        self.threshold = None
         self.events = set()
         self.run(x, pos)
         self.result_clock, self.result = self.finish()
@@ -199,86 +207,96 @@ class Wedge:
         _, close, i_sum, q_sum = window
         mag, angle = cordic(i_sum, q_sum)
         self.pre = {"close": close, "i": i_sum, "q": q_sum, "mag": mag, "angle": angle}
-        self.beta = ((angle - fmt["phase_ofs"]) % (1 << 14)) * 4
+        # Place the tone's group start within half a period, so a gate e servo bits off
+        # moves the SAM by the whole tone periods nearest to e
+        turn = (angle - fmt["phase_ofs"] + (1 << 15)) % (1 << 16) - (1 << 15)
+        self.beta = turn * 4
 
         # Symbol path from the wedge clock before the close
         start = close - 1
         qpos = (pos - self.beta) & POS_MASK
         self.qpos = qpos
+        self.align = fmt["pre_len"] % 2
+        self.threshold = (mag * fmt["weak"]) >> FRAC_W
         tpl = np.array(fmt["template"], dtype=np.int64)
         seg = slice(start * lanes, self.live * lanes)
-        per_alignment = []
-        for a in (0, 1):
-            r = (qpos[seg] - a * (1 << FRAC_W)) & POS_MASK
-            sym = r >> 17
-            prod = x[seg] * tpl[(r >> 12) & 31]
-            first_sym = int(sym[0])
-            if np.any((r[::lanes] & 0x1FFFF) == 0):
-                self.events.add("lane 0 on a symbol boundary")
-            keep = sym > first_sym
-            sums = np.bincount(sym[keep] - first_sym - 1, weights=prod[keep]).astype(np.int64)
-            limit = 1 << (SYM_SUM_W - 1)
-            assert np.all(sums >= -limit) and np.all(sums < limit), "symbol sum range"
-            if np.any(sums == 0):
-                self.events.add("symbol sum of zero")
+        r = (qpos[seg] - self.align * (1 << FRAC_W)) & POS_MASK
+        sym = r >> 17
+        prod = x[seg] * tpl[(r >> 12) & 31]
+        first_sym = int(sym[0])
+        if np.any((r[::lanes] & 0x1FFFF) == 0):
+            self.events.add("lane 0 on a symbol boundary")
+        keep = sym > first_sym
+        sums = np.bincount(sym[keep] - first_sym - 1, weights=prod[keep]).astype(np.int64)
+        limit = 1 << (SYM_SUM_W - 1)
+        assert np.all(sums >= -limit) and np.all(sums < limit), "symbol sum range"
+        if np.any(sums == 0):
+            self.events.add("symbol sum of zero")
 
-            # A symbol is complete in the clock of the first sample past it
-            upto = np.searchsorted(sym, np.arange(first_sym + 2, first_sym + 2 + sums.size),
-                                   side="left")
-            complete = upto < sym.size
-            done_clock = start + upto[complete] // lanes
-            decided = int(np.count_nonzero(complete))
-            per_alignment.append({"first": first_sym, "sums": sums[:decided],
-                                  "bits": (sums[:decided] > 0).astype(np.int64),
-                                  "clock": done_clock})
-        self.decisions = per_alignment
+        # A symbol is complete in the clock of the first sample past it
+        upto = np.searchsorted(sym, np.arange(first_sym + 2, first_sym + 2 + sums.size),
+                               side="left")
+        complete = upto < sym.size
+        done_clock = start + upto[complete] // lanes
+        decided = int(np.count_nonzero(complete))
+        sums = sums[:decided]
+        self.decisions = {"first": first_sym, "sums": sums,
+                          "bits": (sums > 0).astype(np.int64),
+                          "weak": (np.abs(sums) < self.threshold).astype(np.int64),
+                          "clock": done_clock}
         self.search()
         if self.sam is None:
             return
         self.fields()
         self.measure_bursts(x)
 
-    def search(self):
-        fmt = self.fmt
+    def candidates(self):
+        """(clock, k, m, b, errors, weak) of every candidate the search counts, in time order."""
+        fmt, dec = self.fmt, self.decisions
         length = fmt["sam_len"]
-        pattern = [(fmt["sam"] >> (length - 1 - i)) & 1 for i in range(length)]
-        place = fmt["pre_len"]
-        low = place - fmt["sam_window"]
-        high = place + fmt["sam_window"]
-        candidates = []
-        for a, dec in enumerate(self.decisions):
-            bits = dec["bits"]
-            for index in range(length - 1, bits.size):
-                m = dec["first"] + 1 + index
-                errors = int(np.count_nonzero(bits[index - length + 1:index + 1] != pattern))
-                b = 2 * (m - length + 1) + a
-                candidates.append((int(dec["clock"][index]), a, m, b, errors))
-        candidates.sort()
-        at = 0
-        while at < len(candidates):
-            clock = candidates[at][0]
-            group = []
-            while at < len(candidates) and candidates[at][0] == clock:
-                group.append(candidates[at])
-                at += 1
-            hits = [c for c in group if low <= c[3] <= high and c[4] <= fmt["sam_tol"]]
-            if hits:
-                if len(hits) == 2:
-                    self.events.add("SAM hit at both alignments in one clock")
-                if len(hits) == 1 and any(c[3] > high for c in group):
-                    self.events.add("SAM hit beside a candidate past the window")
-                clock, a, m, b, errors = min(hits, key=lambda c: (c[4], c[3]))
-                self.events.add(f"SAM found at alignment {a}")
-                self.sam = {"clock": clock, "align": a, "m": m, "b": b, "errors": errors}
+        pattern = np.array([(fmt["sam"] >> (length - 1 - i)) & 1 for i in range(length)])
+        reach = (fmt["sam_window"] + 2) // 4
+        out = []
+        for k in range(-reach, reach + 1):
+            b = fmt["pre_len"] + 4 * k
+            index = (b - self.align) // 2 - dec["first"] - 1
+            if index < 0 or index + length > dec["bits"].size:
+                continue
+            bits = dec["bits"][index:index + length]
+            weak = dec["weak"][index:index + length]
+            errors = int(np.count_nonzero((bits != pattern) | (weak == 1)))
+            m = dec["first"] + 1 + index + length - 1
+            out.append((int(dec["clock"][index + length - 1]), k, m, b, errors,
+                        int(np.count_nonzero(weak))))
+
+        # With the last place never evaluated, the first evaluated candidate past it ends
+        # the search; it lies at no place and cannot hit
+        last = (fmt["pre_len"] + 4 * reach - self.align) // 2 - dec["first"] - 1
+        if last < 0 and length <= dec["bits"].size:
+            out.append((int(dec["clock"][length - 1]), reach + 1, dec["first"] + length,
+                        2 * (dec["first"] + 1) + self.align, length + 1, 0))
+        return sorted(out)
+
+    def search(self):
+        tol = self.fmt["sam_tol"]
+        reach = (self.fmt["sam_window"] + 2) // 4
+        for clock, k, m, b, errors, weak in self.candidates():
+            if errors <= tol:
+                self.events.add(f"SAM found at place {k:+d} of {reach:+d}")
+                if weak:
+                    self.events.add("SAM found with a weak symbol")
+                self.sam = {"clock": clock, "k": k, "m": m, "b": b, "errors": errors}
                 return
-            if any(c[3] > high for c in group):
+            if weak and errors - weak <= tol:
+                self.events.add("candidate refused for its weak symbols")
+            if k >= reach:
                 self.events.add("SAM missed")
                 self.missed = clock
                 return
 
     def symbol_field(self, first_m, count):
         """Decisions and completion clock of count symbols from first_m at the SAM's alignment."""
-        dec = self.decisions[self.sam["align"]]
+        dec = self.decisions
         offset = first_m - dec["first"] - 1
         if count == 0:
             return [], None
@@ -377,9 +395,11 @@ class Unit:
     """dsg_srv clock by clock.
 
     step() takes the inputs of clock t (the values sampled at edge t + 1) and returns the
-    outputs of clock t. A taken wedge is computed whole in its rise clock from the samples
-    and gate bits of the clocks to come, which the caller passes as future(t) -> (samples,
-    gate).
+    outputs of clock t. The unit registers the synchronized gate (gate_reg) and the samples
+    once more, so wedge clock j carries dfe_sample and srv_gate of clock c0 - 1 + j. The
+    inputs may carry host_in_reset (0 when absent). A taken
+    wedge is computed whole in its rise clock c0 from the samples and gate bits to come,
+    which the caller passes as future(c0 - 1) -> (samples, gate).
     """
 
     def __init__(self, lanes):
@@ -390,6 +410,7 @@ class Unit:
 
     def clear(self):
         self.state = IDLE
+        self.gate_reg = 1
         self.gate_q = 1
         self.hold = 0
         self.idle = 0
@@ -400,7 +421,7 @@ class Unit:
         self.c0 = None
 
     def make_wedge(self, t, inputs, future):
-        samples, gates = future(t)
+        samples, gates = future(t - 1)
         return Wedge(inputs["fmt"], inputs["step"], self.lanes, samples, gates)
 
     def step(self, t, inputs, future):
@@ -410,7 +431,7 @@ class Unit:
         out = {"hold": self.hold, "idle": self.idle, "send": self.send,
                "result": dict(self.result) if self.send else None}
 
-        gate = inputs["gate"]
+        gate = self.gate_reg
         taken = False
         write = None
         state_next = self.state
@@ -440,7 +461,27 @@ class Unit:
         self.send = int(pending_next and not inputs["res_busy"])
         self.pending = pending_next
         self.hold = int(bool(gate) and (taken or bool(self.hold)))
-        self.idle = int(state_next == IDLE and not inputs["gate_next"])
-        self.gate_q = int(bool(gate))
+        # The host reset state holds both gate registers at 1
+        host = bool(inputs.get("host_in_reset", 0))
+        gate_next = int(bool(inputs["gate"]) or host)
+        self.idle = int(state_next == IDLE and not gate_next)
+        self.gate_q = 1 if host else gate
+        self.gate_reg = gate_next
         self.state = state_next
         return out
+
+
+class GateSync:
+    """The servo bit of dsg_gate_sync: two flops that leave a reset at 1."""
+
+    def __init__(self):
+        self.stages = [1, 1]
+
+    def step(self, rst_n, gate):
+        """Synchronized gate q of this clock; takes the port gate of the same clock."""
+        if not rst_n:
+            self.stages = [1, 1]
+            return 1
+        q = self.stages[1]
+        self.stages = [int(bool(gate)), self.stages[0]]
+        return q
