@@ -3,8 +3,9 @@
 
 Usage: srv_random_vectors.py VEC_DIR
 Writes srv_large.txt and srv_small.txt in the format of srv_vectors.py. Every case
-draws a format within the register ranges and the rules that tie fields together
-(the shortest preamble and the 20 servo bits before burst A's window), a step between
+draws a format within the register ranges, the rule of SRV_SAM and the rules that tie
+fields together (the shortest preamble and the 20 servo bits before burst A's window),
+a weak threshold that is usually at most the default and a quarter, a step between
 0x1000 and 0x4000 that need not divide 65,536, and a few wedges with random tracks,
 head offsets, start phases, frequency offsets, noise, early gate falls, gates that rise
 again within a wedge, gates that rise in the first clocks the unit is idle again, levels
@@ -19,7 +20,11 @@ import sys
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import srv_model  # noqa: E402
 import srv_vectors  # noqa: E402
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
+from model import regmap  # noqa: E402
 
 CASES = 24
 SEED = 7100
@@ -29,12 +34,19 @@ def random_format(rng):
     fmt = {}
     fmt["settle"] = int(rng.integers(10, 40))
     fmt["dft_len"] = 4 * int(rng.integers(2, 17))
-    fmt["sam_window"] = int(rng.integers(0, 16))
-    least = fmt["settle"] + fmt["dft_len"] + fmt["sam_window"] + 2
+    while True:
+        fmt["sam_window"] = int(rng.integers(0, 16))
+        fmt["sam_len"] = int(rng.integers(8, 17))
+        fmt["sam_tol"] = int(rng.integers(0, 4))
+        if regmap.srv_sam_accepted(fmt):
+            break
+    reach = regmap.srv_sam_places(fmt["sam_window"])
+    least = fmt["settle"] + fmt["dft_len"] + 4 * reach + 2
     fmt["pre_len"] = int(rng.integers(max(32, least), max(33, least + 1) + 40))
-    fmt["sam_len"] = int(rng.integers(8, 17))
     fmt["sam"] = int(rng.integers(0, 1 << fmt["sam_len"]))
-    fmt["sam_tol"] = int(rng.integers(0, 4))
+    default = srv_model.DEFAULT_FMT["weak"]
+    fmt["weak"] = (int(rng.integers(0, 4096)) if rng.random() < 0.15
+                   else int(rng.integers(0, default + default // 4 + 1)))
     fmt["burst_len"] = int(rng.integers(16, 65))
     fmt["burst_gap"] = int(rng.integers(0, 32))
     fmt["burst_edge"] = int(rng.integers(1, 8))
@@ -75,12 +87,14 @@ def random_case(lanes, index):
             if rng.random() < 0.5:
                 back = int(rng.integers(fall, count))
                 gate = [int(j < fall or j >= back) for j in range(count)]
-        for j, word in enumerate(words):
+        lag = srv_vectors.SYNC_CLOCKS
+        for j in range(count + lag):
+            word = words[j - lag] if j >= lag else None
             levels = {}
-            if j > 0:
+            if j > srv_vectors.RISE_CLOCKS:
                 levels = {"acq_idle": int(rng.random() < 0.8), "wr_idle": int(rng.random() < 0.8),
                           "set_valid": int(rng.random() < 0.9)}
-            case.push(gate=gate[j], word=word, **levels)
+            case.push(gate=gate[j] if j < count else 0, word=word, **levels)
         end = case.clock
         case.idle(int(rng.integers(70, 140)))
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Vector cases of the servo demodulator for tb_srv, both builds, from the model of dsg_srv.
+"""Servo demodulator vectors for tb_srv from the model of dsg_srv.
 
 Usage: srv_vectors.py VEC_DIR
 Writes srv_large.txt and srv_small.txt. Each case is three header lines, one line a
@@ -7,21 +7,21 @@ clock and a closing line:
 
   case <name> <clocks> <results>
   fmt <pre_len> <settle> <dft_len> <sam> <sam_len> <sam_window> <sam_tol> <track_bits>
-      <wedge_bits> <burst_len> <burst_gap> <burst_edge> <phase_ofs> <gain> <step>
+      <wedge_bits> <burst_len> <burst_gap> <burst_edge> <phase_ofs> <gain> <weak> <step>
   tpl <template>
   <inputs> <samples> <expect> [<result>]
   done
 
 The fmt line is one line in the file, all decimal. tpl is 64 hexadecimal digits, entry
-t at bits 8t+7..8t. inputs is two hexadecimal digits: rst_n, srv_gate, srv_gate_next,
-set_valid, acq_idle, wr_idle, dfe_valid and res_busy from bit 0 up. samples holds the L
-lanes of dfe_sample, lane l at bits 8l+7..8l. expect is one hexadecimal digit: srv_hold,
-srv_idle and res_send from bit 0 up, the unit's outputs in that clock. In a clock with
-res_send high the line ends with the packed dsg_srv_result_t that res must carry. The
-testbench drives a case's format and step in every clock of it. res_busy is the model's
-stand-in for the crossing: high from the clock after each send for ROUND_TRIP clocks and
-then for as long as a case forces it, and low in reset. Every case begins with the reset
-low.
+t at bits 8t+7..8t. inputs is two hexadecimal digits: rst_n, servo_gate, set_valid,
+acq_idle, wr_idle, dfe_valid, res_busy and host_in_reset from bit 0 up. servo_gate is the gate ahead of
+the servo bit of the gate synchronizer, which the testbench places before dsg_srv.
+samples holds the L lanes of dfe_sample, lane l at bits 8l+7..8l. expect is one
+hexadecimal digit: srv_hold, srv_idle and res_send from bit 0 up, the unit's outputs in
+that clock. In a clock with res_send high the line ends with the packed dsg_srv_result_t
+that res must carry. res_busy is the model's stand-in for the crossing: high from the
+clock after each send for ROUND_TRIP clocks and then for as long as a case forces it, and
+low in reset. Every case begins with the reset low.
 """
 
 import pathlib
@@ -35,6 +35,10 @@ import srv_wedge  # noqa: E402
 
 BUILDS = (("large", 8), ("small", 4))
 ROUND_TRIP = 7
+# Clocks from the port gate to the first sample of a wedge (the synchronizer and dsg_dfe)
+# and to the unit's rise clock
+SYNC_CLOCKS = 2
+RISE_CLOCKS = 3
 RESET_CLOCKS = 3
 LEAD_CLOCKS = 8
 GAP_CLOCKS = 100
@@ -43,8 +47,12 @@ PEAK = 40.0
 SNR_DB = 21.0
 FMT_KEYS = ("pre_len", "settle", "dft_len", "sam", "sam_len", "sam_window", "sam_tol",
             "track_bits", "wedge_bits", "burst_len", "burst_gap", "burst_edge", "phase_ofs",
-            "gain")
+            "gain", "weak")
 # Ratios of samples per servo bit and their steps
+# Whether the rise in each clock after a reset was taken, by build and case, for the log
+RESET_RISES = {}
+# A 16-symbol SAM for the widest window and the tolerances above the default
+WIDE_SAM = 0xE5B4
 RATES = {"4": (4.0, 0x4000), "16/3": (16.0 / 3.0, 0x3000), "8": (8.0, 0x2000),
          "16": (16.0, 0x1000), "6.7": (6.7, srv_wedge.step_code(6.7))}
 
@@ -59,7 +67,8 @@ class Case:
         self.spb, self.step = RATES[rate] if isinstance(rate, str) else rate
         self.round_trip = ROUND_TRIP
         self.rng = np.random.default_rng(seed)
-        self.rows = {key: [] for key in ("rst_n", "gate", "set_valid", "acq_idle", "wr_idle")}
+        self.rows = {key: [] for key in ("rst_n", "gate", "set_valid", "acq_idle", "wr_idle",
+                                         "host")}
         self.samples = []
         self.forced = set()
         self.notes = []
@@ -70,17 +79,17 @@ class Case:
     def clock(self):
         return len(self.samples)
 
-    def push(self, rst_n=1, gate=0, set_valid=1, acq_idle=1, wr_idle=1, word=None):
+    def push(self, rst_n=1, gate=0, set_valid=1, acq_idle=1, wr_idle=1, word=None, host=0):
         for key, value in (("rst_n", rst_n), ("gate", gate), ("set_valid", set_valid),
-                           ("acq_idle", acq_idle), ("wr_idle", wr_idle)):
+                           ("acq_idle", acq_idle), ("wr_idle", wr_idle), ("host", host)):
             self.rows[key].append(int(value))
         if word is None:
             word = self.rng.integers(-IDLE_NOISE, IDLE_NOISE + 1, self.lanes)
         self.samples.append(np.asarray(word, dtype=np.int64))
 
-    def reset(self, clocks, gate=0):
+    def reset(self, clocks, gate=0, host=0):
         for _ in range(clocks):
-            self.push(rst_n=0, gate=gate)
+            self.push(rst_n=0, gate=gate, host=host)
 
     def idle(self, clocks, **levels):
         for _ in range(clocks):
@@ -103,15 +112,22 @@ class Case:
         return x.reshape(clocks, self.lanes), places
 
     def play(self, words, gate_clocks=None, gap=GAP_CLOCKS, rise=None, after=None):
-        """Raise the gate over the words; gate_clocks drops it early.
+        """Raise the port gate over the words; gate_clocks drops it early.
 
-        rise and after are dicts of input levels for the rise clock and for every later
-        clock of the wedge (acq_idle, wr_idle, set_valid).
+        The words follow the gate by SYNC_CLOCKS, as dsg_dfe's samples follow the servo gate
+        at the top level. rise and after are dicts of input levels for the unit's rise clock
+        and for every later clock of the wedge (acq_idle, wr_idle, set_valid). Returns the
+        clock in which the port gate rises.
         """
         first = self.clock
         count = len(words) if gate_clocks is None else gate_clocks
-        for j, word in enumerate(words):
-            levels = dict(rise or {}) if j == 0 else dict(after or {})
+        for j in range(len(words) + SYNC_CLOCKS):
+            levels = {}
+            if j == RISE_CLOCKS:
+                levels = dict(rise or {})
+            elif j > RISE_CLOCKS:
+                levels = dict(after or {})
+            word = words[j - SYNC_CLOCKS] if j >= SYNC_CLOCKS else None
             self.push(gate=int(j < count), word=word, **levels)
         self.idle(gap)
         return first
@@ -125,13 +141,17 @@ class Case:
         return int(np.floor((bit - start) * self.spb / self.lanes))
 
     def run(self):
-        """Run the model over the case; returns one tuple a clock."""
+        """Run the synchronizer and the model over the case; returns one tuple a clock."""
         count = self.clock
-        gate = np.array(self.rows["gate"] + [0], dtype=np.int64)
+        sync = srv_model.GateSync()
+        synced = [sync.step(rst_n, gate) for rst_n, gate in zip(self.rows["rst_n"],
+                                                                self.rows["gate"])]
+        gate = np.array(synced + [0], dtype=np.int64)
         samples = np.array(self.samples, dtype=np.int64)
         unit = srv_model.Unit(self.lanes)
         last_send = None
         self.idle_at = []
+        self.synced = synced
         lines = []
         busy = 0
         for t in range(count):
@@ -143,15 +163,18 @@ class Case:
                 busy = int((last_send is not None and 0 < t - last_send <= self.round_trip)
                            or (t in self.forced and bool(busy)))
             inputs = {"rst_n": self.rows["rst_n"][t], "gate": int(gate[t]),
-                      "gate_next": int(gate[t + 1]), "set_valid": self.rows["set_valid"][t],
+                      "set_valid": self.rows["set_valid"][t],
                       "acq_idle": self.rows["acq_idle"][t], "wr_idle": self.rows["wr_idle"][t],
-                      "res_busy": busy, "fmt": self.fmt, "step": self.step}
-            out = unit.step(t, inputs, lambda c0: (samples[c0:], gate[c0:count]))
+                      "host_in_reset": self.rows["host"][t], "res_busy": busy,
+                      "fmt": self.fmt, "step": self.step}
+            out = unit.step(t, inputs, lambda c: (samples[c:], gate[c:count]))
+            out["busy"] = busy
             if out["send"]:
                 last_send = t
             self.idle_at.append(out["idle"])
-            valid = int(bool(gate[t]) or t % 3 == 0)
-            lines.append((inputs, valid, samples[t], out))
+            recent = self.rows["gate"][max(0, t - 3):t + 1] + synced[max(0, t - 2):t + 1]
+            valid = int(any(recent) or t % 3 == 0)
+            lines.append((self.rows, t, valid, samples[t], out))
         self.unit = unit
         return lines
 
@@ -160,15 +183,16 @@ class Case:
 
     def text(self):
         lines = self.run()
-        self.run_sends = [line[3]["send"] for line in lines]
-        sends = sum(1 for line in lines if line[3]["send"])
+        self.run_sends = [line[4]["send"] for line in lines]
+        sends = sum(1 for line in lines if line[4]["send"])
         fmt = self.fmt
         out = [f"case {self.name} {len(lines)} {sends}",
                "fmt " + " ".join(str(int(fmt[key])) for key in FMT_KEYS) + f" {self.step}",
                "tpl " + pack(fmt["template"], 8)]
-        for inputs, valid, word, result in lines:
-            bits = (inputs["rst_n"], inputs["gate"], inputs["gate_next"], inputs["set_valid"],
-                    inputs["acq_idle"], inputs["wr_idle"], valid, inputs["res_busy"])
+        for rows, t, valid, word, result in lines:
+            bits = (rows["rst_n"][t], rows["gate"][t], rows["set_valid"][t],
+                    rows["acq_idle"][t], rows["wr_idle"][t], valid, int(result["busy"]),
+                    rows["host"][t])
             control = sum(int(b) << i for i, b in enumerate(bits))
             expect = result["hold"] | (result["idle"] << 1) | (result["send"] << 2)
             line = f"{control:02x} {pack(word, 8)} {expect:x}"
@@ -189,7 +213,7 @@ def pack(values, width):
 def result_of(case, first):
     """Model result of the wedge whose gate rose in clock first."""
     for c0, wedge in case.unit.wedges:
-        if c0 == first:
+        if c0 == first + RISE_CLOCKS:
             return wedge
     raise AssertionError(f"{case.name}: no wedge taken in clock {first}")
 
@@ -219,39 +243,173 @@ def case_nco(lanes, rate):
     return case, check
 
 
-def case_sam_edges(lanes):
-    """SAM at both edges of its window and one servo bit beyond each, both alignments."""
-    fmt = {"pre_len": 80, "sam_window": 7}
-    case = Case("sam_edges", lanes, fmt=fmt, seed=12)
-    place, window = fmt["pre_len"], fmt["sam_window"]
-    plan = []
-    for shift in (-window, window, -window - 1, window + 1, -window + 1, window - 1):
-        first, _ = case.wedge(track=300 + shift, wedge_no=5, pre_bits=place + shift,
-                              start=-0.3)
-        plan.append((first, shift))
+def sam_symbols(fmt):
+    return [(fmt["sam"] >> (fmt["sam_len"] - 1 - i)) & 1 for i in range(fmt["sam_len"])]
 
-    def check():
-        for first, shift in plan:
+
+def case_sam_places(lanes):
+    """The SAM written at every place of the search and next to each, with the gate on the
+    preamble's first bit, so that only the places a whole number of tone periods from P
+    find it."""
+    out = []
+    for window in (srv_model.DEFAULT_FMT["sam_window"], 15, 3, 0):
+        reach = (window + 2) // 4
+        fmt = {"pre_len": 80, "sam_window": window}
+        if window == 15:
+            fmt.update(sam=WIDE_SAM, sam_len=16, sam_tol=1)
+        if window == 3:
+            fmt.update(sam_tol=min(srv_model.DEFAULT_FMT["sam_tol"], 2))
+        case = Case(f"sam_places_w{window}", lanes, fmt=fmt, seed=12 + window)
+        place = fmt["pre_len"]
+        shifts = [4 * k for k in range(-reach, reach + 1)]
+        shifts += [4 * reach + 4, -4 * reach - 4, 2, -2, 1, -1, 4 * reach + 1, 3]
+        plan = []
+        for shift in shifts:
+            first, _ = case.wedge(track=300 + shift, wedge_no=5, pre_bits=place + shift,
+                                  start=-0.3)
+            plan.append((first, shift))
+
+        def check(case=case, plan=plan, reach=reach, place=place):
+            for first, shift in plan:
+                res = result_of(case, first).result
+                if shift % 4 == 0 and abs(shift) <= 4 * reach:
+                    expect(res["status"] == srv_model.SRV_OK and res["sam_pos"] == place + shift,
+                           f"{case.name}: shift {shift} not found at {place + shift}")
+                else:
+                    expect(res["status"] == srv_model.SRV_SAM_MISSED,
+                           f"{case.name}: shift {shift} not missed")
+        out.append((case, check))
+    return out
+
+
+def case_gate_placement(lanes):
+    """The gate placed at each end of the window and between, and 2.5 servo bits late with
+    window 3, so that the SAM is found the whole tone periods nearest to the error from P."""
+    out = []
+    for window, errors in ((srv_model.DEFAULT_FMT["sam_window"], None), (3, (2.5, -2.5, 1.5,
+                                                                            -1.5, 0.5))):
+        if errors is None:
+            errors = (-window, window, -window + 0.5, window - 0.5, -2.5, 2.5, 1.0, -1.0)
+        fmt = {"pre_len": 72, "sam_window": window}
+        if window == 3:
+            fmt.update(sam_tol=min(srv_model.DEFAULT_FMT["sam_tol"], 2))
+        case = Case(f"gate_placement_w{window}", lanes, fmt=fmt, seed=40 + window)
+        plan = []
+        for error in errors:
+            first, _ = case.wedge(track=600, wedge_no=6, start=error)
+            plan.append((first, error))
+
+        def check(case=case, plan=plan):
+            for first, error in plan:
+                res = result_of(case, first).result
+                place = case.fmt["pre_len"] - 4 * int(np.floor(error / 4.0 + 0.5))
+                expect(res["status"] == srv_model.SRV_OK and res["sam_pos"] == place
+                       and res["track"] == 600,
+                       f"{case.name}: gate {error:+} servo bits off, SAM not at {place}")
+        out.append((case, check))
+    return out
+
+
+def case_wrong_sams(lanes):
+    """The SAM written inverted, damaged at one symbol beyond the tolerance, and read with
+    srv_phase_ofs one and two servo bits off, at several gate places: never OK."""
+    out = []
+    base = srv_model.DEFAULT_FMT
+    mask = (1 << base["sam_len"]) - 1
+    damaged = base["sam"]
+    for bit in range(base["sam_tol"] + 1):
+        damaged ^= 1 << (2 * bit + 1)
+    plans = (("sam_inverted", {}, {"sam": base["sam"] ^ mask}),
+             ("sam_damaged", {}, {"sam": damaged}),
+             ("phase_ofs_plus1", {"phase_ofs": 1 << 14}, {}),
+             ("phase_ofs_minus1", {"phase_ofs": (-(1 << 14)) & 0xFFFF}, {}),
+             ("phase_ofs_plus2", {"phase_ofs": 1 << 15}, {}))
+    for name, fmt, wave in plans:
+        case = Case(name, lanes, fmt=fmt, seed=50)
+        plan = []
+        reach = (base["sam_window"] + 2) // 4
+        for n, shift in enumerate(4 * k for k in range(-reach, reach + 1)):
+            first, _ = case.wedge(track=700 + n, wedge_no=n, pre_bits=base["pre_len"] + shift,
+                                  start=-0.2 - 0.15 * n, snr_db=SNR_DB, seed=500 + n, **wave)
+            plan.append(first)
+
+        def check(case=case, plan=plan):
+            for first in plan:
+                res = result_of(case, first).result
+                expect(res["status"] == srv_model.SRV_SAM_MISSED, f"{case.name}: not missed")
+        out.append((case, check))
+    return out
+
+
+def solve_target(x, coef, target):
+    """Change x by a few codes so that sum(x coef) is exactly target."""
+    moved = solve_boundary(x, coef, target)
+    expect(moved is not None and int(np.sum(moved * coef)) == target, "target not reached")
+    return moved
+
+
+def case_weak_edges(lanes):
+    """SAM symbols whose sums lie exactly on the weak threshold and one step inside it, for
+    symbols 1 and 0, and srv_weak 0 and 4095."""
+    out = []
+    case = Case("weak_edges", lanes, seed=60)
+    plan = []
+    tol = case.fmt["sam_tol"]
+    for sign in (1, -1):
+        for inside in (0, 1):
+            words, _ = case.wedge_samples(track=800, wedge_no=8, start=-0.35)
+            gate = np.ones(len(words), dtype=np.int64)
+            probe = srv_model.Wedge(case.fmt, case.step, lanes, words, gate)
+            pattern = sam_symbols(case.fmt)
+            chosen = [i for i, bit in enumerate(pattern) if bit == (sign > 0)][:tol + 1]
+            index = ((probe.qpos - probe.align * (1 << 16)) & srv_model.POS_MASK) >> 17
+            tindex = (((probe.qpos - probe.align * (1 << 16)) & srv_model.POS_MASK) >> 12) & 31
+            tpl = np.array(case.fmt["template"], dtype=np.int64)
+            flat = words.reshape(-1).copy()
+            first_m = probe.sam["m"] - case.fmt["sam_len"] + 1
+            target = sign * (probe.threshold - inside)
+            for i in chosen:
+                where = np.flatnonzero(index == first_m + i)
+                where = where[where >= (probe.pre["close"] - 1) * lanes]
+                flat[where] = solve_target(flat[where], tpl[tindex[where]], target)
+            trial = srv_model.Wedge(case.fmt, case.step, lanes, flat.reshape(-1, lanes), gate)
+            dec = trial.decisions
+            for i in chosen:
+                expect(dec["sums"][first_m + i - dec["first"] - 1] == target,
+                       "weak_edges: sum not on the threshold")
+            plan.append((case.play(flat.reshape(-1, lanes)), inside))
+
+    def check(case=case, plan=plan):
+        for first, inside in plan:
             res = result_of(case, first).result
-            if abs(shift) <= window:
-                expect(res["status"] == srv_model.SRV_OK and res["sam_pos"] == place + shift,
-                       f"sam_edges: shift {shift} not found at {place + shift}")
+            if inside:
+                expect(res["status"] == srv_model.SRV_SAM_MISSED, "weak_edges: weak taken")
             else:
-                expect(res["status"] != srv_model.SRV_OK or res["sam_pos"] != place + shift,
-                       f"sam_edges: shift {shift} found outside the window")
-        expect({(place + s) % 2 for _, s in plan} == {0, 1}, "sam_edges: one alignment only")
-    return case, check
+                expect(res["status"] == srv_model.SRV_OK and res["track"] == 800,
+                       "weak_edges: symbol on the threshold weak")
+    out.append((case, check))
+
+    # No symbol weak, and every symbol weak
+    for weak, status in ((0, srv_model.SRV_OK), (4095, srv_model.SRV_SAM_MISSED)):
+        case = Case(f"weak_{weak}", lanes, fmt={"weak": weak}, seed=61)
+        firsts = [case.wedge(track=810 + n, wedge_no=n, start=-0.1 - 0.4 * n)[0]
+                  for n in range(2)]
+
+        def check(case=case, firsts=firsts, status=status):
+            for first in firsts:
+                expect(result_of(case, first).result["status"] == status,
+                       f"{case.name}: status")
+        out.append((case, check))
+    return out
 
 
 def case_sam_tol(lanes):
-    """Written SAMs with symbol errors against tolerances 0 to 3, one format a case."""
+    """Written SAMs with symbol errors against tolerances 0 to 3 at the default window."""
     out = []
-    for tol, errors in ((0, 0), (0, 1), (1, 1), (1, 2), (2, 2), (3, 3), (3, 4)):
-        # A window of 8 takes the preamble's end for the default SAM at two errors or more,
-        # and three errors need the 16-symbol SAM
-        fmt = {"sam_tol": tol, "sam_window": 8 if tol < 2 else 3}
-        if tol == 3:
-            fmt.update(sam=0xE5B4, sam_len=16)
+    for tol, errors in ((0, 0), (0, 1), (1, 1), (1, 2), (2, 2), (2, 3), (3, 3), (3, 4)):
+        fmt = {"sam_tol": tol}
+        if tol >= 2:
+            fmt.update(sam=WIDE_SAM, sam_len=16)
         sam = fmt.get("sam", srv_model.DEFAULT_FMT["sam"])
         for bit in (1, 4, 6, 2, 11)[:errors]:
             sam ^= 1 << bit
@@ -262,6 +420,8 @@ def case_sam_tol(lanes):
             res = result_of(case, first).result
             found = res["status"] == srv_model.SRV_OK and res["sam_pos"] == case.fmt["pre_len"]
             expect(found == (errors <= tol), f"{case.name}: SAM found is {found}")
+            expect(found or res["status"] == srv_model.SRV_SAM_MISSED,
+                   f"{case.name}: another place taken")
         out.append((case, check))
     return out
 
@@ -304,7 +464,9 @@ def case_burst_edges(lanes, rate):
     gate = np.ones(len(words), dtype=np.int64)
     angle = srv_model.Wedge(probe_case.fmt, probe_case.step, lanes, words, gate).pre["angle"]
     for shift in (0, 1):
-        fmt = dict(probe_case.fmt, phase_ofs=(angle - shift) & 0xFFFF)
+        # Placing the positions up to a servo bit off their boundaries weakens the symbols,
+        # so no symbol is weak here
+        fmt = dict(probe_case.fmt, phase_ofs=(angle - shift) & 0xFFFF, weak=0)
         trial = srv_model.Wedge(fmt, probe_case.step, lanes, words, gate)
         expect(trial.beta == 4 * shift and len(trial.bursts) == 4, "burst_edges: beta not placed")
         marked = words.copy().reshape(-1)
@@ -329,10 +491,10 @@ def case_burst_edges(lanes, rate):
     return out
 
 
-def solve_boundary(x, coef):
-    """Change x by a few codes so that sum(x coef) is exactly zero."""
+def solve_boundary(x, coef, target=0):
+    """Change x by a few codes so that sum(x coef) is exactly target (zero unless given)."""
     x = x.copy()
-    residual = int(np.sum(x * coef))
+    residual = int(np.sum(x * coef)) - target
     order = np.argsort(-np.abs(coef))
     for _ in range(400):
         if residual == 0:
@@ -512,11 +674,12 @@ def case_gates(lanes):
 
     def check():
         for first in (refused_acq, refused_wr, refused_both):
-            expect(any(t == first and r["status"] == srv_model.SRV_REFUSED
+            expect(any(t == first + RISE_CLOCKS and r["status"] == srv_model.SRV_REFUSED
                        for t, r in case.unit.results), "gate_rules: gate not refused")
         for first in (ignored, ignored_both):
-            expect(all(c0 != first for c0, _ in case.unit.wedges)
-                   and all(t != first for t, _ in case.unit.results), "gate_rules: gate taken")
+            expect(all(c0 != first + RISE_CLOCKS for c0, _ in case.unit.wedges)
+                   and all(t != first + RISE_CLOCKS for t, _ in case.unit.results),
+                   "gate_rules: gate taken")
         for first in (taken, late):
             expect(result_of(case, first).result["status"] == srv_model.SRV_OK,
                    "gate_rules: no OK")
@@ -574,27 +737,118 @@ def case_resets(lanes):
     after = case.play(case.wedge_samples(track=28, wedge_no=14)[0])
 
     def check(case=case, early=early, after=after):
-        expect(all(c0 != early for c0, _ in case.unit.wedges), "reset_result_waiting: taken")
+        expect(all(c0 != early + RISE_CLOCKS for c0, _ in case.unit.wedges),
+               "reset_result_waiting: taken")
         expect([r["track"] for _, r in case.unit.results] == [25, 26, 28],
                "reset_result_waiting: results")
         expect(sum(case.run_sends[:after]) == 1, "reset_result_waiting: held result sent")
     out.append((case, check))
+    out += case_reset_rises(lanes)
+    return out
+
+
+def ignored_rises(case):
+    """Port clocks of gate rises that the reset rule of the interface chapter ignores.
+
+    After a reset the servo gate is taken only once it has been low at the pin in a clock
+    from two clocks before the release of host_in_reset on, and from the release of the
+    channel core's reset on, because the synchronizer's stages leave that reset high.
+    """
+    rst_n, gate, host = case.rows["rst_n"], case.rows["gate"], case.rows["host"]
+    count = len(gate)
+    # The release of host_in_reset that ends the interval holding or preceding each clock
+    release = [None] * count
+    upcoming = None
+    for t in range(count - 1, -1, -1):
+        if host[t] and (t + 1 == count or not host[t + 1]):
+            upcoming = t + 1
+        release[t] = upcoming if host[t] else None
+    ignored = []
+    core_release = 0
+    host_release = None
+    for t in range(1, count):
+        if not rst_n[t - 1]:
+            core_release = t
+        if host[t - 1] and not host[t]:
+            host_release = t
+        armed_from = core_release
+        ending = release[t] if host[t] else host_release
+        if ending is not None:
+            armed_from = max(armed_from, ending - 2)
+        rise = gate[t] and not gate[t - 1]
+        if rise and (not rst_n[t] or t - 1 < armed_from):
+            ignored.append(t)
+    return ignored
+
+
+def case_reset_rises(lanes):
+    """The servo gate held high through resets, and rising in each of the first clocks after
+    them, with the set valid throughout, then falling and rising again.
+
+    A channel reset holds host_in_reset a few clocks past the core's release, as the
+    crossings do, the host reset state holds it long after a short core reset, and a bare
+    core reset leaves it low. The expected outcome of each rise comes from the reset rule
+    of the interface chapter, the results from the model.
+    """
+    out = []
+    for name, core, past in (("channel", 3, 4), ("host", 3, 24), ("core", 3, 0)):
+        case = Case(f"reset_{name}_gate", lanes, seed=70 + past)
+
+        def words(track, case=case):
+            return case.wedge_samples(track=track, wedge_no=track & 0xFF)[0]
+
+        def reset(gate_high, case=case, core=core, past=past):
+            for n in range(core + past):
+                case.push(rst_n=int(n >= core), gate=gate_high, host=int(past > 0))
+
+        case.play(words(31))
+        cut = words(32)
+        case.play(cut[:len(cut) // 2], gap=0)
+        reset(1)
+        plan = [(case.play(words(33)), None), (case.play(words(34)), 34)]
+        reset(1)
+        plan.append((case.play(words(35)), None))
+        plan.append((case.play(words(36)), 36))
+        for delay in sorted(set(range(-2, 3)) | ({past - 2, past - 1, past, past + 1}
+                                                   if past else set())):
+            # Rise delay clocks after the core's release, inside the reset when negative
+            start = case.clock
+            for n in range(core + past):
+                case.push(rst_n=int(n >= core), gate=int(n >= core + delay), host=int(past > 0))
+            case.idle(max(delay - past, 0))
+            plan.append((start + core + delay, 40 + delay + 2))
+            case.play(words(40 + delay + 2))
+            plan.append((case.play(words(50 + delay + 2)), 50 + delay + 2))
+
+        def check(case=case, plan=plan):
+            ignored = ignored_rises(case)
+            taken = {c0 - RISE_CLOCKS: wedge for c0, wedge in case.unit.wedges}
+            tracks = [r["track"] for _, r in case.unit.results]
+            expect(31 in tracks and 32 not in tracks, f"{case.name}: wedge before the reset")
+            for t in ignored:
+                expect(t not in taken, f"{case.name}: gate rising in clock {t} taken")
+            outcome = []
+            for first, track in plan:
+                held = case.rows["gate"][first - 1] == 1
+                if track is None or held or first in ignored:
+                    expect(first not in taken, f"{case.name}: gate of clock {first} taken")
+                    outcome.append(0)
+                    continue
+                wedge = taken.get(first)
+                expect(wedge is not None and wedge.result["status"] == srv_model.SRV_OK
+                       and wedge.result["track"] == track,
+                       f"{case.name}: wedge {track} after a reset not decoded")
+                outcome.append(1)
+            RESET_RISES[(lanes, case.name)] = outcome
+        out.append((case, check))
     return out
 
 
 def case_same_clock(lanes):
-    """Events that need two servo bits in a clock, which only the large build reaches at 4
-    samples per servo bit: SAM hits at both alignments in one clock, a hit beside a
-    candidate past the window, and a burst window whose first samples come in the clock
-    that closes the one before."""
+    """Burst windows whose first samples come in the clock that closes the one before, which
+    only the large build reaches at 4 samples per servo bit."""
     out = []
-    plans = (("sam_both_alignments", {"sam": 9, "sam_tol": 3, "sam_window": 15, "pre_len": 80},
-              {"start": -0.8}, "SAM hit at both alignments in one clock"),
-             ("sam_hit_past_7", {"sam_window": 7, "pre_len": 80},
-              {"start": -0.95, "pre_bits": 87}, "SAM hit beside a candidate past the window"),
-             ("sam_hit_past_6", {"sam_window": 6, "pre_len": 80},
-              {"start": -0.7, "pre_bits": 86}, "SAM hit beside a candidate past the window"),
-             ("burst_gap0", {"burst_gap": 0, "burst_edge": 1, "burst_len": 16},
+    plans = (("burst_gap0", {"burst_gap": 0, "burst_edge": 1, "burst_len": 16},
               {"start": -0.7}, "next burst window begins in a close clock"),
              ("burst_gap1", {"burst_gap": 1, "burst_edge": 1, "burst_len": 16},
               {"start": -0.7}, "next burst window begins in a close clock"))
@@ -617,7 +871,7 @@ def case_zero_sum(lanes):
         words, _ = case.wedge_samples(track=track, wedge_no=wedge_no, start=-0.4 - 0.3 * n)
         gate = np.ones(len(words), dtype=np.int64)
         probe = srv_model.Wedge(case.fmt, case.step, lanes, words, gate)
-        align, m_sam = probe.sam["align"], probe.sam["m"]
+        align, m_sam = probe.align, probe.sam["m"]
         gray = srv_wedge.gray(track)
         width = case.fmt["track_bits"]
         track_symbol = next(i for i in range(width) if (gray >> (width - 1 - i)) & 1)
@@ -627,7 +881,7 @@ def case_zero_sum(lanes):
         flat = words.reshape(-1).copy()
         flat[np.isin(index, symbols)] = 0
         trial = srv_model.Wedge(case.fmt, case.step, lanes, flat.reshape(-1, lanes), gate)
-        dec = trial.decisions[align]
+        dec = trial.decisions
         for m in symbols:
             expect(dec["sums"][m - dec["first"] - 1] == 0, "zero_sum: sum not zero")
         plan.append((case.play(flat.reshape(-1, lanes)), track, wedge_no))
@@ -660,41 +914,44 @@ def case_burst_a_start(lanes):
 
 
 def case_shortest_preamble(lanes):
-    """The shortest preamble the rule allows, pre_len 32 with srv_settle 10, srv_dft_len 16
-    and srv_sam_window 4, and SAMs written at both edges of the window, so that the first
-    SAM symbol starts 2 servo bits after the DFT window."""
-    fmt = {"pre_len": 32, "settle": 10, "dft_len": 16, "sam_window": 4}
+    """The shortest preamble the rule allows, pre_len 30 with srv_settle 12, srv_dft_len 12
+    and srv_sam_window 5, and the SAM at each of its three places, so that the earliest
+    candidate starts 2 servo bits after the DFT window."""
+    fmt = {"pre_len": 30, "settle": 12, "dft_len": 12, "sam_window": 5}
     case = Case("shortest_preamble", lanes, fmt=fmt, seed=28)
     plan = []
-    for shift in (-4, -3, 4):
+    for shift in (-4, 0, 4):
         for start in (-0.1, -0.5, -0.9):
-            plan.append((case.wedge(track=3, wedge_no=2, pre_bits=32 + shift, start=start)[0],
-                         32 + shift))
+            plan.append((case.wedge(track=3, wedge_no=2, pre_bits=30 + shift, start=start)[0],
+                         30 + shift))
 
-    # Two servo bits below the rule, so that the SAM's first symbol is the one after the
-    # symbol of the first delayed clock
-    below = Case("preamble_below_rule", lanes, fmt=dict(fmt, pre_len=30), seed=29)
+    # Two servo bits below the rule, where the earliest candidate begins at the window's end
+    below = Case("preamble_below_rule", lanes, fmt=dict(fmt, pre_len=28), seed=29)
     plan_below = []
     for start in (-0.1, -0.5, -0.9):
-        plan_below.append((below.wedge(track=3, wedge_no=2, pre_bits=26, start=start)[0], 26))
+        plan_below.append((below.wedge(track=3, wedge_no=2, pre_bits=24, start=start)[0], 24))
 
-    # The same with beta 0, so that lane 0 of the first delayed clock lies on the SAM's
-    # first servo bit in the large build at 4 samples per servo bit
-    probe_case = Case("probe", lanes, fmt=dict(fmt, pre_len=30))
-    words, _ = probe_case.wedge_samples(track=3, wedge_no=2, pre_bits=26, start=-0.05)
+    # The same with beta 0, so that lane 0 of the first delayed clock lies just before the
+    # SAM's first servo bit in the large build at 4 samples per servo bit
+    probe_case = Case("probe", lanes, fmt=dict(fmt, pre_len=28))
+    words, _ = probe_case.wedge_samples(track=3, wedge_no=2, pre_bits=24, start=-0.05)
     angle = srv_model.Wedge(probe_case.fmt, probe_case.step, lanes, words,
                             np.ones(len(words), dtype=np.int64)).pre["angle"]
-    exact = Case("preamble_below_rule_beta0", lanes, fmt=dict(fmt, pre_len=30, phase_ofs=angle),
+    exact = Case("preamble_below_rule_beta0", lanes, fmt=dict(fmt, pre_len=28, phase_ofs=angle),
                  seed=30)
-    plan_exact = [(exact.play(words), 26)]
+    plan_exact = [(exact.play(words), 24)]
 
-    def check(which, steps):
+    def check(which, steps, any_status=False):
         for first, place in steps:
             res = result_of(which, first).result
+            if any_status and res["status"] == srv_model.SRV_SAM_MISSED:
+                continue
             expect(res["status"] == srv_model.SRV_OK and res["sam_pos"] == place,
                    f"{which.name}: SAM at {place} not found")
-    return [(case, lambda: check(case, plan)), (below, lambda: check(below, plan_below)),
-            (exact, lambda: check(exact, plan_exact))]
+
+    return [(case, lambda: check(case, plan)),
+            (below, lambda: check(below, plan_below, any_status=True)),
+            (exact, lambda: check(exact, plan_exact, any_status=True))]
 
 
 def case_quick_gates(lanes):
@@ -755,8 +1012,11 @@ def build_cases(lanes):
     cases = []
     for rate in ("4", "16/3", "8", "16", "6.7"):
         cases.append(case_nco(lanes, rate))
-    cases.append(case_sam_edges(lanes))
+    cases += case_sam_places(lanes)
+    cases += case_gate_placement(lanes)
     cases += case_sam_tol(lanes)
+    cases += case_wrong_sams(lanes)
+    cases += case_weak_edges(lanes)
     cases.append(case_gray(lanes))
     for rate in ("4", "16/3"):
         cases += case_burst_edges(lanes, rate)
@@ -805,6 +1065,9 @@ def write_builds(tag, build_cases_of):
                 events[key] = events.get(key, 0) + 1
         for event in sorted(events):
             print(f"{tag}: {build}: {event}: {events[event]} wedges", flush=True)
+        for (case_lanes, name), rises in sorted(RESET_RISES.items()):
+            if case_lanes == lanes:
+                print(f"{tag}: {build} {name}: gates taken in order: {rises}", flush=True)
         pathlib.Path(out / f"srv_{build}.txt").write_text("\n".join(lines) + "\n")
         print(f"{tag}: {build}: {len(cases)} cases, {total} clocks", flush=True)
     print(f"{tag}: wrote {out}")
