@@ -28,6 +28,7 @@ module dsg_cover_srv
   logic           [EDGE_W-1:0] window_low;
   logic           [EDGE_W-1:0] window_high;
   logic           [EDGE_W-1:0] sam_at;
+  logic           [EDGE_W+1:0] sam_reach;
   dsg_srv_valid_t              drop_valid;
 
   assign sent       = rst_n && res_send;
@@ -35,9 +36,10 @@ module dsg_cover_srv
   assign drop_sent  = sent && (res.status == SRV_GATE_DROP);
   assign hold_rise  = rst_n && srv_hold && !hold_q;
   assign sam_at     = EDGE_W'(res.sam_pos);
+  assign sam_reach  = {(EDGE_W'(fmt.sam_window) + EDGE_W'(2)) >> 2, 2'b00};
   assign drop_valid = res.valid;
 
-  // Keep the SAM window of the wedge, taken in the clock the hold rises
+  // Keep the first and last SAM place of the wedge, taken in the clock the hold rises
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_q      <= 1'b0;
@@ -48,8 +50,8 @@ module dsg_cover_srv
       hold_q <= srv_hold;
       idle_q <= {idle_q[0], srv_idle};
       if (hold_rise) begin
-        window_low  <= EDGE_W'(fmt.pre_len) - EDGE_W'(fmt.sam_window);
-        window_high <= EDGE_W'(fmt.pre_len) + EDGE_W'(fmt.sam_window);
+        window_low  <= EDGE_W'(fmt.pre_len) - EDGE_W'(sam_reach);
+        window_high <= EDGE_W'(fmt.pre_len) + EDGE_W'(sam_reach);
       end
     end
   end
@@ -70,7 +72,7 @@ module dsg_cover_srv
   srv_sam_align_odd :
   cover property (@(posedge clk) sam_sent && res.sam_pos[0]);
 
-  // SAM at each edge of its window
+  // SAM at the first and last place of the search
   srv_sam_window_low :
   cover property (@(posedge clk) sam_sent && !window_low[EDGE_W-1] && (sam_at == window_low));
   srv_sam_window_high :

@@ -7,7 +7,7 @@ module dsg_srv_order_check
     input logic            rst_n,
     input logic            set_valid,
     input logic            srv_gate,
-    input logic            srv_gate_next,
+    input logic            host_in_reset,
     input logic            acq_idle,
     input logic            wr_idle,
     input logic            srv_hold,
@@ -19,6 +19,8 @@ module dsg_srv_order_check
   localparam int unsigned TAG_W = 3;
 
   // Reference gate rules of the servo chapter
+  logic             gate_reg;
+  logic             gate_reg_next;
   logic             gate_q;
   logic             ref_idle;
   logic             ref_idle_next;
@@ -32,13 +34,15 @@ module dsg_srv_order_check
   logic [TAG_W-1:0] gate_tag;
   logic [TAG_W-1:0] sent_tag;
 
-  assign rise = ref_idle && srv_gate && !gate_q;
+  assign gate_reg_next = srv_gate || host_in_reset;
+  assign rise = ref_idle && gate_reg && !gate_q;
   assign counted = rise && set_valid;
   assign owed_after = ref_owed && !res_send;
-  assign ref_idle_next = ref_idle ? !counted : (!owed_after && !srv_gate);
+  assign ref_idle_next = ref_idle ? !counted : (!owed_after && !gate_reg);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      gate_reg      <= 1'b1;
       gate_q        <= 1'b1;
       ref_idle      <= 1'b1;
       ref_owed      <= 1'b0;
@@ -48,9 +52,10 @@ module dsg_srv_order_check
       idle_expected <= 1'b0;
       after_reset   <= 1'b0;
     end else begin
-      gate_q        <= srv_gate;
+      gate_reg      <= gate_reg_next;
+      gate_q        <= host_in_reset || gate_reg;
       ref_idle      <= ref_idle_next;
-      idle_expected <= ref_idle_next && !srv_gate_next;
+      idle_expected <= ref_idle_next && !gate_reg_next;
       after_reset   <= 1'b1;
 
       // Count the gates that give a result
@@ -126,7 +131,7 @@ bind dsg_srv dsg_srv_order_check u_order_check (
     .rst_n        (rst_n),
     .set_valid    (set_valid),
     .srv_gate     (srv_gate),
-    .srv_gate_next(srv_gate_next),
+    .host_in_reset(host_in_reset),
     .acq_idle     (acq_idle),
     .wr_idle      (wr_idle),
     .srv_hold     (srv_hold),

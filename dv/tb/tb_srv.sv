@@ -14,7 +14,7 @@ module tb_srv;
   localparam int unsigned LANES = CFG.lanes;
   localparam int unsigned SAMPLE_W = 8;
   localparam int unsigned RESULT_W = $bits(dsg_srv_result_t);
-  localparam int unsigned FMT_FIELDS = 15;
+  localparam int unsigned FMT_FIELDS = 16;
   localparam int unsigned WATCHDOG_CLOCKS = 2_000_000;
   localparam int unsigned CASE_CLOCKS_MAX = 200_000;
   localparam int unsigned REPORT_LIMIT = 20;
@@ -22,12 +22,12 @@ module tb_srv;
   // Bits of a vector line's inputs and expected outputs
   localparam int unsigned IN_RST_N = 0;
   localparam int unsigned IN_GATE = 1;
-  localparam int unsigned IN_GATE_NEXT = 2;
-  localparam int unsigned IN_SET_VALID = 3;
-  localparam int unsigned IN_ACQ_IDLE = 4;
-  localparam int unsigned IN_WR_IDLE = 5;
-  localparam int unsigned IN_DFE_VALID = 6;
-  localparam int unsigned IN_RES_BUSY = 7;
+  localparam int unsigned IN_SET_VALID = 2;
+  localparam int unsigned IN_ACQ_IDLE = 3;
+  localparam int unsigned IN_WR_IDLE = 4;
+  localparam int unsigned IN_DFE_VALID = 5;
+  localparam int unsigned IN_RES_BUSY = 6;
+  localparam int unsigned IN_HOST_IN_RESET = 7;
   localparam int unsigned OUT_HOLD = 0;
   localparam int unsigned OUT_IDLE = 1;
   localparam int unsigned OUT_SEND = 2;
@@ -50,13 +50,14 @@ module tb_srv;
     end
   end
 
-  // Unit under test
+  // Servo gate synchronizer and unit under test
   logic                                           rst_n;
   dsg_srv_fmt_t                                   fmt;
   logic            [SRV_STEP_W-1:0]               step;
   logic                                           set_valid;
+  logic                                           servo_gate;
   logic                                           srv_gate;
-  logic                                           srv_gate_next;
+  logic                                           host_in_reset;
   logic                                           acq_idle;
   logic                                           wr_idle;
   logic            [     LANES-1:0][SAMPLE_W-1:0] dfe_sample;
@@ -67,6 +68,16 @@ module tb_srv;
   dsg_srv_result_t                                res;
   logic                                           res_busy;
 
+  dsg_gate_sync #(
+      .WIDTH(1),
+      .RESET(1'b1)
+  ) u_gate_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (servo_gate),
+      .q    (srv_gate)
+  );
+
   dsg_srv #(
       .CFG(CFG)
   ) u_srv (
@@ -76,7 +87,7 @@ module tb_srv;
       .step         (step),
       .set_valid    (set_valid),
       .srv_gate     (srv_gate),
-      .srv_gate_next(srv_gate_next),
+      .host_in_reset(host_in_reset),
       .acq_idle     (acq_idle),
       .wr_idle      (wr_idle),
       .dfe_sample   (dfe_sample),
@@ -128,8 +139,8 @@ module tb_srv;
   // Drive the inputs of one vector line
   task automatic drive(input logic [7:0] inputs, input logic [LANES*SAMPLE_W-1:0] samples);
     rst_n = inputs[IN_RST_N];
-    srv_gate = inputs[IN_GATE];
-    srv_gate_next = inputs[IN_GATE_NEXT];
+    servo_gate = inputs[IN_GATE];
+    host_in_reset = inputs[IN_HOST_IN_RESET];
     set_valid = inputs[IN_SET_VALID];
     acq_idle = inputs[IN_ACQ_IDLE];
     wr_idle = inputs[IN_WR_IDLE];
@@ -195,8 +206,9 @@ module tb_srv;
     fmt.burst_edge = 3'(values[11]);
     fmt.phase_ofs = SRV_ANGLE_W'(values[12]);
     fmt.gain = 8'(values[13]);
+    fmt.weak_frac = SRV_WEAK_W'(values[14]);
     fmt.template_table = template_bits;
-    step = SRV_STEP_W'(values[14]);
+    step = SRV_STEP_W'(values[15]);
 
     sent = 0;
     case_errors = 0;
