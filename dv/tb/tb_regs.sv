@@ -30,6 +30,7 @@ module tb_regs;
   localparam logic [11:0] A_SRV_BURST = 12'h04C;
   localparam logic [11:0] A_SRV_PHASE = 12'h050;
   localparam logic [11:0] A_SRV_GAIN = 12'h054;
+  localparam logic [11:0] A_SRV_WEAK = 12'h058;
   localparam logic [11:0] A_SRV_STATUS = 12'h080;
   localparam logic [11:0] A_SRV_SAM_POS = 12'h084;
   localparam logic [11:0] A_SRV_TRACK = 12'h088;
@@ -40,13 +41,10 @@ module tb_regs;
   localparam logic [11:0] A_SRV_TEMPLATE = 12'h100;
   localparam logic [11:0] A_SRV_STEP = 12'h180;
 
-  // Servo reset values as the interface chapter lists them, and the first
-  // half of the default template of the servo chapter
-  localparam logic [31:0] SRV_PRE_RESET = 32'h100C_0040;
-  localparam logic [31:0] SRV_SAM_RESET = 32'h1808_00F4;
-  localparam logic [31:0] SRV_FIELDS_RESET = 32'h0000_0810;
-  localparam logic [31:0] SRV_BURST_RESET = 32'h0002_0420;
-  localparam logic [31:0] SRV_GAIN_RESET = 32'h0000_0080;
+  // Servo step reset value, and the first half of the default template of the
+  // servo chapter. The format registers' reset values come from the vector file.
+  localparam int unsigned SRV_FORMAT_REGS = 7;
+  localparam int unsigned SRV_RULE_MAX = 1024;
   localparam logic [15:0] SRV_STEP_RESET = 16'h1000;
   localparam int TEMPLATE_HALF[16] = '{
       96,
@@ -334,7 +332,24 @@ module tb_regs;
   endfunction
 
   // Servo register words as written, and their fields
-  logic [31:0] srv_word_shadow[6];
+  logic [31:0] srv_word_shadow[SRV_FORMAT_REGS];
+  logic [31:0] srv_reset[SRV_FORMAT_REGS];
+  logic [11:0] srv_format_addrs[SRV_FORMAT_REGS] = '{
+      A_SRV_PRE,
+      A_SRV_SAM,
+      A_SRV_FIELDS,
+      A_SRV_BURST,
+      A_SRV_PHASE,
+      A_SRV_GAIN,
+      A_SRV_WEAK
+  };
+
+  // Servo register writes of the vector file and whether each is refused
+  int unsigned srv_rules = 0;
+  logic [11:0] rule_addr[SRV_RULE_MAX];
+  logic [31:0] rule_data[SRV_RULE_MAX];
+  logic rule_refuse[SRV_RULE_MAX];
+  string rule_label[SRV_RULE_MAX];
   logic [7:0] template_shadow[32];
   logic [15:0] step_shadow[ZONES];
 
@@ -354,6 +369,7 @@ module tb_regs;
     f.burst_edge = srv_word_shadow[3][18:16];
     f.phase_ofs = srv_word_shadow[4][15:0];
     f.gain = srv_word_shadow[5][7:0];
+    f.weak_frac = srv_word_shadow[6][11:0];
     for (int t = 0; t < 32; t++) begin
       f.template_table[t] = template_shadow[t];
     end
@@ -663,24 +679,14 @@ module tb_regs;
     sm1_shadow = '0;
     sm2_shadow = '0;
     sm_len_shadow = 6'd16;
-    expect_read(A_SRV_PRE, SRV_PRE_RESET, label);
-    expect_read(A_SRV_SAM, SRV_SAM_RESET, label);
-    expect_read(A_SRV_FIELDS, SRV_FIELDS_RESET, label);
-    expect_read(A_SRV_BURST, SRV_BURST_RESET, label);
-    expect_read(A_SRV_PHASE, 0, label);
-    expect_read(A_SRV_GAIN, SRV_GAIN_RESET, label);
+    for (int r = 0; r < int'(SRV_FORMAT_REGS); r++) begin
+      expect_read(srv_format_addrs[r], srv_reset[r], label);
+      srv_word_shadow[r] = srv_reset[r];
+    end
     for (int a = 0; a < 10; a++) begin
       expect_read(A_SRV_STATUS + 12'(4 * a), 0, label);
     end
     if (srv_result !== '0 || srv_valid !== 1'b0) fail($sformatf("%s: servo result not 0", label));
-    srv_word_shadow = '{
-        SRV_PRE_RESET,
-        SRV_SAM_RESET,
-        SRV_FIELDS_RESET,
-        SRV_BURST_RESET,
-        32'd0,
-        SRV_GAIN_RESET
-    };
     for (int t = 0; t < 16; t++) begin
       template_shadow[t] = 8'(TEMPLATE_HALF[t]);
       template_shadow[31-t] = 8'(TEMPLATE_HALF[t]);
@@ -804,8 +810,10 @@ module tb_regs;
   // Servo format, template and step registers: ranges, refusals and read-back
   task automatic check_servo_format(input string label);
     logic [31:0] word;
-    logic [31:0] masks[6];
-    logic [11:0] addrs[6];
+    logic [31:0] masks[SRV_FORMAT_REGS];
+    int unsigned reach;
+    int unsigned tol;
+    int unsigned shortest;
     logic [31:0] old_word;
     masks = '{
         32'h7F3F_01FF,
@@ -813,9 +821,9 @@ module tb_regs;
         32'h0000_0F1F,
         32'h0007_1F7F,
         32'h0000_FFFF,
-        32'h0000_00FF
+        32'h0000_00FF,
+        32'h0000_0FFF
     };
-    addrs = '{A_SRV_PRE, A_SRV_SAM, A_SRV_FIELDS, A_SRV_BURST, A_SRV_PHASE, A_SRV_GAIN};
 
     // Fields out of range, each in an otherwise valid word
     srv_write(A_SRV_PRE, 32'h100C_001F, 1'b1, {label, " pre_len 31"});
@@ -841,6 +849,20 @@ module tb_regs;
     if (!last_err) fail($sformatf("%s: byte write of pre_len 31 without PSLVERR", label));
     expect_read(A_SRV_PRE, old_word, {label, " after a refused byte write"});
 
+    // SRV_SAM at both sides of each edge of its rule, and SRV_WEAK
+    if (srv_rules == 0) fail($sformatf("%s: no servo register cases loaded", label));
+    for (int n = 0; n < int'(srv_rules); n++) begin
+      srv_write(rule_addr[n], rule_data[n], rule_refuse[n], {label, " ", rule_label[n]});
+      if (!rule_refuse[n]) begin
+        for (int r = 0; r < int'(SRV_FORMAT_REGS); r++) begin
+          if (srv_format_addrs[r] == rule_addr[n]) begin
+            srv_word_shadow[r] = rule_data[n] & masks[r];
+            expect_read(rule_addr[n], srv_word_shadow[r], {label, " ", rule_label[n]});
+          end
+        end
+      end
+    end
+
     // Random words in range, with bits outside the fields set
     for (int round = 0; round < 4; round++) begin
       word = 32'($urandom) & ~masks[0];
@@ -850,9 +872,14 @@ module tb_regs;
       srv_word_shadow[0] = word & masks[0];
       word = 32'($urandom) & ~masks[1];
       word |= 32'($urandom_range(65535));
-      word |= 32'($urandom_range(16, 8)) << 16;
-      word |= 32'($urandom_range(15)) << 24;
-      word |= 32'($urandom_range(3)) << 28;
+      do begin
+        word[27:24] = 4'($urandom_range(15));
+        tol = $urandom_range(3);
+        reach = (int'(word[27:24]) + 2) / 4;
+        shortest = 2 * reach + 2 * tol + 1;
+      end while (shortest > 16);
+      word[20:16] = 5'($urandom_range(16, shortest < 8 ? 8 : shortest));
+      word[29:28] = 2'(tol);
       srv_word_shadow[1] = word & masks[1];
       word = 32'($urandom) & ~masks[2];
       word |= 32'($urandom_range(24, 1));
@@ -865,9 +892,10 @@ module tb_regs;
       srv_word_shadow[3] = word & masks[3];
       srv_word_shadow[4] = 32'($urandom) & masks[4];
       srv_word_shadow[5] = 32'($urandom) & masks[5];
-      for (int r = 0; r < 6; r++) begin
-        apb_write(addrs[r], srv_word_shadow[r] | (32'($urandom) & ~masks[r]));
-        expect_read(addrs[r], srv_word_shadow[r], {label, " servo format"});
+      srv_word_shadow[6] = 32'($urandom) & masks[6];
+      for (int r = 0; r < int'(SRV_FORMAT_REGS); r++) begin
+        apb_write(srv_format_addrs[r], srv_word_shadow[r] | (32'($urandom) & ~masks[r]));
+        expect_read(srv_format_addrs[r], srv_word_shadow[r], {label, " servo format"});
       end
     end
     for (int t = 0; t < 32; t++) begin
@@ -1296,6 +1324,58 @@ module tb_regs;
     last_load_epoch = '0;
   endtask
 
+  // Servo reset values and register cases of the vector file
+  task automatic load_servo_cases();
+    string vec;
+    string kind;
+    string name;
+    int fd;
+    int found;
+    logic [11:0] addr;
+    logic [31:0] value;
+    int refuse;
+    int resets;
+    resets = 0;
+    if (!$value$plusargs("vec=%s", vec)) begin
+      fail("no +vec=<dir> given");
+      return;
+    end
+    fd = $fopen({vec, "/srv_regs.txt"}, "r");
+    if (fd == 0) begin
+      fail({"cannot open ", vec, "/srv_regs.txt"});
+      return;
+    end
+    while ($fscanf(fd, "%s", kind) == 1) begin
+      if (kind == "reset") begin
+        found = $fscanf(fd, "%h %h", addr, value);
+        for (int r = 0; r < int'(SRV_FORMAT_REGS); r++) begin
+          if (found == 2 && srv_format_addrs[r] == addr) begin
+            srv_reset[r] = value;
+            resets++;
+          end
+        end
+      end else if (kind == "write" && srv_rules < SRV_RULE_MAX) begin
+        found = $fscanf(fd, "%h %h %d %s", addr, value, refuse, name);
+        if (found != 4) begin
+          fail("bad write line in srv_regs.txt");
+          break;
+        end
+        rule_addr[srv_rules] = addr;
+        rule_data[srv_rules] = value;
+        rule_refuse[srv_rules] = refuse != 0;
+        rule_label[srv_rules] = name;
+        srv_rules++;
+      end else begin
+        fail({"bad line in srv_regs.txt: ", kind});
+        break;
+      end
+    end
+    $fclose(fd);
+    if (resets != int'(SRV_FORMAT_REGS)) fail($sformatf("%0d servo reset values read", resets));
+    $display("tb_regs: %0d servo reset values and %0d servo register cases read", resets,
+             srv_rules);
+  endtask
+
   task automatic run_ratio(input int unsigned chan_ps, input int unsigned host_ps);
     string label;
     label = $sformatf("clk %0d ps, host_clk %0d ps", chan_ps, host_ps);
@@ -1326,6 +1406,7 @@ module tb_regs;
         table_shadow[z][w] = 'x;
       end
     end
+    load_servo_cases();
     $display("tb_regs: start");
     run_ratio(2222, 8000);
     run_ratio(8888, 2222);
