@@ -28,6 +28,7 @@
 #define DSG_SRV_BURST        0x04Cu
 #define DSG_SRV_PHASE        0x050u
 #define DSG_SRV_GAIN         0x054u
+#define DSG_SRV_WEAK         0x058u
 #define DSG_SRV_STATUS       0x080u
 #define DSG_SRV_SAM_POS      0x084u
 #define DSG_SRV_TRACK        0x088u
@@ -254,6 +255,10 @@
 #define DSG_SRV_SAM_TOL_SHIFT      28
 #define DSG_SRV_SAM_TOL_WIDTH      2
 #define DSG_SRV_SAM_RESET          0x180800F4u
+/* Accepted only with len >= 2 K + 2 tol + 1, K = (window + 2) / 4 */
+#define DSG_SRV_SAM_K(window)      (((uint32_t)(window) + 2u) / 4u)
+#define DSG_SRV_SAM_ALLOWED(len, window, tol) \
+  ((uint32_t)(len) >= 2u * DSG_SRV_SAM_K(window) + 2u * (uint32_t)(tol) + 1u)
 
 /* SRV_FIELDS */
 #define DSG_SRV_TRACK_BITS_SHIFT   0
@@ -281,6 +286,12 @@
 #define DSG_SRV_PHASE_OFS_MASK     0xFFFFu
 #define DSG_SRV_GAIN_MASK          0xFFu
 #define DSG_SRV_GAIN_RESET         0x80u
+
+/* SRV_WEAK, threshold in 2^-16 of the preamble magnitude */
+#define DSG_SRV_WEAK_SHIFT         0
+#define DSG_SRV_WEAK_WIDTH         12
+#define DSG_SRV_WEAK_MASK          0xFFFu
+#define DSG_SRV_WEAK_RESET         0x200u
 
 /* SRV_STATUS, also the status of srv_result */
 #define DSG_SRV_STATUS_CODE_SHIFT  0

@@ -841,10 +841,17 @@ The servo format registers, the template and ``SRV_STEP`` are taken with the
 global settings at every commit and travel with the active set, so a change
 takes effect at the next ``ZONE_SEL`` write. A write whose resulting value
 puts any field of a format register or of ``SRV_STEP`` outside its range
-answers ``PSLVERR`` and leaves the whole register unchanged. The rules that
-tie fields of different registers together are not checked, and
-:doc:`servo` gives what breaking each of them does. Every length is in servo
-bits unless it counts symbols.
+answers ``PSLVERR`` and leaves the whole register unchanged. A write to
+``SRV_SAM`` is refused in the same way unless its resulting fields keep
+
+::
+
+   srv_sam_len >= 2 K + 2 srv_sam_tol + 1,   K = floor((srv_sam_window + 2) / 4)
+
+with K from the written ``srv_sam_window``. Every reset value keeps this
+rule. The rules that tie fields of different registers together are not
+checked, and :doc:`servo` gives what breaking each of them does. Every
+length is in servo bits unless it counts symbols.
 
 .. list-table:: Servo format
    :header-rows: 1
@@ -861,8 +868,8 @@ bits unless it counts symbols.
      - [8:0] ``srv_pre_len``
      - 64
      - 32 to 256
-     - servo preamble length, at least ``srv_settle`` + ``srv_dft_len`` +
-       ``srv_sam_window`` + 2
+     - servo preamble length (see :doc:`servo`, section The shortest
+       preamble)
    * -
      -
      - [21:16] ``srv_settle``
@@ -892,7 +899,7 @@ bits unless it counts symbols.
      - [27:24] ``srv_sam_window``
      - 8
      - 0 to 15
-     - search either side of the expected place
+     - gate placement error that the SAM search covers
    * -
      -
      - [29:28] ``srv_sam_tol``
@@ -941,6 +948,12 @@ bits unless it counts symbols.
      - 128
      - any
      - ``fe_gain`` during a wedge
+   * - 0x058
+     - ``SRV_WEAK``
+     - [11:0] ``srv_weak``
+     - 512
+     - any
+     - weak-symbol threshold in 2^-16 of the preamble magnitude
 
 ``SRV_TEMPLATE[i]`` holds any signed 8-bit value and resets to the default
 template of :doc:`servo`, section Default template. ``SRV_STEP[z]`` is in

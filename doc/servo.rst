@@ -80,8 +80,8 @@ Unit structure
    * - ``dsg_srv_cordic``
      - vectoring CORDIC, pipelined, one input a clock
    * - ``dsg_srv_sym``
-     - template correlation, symbol decisions at both alignments, SAM
-       search, Gray and binary decode
+     - weak threshold, template correlation, symbol decisions, SAM search,
+       Gray and binary decode
    * - ``dsg_srv_burst``
      - burst window bounds from the SAM, and the burst magnitudes
    * - ``dsg_srv_result``
@@ -103,10 +103,10 @@ Unit structure
      - in
      - ``dsg_srv_fmt_t``, 16, 1
      - format, ``srv_step`` and valid bit of the active set
-   * - ``srv_gate``, ``srv_gate_next``
+   * - ``srv_gate``
      - in
-     - 1 each
-     - synchronized servo gate and the synchronizer's first stage
+     - 1
+     - synchronized servo gate
    * - ``acq_idle``, ``wr_idle``
      - in
      - 1 each
@@ -440,31 +440,35 @@ The shortest preamble
 The symbol path begins with wedge clock c_p - 1, whose lane 0 lies less
 than 2 servo bits (one clock) before the window's end, and drops the symbol
 that holds that lane. Every symbol that starts 2 servo bits or more after
-the window is therefore decided, and a format needs
+the window is therefore decided. The earliest SAM candidate begins at
+P - 4 K (see `SAM search`_), so a format needs
 
 ::
 
-   srv_pre_len >= srv_settle + srv_dft_len + srv_sam_window + 2
+   srv_pre_len >= srv_settle + srv_dft_len + 4 K + 2
+   K = floor((srv_sam_window + 2) / 4)
 
-The 2 servo bits are all that the DFT-to-phase latency still costs.
-``srv_sam_window`` must cover the gate's placement error, one clock of the
-synchronizer (L s servo bits, 2 at 4 samples per servo bit in the large
-build) and one servo bit more, because ``beta`` lies in [0, 1) and so a SAM
-that begins a fraction of a servo bit after a sample-grid boundary is found
-one servo bit early. The case that the delay line exists for is the large build at
-0.9 Gb/s, 4 samples and so 2 servo bits a clock, with ``srv_pre_len`` 32:
-``srv_settle`` 10, ``srv_dft_len`` 16 and ``srv_sam_window`` 4 (a gate
-placed to within one servo bit) fit, while
-without the delay line the phase would come 52 servo bits after the window,
+The 2 servo bits are all that the DFT-to-phase latency still costs. The
+registers do not check this rule. If you break it, the first candidates are
+never evaluated, and a SAM that lies at one of them is missed.
+
+``srv_sam_window`` must cover the gate's placement error and one clock of
+the synchronizer (L s servo bits, 2 at 4 samples per servo bit in the large
+build). The delay line exists for the large build at 0.9 Gb/s, 4 samples
+and so 2 servo bits a clock, with ``srv_pre_len`` 32. There
+``srv_settle`` 12, ``srv_dft_len`` 12 and ``srv_sam_window`` 5 (K = 1, a
+gate placed to within 3 servo bits) fit, because 12 + 12 + 4 + 2 = 30.
+Without the delay line the phase would come 52 servo bits after the window,
 after half of an 8-symbol SAM had passed.
 
 Symbols
 -------
 
-``dsg_srv_sym`` decides symbols at both alignments. At alignment a (0 or 1)
-symbol m covers servo bits 2 m + a and 2 m + a + 1. For lane l, with
-``r = (qpos_l - a 2^16) mod 2^28``, the symbol index is ``r[27:17]`` and the
-template index, the position within the symbol in 32 steps, is
+``dsg_srv_sym`` decides symbols at one alignment, a = ``srv_pre_len`` mod 2,
+so that the SAM's first symbol begins on a symbol boundary. Symbol m covers
+servo bits 2 m + a and 2 m + a + 1 of the corrected positions. For lane l,
+with ``r = (qpos_l - a 2^16) mod 2^28``, the symbol index is ``r[27:17]``
+and the template index, the position within the symbol in 32 steps, is
 ``t = r[16:12]``.
 
 The template is 32 signed 8-bit entries ``srv_template[t]``, the expected
@@ -474,9 +478,9 @@ the products of its samples (signed 21 bits, at most 32 samples). Symbol 1 is
 decided when the sum is greater than zero, and a zero sum decides 0.
 
 A symbol is complete in the clock that holds the first sample past its end.
-A clock spans at most 2 servo bits, so each alignment completes at most one
-symbol a clock, and the lanes of a clock split into the symbol of lane 0 and
-at most one next symbol.
+A clock spans at most 2 servo bits, so at most one symbol completes a clock,
+and the lanes of a clock split into the symbol of lane 0 and at most one
+next symbol.
 
 .. list-table:: Stages of the symbol path, from delay output clock e
    :header-rows: 1
@@ -487,7 +491,7 @@ at most one next symbol.
    * - e
      - ``qpos_l``
    * - e + 1
-     - template entries and the next-symbol flags, both alignments
+     - template entries and the next-symbol flags
    * - e + 2
      - products
    * - e + 3
@@ -495,11 +499,11 @@ at most one next symbol.
    * - e + 4
      - last level and accumulation, giving the completed symbol's sum
    * - e + 5
-     - decision and symbol index (valid in e + 6)
+     - decision, weak flag and symbol index (valid in e + 6)
    * - e + 6
      - SAM comparison and partial error counts
    * - e + 7
-     - error counts against ``srv_sam_tol`` and the window
+     - error counts against ``srv_sam_tol`` and the candidate's place
    * - e + 8
      - SAM found or missed (valid in e + 9)
    * - e + 9
@@ -508,37 +512,107 @@ at most one next symbol.
    * - e + 10
      - a field whose last symbol was taken in e + 9 is valid
 
-In the first delayed clock of the symbol path (clock c_p + 26) the symbol that
-holds lane 0 is dropped at both alignments, because part of it came before
-the phase. Decisions begin with the next symbol.
+In the first delayed clock of the symbol path, e_0 = c_p + 26, the symbol
+that holds lane 0 is dropped, because part of it came before the phase.
+Decisions begin with the next symbol.
+
+Weak symbols
+~~~~~~~~~~~~
+
+A symbol whose sum is small against the preamble's amplitude is weak. The
+weak threshold of a wedge is
+
+::
+
+   thr = (amp * srv_weak) >> 16
+
+where ``amp`` is the preamble magnitude (27 bits, the result's ``amp``
+field) and ``srv_weak`` the 12-bit register field, so ``thr`` is unsigned
+and below 2^23. A symbol is weak when ``-thr < sum < thr``. With
+``srv_weak`` 0 no symbol is weak.
+
+The threshold is formed once a wedge, from the amplitude that is valid from
+clock c_p + 25:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Clock
+     - Step, registered at the end of the clock
+   * - e_0 + 1
+     - ``amp[13:0] * srv_weak`` and ``amp[26:14] * srv_weak``
+   * - e_0 + 2
+     - ``thr``, the sum of the two products shifted right by 16
+   * - e_0 + 3
+     - ``-thr`` (``thr`` and ``-thr`` valid from e_0 + 4)
+
+The first decision is formed in clock e_0 + 6 at the earliest, so every
+decision of the wedge sees the wedge's own threshold.
+
+At alignment a every symbol of the preamble covers a pair 1, 1 or 0, 0,
+which correlates to almost nothing with the template, so it is weak when
+``srv_weak`` suits the template and ``srv_dft_len``.
 
 SAM search
 ~~~~~~~~~~
 
 The SAM is expected at servo bit P = ``srv_pre_len`` of the corrected
-positions. After each decision at alignment a, the last ``srv_sam_len``
-decisions of that alignment are compared with ``srv_sam``: decision
-m - ``srv_sam_len`` + 1 + i with pattern bit ``srv_sam_len`` - 1 - i, for
-i = 0 to ``srv_sam_len`` - 1. The candidate's first servo bit is
-b = 2 (m - ``srv_sam_len`` + 1) + a, and the candidate counts only when all
-its symbols were decided. The errors are the mismatches, and a candidate is a
-hit when b lies in [P - ``srv_sam_window``, P + ``srv_sam_window``] and its
-errors are at most ``srv_sam_tol``.
+positions. The positions are counted from the gate, and the phase places
+them on the tone, whose period is 4 servo bits. A gate placed e servo bits
+off therefore puts the SAM the whole number of tone periods nearest to e
+from P, and never a fraction of a period. A gate error of up to
+``srv_sam_window`` servo bits moves the SAM by up to
+``srv_sam_window`` + 2 servo bits, so the search looks only at the
+2 K + 1 places
 
-The first clock with a hit decides. If both alignments hit in that clock,
-the one with fewer errors wins, and of equal errors the smaller b. The SAM
-is missed in the first clock in which an evaluated candidate has
-b > P + ``srv_sam_window`` and no hit has been taken, and the wedge then
-ends with ``SRV_SAM_MISSED``. A hit at the other alignment in that same clock
-is taken, and the SAM is not missed. The result's ``sam_pos`` is b, in servo
-bits from the gate.
+::
+
+   b = P + 4 k,   k an integer,   |k| <= K = floor((srv_sam_window + 2) / 4)
+
+The other alignment is never searched. There a symbol written inverted reads
+as the symbol one servo bit later, and the tone reads as alternating
+symbols.
+
+After each decision, the last ``srv_sam_len`` decisions are compared with
+``srv_sam``: decision m - ``srv_sam_len`` + 1 + i with pattern bit
+``srv_sam_len`` - 1 - i, for i = 0 to ``srv_sam_len`` - 1. This candidate's
+first servo bit is b = 2 (m - ``srv_sam_len`` + 1) + a, and the candidate is
+evaluated only when all its symbols were decided in this wedge. Its errors
+are the symbols that are weak or differ from the pattern bit. A weak symbol
+counts as one error whatever its sign, so a candidate that overlaps the
+preamble by more than ``srv_sam_tol`` symbols cannot hit.
+
+An evaluated candidate hits when b is one of the places above and its errors
+are at most ``srv_sam_tol``. At most one candidate is evaluated a clock, and
+the first hit ends the search with the SAM found. The first evaluated
+candidate with b >= P + 4 K that does not hit ends the search with the SAM
+missed, if no hit came before it. With a format that keeps the rule of `The
+shortest preamble`_ this is the candidate at P + 4 K. If the last symbol of
+the deciding candidate completes in delayed clock e, the SAM is found or
+missed in clock e + 9, and a miss ends the wedge with ``SRV_SAM_MISSED``.
+The result's ``sam_pos`` is b of the found candidate, in servo bits from the
+gate.
+
+The SAM compared with its own shift by 2 k symbols overlaps it in
+``srv_sam_len`` - 2 k symbols. The format registers therefore refuse a
+window, length and tolerance for which that overlap cannot carry
+2 ``srv_sam_tol`` + 1 mismatches at every shift of the search (see
+:doc:`interface`, section Servo registers). The rule does not choose the
+pattern. The default SAM, tolerance, window and ``srv_weak`` are chosen
+against the SAM shifted by whole symbols, inverted and shifted, overlapping
+the preamble or random track numbers, damaged beyond ``srv_sam_tol`` at its
+own place, and read with ``srv_phase_ofs`` off by one and by two servo bits.
+If you load your own SAM, check it against the same cases.
 
 Track and wedge numbers
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The symbols of the found alignment that follow the SAM are the track field
-(``srv_track_bits`` symbols) and then the wedge field (``srv_wedge_bits``).
-The track's Gray symbols g_0, g_1, ... decode as they arrive:
+The symbols that follow the SAM are the track field (``srv_track_bits``
+symbols) and then the wedge field (``srv_wedge_bits``). Each takes the
+symbol's decision, 1 when its sum is greater than zero, whether or not the
+symbol is weak. The track's Gray symbols g_0, g_1, ... decode as they
+arrive:
 
 ::
 
@@ -836,10 +910,12 @@ its first 1).
 Registers
 ---------
 
-The servo format registers, ``SRV_STEP`` and the template are taken with the
-global settings at every commit, so a change takes effect at the next
-``ZONE_SEL`` write. The register map and every field's range are in
-:doc:`interface`, section Servo registers.
+The servo format registers, ``SRV_STEP`` and the template are
+taken with the global settings at every commit, so a change takes effect at
+the next ``ZONE_SEL`` write. The register map, every field's range and the
+rule that ``SRV_SAM`` checks are in :doc:`interface`, section Servo
+registers. The rule of `The shortest preamble`_ ties fields of two registers
+and is not checked, so keep it when you write ``SRV_PRE`` or ``SRV_SAM``.
 
 Assertions
 ----------
@@ -852,7 +928,11 @@ Assertions
   never holds a sample outside [first, end).
 * ``dsg_srv_cordic``: X never decreases through the iterations and never
   leaves 28 bits.
-* ``dsg_srv_sym``: at most one decision per alignment a clock; at most one
-  SAM per wedge, and only within the window; the fields decode only after a
-  SAM.
+* ``dsg_srv_sym``: at most one symbol completes a clock; at most one SAM
+  decision per wedge; a SAM is found only at a place ``b = P + 4 k`` with
+  ``|k| <= K``; a weak symbol never counts as a match in the SAM compare; the
+  threshold is valid before the first decision; the fields decode only after
+  a SAM.
+* ``dsg_regs_srv``: the format registers never hold a SAM length, window and
+  tolerance outside the rule of ``SRV_SAM``.
 * ``dsg_srv_result``: a result is sent only while the bundle is not busy.
