@@ -36,6 +36,7 @@ module dsg_regs_srv
   localparam logic [APB_ADDR_W-1:0] ADDR_BURST = 12'h04C;
   localparam logic [APB_ADDR_W-1:0] ADDR_PHASE = 12'h050;
   localparam logic [APB_ADDR_W-1:0] ADDR_GAIN = 12'h054;
+  localparam logic [APB_ADDR_W-1:0] ADDR_WEAK = 12'h058;
   localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h080;
   localparam logic [APB_ADDR_W-1:0] ADDR_SAM_POS = 12'h084;
   localparam logic [APB_ADDR_W-1:0] ADDR_TRACK = 12'h088;
@@ -68,6 +69,16 @@ module dsg_regs_srv
   localparam logic [6:0] BURST_LEN_MAX = 7'd64;
   localparam logic [2:0] BURST_EDGE_MIN = 3'd1;
 
+  // Check a SAM length against the window and tolerance
+  function automatic logic sam_allowed(input logic [4:0] len, input logic [3:0] window,
+                                       input logic [1:0] tol);
+    logic [2:0] periods;
+    logic [5:0] needed;
+    periods = 3'((5'(window) + 5'd2) >> 2);
+    needed  = (6'(periods) << 1) + (6'(tol) << 1) + 6'd1;
+    return 6'(len) >= needed;
+  endfunction
+
   // Merge written bytes into an old value
   function automatic logic [31:0] merge_bytes(input logic [31:0] old, input logic [31:0] data,
                                               input logic [3:0] strobe);
@@ -87,6 +98,7 @@ module dsg_regs_srv
   logic [     31:0]                 burst_word;
   logic [     31:0]                 phase_word;
   logic [     31:0]                 gain_word;
+  logic [     31:0]                 weak_word;
   logic [     31:0]                 result_count;
 
   assign pre_word = {1'b0, fmt_q.dft_len, 2'b00, fmt_q.settle, 7'd0, fmt_q.pre_len};
@@ -95,6 +107,7 @@ module dsg_regs_srv
   assign burst_word = {13'd0, fmt_q.burst_edge, 3'd0, fmt_q.burst_gap, 1'b0, fmt_q.burst_len};
   assign phase_word = {16'd0, fmt_q.phase_ofs};
   assign gain_word = {24'd0, fmt_q.gain};
+  assign weak_word = {20'd0, fmt_q.weak_frac};
 
   // Decode the address
   logic                   is_template;
@@ -117,6 +130,7 @@ module dsg_regs_srv
       ADDR_BURST: rdata = burst_word;
       ADDR_PHASE: rdata = phase_word;
       ADDR_GAIN: rdata = gain_word;
+      ADDR_WEAK: rdata = weak_word;
       ADDR_STATUS: begin
         rdata[2:0]  = srv_result.status;
         rdata[15:8] = srv_result.valid;
@@ -154,7 +168,8 @@ module dsg_regs_srv
             (new_word[30:24] > DFT_LEN_MAX) || (new_word[25:24] != 2'b00);
       end
       ADDR_SAM: begin
-        refused = (new_word[20:16] < SAM_LEN_MIN) || (new_word[20:16] > SAM_LEN_MAX);
+        refused = (new_word[20:16] < SAM_LEN_MIN) || (new_word[20:16] > SAM_LEN_MAX) ||
+            !sam_allowed(new_word[20:16], new_word[27:24], new_word[29:28]);
       end
       ADDR_FIELDS: begin
         refused = (new_word[4:0] < TRACK_BITS_MIN) || (new_word[4:0] > TRACK_BITS_MAX) ||
@@ -191,6 +206,7 @@ module dsg_regs_srv
       fmt_q.sam_len    <= SRV_SAM_LEN_RESET;
       fmt_q.sam_window <= SRV_SAM_WINDOW_RESET;
       fmt_q.sam_tol    <= SRV_SAM_TOL_RESET;
+      fmt_q.weak_frac  <= SRV_WEAK_RESET;
       fmt_q.track_bits <= SRV_TRACK_BITS_RESET;
       fmt_q.wedge_bits <= SRV_WEDGE_BITS_RESET;
       fmt_q.burst_len  <= SRV_BURST_LEN_RESET;
@@ -228,6 +244,7 @@ module dsg_regs_srv
         end
         ADDR_PHASE: fmt_q.phase_ofs <= new_word[15:0];
         ADDR_GAIN:  fmt_q.gain <= new_word[7:0];
+        ADDR_WEAK:  fmt_q.weak_frac <= new_word[SRV_WEAK_W-1:0];
         default: begin
           if (is_template) begin
             fmt_q.template_table[entry] <= new_word[SRV_TEMPLATE_W-1:0];
@@ -270,6 +287,11 @@ module dsg_regs_srv
 
   valid_one_clock :
   assert property (@(posedge host_clk) disable iff (!host_rst_n) srv_valid |=> !srv_valid);
+
+  sam_rule_kept :
+  assert property (@(posedge host_clk) disable iff (!host_rst_n) sam_allowed(
+      fmt_q.sam_len, fmt_q.sam_window, fmt_q.sam_tol
+  ));
 `endif
 
 endmodule
