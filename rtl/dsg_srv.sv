@@ -299,6 +299,7 @@ module dsg_srv
       .sample     (dly_sample),
       .pos        (dly_pos),
       .gate       (dly_gate),
+      .amp        (amp),
       .sam_found  (sam_found),
       .sam_missed (sam_missed),
       .sam_pos    (sam_pos),

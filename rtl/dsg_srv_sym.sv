@@ -14,6 +14,7 @@ module dsg_srv_sym
     input  logic         [    CFG.lanes-1:0][    SMP_W-1:0] sample,
     input  logic         [    CFG.lanes-1:0][SRV_POS_W-1:0] pos,
     input  logic                                            gate,
+    input  logic         [    SRV_MAG_W-1:0]                amp,
     output logic                                            sam_found,
     output logic                                            sam_missed,
     output logic         [    SRV_BIT_W-1:0]                sam_pos,
@@ -25,7 +26,6 @@ module dsg_srv_sym
 );
 
   localparam int unsigned LANES = CFG.lanes;
-  localparam int unsigned ALIGNS = 2;
   localparam int unsigned GROUPS = 2;
   localparam int unsigned QUAD = 4;
   localparam int unsigned PARTS = LANES / QUAD;
@@ -39,28 +39,42 @@ module dsg_srv_sym
   localparam int unsigned SAM_ERR_PART_W = 3;
   localparam int unsigned SAM_ERR_W = 5;
   localparam int unsigned FIELD_CNT_W = 6;
-  localparam int unsigned WINDOW_W = SRV_BIT_W + 1;
+  localparam int unsigned PLACE_W = SRV_BIT_W + 1;
+  localparam int unsigned PERIODS_W = 3;
   localparam int unsigned FIELD_DELAY = 3;
+  localparam int unsigned AMP_SPLIT = 14;
+  localparam int unsigned AMP_HIGH_W = SRV_MAG_W - AMP_SPLIT;
+  localparam int unsigned WEAK_PROD_W = SRV_MAG_W + SRV_WEAK_W;
+  localparam int unsigned THR_W = WEAK_PROD_W - SRV_WEAK_SHIFT;
+  localparam int unsigned LEVEL_W = THR_W + 1;
 
   typedef logic signed [SRV_SYM_PROD_W-1:0] prod_t;
   typedef logic signed [PART_W-1:0] part_t;
   typedef logic signed [SRV_SYM_SUM_W-1:0] sum_t;
+  typedef logic signed [LEVEL_W-1:0] level_t;
 
   // Derive the wedge constants from the registered format
   logic [  SAM_CNT_W-1:0] sam_last;
   logic [SRV_SAM_MAX-1:0] sam_mask;
-  logic [   WINDOW_W-1:0] window_lo;
-  logic [   WINDOW_W-1:0] window_hi;
+  logic                   align;
+  logic [    PLACE_W-1:0] place_lo;
+  logic [    PLACE_W-1:0] place_hi;
+  logic [            1:0] place_phase;
   logic [FIELD_CNT_W-1:0] track_last;
   logic [FIELD_CNT_W-1:0] field_last;
   logic                   wedge_empty;
+  logic [  PERIODS_W-1:0] periods_next;
+
+  assign periods_next = PERIODS_W'((5'(fmt.sam_window) + 5'd2) >> 2);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sam_last  <= '0;
+      sam_last    <= '0;
       sam_mask    <= '0;
-      window_lo   <= '0;
-      window_hi   <= '0;
+      align       <= 1'b0;
+      place_lo    <= '0;
+      place_hi    <= '0;
+      place_phase <= '0;
       track_last  <= '0;
       field_last  <= '0;
       wedge_empty <= 1'b0;
@@ -69,8 +83,10 @@ module dsg_srv_sym
       for (int bit_index = 0; bit_index < SRV_SAM_MAX; bit_index++) begin
         sam_mask[bit_index] <= (bit_index < int'(fmt.sam_len));
       end
-      window_lo   <= WINDOW_W'(fmt.pre_len) - WINDOW_W'(fmt.sam_window);
-      window_hi   <= WINDOW_W'(fmt.pre_len) + WINDOW_W'(fmt.sam_window);
+      align       <= fmt.pre_len[0];
+      place_lo    <= PLACE_W'(fmt.pre_len) - (PLACE_W'(periods_next) << 2);
+      place_hi    <= PLACE_W'(fmt.pre_len) + (PLACE_W'(periods_next) << 2);
+      place_phase <= fmt.pre_len[1:0];
       track_last  <= FIELD_CNT_W'(fmt.track_bits) - FIELD_CNT_W'(1);
       field_last  <= FIELD_CNT_W'(fmt.track_bits) + FIELD_CNT_W'(fmt.wedge_bits) - FIELD_CNT_W'(1);
       wedge_empty <= (fmt.wedge_bits == '0);
@@ -105,24 +121,48 @@ module dsg_srv_sym
     end
   end
 
+  // Form the weak threshold once a wedge. The amplitude is split so that
+  // each product fits one stage.
+  logic   [ AMP_SPLIT+SRV_WEAK_W-1:0] weak_low;
+  logic   [AMP_HIGH_W+SRV_WEAK_W-1:0] weak_high;
+  logic   [                THR_W-1:0] thr;
+  level_t                             thr_neg;
+  logic   [          WEAK_PROD_W-1:0] weak_prod;
+
+  assign weak_prod = (WEAK_PROD_W'(weak_high) << AMP_SPLIT) + WEAK_PROD_W'(weak_low);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weak_low  <= '0;
+      weak_high <= '0;
+      thr       <= '0;
+      thr_neg   <= '0;
+    end else begin
+      if (start) begin
+        weak_low  <= amp[AMP_SPLIT-1:0] * fmt.weak_frac;
+        weak_high <= amp[SRV_MAG_W-1:AMP_SPLIT] * fmt.weak_frac;
+      end
+      thr     <= THR_W'(weak_prod >> SRV_WEAK_SHIFT);
+      thr_neg <= -$signed({1'b0, thr});
+    end
+  end
+
   // Look up the template and flag the lanes of the next symbol. The clear
   // empties the stages ahead of the accumulators, because the delay line
   // still carries the previous wedge when a new gate is taken soon after it.
-  logic                                             tpl_live;
-  logic                                             tpl_first;
-  logic [ LANES-1:0][SMP_W-1:0]                     tpl_sample;
-  logic [ALIGNS-1:0][LANES-1:0][SRV_TEMPLATE_W-1:0] tpl_entry;
-  logic [ALIGNS-1:0][LANES-1:0]                     tpl_next;
-  logic [ALIGNS-1:0]                                tpl_new;
-  logic [ALIGNS-1:0][SYM_W-1:0]                     tpl_index;
-  logic [ALIGNS-1:0]                                last_parity;
-  logic [ALIGNS-1:0][LANES-1:0][     SRV_POS_W-1:0] rel_pos;
+  logic                                 tpl_live;
+  logic                                 tpl_first;
+  logic [LANES-1:0][         SMP_W-1:0] tpl_sample;
+  logic [LANES-1:0][SRV_TEMPLATE_W-1:0] tpl_entry;
+  logic [LANES-1:0]                     tpl_next;
+  logic                                 tpl_new;
+  logic [SYM_W-1:0]                     tpl_index;
+  logic                                 last_parity;
+  logic [LANES-1:0][     SRV_POS_W-1:0] rel_pos;
 
   always_comb begin
-    for (int align = 0; align < ALIGNS; align++) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        rel_pos[align][lane] = pos[lane] - (SRV_POS_W'(align) << SRV_FRAC_W);
-      end
+    for (int lane = 0; lane < LANES; lane++) begin
+      rel_pos[lane] = pos[lane] - (SRV_POS_W'(align) << SRV_FRAC_W);
     end
   end
 
@@ -133,32 +173,30 @@ module dsg_srv_sym
       tpl_sample  <= '0;
       tpl_entry   <= '0;
       tpl_next    <= '0;
-      tpl_new     <= '0;
+      tpl_new     <= 1'b0;
       tpl_index   <= '0;
-      last_parity <= '0;
+      last_parity <= 1'b0;
     end else begin
       tpl_live   <= live_in && !clear;
       tpl_first  <= first_in;
       tpl_sample <= sample;
-      for (int align = 0; align < ALIGNS; align++) begin
-        for (int lane = 0; lane < LANES; lane++) begin
-          tpl_entry[align][lane] <= fmt.template_table[rel_pos[align][lane][TPL_LSB+:TPL_IDX_W]];
-          tpl_next[align][lane]  <= rel_pos[align][lane][SYM_LSB] != rel_pos[align][0][SYM_LSB];
-        end
-        tpl_new[align]     <= rel_pos[align][0][SYM_LSB] != last_parity[align];
-        tpl_index[align]   <= rel_pos[align][0][SYM_LSB+:SYM_W];
-        last_parity[align] <= rel_pos[align][LANES-1][SYM_LSB];
+      for (int lane = 0; lane < LANES; lane++) begin
+        tpl_entry[lane] <= fmt.template_table[rel_pos[lane][TPL_LSB+:TPL_IDX_W]];
+        tpl_next[lane]  <= rel_pos[lane][SYM_LSB] != rel_pos[0][SYM_LSB];
       end
+      tpl_new     <= rel_pos[0][SYM_LSB] != last_parity;
+      tpl_index   <= rel_pos[0][SYM_LSB+:SYM_W];
+      last_parity <= rel_pos[LANES-1][SYM_LSB];
     end
   end
 
   // Multiply by the template
-  logic                          prod_live;
-  logic                          prod_first;
-  prod_t [ALIGNS-1:0][LANES-1:0] prod;
-  logic  [ALIGNS-1:0][LANES-1:0] prod_next;
-  logic  [ALIGNS-1:0]            prod_new;
-  logic  [ALIGNS-1:0][SYM_W-1:0] prod_index;
+  logic              prod_live;
+  logic              prod_first;
+  prod_t [LANES-1:0] prod;
+  logic  [LANES-1:0] prod_next;
+  logic              prod_new;
+  logic  [SYM_W-1:0] prod_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,7 +204,7 @@ module dsg_srv_sym
       prod_first <= 1'b0;
       prod       <= '0;
       prod_next  <= '0;
-      prod_new   <= '0;
+      prod_new   <= 1'b0;
       prod_index <= '0;
     end else begin
       prod_live  <= tpl_live && !clear;
@@ -174,34 +212,30 @@ module dsg_srv_sym
       prod_next  <= tpl_next;
       prod_new   <= tpl_new;
       prod_index <= tpl_index;
-      for (int align = 0; align < ALIGNS; align++) begin
-        for (int lane = 0; lane < LANES; lane++) begin
-          prod[align][lane] <= prod_t'($signed(tpl_sample[lane]) * $signed(tpl_entry[align][lane]));
-        end
+      for (int lane = 0; lane < LANES; lane++) begin
+        prod[lane] <= prod_t'($signed(tpl_sample[lane]) * $signed(tpl_entry[lane]));
       end
     end
   end
 
   // Sum each group of four lanes, lane 0's symbol and the next symbol apart
-  logic                                      tree_live;
-  logic                                      tree_first;
-  part_t [ALIGNS-1:0][GROUPS-1:0][PARTS-1:0] tree_part;
-  logic  [ALIGNS-1:0]                        tree_any_next;
-  logic  [ALIGNS-1:0]                        tree_new;
-  logic  [ALIGNS-1:0][ SYM_W-1:0]            tree_index;
-  part_t [ALIGNS-1:0][GROUPS-1:0][PARTS-1:0] tree_part_next;
+  logic                          tree_live;
+  logic                          tree_first;
+  part_t [GROUPS-1:0][PARTS-1:0] tree_part;
+  logic                          tree_any_next;
+  logic                          tree_new;
+  logic  [ SYM_W-1:0]            tree_index;
+  part_t [GROUPS-1:0][PARTS-1:0] tree_part_next;
 
   always_comb begin
-    for (int align = 0; align < ALIGNS; align++) begin
-      for (int part = 0; part < PARTS; part++) begin
-        for (int group = 0; group < GROUPS; group++) begin
-          part_t [QUAD-1:0] masked;
-          for (int lane = 0; lane < QUAD; lane++) begin
-            masked[lane] = (prod_next[align][part*QUAD+lane] == (group == 1)) ?
-                PART_W'(prod[align][part*QUAD+lane]) : '0;
-          end
-          tree_part_next[align][group][part] = (masked[0] + masked[1]) + (masked[2] + masked[3]);
+    for (int part = 0; part < PARTS; part++) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        part_t [QUAD-1:0] masked;
+        for (int lane = 0; lane < QUAD; lane++) begin
+          masked[lane] = (prod_next[part*QUAD+lane] == (group == 1)) ?
+              PART_W'(prod[part*QUAD+lane]) : '0;
         end
+        tree_part_next[group][part] = (masked[0] + masked[1]) + (masked[2] + masked[3]);
       end
     end
   end
@@ -211,189 +245,175 @@ module dsg_srv_sym
       tree_live     <= 1'b0;
       tree_first    <= 1'b0;
       tree_part     <= '0;
-      tree_any_next <= '0;
-      tree_new      <= '0;
+      tree_any_next <= 1'b0;
+      tree_new      <= 1'b0;
       tree_index    <= '0;
     end else begin
-      tree_live  <= prod_live && !clear;
-      tree_first <= prod_first;
-      tree_part  <= tree_part_next;
-      tree_new   <= prod_new;
-      tree_index <= prod_index;
-      for (int align = 0; align < ALIGNS; align++) begin
-        tree_any_next[align] <= |prod_next[align];
-      end
+      tree_live     <= prod_live && !clear;
+      tree_first    <= prod_first;
+      tree_part     <= tree_part_next;
+      tree_new      <= prod_new;
+      tree_index    <= prod_index;
+      tree_any_next <= |prod_next;
     end
   end
 
   // Accumulate the open symbol and hand on a completed one. At most one
   // symbol completes a clock, because a clock spans at most 2 servo bits.
-  sum_t [ALIGNS-1:0]            group_sum;
-  sum_t [ALIGNS-1:0]            next_sum;
-  sum_t [ALIGNS-1:0]            acc_sum;
-  logic [ALIGNS-1:0]            acc_ok;
-  logic [ALIGNS-1:0]            done_valid;
-  sum_t [ALIGNS-1:0]            done_sum;
-  logic [ALIGNS-1:0][SYM_W-1:0] done_index;
-  logic [ALIGNS-1:0]            done_new;
+  sum_t             group_sum;
+  sum_t             next_sum;
+  sum_t             acc_sum;
+  logic             acc_ok;
+  logic             done_valid;
+  sum_t             done_sum;
+  logic [SYM_W-1:0] done_index;
+  logic             done_new;
 
   always_comb begin
-    for (int align = 0; align < ALIGNS; align++) begin
-      group_sum[align] = '0;
-      next_sum[align]  = '0;
-      for (int part = 0; part < PARTS; part++) begin
-        group_sum[align] = group_sum[align] + SRV_SYM_SUM_W'(tree_part[align][0][part]);
-        next_sum[align]  = next_sum[align] + SRV_SYM_SUM_W'(tree_part[align][1][part]);
-      end
+    group_sum = '0;
+    next_sum  = '0;
+    for (int part = 0; part < PARTS; part++) begin
+      group_sum = group_sum + SRV_SYM_SUM_W'(tree_part[0][part]);
+      next_sum  = next_sum + SRV_SYM_SUM_W'(tree_part[1][part]);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_sum    <= '0;
-      acc_ok     <= '0;
-      done_valid <= '0;
+      acc_ok     <= 1'b0;
+      done_valid <= 1'b0;
       done_sum   <= '0;
       done_index <= '0;
-      done_new   <= '0;
+      done_new   <= 1'b0;
     end else if (clear) begin
       acc_sum    <= '0;
-      acc_ok     <= '0;
-      done_valid <= '0;
+      acc_ok     <= 1'b0;
+      done_valid <= 1'b0;
     end else begin
-      for (int align = 0; align < ALIGNS; align++) begin
-        done_valid[align] <= 1'b0;
-        done_index[align] <= tree_index[align];
-        done_new[align]   <= tree_new[align];
-        if (tree_live && tree_first) begin
-          // Drop the symbol that holds lane 0, part of it came before the phase
-          acc_sum[align] <= tree_any_next[align] ? next_sum[align] : group_sum[align];
-          acc_ok[align]  <= tree_any_next[align];
-        end else if (tree_live && tree_new[align]) begin
-          done_valid[align] <= acc_ok[align];
-          done_sum[align]   <= acc_sum[align];
-          acc_sum[align]    <= group_sum[align];
-          acc_ok[align]     <= 1'b1;
-        end else if (tree_live && tree_any_next[align]) begin
-          done_valid[align] <= acc_ok[align];
-          done_sum[align]   <= acc_sum[align] + group_sum[align];
-          acc_sum[align]    <= next_sum[align];
-          acc_ok[align]     <= 1'b1;
-        end else begin
-          acc_sum[align] <= acc_sum[align] + group_sum[align];
-        end
+      done_valid <= 1'b0;
+      done_index <= tree_index;
+      done_new   <= tree_new;
+      if (tree_live && tree_first) begin
+        // Drop the symbol that holds lane 0, part of it came before the phase
+        acc_sum <= tree_any_next ? next_sum : group_sum;
+        acc_ok  <= tree_any_next;
+      end else if (tree_live && tree_new) begin
+        done_valid <= acc_ok;
+        done_sum   <= acc_sum;
+        acc_sum    <= group_sum;
+        acc_ok     <= 1'b1;
+      end else if (tree_live && tree_any_next) begin
+        done_valid <= acc_ok;
+        done_sum   <= acc_sum + group_sum;
+        acc_sum    <= next_sum;
+        acc_ok     <= 1'b1;
+      end else begin
+        acc_sum <= acc_sum + group_sum;
       end
     end
   end
 
-  // Decide the symbol
-  logic [ALIGNS-1:0]            dec_valid;
-  logic [ALIGNS-1:0]            dec_bit;
-  logic [ALIGNS-1:0][SYM_W-1:0] dec_index;
+  // Decide the symbol and flag it weak against the threshold
+  logic               dec_valid;
+  logic               dec_bit;
+  logic               dec_weak;
+  logic   [SYM_W-1:0] dec_index;
+  level_t             done_level;
+
+  assign done_level = LEVEL_W'(done_sum);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dec_valid <= '0;
-      dec_bit   <= '0;
+      dec_valid <= 1'b0;
+      dec_bit   <= 1'b0;
+      dec_weak  <= 1'b0;
       dec_index <= '0;
     end else if (clear) begin
-      dec_valid <= '0;
+      dec_valid <= 1'b0;
     end else begin
       dec_valid <= done_valid;
-      for (int align = 0; align < ALIGNS; align++) begin
-        dec_bit[align]   <= (done_sum[align] > 0);
-        dec_index[align] <= done_new[align] ? done_index[align] - SYM_W'(1) : done_index[align];
-      end
+      dec_bit   <= (done_sum > 0);
+      dec_weak  <= (done_level < $signed({1'b0, thr})) && (done_level > thr_neg);
+      dec_index <= done_new ? done_index - SYM_W'(1) : done_index;
     end
   end
 
-  // Compare the last decisions with the SAM pattern
-  logic [ALIGNS-1:0][  SRV_SAM_MAX-1:0]                     history;
-  logic [ALIGNS-1:0][    SAM_CNT_W-1:0]                     decided;
-  logic [ALIGNS-1:0]                                        cand_valid;
-  logic [ALIGNS-1:0][    SRV_BIT_W-1:0]                     cand_pos;
-  logic [ALIGNS-1:0][SAM_ERR_PARTS-1:0][SAM_ERR_PART_W-1:0] cand_part;
-  logic [ALIGNS-1:0][  SRV_SAM_MAX-1:0]                     history_next;
-  logic [ALIGNS-1:0][  SRV_SAM_MAX-1:0]                     mismatch;
+  // Compare the last decisions with the SAM pattern, a weak symbol as an error
+  logic [  SRV_SAM_MAX-2:0]                     history;
+  logic [  SRV_SAM_MAX-2:0]                     weak_history;
+  logic [    SAM_CNT_W-1:0]                     decided;
+  logic                                         cand_valid;
+  logic [    SRV_BIT_W-1:0]                     cand_pos;
+  logic [SAM_ERR_PARTS-1:0][SAM_ERR_PART_W-1:0] cand_part;
+  logic [  SRV_SAM_MAX-1:0]                     history_next;
+  logic [  SRV_SAM_MAX-1:0]                     weak_next;
+  logic [  SRV_SAM_MAX-1:0]                     mismatch;
 
-  always_comb begin
-    for (int align = 0; align < ALIGNS; align++) begin
-      history_next[align] = {history[align][SRV_SAM_MAX-2:0], dec_bit[align]};
-      mismatch[align]     = (history_next[align] ^ fmt.sam) & sam_mask;
-    end
-  end
+  assign history_next = {history, dec_bit};
+  assign weak_next    = {weak_history, dec_weak};
+  assign mismatch     = ((history_next ^ fmt.sam) | weak_next) & sam_mask;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      history    <= '0;
-      decided    <= '0;
-      cand_valid <= '0;
-      cand_pos   <= '0;
-      cand_part  <= '0;
+      history      <= '0;
+      weak_history <= '0;
+      decided      <= '0;
+      cand_valid   <= 1'b0;
+      cand_pos     <= '0;
+      cand_part    <= '0;
     end else if (clear) begin
-      history    <= '0;
-      decided    <= '0;
-      cand_valid <= '0;
+      history      <= '0;
+      weak_history <= '0;
+      decided      <= '0;
+      cand_valid   <= 1'b0;
     end else begin
-      for (int align = 0; align < ALIGNS; align++) begin
-        cand_valid[align] <= dec_valid[align] && (decided[align] >= sam_last);
-        cand_pos[align]   <= {dec_index[align] - SYM_W'(sam_last), 1'(align)};
-        for (int part = 0; part < SAM_ERR_PARTS; part++) begin
-          cand_part[align][part] <= SAM_ERR_PART_W'(mismatch[align][part*QUAD]) +
-              SAM_ERR_PART_W'(mismatch[align][part*QUAD+1]) + SAM_ERR_PART_W'(mismatch[align][part*QUAD+2]) +
-              SAM_ERR_PART_W'(mismatch[align][part*QUAD+3]);
-        end
-        if (dec_valid[align]) begin
-          history[align] <= history_next[align];
-          if (decided[align] < SAM_CNT_W'(SRV_SAM_MAX)) begin
-            decided[align] <= decided[align] + SAM_CNT_W'(1);
-          end
+      cand_valid <= dec_valid && (decided >= sam_last);
+      cand_pos   <= {dec_index - SYM_W'(sam_last), align};
+      for (int part = 0; part < SAM_ERR_PARTS; part++) begin
+        cand_part[part] <= SAM_ERR_PART_W'(mismatch[part*QUAD]) +
+            SAM_ERR_PART_W'(mismatch[part*QUAD+1]) + SAM_ERR_PART_W'(mismatch[part*QUAD+2]) +
+            SAM_ERR_PART_W'(mismatch[part*QUAD+3]);
+      end
+      if (dec_valid) begin
+        history      <= history_next[SRV_SAM_MAX-2:0];
+        weak_history <= weak_next[SRV_SAM_MAX-2:0];
+        if (decided < SAM_CNT_W'(SRV_SAM_MAX)) begin
+          decided <= decided + SAM_CNT_W'(1);
         end
       end
     end
   end
 
-  // Count the errors and check the tolerance and the window
-  logic [ALIGNS-1:0]                hit;
-  logic [ALIGNS-1:0]                late;
-  logic [ALIGNS-1:0][SAM_ERR_W-1:0] hit_errors;
-  logic [ALIGNS-1:0][SRV_BIT_W-1:0] hit_pos;
-  logic [ALIGNS-1:0][SAM_ERR_W-1:0] errors;
+  // Count the errors and check the tolerance and the place
+  logic                 hit;
+  logic                 last_place;
+  logic [SRV_BIT_W-1:0] hit_pos;
+  logic [SAM_ERR_W-1:0] errors;
+  logic                 at_place;
 
-  always_comb begin
-    for (int align = 0; align < ALIGNS; align++) begin
-      errors[align] = (SAM_ERR_W'(cand_part[align][0]) + SAM_ERR_W'(cand_part[align][1])) +
-          (SAM_ERR_W'(cand_part[align][2]) + SAM_ERR_W'(cand_part[align][3]));
-    end
-  end
+  assign errors = (SAM_ERR_W'(cand_part[0]) + SAM_ERR_W'(cand_part[1])) +
+      (SAM_ERR_W'(cand_part[2]) + SAM_ERR_W'(cand_part[3]));
+  assign at_place = (cand_pos[1:0] == place_phase) && (PLACE_W'(cand_pos) >= place_lo) &&
+      (PLACE_W'(cand_pos) <= place_hi);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hit        <= '0;
-      late       <= '0;
-      hit_errors <= '0;
+      hit        <= 1'b0;
+      last_place <= 1'b0;
       hit_pos    <= '0;
     end else if (clear) begin
-      hit  <= '0;
-      late <= '0;
+      hit <= 1'b0;
+      last_place <= 1'b0;
     end else begin
-      for (int align = 0; align < ALIGNS; align++) begin
-        hit[align] <= cand_valid[align] && (WINDOW_W'(cand_pos[align]) >= window_lo) &&
-            (WINDOW_W'(cand_pos[align]) <= window_hi) && (errors[align] <= SAM_ERR_W'(fmt.sam_tol));
-        late[align] <= cand_valid[align] && (WINDOW_W'(cand_pos[align]) > window_hi);
-        hit_errors[align] <= errors[align];
-        hit_pos[align] <= cand_pos[align];
-      end
+      hit        <= cand_valid && at_place && (errors <= SAM_ERR_W'(fmt.sam_tol));
+      last_place <= cand_valid && (PLACE_W'(cand_pos) >= place_hi);
+      hit_pos    <= cand_pos;
     end
   end
 
-  // Take the first hit, or miss once a candidate lies past the window
+  // Take the first hit, or miss once the last place has gone without one
   logic searched;
-  logic sam_align;
-  logic pick_second;
-
-  assign pick_second = !hit[0] || (hit[1] && ((hit_errors[1] < hit_errors[0]) ||
-      ((hit_errors[1] == hit_errors[0]) && (hit_pos[1] < hit_pos[0]))));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -402,24 +422,21 @@ module dsg_srv_sym
       sam_missed <= 1'b0;
       sam_valid  <= 1'b0;
       sam_pos    <= '0;
-      sam_align  <= 1'b0;
     end else if (clear) begin
       searched   <= 1'b0;
       sam_found  <= 1'b0;
       sam_missed <= 1'b0;
       sam_valid  <= 1'b0;
       sam_pos    <= '0;
-      sam_align  <= 1'b0;
     end else begin
       sam_found  <= 1'b0;
       sam_missed <= 1'b0;
-      if (!searched && (|hit)) begin
+      if (!searched && hit) begin
         searched  <= 1'b1;
         sam_found <= 1'b1;
         sam_valid <= 1'b1;
-        sam_align <= pick_second;
-        sam_pos   <= pick_second ? hit_pos[1] : hit_pos[0];
-      end else if (!searched && (|late)) begin
+        sam_pos   <= hit_pos;
+      end else if (!searched && last_place) begin
         searched   <= 1'b1;
         sam_missed <= 1'b1;
       end
@@ -427,8 +444,8 @@ module dsg_srv_sym
   end
 
   // Delay the decisions until the SAM is known
-  logic [FIELD_DELAY-1:0][ALIGNS-1:0] late_valid;
-  logic [FIELD_DELAY-1:0][ALIGNS-1:0] late_bit;
+  logic [FIELD_DELAY-1:0] late_valid;
+  logic [FIELD_DELAY-1:0] late_bit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -437,24 +454,20 @@ module dsg_srv_sym
     end else if (clear) begin
       late_valid <= '0;
     end else begin
-      late_valid[0] <= dec_valid;
-      late_bit[0]   <= dec_bit;
-      for (int stage = 1; stage < FIELD_DELAY; stage++) begin
-        late_valid[stage] <= late_valid[stage-1];
-        late_bit[stage]   <= late_bit[stage-1];
-      end
+      late_valid <= {late_valid[FIELD_DELAY-2:0], dec_valid};
+      late_bit   <= {late_bit[FIELD_DELAY-2:0], dec_bit};
     end
   end
 
-  // Decode the track and wedge fields of the found alignment
+  // Decode the track and wedge fields
   logic                   fields_on;
   logic                   fields_done;
   logic [FIELD_CNT_W-1:0] field_count;
   logic                   take;
   logic                   take_bit;
 
-  assign take = fields_on && !fields_done && late_valid[FIELD_DELAY-1][sam_align];
-  assign take_bit = late_bit[FIELD_DELAY-1][sam_align];
+  assign take = fields_on && !fields_done && late_valid[FIELD_DELAY-1];
+  assign take_bit = late_bit[FIELD_DELAY-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -498,33 +511,62 @@ module dsg_srv_sym
   end
 
 `ifndef SYNTHESIS
-  // Track the SAM decisions for the checks below
-  logic sam_seen;
+  // Track the SAM decision and the threshold's stages for the checks below
+  logic       sam_seen;
+  logic [2:0] thr_stage;
+  logic       thr_ready;
+
+  assign thr_ready = thr_stage[2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sam_seen <= 1'b0;
+      sam_seen  <= 1'b0;
+      thr_stage <= '0;
     end else if (clear) begin
-      sam_seen <= 1'b0;
-    end else if (sam_found || sam_missed) begin
-      sam_seen <= 1'b1;
+      sam_seen  <= 1'b0;
+      thr_stage <= '0;
+    end else begin
+      if (sam_found || sam_missed) begin
+        sam_seen <= 1'b1;
+      end
+      thr_stage <= {thr_stage[1:0], start || thr_stage[0]};
     end
   end
 
+  // Tell a place b = P + 4 k with |k| <= K from the format itself
+  function automatic logic allowed_place(input logic [SRV_BIT_W-1:0] place,
+                                         input logic [8:0] pre_len, input logic [3:0] window);
+    int offset;
+    int reach;
+    offset = int'(place) - int'(pre_len);
+    reach  = 4 * ((int'(window) + 2) / 4);
+    return ((offset % 4) == 0) && (offset >= -reach) && (offset <= reach);
+  endfunction
+
   a_one_symbol_a_clock :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (tree_live && !tree_first) |-> ((tree_new & tree_any_next) == '0))
-  else $error("two symbols completed in one clock at one alignment");
+    (tree_live && !tree_first) |-> !(tree_new && tree_any_next))
+  else $error("two symbols completed in one clock");
 
   a_one_sam :
   assert property (@(posedge clk) disable iff (!rst_n)
     (sam_found || sam_missed) |-> (!sam_seen && !(sam_found && sam_missed)))
   else $error("more than one SAM decision in a wedge");
 
-  a_sam_in_window :
+  a_sam_at_place :
+  assert property (@(posedge clk) disable iff (!rst_n) sam_found |-> allowed_place(
+      sam_pos, fmt.pre_len, fmt.sam_window
+  ))
+  else $error("SAM found at a place the search does not allow");
+
+  a_weak_is_error :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sam_found |-> ((WINDOW_W'(sam_pos) >= window_lo) && (WINDOW_W'(sam_pos) <= window_hi)))
-  else $error("SAM found outside its window");
+    dec_valid |-> ((weak_next & sam_mask & ~mismatch) == '0))
+  else $error("weak symbol counted as a match");
+
+  a_threshold_first :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> thr_ready)
+  else $error("symbol decided before the weak threshold was formed");
 
   a_fields_after_sam :
   assert property (@(posedge clk) disable iff (!rst_n)
