@@ -541,11 +541,15 @@ clock c_p + 25:
    * - Clock
      - Step, registered at the end of the clock
    * - e_0 + 1
-     - ``amp[13:0] * srv_weak`` and ``amp[26:14] * srv_weak``
+     - the six products of ``amp[8:0]``, ``amp[17:9]`` and ``amp[26:18]``
+       with ``srv_weak[5:0]`` and ``srv_weak[11:6]``
    * - e_0 + 2
-     - ``thr``, the sum of the two products shifted right by 16
+     - the three products of each part of ``amp`` with ``srv_weak``
    * - e_0 + 3
-     - ``-thr`` (``thr`` and ``-thr`` valid from e_0 + 4)
+     - ``thr``, the sum of the three products at their places shifted right
+       by 16
+   * - e_0 + 4
+     - ``-thr`` (``thr`` and ``-thr`` valid from e_0 + 5)
 
 The first decision is formed in clock e_0 + 6 at the earliest, so every
 decision of the wedge sees the wedge's own threshold.

@@ -42,8 +42,10 @@ module dsg_srv_sym
   localparam int unsigned PLACE_W = SRV_BIT_W + 1;
   localparam int unsigned PERIODS_W = 3;
   localparam int unsigned FIELD_DELAY = 3;
-  localparam int unsigned AMP_SPLIT = 14;
-  localparam int unsigned AMP_HIGH_W = SRV_MAG_W - AMP_SPLIT;
+  localparam int unsigned AMP_PARTS = 3;
+  localparam int unsigned AMP_PART_W = SRV_MAG_W / AMP_PARTS;
+  localparam int unsigned FRAC_PARTS = 2;
+  localparam int unsigned FRAC_PART_W = SRV_WEAK_W / FRAC_PARTS;
   localparam int unsigned WEAK_PROD_W = SRV_MAG_W + SRV_WEAK_W;
   localparam int unsigned THR_W = WEAK_PROD_W - SRV_WEAK_SHIFT;
   localparam int unsigned LEVEL_W = THR_W + 1;
@@ -121,26 +123,33 @@ module dsg_srv_sym
     end
   end
 
-  // Form the weak threshold once a wedge. The amplitude is split so that
-  // each product fits one stage.
-  logic   [ AMP_SPLIT+SRV_WEAK_W-1:0] weak_low;
-  logic   [AMP_HIGH_W+SRV_WEAK_W-1:0] weak_high;
-  logic   [                THR_W-1:0] thr;
-  level_t                             thr_neg;
-  logic   [          WEAK_PROD_W-1:0] weak_prod;
+  // Form the weak threshold once a wedge. The amplitude is split in three and
+  // the fraction in two, so that each partial product fits one stage.
+  logic   [  AMP_PARTS-1:0][           FRAC_PARTS-1:0][AMP_PART_W+FRAC_PART_W-1:0] weak_piece;
+  logic   [  AMP_PARTS-1:0][AMP_PART_W+SRV_WEAK_W-1:0]                             weak_part;
+  logic   [      THR_W-1:0]                                                        thr;
+  level_t                                                                          thr_neg;
+  logic   [WEAK_PROD_W-1:0]                                                        weak_prod;
 
-  assign weak_prod = (WEAK_PROD_W'(weak_high) << AMP_SPLIT) + WEAK_PROD_W'(weak_low);
+  assign weak_prod = WEAK_PROD_W'(weak_part[0]) + (WEAK_PROD_W'(weak_part[1]) << AMP_PART_W) +
+      (WEAK_PROD_W'(weak_part[2]) << (2 * AMP_PART_W));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      weak_low  <= '0;
-      weak_high <= '0;
-      thr       <= '0;
-      thr_neg   <= '0;
+      weak_piece <= '0;
+      weak_part  <= '0;
+      thr        <= '0;
+      thr_neg    <= '0;
     end else begin
-      if (start) begin
-        weak_low  <= amp[AMP_SPLIT-1:0] * fmt.weak_frac;
-        weak_high <= amp[SRV_MAG_W-1:AMP_SPLIT] * fmt.weak_frac;
+      for (int part = 0; part < AMP_PARTS; part++) begin
+        if (start) begin
+          for (int half = 0; half < FRAC_PARTS; half++) begin
+            weak_piece[part][half] <= amp[part*AMP_PART_W+:AMP_PART_W] *
+                fmt.weak_frac[half*FRAC_PART_W+:FRAC_PART_W];
+          end
+        end
+        weak_part[part] <= (AMP_PART_W + SRV_WEAK_W)'(weak_piece[part][0]) +
+            ((AMP_PART_W + SRV_WEAK_W)'(weak_piece[part][1]) << FRAC_PART_W);
       end
       thr     <= THR_W'(weak_prod >> SRV_WEAK_SHIFT);
       thr_neg <= -$signed({1'b0, thr});
@@ -513,10 +522,10 @@ module dsg_srv_sym
 `ifndef SYNTHESIS
   // Track the SAM decision and the threshold's stages for the checks below
   logic       sam_seen;
-  logic [2:0] thr_stage;
+  logic [3:0] thr_stage;
   logic       thr_ready;
 
-  assign thr_ready = thr_stage[2];
+  assign thr_ready = thr_stage[3];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -529,7 +538,7 @@ module dsg_srv_sym
       if (sam_found || sam_missed) begin
         sam_seen <= 1'b1;
       end
-      thr_stage <= {thr_stage[1:0], start || thr_stage[0]};
+      thr_stage <= {thr_stage[2:0], start || thr_stage[0]};
     end
   end
 
