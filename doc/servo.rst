@@ -439,8 +439,11 @@ The shortest preamble
 
 The symbol path begins with wedge clock c_p - 1, whose lane 0 lies less
 than 2 servo bits (one clock) before the window's end, and drops the symbol
-that holds that lane. Every symbol that starts 2 servo bits or more after
-the window is therefore decided. The earliest SAM candidate begins at
+that holds that lane. The phase moves a corrected position by less than 2
+servo bits either way, so that lane lies before the window's end + 2 in
+corrected positions. Symbols begin at positions of one parity, and every
+symbol that starts 2 servo bits or more after the window is therefore
+decided. The earliest SAM candidate begins at
 P - 4 K (see `SAM search`_), so a format needs
 
 ::
