@@ -776,7 +776,7 @@ module tb_regs;
     sm_len_shadow = 6'd24;
 
     // Unmapped addresses answer PSLVERR and change nothing
-    unmapped = '{12'h058, 12'h0A8, 12'h7FC, 12'h400, 12'h015, 12'h102, 12'h801, 12'hFFE};
+    unmapped = '{12'h05C, 12'h0A8, 12'h7FC, 12'h400, 12'h015, 12'h102, 12'h801, 12'hFFE};
     foreach (unmapped[i]) begin
       apb(1'b0, unmapped[i], '0, 4'h0);
       if (!last_err) fail($sformatf("%s: read of %h without PSLVERR", label, unmapped[i]));
