@@ -9,6 +9,10 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import srv_model  # noqa: E402
+import srv_wedge  # noqa: E402
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
+from model import regmap  # noqa: E402
 
 GAIN = 1.646760
 # ATAN and the default template as the Servo demodulator chapter lists them
@@ -78,6 +82,58 @@ def main():
                   failures)
     print("check_srv: preamble magnitude within 2 % of 1.6468 x 127.5 N A and angle within one "
           "table step at three steps")
+
+    # Rule of SRV_SAM against its formula, for every length, window and tolerance
+    refused = 0
+    for length in range(8, 17):
+        for window in range(16):
+            for tol in range(4):
+                fmt = {"sam_len": length, "sam_window": window, "sam_tol": tol}
+                expected = length >= 2 * math.floor((window + 2) / 4) + 2 * tol + 1
+                refused += not expected
+                check(regmap.srv_sam_accepted(fmt) == expected,
+                      f"SRV_SAM rule at length {length} window {window} tolerance {tol}",
+                      failures)
+    defaults = srv_model.DEFAULT_FMT
+    check(regmap.srv_sam_accepted(defaults), "reset values break the SRV_SAM rule", failures)
+    reach = (defaults["sam_window"] + 2) // 4
+    check(defaults["pre_len"] >= defaults["settle"] + defaults["dft_len"] + 4 * reach + 2,
+          "reset values break the shortest preamble", failures)
+    print(f"check_srv: SRV_SAM rule refuses {refused} of 576 combinations, reset values keep "
+          "it and the shortest preamble")
+
+    # Gate errors across the window: the SAM at the whole tone periods nearest to the error
+    for lanes, step, spb in ((8, 0x4000, 4.0), (4, 0x3000, 16.0 / 3.0)):
+        for error in np.arange(-defaults["sam_window"], defaults["sam_window"] + 0.01, 0.75):
+            # Half a tone period is a tie between two places
+            if abs((error % 4.0) - 2.0) < 0.25:
+                continue
+            bits = srv_wedge.wedge_bits_total(defaults) + 8
+            clocks = int(np.ceil((bits - error) * spb / lanes))
+            x, _ = srv_wedge.samples(defaults, spb, clocks * lanes, track=99, start=error)
+            wedge = srv_model.Wedge(defaults, step, lanes, x.reshape(clocks, lanes),
+                                    np.ones(clocks, dtype=np.int64))
+            place = defaults["pre_len"] - 4 * int(np.floor(error / 4 + 0.5))
+            found = wedge.sam is not None and wedge.sam["b"] == place
+            check(found and wedge.result["track"] == 99,
+                  f"gate {error:+.2f} servo bits off: SAM not at {place}", failures)
+            check(-2 << 16 <= wedge.beta < 2 << 16, f"beta {wedge.beta} outside [-2, 2)",
+                  failures)
+
+            # Weak flags from the threshold, every candidate at a place
+            dec = wedge.decisions
+            threshold = (wedge.pre["mag"] * defaults["weak"]) >> 16
+            check(wedge.threshold == threshold and np.array_equal(
+                dec["weak"], (np.abs(dec["sums"]) < threshold).astype(np.int64)),
+                "weak flags differ from the threshold", failures)
+            check(all((b - defaults["pre_len"]) % 4 == 0 and abs(k) <= reach
+                      for _, k, _, b, _, _ in wedge.candidates()),
+                  "candidate outside the places", failures)
+            plain = srv_model.Wedge(dict(defaults, weak=0), step, lanes,
+                                    x.reshape(clocks, lanes), np.ones(clocks, dtype=np.int64))
+            check(not plain.decisions["weak"].any(), "a weak symbol with srv_weak 0", failures)
+    print("check_srv: gate errors across the window find the SAM at the nearest whole tone "
+          "period, weak flags follow the threshold, srv_weak 0 makes no symbol weak")
 
     if failures:
         print(f"check_srv: {len(failures)} checks failed")
