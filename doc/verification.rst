@@ -648,11 +648,29 @@ a start phase within one servo bit before the gate and a frequency offset of
 up to 200 ppm, in the default format. A SAM must be found and the wedge
 number must be exact in every wedge, and the track number must be exact
 wherever the head lies within a quarter track of a centre line and one of
-the two nearest tracks elsewhere. In both builds every target was met in
-1,000 of 1,000 wedges. The position error (A - B) / (A + B), measured on 200
-further wedges of each build with the head on a centre line, has a standard
-deviation of 0.025 in both builds, from 0.032 to 0.034 at 4 samples per servo
-bit down to 0.015 at 16. It has no target.
+the two nearest tracks elsewhere. No wedge may end with ``SRV_OK`` and a
+wrong track or wedge number. 100 further wedges of each build carry the SAM
+written inverted and 100 carry it damaged at ``srv_sam_tol`` + 1 symbols,
+and each of them must end with ``SRV_SAM_MISSED``. In both builds every
+target was met: the SAM was found in 1,000 of 1,000 wedges, no wedge of
+1,200 ended OK with a wrong number, and 200 of 200 wrong SAMs were missed.
+The position error (A - B) / (A + B), measured on 200 further wedges of each
+build with the head on a centre line, has a standard deviation of 0.022 in
+the large build and 0.026 in the small, from 0.028 to 0.032 at 4 samples per
+servo bit down to 0.014 at 16. It has no target.
+
+``make servo-defaults`` chooses the default SAM, ``srv_sam_len``,
+``srv_sam_tol``, ``srv_sam_window`` and ``srv_weak`` and writes them with
+their figures to ``dv/model/srv_defaults.py``. It takes the symbol sums of
+the model's noiseless wedges with Gaussian noise on each sum, at every gate
+placement the window covers, four sample phases and random track fields.
+With the defaults, the chance per wedge at 21 dB that a wrong place is taken
+with an OK status is below 10^-30 for the SAM as written, inverted, damaged
+at two symbols and read with ``srv_phase_ofs`` off by one or two servo bits,
+and 4.3 x 10^-8 at 4 samples per servo bit for an inverted SAM read with
+``srv_phase_ofs`` one servo bit high. The chance that the SAM is missed at
+its place is 1.6 x 10^-7 at 4 samples per servo bit, 1.5 x 10^-10 at 16/3
+and below 10^-16 at 8 and 16, the same in both builds.
 
 Tests
 -----
@@ -700,40 +718,52 @@ Tests
      - the equalization target on both builds
      - SciPy's solve of the Wiener equations
    * - ``srv``, ``srv_small``
-     - ``dsg_srv`` of both builds, ``srv_hold``, ``srv_idle`` and
-       ``res_send`` in every clock and the result in the clock it is sent:
-       the NCO at 4, 16/3, 8, 16 and 6.7 samples per servo bit with offsets
-       of up to 200 ppm, the SAM at both edges of its window and one servo
-       bit beyond each at both alignments, hits at both alignments in one
-       clock and beside a candidate past the window, ``srv_sam_tol`` 0 to 3
-       against 0 to 4 symbol errors, every Gray bit between neighbouring
-       tracks with the head between them, symbol sums of exactly 0, samples
-       on each burst window's first servo bit and end (``srv_phase_ofs`` set
-       so that ``beta`` is 0 or 4), a burst window that begins in the clock
-       closing the one before, burst A at and inside the 20 servo bits of
-       its rule, the shortest preamble and one two servo bits shorter, the
-       CORDIC at every octant boundary and at I = Q = 0, the gate dropped in
-       each field, in the clock that completes each field and in the clock
-       after it, and in the clock that would close burst D, refused and
-       ignored gates, channel resets in a wedge and with a result held by
-       ``res_busy``, and noisy wedges at 21 dB. The preamble's start phase
-       puts the DFT vector near each octant boundary, and a few samples of
-       the DFT window are then moved by one or two codes so that I or Q is
-       exactly 0 or |I| = |Q|
+     - ``dsg_srv`` of both builds behind the servo bit of ``dsg_gate_sync``,
+       ``srv_hold``, ``srv_idle`` and ``res_send`` in every clock and the
+       result in the clock it is sent: the NCO at 4, 16/3, 8, 16 and 6.7
+       samples per servo bit with offsets of up to 200 ppm, the SAM at every
+       place of the search and 1, 2 and 3 servo bits and one tone period
+       beyond, at windows 0, 3, 8 and 15, the gate placed at each end of the
+       window and 2.5 servo bits late with window 3, ``srv_sam_tol`` 0 to 3
+       against 0 to 4 symbol errors at the default window, the SAM inverted,
+       damaged at ``srv_sam_tol`` + 1 symbols and read with
+       ``srv_phase_ofs`` one servo bit either way and two servo bits off (each
+       missed), SAM symbols whose sums lie on the weak threshold and one step
+       inside it, ``srv_weak`` 0 and 4095, every Gray bit between
+       neighbouring tracks with the head between them, symbol sums of
+       exactly 0, samples on each burst window's first servo bit and end
+       (``srv_phase_ofs`` set so that ``beta`` is 0 or 4), a burst window
+       that begins in the clock closing the one before, burst A at and
+       inside the 20 servo bits of its rule, the shortest preamble and one
+       two servo bits shorter, the CORDIC at every octant boundary and at
+       I = Q = 0, the gate dropped in each field, in the clock that completes
+       each field and in the clock after it, and in the clock that would
+       close burst D, refused and ignored gates, channel resets in a wedge
+       and with a result held by ``res_busy``, the gate held high through a
+       core reset, through one with ``host_in_reset`` held four clocks past
+       it and through a long host reset state, and rising in each clock
+       around the end of each with the set valid throughout, and noisy
+       wedges at 21 dB. Whether each rise after a reset is taken is checked
+       against the rule of the interface chapter, section Gates after a
+       reset
      - ``srv_model.py``
    * - ``srv_model``
      - the servo model's tables against the chapter, its CORDIC against
        floating point (at most 2 units of angle and a gain error below
-       10^-4 for vectors of 2^16 and more, octant boundaries included) and
-       a preamble tone's magnitude against 1.6468 x 127.5 N A
-     - ``math.atan2``, the chapter's figures
+       10^-4 for vectors of 2^16 and more, octant boundaries included), a
+       preamble tone's magnitude against 1.6468 x 127.5 N A, the rule of
+       ``SRV_SAM`` over every length, window and tolerance, the reset values
+       against it and against the shortest preamble, and the SAM at the
+       nearest whole tone period for gate errors across the default window
+     - ``math.atan2``, the chapter's figures and rules
    * - ``srv_random``, ``srv_random_small``
      - ``dsg_srv`` of both builds as in ``srv``, on 24 random formats a
-       build within the register ranges and the rules between fields, steps
-       that need not divide 65,536, random templates and ``srv_phase_ofs``
-       in some, noise, early gate falls, gates that rise again within a
-       wedge, idle and valid inputs that fall after the rise clock, and
-       round trips of 1 to 11 clocks in the crossing
+       build within the register ranges, the rule of ``SRV_SAM`` and the
+       rules between fields, random ``srv_weak``, steps that need not
+       divide 65,536, random templates and ``srv_phase_ofs`` in some, noise,
+       early gate falls, gates that rise again within a wedge, idle and
+       valid inputs that fall after the rise clock, and round trips of 1 to
+       11 clocks in the crossing
      - ``srv_model.py``
    * - ``srv_top_sectors``, ``srv_top_sectors_small``
      - nine reads at the top zone with a wedge after the eighth, every clock
