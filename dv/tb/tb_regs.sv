@@ -1345,7 +1345,9 @@ module tb_regs;
       fail({"cannot open ", vec, "/srv_regs.txt"});
       return;
     end
-    while ($fscanf(fd, "%s", kind) == 1) begin
+    while ($fscanf(
+        fd, "%s", kind
+    ) == 1) begin
       if (kind == "reset") begin
         found = $fscanf(fd, "%h %h", addr, value);
         for (int r = 0; r < int'(SRV_FORMAT_REGS); r++) begin
@@ -1360,10 +1362,10 @@ module tb_regs;
           fail("bad write line in srv_regs.txt");
           break;
         end
-        rule_addr[srv_rules] = addr;
-        rule_data[srv_rules] = value;
+        rule_addr[srv_rules]   = addr;
+        rule_data[srv_rules]   = value;
         rule_refuse[srv_rules] = refuse != 0;
-        rule_label[srv_rules] = name;
+        rule_label[srv_rules]  = name;
         srv_rules++;
       end else begin
         fail({"bad line in srv_regs.txt: ", kind});
