@@ -107,6 +107,10 @@ Unit structure
      - in
      - 1
      - synchronized servo gate
+   * - ``host_in_reset``
+     - in
+     - 1
+     - high while the channel end of the crossings is in reset
    * - ``acq_idle``, ``wr_idle``
      - in
      - 1 each
@@ -957,7 +961,9 @@ Assertions
 * ``dsg_srv``: every taken gate gives exactly one result; ``dfe_valid`` is
   high in every clock of a taken wedge while the gate is high; ``srv_hold`` is
   high only after a taken gate; the format and step never change during a
-  wedge; ``srv_idle`` is low in every clock with ``srv_hold``.
+  wedge; ``srv_idle`` is low in every clock with ``srv_hold``; the gate
+  register and ``gate_q`` are 1 in the clock after one with
+  ``host_in_reset`` high.
 * ``dsg_srv_dft``: ``done`` never comes in two consecutive clocks; a window
   never holds a sample outside [first, end).
 * ``dsg_srv_cordic``: X never decreases through the iterations and never
