@@ -93,6 +93,13 @@ sync-reads:
 sync-defaults:
 	$(PYTHON) dv/model/mark_false_match.py --jobs $(SYNC_READS_JOBS)
 
+# Count the reads that lock and the mark that frames each, 500 reads of each build at every
+# preamble_len from 64 to 200 bits in steps of 8, in the model at 21 dB (outside CI)
+LOCK_RATE_JOBS ?= 2
+.PHONY: lock-rate
+lock-rate:
+	$(PYTHON) dv/model/lock_rate.py --reads 500 --lengths 64:200:8 --jobs $(LOCK_RATE_JOBS)
+
 # Decode 1,000 servo wedges of each build in the model at 21 dB, spread over 4, 16/3, 8 and
 # 16 samples per servo bit and across the track, and measure the position error on the
 # centre line (outside CI)
