@@ -804,15 +804,107 @@ reads that lock against ``preamble_len`` at 21 dB and PW50/T 2.5, with at
 least 100 reads per length, a random initial phase and a gain error of up
 to 6 dB either way, in both builds.
 
-.. list-table:: Lock rate at 21 dB (``make lock-rate``)
+The run takes the zone of the acquisition sweep with the trained taps of
+each build, ``gap_len`` 64 and ``lock_timeout`` 400, and plays 500 reads at
+every ``preamble_len`` from 64 to 200 bits in steps of 8. The gate rises at
+the pin in the clock in which the preamble's first bit reaches lane 0 of
+the ADC port (d = 0), and the initial phase, drawn from 0 to 127 codes,
+moves the sampling instant by up to one bit. A read counts as locked when
+``loop_ctl.locked`` rises, and as framed by the mark that ``sm2_framed`` of
+its first beat names.
+
+.. list-table:: Lock rate at 21 dB, 500 reads per length (``make lock-rate``)
    :header-rows: 1
 
    * - ``preamble_len``
-     - Large build
-     - Small build
-   * - not yet measured
-     - not yet measured
-     - not yet measured
+     - Large, locked
+     - Large, framed by SM1
+     - Small, locked
+     - Small, framed by SM1
+     - Small, framed by SM2
+   * - 64
+     - 21
+     - 0
+     - 499
+     - 21
+     - 464
+   * - 72
+     - 20
+     - 0
+     - 500
+     - 217
+     - 276
+   * - 80
+     - 14
+     - 0
+     - 500
+     - 473
+     - 26
+   * - 88
+     - 20
+     - 0
+     - 500
+     - 500
+     - 0
+   * - 96
+     - 23
+     - 2
+     - 500
+     - 500
+     - 0
+   * - 104
+     - 38
+     - 20
+     - 500
+     - 500
+     - 0
+   * - 112
+     - 172
+     - 155
+     - 500
+     - 500
+     - 0
+   * - 120
+     - 356
+     - 351
+     - 500
+     - 500
+     - 0
+   * - 128
+     - 494
+     - 493
+     - 500
+     - 500
+     - 0
+   * - 136
+     - 497
+     - 497
+     - 500
+     - 500
+     - 0
+   * - 144
+     - 500
+     - 500
+     - 500
+     - 500
+     - 0
+
+Every read locked from 144 bits on in the large build and from 72 bits on
+in the small one, and every read was framed by SM1 from 144 and 88 bits on.
+No read of the large build was framed by SM2. A read that was framed by
+neither mark was closed with ``END_SYNC_TIMEOUT`` when SM2's window closed,
+from SETTLE when it had not locked and from SEARCH when it had, and
+``lock_timeout`` never came first. One read of the small build at 64 bits
+was framed by SM2 more than six bits from its place.
+
+Below 96 bits, the reads of the large build that locked did so 224 to 280
+bits after the gate's clock, on data bits that matched the 1100 pattern
+after SM2 had passed, and none of them was framed. At 96 bits two reads
+locked at 152 bits (clock 19) and were framed by SM1. In both, the tone
+test passed from clock 4 on, on a correlator window that held one clock of
+preamble and three clocks of the bits before it, so the tone was held when
+the sequencer reached TONE in clock 6 and the start came in clock 7, the
+earliest that the gate's path allows.
 
 SM1 can frame a read at its place only if lock comes no later than the eq
 clock of SM1's last sample, because the search starts at lock. That eq clock
