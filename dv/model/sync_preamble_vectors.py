@@ -13,7 +13,7 @@ SEED = 9800
 ZONE_INDEX = 10
 SNR_DB = sync_reads.SNR_DB
 # Shortest preamble_len at which every read of make lock-rate locked, by lane count
-SHORTEST_LOCKED = {8: 144, 4: 64}
+SHORTEST_LOCKED = {8: 144, 4: 72}
 # SM1 bits flipped on the medium, counted from the first bit sent. Each flip moves two of the
 # mark's expected samples by 16 codes, so SM1 shows about eight errors against sync_tol 2. The
 # first bits are kept because they can continue the preamble's pattern, on which a read at a
