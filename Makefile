@@ -93,6 +93,13 @@ sync-reads:
 sync-defaults:
 	$(PYTHON) dv/model/mark_false_match.py --jobs $(SYNC_READS_JOBS)
 
+# Count the reads that lock and the mark that frames each, 500 reads of each build at every
+# preamble_len from 64 to 200 bits in steps of 8, in the model at 21 dB (outside CI)
+LOCK_RATE_JOBS ?= 2
+.PHONY: lock-rate
+lock-rate:
+	$(PYTHON) dv/model/lock_rate.py --reads 500 --lengths 64:200:8 --jobs $(LOCK_RATE_JOBS)
+
 # Choose the default SAM, its length, tolerance and window and srv_weak, and write
 # dv/model/srv_defaults.py (outside CI)
 SERVO_DEFAULTS_JOBS ?= 3
