@@ -30,7 +30,29 @@ POLL_CLOCKS = 300
 LOST_CLOCKS = 4
 LEFT_CLOCKS = 40
 
-INNER_FMT = dict(srv_model.DEFAULT_FMT, pre_len=32, settle=10, dft_len=16, sam_window=4)
+# Wedge clocks at the previous gain that srv_settle must cover, and the lowest srv_settle
+SETTLE_CLOCKS = 6
+SETTLE_LOW = 10
+# Samples per servo bit of the inner zone
+INNER_RATIO = 4
+
+
+def candidate_reach(window):
+    """K, the candidate places either side of the SAM's expected place."""
+    return (window + 2) // 4
+
+
+def shortest_preamble(fmt):
+    """Shortest srv_pre_len for the format's settle, DFT window and SAM window."""
+    return fmt["settle"] + fmt["dft_len"] + 4 * candidate_reach(fmt["sam_window"]) + 2
+
+
+def inner_fmt(lanes):
+    """The shortest preamble at 4 samples per servo bit, with a SAM window of 4."""
+    settle = max(SETTLE_LOW, SETTLE_CLOCKS * lanes // INNER_RATIO)
+    fmt = dict(srv_model.DEFAULT_FMT, settle=settle, dft_len=16, sam_window=4)
+    fmt["pre_len"] = max(32, shortest_preamble(fmt))
+    return fmt
 
 
 def step_of(samples_per_bit):
@@ -43,19 +65,22 @@ class WedgePlay:
     The head sits offset tracks from the centre of track. start is the servo
     bit of the preamble that the first preamble-clock sample falls on.
     drop_bit, in servo bits from the first preamble bit, lowers the gate early.
-    sam overrides the written SAM pattern.
+    sam overrides the written SAM pattern. gate_delay moves the gate by whole
+    clocks from the first preamble clock. asperity (start, height, rise, decay)
+    adds a thermal asperity in waveform units, its start in channel bits from
+    the first preamble clock and possibly negative.
     """
 
     def __init__(self, cfg, fmt, samples_per_bit, seed, track=0, offset=0.0, wedge_no=0,
                  start=0.25, ppm=0.0, snr_db=SERVO_SNR_DB, peak_lsb=PEAK_LSB, sam=None,
-                 drop_bit=None, gate_delay=0):
+                 drop_bit=None, gate_delay=0, lead_clocks=LEAD_CLOCKS, asperity=None):
         lanes = cfg["lanes"]
         self.cfg, self.fmt, self.ratio = cfg, fmt, samples_per_bit
         self.track, self.offset, self.wedge_no = track, offset, wedge_no
         mag, places = srv_wedge.magnetization(fmt, track, wedge_no, offset, sam)
         self.places = places
         self.start_bit = START_BIT
-        lead_bits = START_BIT + lanes * LEAD_CLOCKS
+        lead_bits = START_BIT + lanes * lead_clocks
         end_bit = places["end"] + GATE_TAIL_BITS
         wedge_channel = math.ceil((end_bit - start) * samples_per_bit)
         count = lead_bits + wedge_channel + TAIL_CLOCKS * lanes
@@ -66,10 +91,12 @@ class WedgePlay:
         servo_time = start + (grid - lead_bits) * (1.0 + ppm * 1e-6) / samples_per_bit
         peak = peak_lsb * waveform.WAVE_PER_LSB / 2.0 ** ((fmt["gain"] - 128) / 32.0)
         wave = peak * srv_wedge.readback(mag, servo_time)
-        self.places = places
         if snr_db is not None:
             rng = np.random.default_rng(seed)
             wave += waveform.bandlimited_noise(count, peak * 10.0 ** (-snr_db / 20.0), rng)
+        if asperity is not None:
+            begin, height, rise, decay = asperity
+            wave += waveform.asperity(count, lead_bits + begin, height, rise, decay)
         self.wave = np.rint(wave).astype(np.int64)
         self.phase_offset = 128 * START_BIT
 
@@ -78,7 +105,7 @@ class WedgePlay:
             channel = lead_bits + (servo_bit - start) * samples_per_bit
             return 1 + int(channel - START_BIT) // lanes
 
-        self.preamble_offset = LEAD_CLOCKS + 1
+        self.preamble_offset = lead_clocks + 1
         self.gate_offset = self.preamble_offset + gate_delay
         fall_bit = end_bit if drop_bit is None else drop_bit
         self.fall_offset = clock_of(fall_bit)

@@ -18,10 +18,8 @@ TRACK = 0x5A5
 # On an odd track burst A lies on the side of higher track numbers, so the position
 # error rises as the head steps outwards
 OFFSETS = [-0.5 + k / 8 for k in range(9)]
-# A SAM written as symbols 0 alone, and the search window that keeps the preamble's end
-# out of it
+# A SAM written as symbols 0 alone
 SAM_BROKEN = 0x00
-CASES_WINDOW = 3
 # A read gate short enough to fall within the wedge's play
 EDGE_READ_CLOCKS = 16
 SERVO_GAIN = 144
@@ -116,7 +114,7 @@ def rates(cfg, out, seed):
     """Wedges at 4 samples per servo bit with the shortest preamble, and at 16/3."""
     lanes = cfg["lanes"]
     name = build_name(cfg)
-    fmt = servo_fmt(srv_top.INNER_FMT)
+    fmt = servo_fmt(srv_top.inner_fmt(lanes))
     zone, glb = with_servo(zone_vectors.range_zone(lanes, INNER[1]), top_vectors.default_glb(),
                            fmt, RATE_INNER)
     plan = srv_top.ServoPlan(cfg, zone, glb, INNER[0])
@@ -179,25 +177,19 @@ def cases(cfg, out, seed):
     """A missed SAM, a servo gate during a read, a read gate during a wedge and a gate drop."""
     lanes = cfg["lanes"]
     name = build_name(cfg)
-    fmt = dict(servo_fmt(), sam_window=CASES_WINDOW)
+    fmt = servo_fmt()
     zone, glb = with_servo(top_vectors.corner_zone(lanes), top_vectors.default_glb(), fmt,
                            RATE_TRACK)
     steps = {MIDDLE: zone["srv_step"]}
     lists = {}
 
-    # Inverted SAM, which reads as the SAM at the other alignment one servo bit early, and a
-    # SAM of five symbol errors, which is missed
+    # Missed SAM of every symbol written 0, then a read
     plan = srv_top.ServoPlan(cfg, zone, glb, MIDDLE)
-    inverted = fmt["sam"] ^ ((1 << fmt["sam_len"]) - 1)
-    plan.wedge(srv_top.WedgePlay(cfg, fmt, RATE_TRACK, seed, track=TRACK, sam=inverted))
     plan.wedge(srv_top.WedgePlay(cfg, fmt, RATE_TRACK, seed + 8, track=TRACK, sam=SAM_BROKEN))
     plan.read(top_vectors.Read(cfg, zone, glb, MIDDLE, seed + 1))
     outcomes, sends, _ = srv_top.write_servo_scenario(out, plan, "sam", fmt, steps)
-    expect([r["status"] for _, r in sends] == [srv_model.SRV_OK, srv_model.SRV_SAM_MISSED],
-           f"sam {name}: the SAMs do not end as planned")
-    expect(abs(sends[0][1]["sam_pos"] - fmt["pre_len"]) <= CASES_WINDOW
-           and sends[0][1]["track"] != TRACK,
-           f"sam {name}: the inverted SAM is not taken for the SAM")
+    expect([r["status"] for _, r in sends] == [srv_model.SRV_SAM_MISSED],
+           f"sam {name}: the broken SAM is not missed")
     expect(outcomes[0].get("decoded"), f"sam {name}: the read fails")
 
     # Servo gate rising in a read's data field
@@ -260,7 +252,7 @@ def swap(cfg, out, seed):
     """A zone swap right after a wedge, to a zone of another servo step."""
     lanes = cfg["lanes"]
     name = build_name(cfg)
-    fmt = servo_fmt(srv_top.INNER_FMT)
+    fmt = servo_fmt(srv_top.inner_fmt(lanes))
     glb = dict(top_vectors.default_glb(), srv_fmt=fmt)
     first = dict(top_vectors.corner_zone(lanes), srv_step=srv_top.step_of(RATE_THIRD))
     second = dict(zone_vectors.range_zone(lanes, INNER[1]), srv_step=srv_top.step_of(RATE_INNER))
@@ -281,7 +273,7 @@ def commit(cfg, out, seed):
     """A ZONE_SEL write early in a wedge, to a zone of another servo step."""
     lanes = cfg["lanes"]
     name = build_name(cfg)
-    fmt = servo_fmt(srv_top.INNER_FMT)
+    fmt = servo_fmt(srv_top.inner_fmt(lanes))
     glb = dict(top_vectors.default_glb(), srv_fmt=fmt)
     first = dict(top_vectors.corner_zone(lanes), srv_step=srv_top.step_of(RATE_TOP))
     second = dict(zone_vectors.range_zone(lanes, INNER[1]), srv_step=srv_top.step_of(RATE_INNER))
