@@ -46,6 +46,8 @@ RATE_TOP = 16.0
 RATE_INNER = 4.0
 RATE_THIRD = 16.0 / 3.0
 RATE_TRACK = 8.0
+# srv_phase_ofs of one servo bit, a quarter of the tone's period
+PHASE_PER_BIT = 1 << 14
 
 
 def servo_fmt(base=None):
@@ -400,6 +402,113 @@ def resets(cfg, out, seed):
     return {"scenarios": names}
 
 
+def gate_late(cfg, ratio, late_bits, start):
+    """Clocks that place the first sample late_bits servo bits into the preamble, from start."""
+    clocks = (late_bits - start) * ratio / cfg["lanes"]
+    assert abs(clocks - round(clocks)) < 1e-9, "the gate does not fall on a clock"
+    return int(round(clocks))
+
+
+def widest_window(fmt):
+    """The widest srv_sam_window that SRV_SAM takes with the format's length and tolerance."""
+    return max(window for window in range(16)
+               if fmt["sam_len"] >= 2 * srv_top.candidate_reach(window) + 2 * fmt["sam_tol"] + 1)
+
+
+def expect_found(label, res, fmt, late_bits, track, wedge_no):
+    """A wedge read whole, its SAM on a candidate place next to where the gate put it."""
+    place = fmt["pre_len"] - late_bits
+    expect(res is not None and res["status"] == srv_model.SRV_OK,
+           f"{label}: the wedge does not read, {res}")
+    offset = res["sam_pos"] - fmt["pre_len"]
+    expect(offset % 4 == 0 and abs(offset) <= 4 * srv_top.candidate_reach(fmt["sam_window"])
+           and abs(res["sam_pos"] - place) < 4,
+           f"{label}: SAM at {res['sam_pos']}, written at {place} from the gate")
+    expect(res["track"] == track and res["wedge"] == wedge_no,
+           f"{label}: track {res['track']} and wedge {res['wedge']} read wrongly")
+
+
+def expect_missed(label, res):
+    """A wedge that ends with SRV_SAM_MISSED and only the amplitude valid."""
+    expect(res is not None and res["status"] == srv_model.SRV_SAM_MISSED
+           and res["valid"] == srv_model.VALID_AMP,
+           f"{label}: the SAM is not missed, {res}")
+
+
+def sam(cfg, out, seed):
+    """SAM search: an inverted SAM, gates at the window's ends, the widest window, a wrong phase."""
+    lanes = cfg["lanes"]
+    name = build_name(cfg)
+    base = servo_fmt()
+    names = []
+
+    def scenario(label, fmt, wedges, read=False):
+        zone, glb = with_servo(top_vectors.corner_zone(lanes), top_vectors.default_glb(), fmt,
+                               RATE_TRACK)
+        plan = srv_top.ServoPlan(cfg, zone, glb, MIDDLE)
+        for index, options in enumerate(wedges):
+            plan.wedge(srv_top.WedgePlay(cfg, base, RATE_TRACK, seed + len(names) * 10 + index,
+                                         **options))
+        if read:
+            plan.read(top_vectors.Read(cfg, zone, glb, MIDDLE, seed + len(names) * 10 + 9))
+        outcomes, sends, _ = srv_top.write_servo_scenario(out, plan, label, fmt,
+                                                          {MIDDLE: zone["srv_step"]})
+        expect(len(sends) == len(wedges), f"{label} {name}: {len(sends)} results sent")
+        expect(all(o.get("decoded") for o in outcomes), f"{label} {name}: a read fails")
+        for index, (_, res) in enumerate(sends):
+            print(f"srv_top_vectors: {label} {name}: wedge {index}: status {res['status']}, "
+                  f"sam_pos {res['sam_pos']}, track {res['track']}, wedge {res['wedge']}",
+                  flush=True)
+        names.append(label)
+        return [res for _, res in sends]
+
+    # Inverted SAM, then a wedge that reads
+    inverted = base["sam"] ^ ((1 << base["sam_len"]) - 1)
+    results = scenario("sam_inverted", base,
+                       [dict(track=TRACK, wedge_no=1, sam=inverted),
+                        dict(track=TRACK, wedge_no=2)], read=True)
+    expect_missed(f"sam_inverted {name}", results[0])
+    expect_found(f"sam_inverted {name}", results[1], base, 0.25, TRACK, 2)
+
+    # Gate early and late by a quarter servo bit less than the default window, and 2.5 servo
+    # bits late with window 3
+    reach = base["sam_window"] - 0.25
+    early = gate_late(cfg, RATE_TRACK, -reach, 0.25)
+    ends = [dict(track=TRACK, wedge_no=3, start=0.25, gate_delay=early,
+                 lead_clocks=srv_top.LEAD_CLOCKS - early),
+            dict(track=TRACK + 2, wedge_no=4, start=0.75,
+                 gate_delay=gate_late(cfg, RATE_TRACK, reach, 0.75))]
+    results = scenario("sam_ends", base, ends)
+    expect_found(f"sam_ends {name} early", results[0], base, -reach, TRACK, 3)
+    expect_found(f"sam_ends {name} late", results[1], base, reach, TRACK + 2, 4)
+
+    narrow = dict(base, sam_window=3)
+    start = 0.5
+    results = scenario("sam_late", narrow,
+                       [dict(track=TRACK, wedge_no=5, start=start,
+                             gate_delay=gate_late(cfg, RATE_TRACK, 2.5, start))])
+    expect_found(f"sam_late {name}", results[0], narrow, 2.5, TRACK, 5)
+
+    # Widest window that the registers take, gate on the preamble
+    widest = dict(base, sam_window=widest_window(base))
+    expect(widest["pre_len"] >= srv_top.shortest_preamble(widest),
+           f"sam_widest {name}: the preamble is too short for window {widest['sam_window']}")
+    results = scenario("sam_widest", widest, [dict(track=TRACK, wedge_no=6),
+                                              dict(track=TRACK + 1, offset=0.3, wedge_no=7)])
+    expect_found(f"sam_widest {name}", results[0], widest, 0.25, TRACK, 6)
+    expect(results[1]["status"] == srv_model.SRV_OK and results[1]["wedge"] == 7,
+           f"sam_widest {name}: the second wedge does not read")
+
+    # srv_phase_ofs wrong by one and by two servo bits
+    for bits in (1, 2):
+        wrong = dict(base, phase_ofs=(base["phase_ofs"] + bits * PHASE_PER_BIT) % (1 << 16))
+        results = scenario(f"sam_phase_{bits}", wrong,
+                           [dict(track=TRACK, wedge_no=8), dict(track=TRACK + 1, wedge_no=9)])
+        for res in results:
+            expect_missed(f"sam_phase_{bits} {name}", res)
+    return {"scenarios": names}
+
+
 GROUPS = {
     "sectors": (sectors, ["sectors"]),
     "rates": (rates, ["inner", "third"]),
@@ -408,6 +517,7 @@ GROUPS = {
     "swap": (swap, ["swap"]),
     "commit": (commit, ["commit"]),
     "resets": (resets, None),
+    "sam": (sam, None),
 }
 
 
