@@ -2,6 +2,7 @@
 """Vectors for servo wedges through dsg_top, between and within read sectors."""
 
 import functools
+import math
 import pathlib
 import sys
 
@@ -39,6 +40,11 @@ HOST_COMMIT = 80
 RELOAD_MARGIN = 16
 # Length of a servo gate raised before the set is loaded again
 BARE_CLOCKS = 40
+# Channel clocks per host clock of the testbench, clocks after the reset's release in which
+# a servo gate rises, and the clocks that such a gate stays high after the model's reload
+HOST_RATIO = 2.5
+RISE_CLOCKS = 5
+HELD_AFTER_LOAD = 80
 ALL = 0xFFFFFFFF
 
 # Ratios of samples per servo bit and their steps
@@ -402,6 +408,98 @@ def resets(cfg, out, seed):
     return {"scenarios": names}
 
 
+def reload_after(domain, clock, zone, glb, epoch):
+    """Register script that sees the set loaded again after a reset, and the model's load.
+
+    Returns the script's first clock, its checks, the load clock, the resend clock
+    of a channel reset and the model load of a host reset.
+    """
+    status = regmap.STATUS_VALID | regmap.STATUS_BUSY | 0x1F | (0xF << 12)
+    if domain == "chan":
+        start = clock + CHAN_HOLD + SCRIPT_GAP
+        checks = [("W", regmap.INT_STATUS, regmap.INT_CHAN_RESET),
+                  ("P", regmap.ZONE_STATUS, regmap.STATUS_VALID | MIDDLE | (epoch % 16 << 12),
+                   status, regmap.POLL_LIMIT)]
+        load = clock + CHAN_HOLD + CHAN_RESEND
+        return start, checks, load, load, None
+    start = clock + HOST_CHAN * HOST_HOLD + SCRIPT_GAP
+    checks = [("W", address, value) for address, value in regmap.srv_format_words(
+        glb["srv_fmt"]).items()]
+    checks.append(("W", regmap.SRV_STEP + 4 * MIDDLE, zone["srv_step"]))
+    checks += corner.write_globals(glb) + [("W", regmap.ZONE_SEL, MIDDLE)]
+    checks.append(("P", regmap.ZONE_STATUS, regmap.STATUS_VALID | MIDDLE | (1 << 12), status,
+                   regmap.POLL_LIMIT))
+    load = start + HOST_ACCESS * len(checks) + HOST_COMMIT
+    return start, checks, load, None, (load, zone, glb)
+
+
+def gate_reset_plan(cfg, seed, domain):
+    """Servo gates high when a reset ends: each is ignored, and the wedge after it reads.
+
+    The first gate is a wedge's, held high through the reset and the reload. The
+    others rise in each of the first clocks after the reset input is released and
+    stay high past the reload.
+    """
+    lanes = cfg["lanes"]
+    fmt = servo_fmt()
+    glb = dict(top_vectors.default_glb(), srv_fmt=fmt)
+    zone = dict(top_vectors.corner_zone(lanes), srv_step=srv_top.step_of(RATE_TRACK))
+    plan = srv_top.ServoPlan(cfg, zone, glb, MIDDLE)
+    hold = CHAN_HOLD if domain == "chan" else HOST_HOLD
+    released = hold if domain == "chan" else math.ceil(hold * HOST_RATIO)
+    plan.wedge(srv_top.WedgePlay(cfg, fmt, RATE_TRACK, seed, track=TRACK, wedge_no=30))
+    epoch = 1
+    for index, case in enumerate(["held"] + list(range(RISE_CLOCKS))):
+        if case == "held":
+            cut = plan.wedge(srv_top.WedgePlay(cfg, fmt, RATE_TRACK, seed + 1, track=TRACK,
+                                               wedge_no=31))
+            clock = (cut.gate_rise + cut.gate_fall) // 2
+        else:
+            clock = plan.clock
+        epoch = epoch + 1 if domain == "chan" else 1
+        start, checks, load, resend, script_load = reload_after(domain, clock, zone, glb, epoch)
+
+        # Gate high from before the reset's end until well after the reload
+        fall = load + HELD_AFTER_LOAD
+        if case == "held":
+            cut.gate_fall = max(cut.gate_fall, fall)
+            rise = cut.gate_rise
+        else:
+            rise = clock + released + case
+            plan.servo_gate(rise, fall)
+        after = max(fall + srv_top.SERVO_GAP, plan.clock)
+        if case == "held":
+            after = max(after, cut.play_clock + cut.play_clocks + srv_top.LEAD_CLOCKS + 2)
+        plan.reset(domain, clock, hold, after, resend)
+        plan.script(start, after, corner.register_lines(checks), script_load)
+        plan.wedge_at(srv_top.WedgePlay(cfg, fmt, RATE_TRACK, seed + 2 + index,
+                                        track=TRACK + index, offset=0.1 * index,
+                                        wedge_no=32 + index), after)
+        print(f"srv_top_vectors: {domain} reset in clock {clock} for {hold} clocks, gate "
+              f"{case} from {rise} to {fall}, set back in clock {load}, next wedge in clock "
+              f"{after}", flush=True)
+    return plan
+
+
+def reset_gates(cfg, out, seed):
+    """A servo gate high as a channel or a host reset ends is ignored until it falls."""
+    name = build_name(cfg)
+    names = []
+    for index, domain in enumerate(("chan", "host")):
+        label = f"{domain}_gates"
+        plan = gate_reset_plan(cfg, seed + 20 * index, domain)
+        _, sends, _ = srv_top.write_servo_scenario(out, plan, label, servo_fmt(),
+                                                   {MIDDLE: plan.zone["srv_step"]})
+        statuses = [r["status"] for _, r in sends]
+        expect(statuses == [srv_model.SRV_OK] * (2 + RISE_CLOCKS),
+               f"{label} {name}: results {statuses}, one decoded wedge per reset expected")
+        expect([r["wedge"] for _, r in sends] == [30] + [32 + k for k in range(1 + RISE_CLOCKS)],
+               f"{label} {name}: a result comes from an ignored gate")
+        expect(not plan.lost, f"{label} {name}: a result is lost in the crossing")
+        names.append(label)
+    return {"scenarios": names}
+
+
 def gate_late(cfg, ratio, late_bits, start):
     """Clocks that place the first sample late_bits servo bits into the preamble, from start."""
     clocks = (late_bits - start) * ratio / cfg["lanes"]
@@ -518,6 +616,7 @@ GROUPS = {
     "commit": (commit, ["commit"]),
     "resets": (resets, None),
     "sam": (sam, None),
+    "reset_gates": (reset_gates, None),
 }
 
 
