@@ -7,8 +7,8 @@ import pathlib
 import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
-from model import (corner, records, regmap, srv_model, srv_top, top_vectors,  # noqa: E402
-                   zone_vectors)
+from model import (asperity_vectors, corner, records, regmap, srv_model, srv_top,  # noqa: E402
+                   top_vectors, waveform, zone_vectors)
 
 SEED = 9900
 TOP = (31, 400.0)
@@ -45,6 +45,13 @@ BARE_CLOCKS = 40
 HOST_RATIO = 2.5
 RISE_CLOCKS = 5
 HELD_AFTER_LOAD = 80
+# An asperity of four signal ranges that begins in the last bits of a sector, the pole's
+# step interval after the gate's fall of 32 clocks, the wedge's lead-in and the read channel
+ASPERITY = (4.0, 40, 2000)
+ASPERITY_BEFORE_END = 300
+ASPERITY_GAP_STEP = 3
+ASPERITY_LEAD = 4
+PW50 = 2.5
 ALL = 0xFFFFFFFF
 
 # Ratios of samples per servo bit and their steps
@@ -500,6 +507,62 @@ def reset_gates(cfg, out, seed):
     return {"scenarios": names}
 
 
+def pole_steps(records, span):
+    """Clocks of span in which fe_pole differs from the clock before."""
+    return [t for t in span if records[t]["fe_pole"] != records[t - 1]["fe_pole"]]
+
+
+def asperity(cfg, out, seed):
+    """An asperity late in a sector, its pole still stepping back through the next wedge."""
+    lanes = cfg["lanes"]
+    name = build_name(cfg)
+    fmt = servo_fmt()
+    zone = dict(asperity_vectors.asperity_zone(lanes), ta_gap_step=ASPERITY_GAP_STEP,
+                srv_step=srv_top.step_of(RATE_TRACK))
+    glb = dict(asperity_vectors.asperity_glb(), srv_fmt=fmt)
+    plan = srv_top.ServoPlan(cfg, zone, glb, asperity_vectors.ZONE_INDEX)
+    height, rise, decay = ASPERITY
+    probe = top_vectors.Read(cfg, zone, glb, asperity_vectors.ZONE_INDEX, seed)
+    begin = probe.sector_bits - ASPERITY_BEFORE_END
+    read = top_vectors.Read(cfg, zone, glb, asperity_vectors.ZONE_INDEX, seed,
+                            asperities=[(begin, height, rise, decay)])
+    plan.read(read)
+
+    # Wedge play right after the read's play, carrying on the asperity's decay
+    plan.clock = read.play_clock + read.play_clocks + 1
+    first_bit = (read.play_clock - plan.clock) * lanes + read.lead_bits + begin
+    wave_height = height * 2.0 * waveform.amplitude(PW50, zone["gain_init"])
+    wedge = plan.wedge(srv_top.WedgePlay(
+        cfg, fmt, RATE_TRACK, seed + 1, track=TRACK, wedge_no=40, lead_clocks=ASPERITY_LEAD,
+        asperity=(first_bit - lanes * ASPERITY_LEAD, wave_height, rise, decay)))
+    plan.read(top_vectors.Read(cfg, zone, glb, asperity_vectors.ZONE_INDEX, seed + 2))
+    outcomes, sends, _ = srv_top.write_servo_scenario(out, plan, "asperity", fmt,
+                                                      {asperity_vectors.ZONE_INDEX:
+                                                       zone["srv_step"]})
+
+    # Asperity state and pole held through srv_hold, the pole stepping on either side
+    records = plan.records
+    hold = [t for t in range(wedge.gate_rise, len(records)) if records[t]["srv_hold"]]
+    expect(hold and hold[-1] - hold[0] + 1 == len(hold), f"asperity {name}: no single hold")
+    first, last = hold[0], hold[-1]
+    expect(records[first]["fe_pole"] != zone["pole_code"],
+           f"asperity {name}: the pole is back at pole_code before the wedge")
+    held = {(records[t]["ta_active"], records[t]["fe_pole"]) for t in range(first, last + 2)}
+    expect(len(held) == 1, f"asperity {name}: state changes under srv_hold, {sorted(held)}")
+    before = pole_steps(records, range(read.gate_fall, first))
+    after = pole_steps(records, range(last + 2, plan.reads[1].gate_rise))
+    interval = 1 << (2 + ASPERITY_GAP_STEP)
+    expect(before and after, f"asperity {name}: pole steps {before} and {after} around the hold")
+    paused = after[0] - before[-1] - (last - first + 1)
+    expect(paused == interval, f"asperity {name}: {paused} clocks between the steps around the "
+           f"hold, {interval} expected")
+    print(f"srv_top_vectors: asperity {name}: srv_hold in clocks {first} to {last}, pole "
+          f"{records[first]['fe_pole']} held, steps before {before}, after {after}, wedge "
+          f"result {sends[0][1] if sends else None}, next read {outcomes[1]}", flush=True)
+    expect(len(sends) == 1, f"asperity {name}: {len(sends)} results")
+    return {"scenarios": ["asperity"]}
+
+
 def gate_late(cfg, ratio, late_bits, start):
     """Clocks that place the first sample late_bits servo bits into the preamble, from start."""
     clocks = (late_bits - start) * ratio / cfg["lanes"]
@@ -617,6 +680,7 @@ GROUPS = {
     "resets": (resets, None),
     "sam": (sam, None),
     "reset_gates": (reset_gates, None),
+    "asperity": (asperity, None),
 }
 
 
