@@ -30,9 +30,11 @@ POLL_CLOCKS = 300
 LOST_CLOCKS = 4
 LEFT_CLOCKS = 40
 
-# Wedge clocks at the previous gain that srv_settle must cover, and the lowest srv_settle
+# Wedge clocks at the previous gain that srv_settle must cover, the lowest srv_settle and
+# the lowest srv_pre_len
 SETTLE_CLOCKS = 6
 SETTLE_LOW = 10
+PRE_LOW = 32
 # Samples per servo bit of the inner zone
 INNER_RATIO = 4
 
@@ -48,10 +50,10 @@ def shortest_preamble(fmt):
 
 
 def inner_fmt(lanes):
-    """The shortest preamble at 4 samples per servo bit, with a SAM window of 4."""
+    """The shortest preamble at 4 samples per servo bit, with a SAM window of 5 (K = 1)."""
     settle = max(SETTLE_LOW, SETTLE_CLOCKS * lanes // INNER_RATIO)
-    fmt = dict(srv_model.DEFAULT_FMT, settle=settle, dft_len=16, sam_window=4)
-    fmt["pre_len"] = max(32, shortest_preamble(fmt))
+    fmt = dict(srv_model.DEFAULT_FMT, settle=settle, dft_len=12, sam_window=5)
+    fmt["pre_len"] = max(PRE_LOW, shortest_preamble(fmt))
     return fmt
 
 
