@@ -4,7 +4,8 @@ import math
 
 import numpy as np
 
-from model import frontend, records, regmap, srv_model, srv_wedge, top_vectors, waveform
+from model import (frontend, records, regmap, srv_model, srv_wedge, top_vectors, waveform,
+                   write_model)
 
 # Wedge placement on the channel-bit grid
 LEAD_CLOCKS = 16
@@ -25,6 +26,10 @@ SERVO_GAP = 64
 # Channel clocks from a ZONE_SEL write to the set's arrival, and the window of a status poll
 BUNDLE_CLOCKS = 80
 POLL_CLOCKS = 300
+# Clocks from a write gate to the first bit written, at most, and that the gate stays high
+# after the last bit
+WRITE_START = 8
+WRITE_TAIL = 16
 # Channel clocks before a reset within which a sent result is still in the crossing, and the
 # clocks after which it has surely left it
 LOST_CLOCKS = 4
@@ -133,6 +138,8 @@ class ServoPlan(top_vectors.Plan):
         self.resets = []
         self.scripts = []
         self.script_loads = []
+        self.writes = []
+        self.refused_servo = []
 
     def read(self, read):
         super().read(read)
@@ -190,6 +197,21 @@ class ServoPlan(top_vectors.Plan):
     def servo_gate(self, rise, fall):
         self.bare_servo.append((rise, fall))
 
+    def write(self, rise, host_words, zone, glb):
+        """A write sector of host_words from a write gate in clock rise; returns its fall."""
+        bits, codes = write_model.sector(host_words, zone, glb)
+        fall = rise + WRITE_START + -(-bits.size // self.cfg["lanes"]) + WRITE_TAIL
+        self.writes.append((rise, fall, host_words, bits, codes))
+        return fall
+
+    def servo_refused(self, rise, fall):
+        """A servo gate that the write path's idle register makes the unit refuse.
+
+        The closed-loop model has no write path, so the gate goes to the servo
+        unit's model alone, with wr_idle low, and not to the loop.
+        """
+        self.refused_servo.append((rise, fall))
+
     def run(self):
         self.clocks = self.clock
         plays = sorted([(r.play_clock, r.wave, r.phase_offset) for r in self.reads]
@@ -238,9 +260,27 @@ def read_outcomes(plan):
     return results, expected
 
 
+def refused_sends(plan):
+    """Results that the servo unit's model sends for the gates raised during a write sector."""
+    sends = []
+    for rise, fall in plan.refused_servo:
+        unit = srv_model.Unit(plan.cfg["lanes"])
+        fmt, step = frontend.servo_set(plan.zone, plan.glb)
+        sync = [0] * frontend.GATE_SYNC
+        for t in range(rise - frontend.GATE_SYNC - 2, fall + RESULT_CLOCKS):
+            inputs = {"rst_n": 1, "gate": sync[-1], "gate_next": sync[0], "acq_idle": 1,
+                      "wr_idle": 0, "set_valid": 1, "fmt": fmt, "step": step, "res_busy": 0}
+            out = unit.step(t, inputs, None)
+            if out["send"]:
+                sends.append((t, out["result"]))
+            sync = [int(rise <= t < fall)] + sync[:-1]
+    return sends
+
+
 def servo_results(plan):
     """Every result that the model sends, as (clock, result), and the wedges it took."""
-    return list(plan.model.srv_events), [(t, w.final) for t, w in plan.model.srv.wedges]
+    sends = sorted(list(plan.model.srv_events) + refused_sends(plan), key=lambda send: send[0])
+    return sends, [(t, w.final) for t, w in plan.model.srv.wedges]
 
 
 def presented(plan, sends):
@@ -318,8 +358,15 @@ def write_servo_scenario(out, plan, name, fmt, steps):
         lines.append(f"V {wedge.gate_rise} {wedge.gate_fall}")
     for rise, fall in plan.bare_reads:
         lines.append(f"G {rise} {fall}")
-    for rise, fall in plan.bare_servo:
+    for rise, fall in plan.bare_servo + plan.refused_servo:
         lines.append(f"V {rise} {fall}")
+    for index, (rise, fall, host_words, bits, codes) in enumerate(plan.writes):
+        words_name = f"words_{build}_{index}.hex"
+        codes_name = f"written_{build}_{index}.txt"
+        (folder / words_name).write_text("".join(f"{int(w):08x}\n" for w in host_words))
+        (folder / codes_name).write_text("".join(f"{int(b)} {int(c):x}\n"
+                                                 for b, c in zip(bits, codes)))
+        lines.append(f"S {rise} {fall} {words_name} {codes_name} {bits.size}")
     mask = regmap.STATUS_VALID | regmap.STATUS_BUSY | 0x1F | (0xF << 12)
     busy = {start: (old_index, old_epoch) for start, old_index, old_epoch in plan.busy_reads}
     for index, (start, end, zone, glb, zone_index, epoch) in enumerate(plan.commits):

@@ -6,9 +6,12 @@ import math
 import pathlib
 import sys
 
+import numpy as np
+
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
-from model import (asperity_vectors, corner, records, regmap, srv_model, srv_top,  # noqa: E402
-                   top_vectors, waveform, zone_vectors)
+from model import (asperity_vectors, code, corner, records, regmap,  # noqa: E402
+                   reset_vectors, srv_model, srv_top, top_vectors, waveform, write_model,
+                   zone_vectors)
 
 SEED = 9900
 TOP = (31, 400.0)
@@ -52,6 +55,13 @@ ASPERITY_BEFORE_END = 300
 ASPERITY_GAP_STEP = 3
 ASPERITY_LEAD = 4
 PW50 = 2.5
+# Precompensation codes of the written sector, the write gate's lead, the servo gate in it,
+# and the window of the write-status check
+WRITE_PRECOMP = [0x0, 0x3, 0x5, 0x6, 0x9, 0xA, 0xC, 0xF]
+WRITE_LEAD = 40
+WRITE_SERVO_AFTER = 400
+WRITE_SERVO_CLOCKS = 100
+WRITE_CHECK_CLOCKS = 300
 ALL = 0xFFFFFFFF
 
 # Ratios of samples per servo bit and their steps
@@ -563,6 +573,49 @@ def asperity(cfg, out, seed):
     return {"scenarios": ["asperity"]}
 
 
+def write_sector(cfg, out, seed):
+    """A servo gate raised while a write sector is written, then the sector read back."""
+    lanes = cfg["lanes"]
+    name = build_name(cfg)
+    fmt = servo_fmt()
+    zone, glb = with_servo(dict(top_vectors.corner_zone(lanes), precomp=WRITE_PRECOMP),
+                           top_vectors.default_glb(), fmt, RATE_TRACK)
+    plan = srv_top.ServoPlan(cfg, zone, glb, MIDDLE)
+    plan.wedge(srv_top.WedgePlay(cfg, fmt, RATE_TRACK, seed, track=TRACK, wedge_no=60))
+    read = top_vectors.Read(cfg, zone, glb, MIDDLE, seed + 1)
+    bits, _ = write_model.sector(read.host_words, zone, glb)
+    expect(np.array_equal(bits, code.sector_bits(read.host_words, zone, glb)),
+           f"write {name}: the written sector differs from the one read back")
+
+    # Write gate with no play, the servo gate well inside the sector
+    rise = plan.clock + WRITE_LEAD
+    fall = plan.write(rise, read.host_words, zone, glb)
+    servo = rise + WRITE_SERVO_AFTER
+    plan.servo_refused(servo, servo + WRITE_SERVO_CLOCKS)
+    check_end = servo + srv_top.RESULT_CLOCKS + srv_top.CHECK_DELAY + srv_top.CHECK_CLOCKS
+    start = max(fall, check_end) + top_vectors.PLAY_MARGIN
+    done = regmap.INT_WR_DONE | regmap.INT_WR_ERROR
+    checks = [("P", reset_vectors.WR_COUNT, 1, ALL, regmap.POLL_LIMIT),
+              ("R", reset_vectors.WR_STATUS, reset_vectors.WR_DONE, ALL),
+              ("R", regmap.INT_STATUS, regmap.INT_WR_DONE, done),
+              ("W", regmap.INT_STATUS, done)]
+    plan.script(start, start + WRITE_CHECK_CLOCKS, corner.register_lines(checks))
+    plan.clock = start + WRITE_CHECK_CLOCKS + top_vectors.PLAY_MARGIN
+
+    # Read the sector back, then a wedge
+    plan.read(read)
+    plan.wedge(srv_top.WedgePlay(cfg, fmt, RATE_TRACK, seed + 2, track=TRACK + 1, wedge_no=61))
+    outcomes, sends, _ = srv_top.write_servo_scenario(out, plan, "write_sector", fmt,
+                                                      {MIDDLE: zone["srv_step"]})
+    statuses = [r["status"] for _, r in sends]
+    expect(statuses == [srv_model.SRV_OK, srv_model.SRV_REFUSED, srv_model.SRV_OK],
+           f"write {name}: results {statuses}")
+    expect(outcomes[0].get("decoded"), f"write {name}: the sector read back fails")
+    print(f"srv_top_vectors: write {name}: write gate {rise} to {fall}, {bits.size} bits, servo "
+          f"gate in clock {servo}, refused result sent in clock {sends[1][0]}", flush=True)
+    return {"scenarios": ["write_sector"]}
+
+
 def gate_late(cfg, ratio, late_bits, start):
     """Clocks that place the first sample late_bits servo bits into the preamble, from start."""
     clocks = (late_bits - start) * ratio / cfg["lanes"]
@@ -681,6 +734,7 @@ GROUPS = {
     "sam": (sam, None),
     "reset_gates": (reset_gates, None),
     "asperity": (asperity, None),
+    "write_sector": (write_sector, None),
 }
 
 

@@ -44,6 +44,14 @@ module tb_top;
   logic [LANES-1:0] wd_nrz;
   logic [LANES-1:0][PRECOMP_W-1:0] wd_precomp;
 
+  // Write stream, driven from the host words of the plan's write sectors
+  logic s_axis_tvalid;
+  logic s_axis_tready;
+  logic [AXIS_W-1:0] s_axis_tdata;
+  logic s_axis_tlast;
+  logic [AXIS_W-1:0] host_words[$];
+  int host_index;
+
   // APB
   logic psel;
   logic penable;
@@ -123,6 +131,16 @@ module tb_top;
   real pes_last;
   int pes_count;
 
+  // Write sectors: gate windows, expected bits and codes, and what the port wrote
+  int write_rise[$];
+  int write_fall[$];
+  logic exp_bits[$];
+  logic [PRECOMP_W-1:0] exp_codes[$];
+  logic got_bits[$];
+  logic [PRECOMP_W-1:0] got_codes[$];
+  int write_bursts;
+  logic wd_valid_q;
+
   // Earliest channel clock of a record's status word
   int earliest_seq[$];
   int earliest_clock[$];
@@ -140,6 +158,7 @@ module tb_top;
 
   dsg_top_harness #(
       .CFG(CFG),
+      .WRITE_SOURCE(1'b0),
       .SINK_SEED(11),
       .SOURCE_SEED(13)
   ) u_harness (
@@ -181,12 +200,12 @@ module tb_top;
       .sink_errors     (sink_errors),
       .sink_all_seen   (sink_all_seen),
       .s_axis_tvalid   (),
-      .s_axis_tready   (),
+      .s_axis_tready   (s_axis_tready),
       .s_axis_tdata    (),
       .s_axis_tlast    (),
-      .drive_tvalid    (1'b0),
-      .drive_tdata     ('0),
-      .drive_tlast     (1'b0),
+      .drive_tvalid    (s_axis_tvalid),
+      .drive_tdata     (s_axis_tdata),
+      .drive_tlast     (s_axis_tlast),
       .source_enable   (source_enable),
       .source_hold     (source_hold),
       .source_rst_n    (host_rst_n),
@@ -241,6 +260,8 @@ module tb_top;
     int earliest;
     string domain;
     int hold;
+    string codes_file;
+    int bits;
     play_clock.delete();
     play_wave.delete();
     play_words.delete();
@@ -261,6 +282,14 @@ module tb_top;
     reset_domain.delete();
     reset_hold.delete();
     quiet_end.delete();
+    write_rise.delete();
+    write_fall.delete();
+    host_words.delete();
+    exp_bits.delete();
+    exp_codes.delete();
+    got_bits.delete();
+    got_codes.delete();
+    write_bursts = 0;
     pes_rising = 0;
     model_failures = 0;
     fd = $fopen({dir, "/plan_", BUILD, ".txt"}, "r");
@@ -313,6 +342,12 @@ module tb_top;
         reset_domain.push_back(domain);
         reset_hold.push_back(hold);
         quiet_end.push_back(finish);
+      end else if (op == "S") begin
+        if ($fscanf(fd, "%d %d %s %s %d", rise, fall, file, codes_file, bits) != 5)
+          fail("bad S line in the plan");
+        write_rise.push_back(rise);
+        write_fall.push_back(fall);
+        read_write_sector({dir, "/", file}, {dir, "/", codes_file}, bits);
       end else if (op == "M") begin
         if ($fscanf(fd, "%d", pes_rising) != 1) fail("bad M line in the plan");
       end else if (op == "F") begin
@@ -327,6 +362,108 @@ module tb_top;
              play_clock.size(), window_rise.size(), script_clock.size(), earliest_seq.size());
     $display("tb_top: %0d servo gates, %0d servo register checks and %0d resets",
              servo_rise.size(), check_clock.size(), reset_clock.size());
+    if (write_rise.size() != 0)
+      $display(
+          "tb_top: %0d write sectors of %0d bits in all, %0d host words",
+          write_rise.size(),
+          exp_bits.size(),
+          host_words.size()
+      );
+  endtask
+
+  // Read one write sector's host words, then its bits and codes as the port must write them
+  task automatic read_write_sector(input string words_path, input string codes_path,
+                                   input int bits);
+    int fd;
+    logic [AXIS_W-1:0] word;
+    int bit_value;
+    int code;
+    fd = $fopen(words_path, "r");
+    if (fd == 0) fail({"cannot open ", words_path});
+    while ($fscanf(fd, "%h", word) == 1) host_words.push_back(word);
+    $fclose(fd);
+    if (host_words.size() % int'(HOST_WORDS) != 0) fail({"short sector in ", words_path});
+    fd = $fopen(codes_path, "r");
+    if (fd == 0) fail({"cannot open ", codes_path});
+    for (int i = 0; i < bits; i++) begin
+      if ($fscanf(fd, "%d %h", bit_value, code) != 2) fail({"short bit list in ", codes_path});
+      exp_bits.push_back(bit_value[0]);
+      exp_codes.push_back(PRECOMP_W'(code));
+    end
+    $fclose(fd);
+  endtask
+
+  // Stream the write sectors' host words from the scenario's start, TLAST on each last word
+  always @(posedge host_clk or negedge host_rst_n) begin
+    if (!host_rst_n) begin
+      s_axis_tvalid <= 1'b0;
+      s_axis_tdata  <= '0;
+      s_axis_tlast  <= 1'b0;
+      host_index    <= 0;
+    end else if (!s_axis_tvalid || s_axis_tready) begin
+      if (host_index < host_words.size()) begin
+        s_axis_tvalid <= 1'b1;
+        s_axis_tdata  <= host_words[host_index];
+        s_axis_tlast  <= (host_index % int'(HOST_WORDS)) == int'(HOST_WORDS) - 1;
+        host_index    <= host_index + 1;
+      end else begin
+        s_axis_tvalid <= 1'b0;
+        s_axis_tlast  <= 1'b0;
+      end
+    end
+  end
+
+  // Take every bit and code that the write port drives
+  always @(posedge clk) begin
+    if (wd_valid && !wd_valid_q) write_bursts++;
+    if (wd_valid) begin
+      for (int l = 0; l < int'(LANES); l++) begin
+        got_bits.push_back(wd_nrz[l]);
+        got_codes.push_back(wd_precomp[l]);
+      end
+    end
+    wd_valid_q <= wd_valid;
+  end
+
+  // Compare the write port with the write model, bit for bit
+  task automatic check_writes(input int index);
+    int bit_errors;
+    int code_errors;
+    if (write_rise.size() == 0 && got_bits.size() == 0) return;
+    if (write_bursts != write_rise.size()) begin
+      $display("tb_top: scenario %0d: %0d bursts of wd_valid for %0d write sectors", index,
+               write_bursts, write_rise.size());
+      errors++;
+    end
+    if (got_bits.size() != exp_bits.size()) begin
+      $display("tb_top: scenario %0d: the port wrote %0d bits, expected %0d", index,
+               got_bits.size(), exp_bits.size());
+      errors++;
+    end
+    bit_errors  = 0;
+    code_errors = 0;
+    for (int i = 0; i < exp_bits.size() && i < got_bits.size(); i++) begin
+      if (got_bits[i] !== exp_bits[i]) bit_errors++;
+      if (got_codes[i] !== exp_codes[i]) code_errors++;
+      if ((got_bits[i] !== exp_bits[i] || got_codes[i] !== exp_codes[i]) &&
+          bit_errors + code_errors <= 4)
+        $display(
+            "tb_top: written bit %0d is %0b code %0h, expected %0b code %0h",
+            i,
+            got_bits[i],
+            got_codes[i],
+            exp_bits[i],
+            exp_codes[i]
+        );
+    end
+    if (bit_errors + code_errors != 0) begin
+      $display("tb_top: scenario %0d: %0d wrong bits and %0d wrong codes", index, bit_errors,
+               code_errors);
+      errors++;
+    end else begin
+      $display("tb_top: scenario %0d: %0d written bits and codes match the model", index,
+               got_bits.size());
+    end
   endtask
 
   // Read the servo results that the model sends, each with its channel clock
@@ -370,6 +507,9 @@ module tb_top;
     gate = 1'b0;
     foreach (servo_rise[i]) if (servo_rise[i] <= t && t < servo_fall[i]) gate = 1'b1;
     servo_gate <= gate;
+    gate = 1'b0;
+    foreach (write_rise[i]) if (write_rise[i] <= t && t < write_fall[i]) gate = 1'b1;
+    write_gate <= gate;
     foreach (check_clock[i]) begin
       if (check_clock[i] == t) begin
         automatic string path = check_path[i];
@@ -536,7 +676,7 @@ module tb_top;
     end
   endtask
 
-  // The write driver stays quiet, because no scenario raises the write gate
+  // The write driver stays quiet outside the write gate
   always @(posedge clk) begin
     if (rst_n && !write_gate && wd_valid) begin
       $display("tb_top: wd_valid high without a write gate, nrz %0h precomp %0h", wd_nrz,
@@ -650,6 +790,7 @@ module tb_top;
     host_rst_n <= 1'b0;
     read_gate <= 1'b0;
     servo_gate <= 1'b0;
+    write_gate <= 1'b0;
     fe_start <= 1'b0;
     repeat (10) @(posedge host_clk);
     repeat (4) @(posedge clk);
@@ -702,7 +843,9 @@ module tb_top;
     fe_start   <= 1'b0;
     read_gate  <= 1'b0;
     servo_gate <= 1'b0;
+    write_gate <= 1'b0;
     $fclose(loop_fd);
+    check_writes(index);
     if (script_busy) fail("a register script outlived the scenario");
     if (check_busy) fail("a servo check outlived the scenario");
     $display("tb_top: scenario %0d (%s): compared %0d clocks, %0d beats, %0d mismatches so far",
@@ -782,6 +925,8 @@ module tb_top;
     servo_gate = 1'b0;
     check_busy = 1'b0;
     srv_seen = 0;
+    wd_valid_q = 1'b0;
+    write_bursts = 0;
     fe_start = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
