@@ -69,6 +69,7 @@ module tb_top;
   logic sink_stall;
   int unsigned sink_records;
   int unsigned sink_errors;
+  int sink_errors_counted;
   logic sink_all_seen;
   logic source_enable;
   logic source_hold;
@@ -883,7 +884,9 @@ module tb_top;
         $display("tb_top: %0d records seen after %0d clocks, more expected", sink_records, waited);
         errors++;
       end
-      errors += sink_errors;
+      // Count only this scenario's share of the checker's running error count
+      errors += int'(sink_errors) - sink_errors_counted;
+      sink_errors_counted = int'(sink_errors);
 
       // Let the status-word check see the last record
       repeat (2) @(posedge clk);
@@ -925,6 +928,7 @@ module tb_top;
     servo_gate = 1'b0;
     check_busy = 1'b0;
     srv_seen = 0;
+    sink_errors_counted = 0;
     wd_valid_q = 1'b0;
     write_bursts = 0;
     fe_start = 1'b0;
