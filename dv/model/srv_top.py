@@ -140,6 +140,8 @@ class ServoPlan(top_vectors.Plan):
         self.script_loads = []
         self.writes = []
         self.refused_servo = []
+        # Called with the plan once the model has run
+        self.after_run = None
 
     def read(self, read):
         super().read(read)
@@ -226,6 +228,8 @@ class ServoPlan(top_vectors.Plan):
         resets = [(clock, domain, resend) for clock, domain, _, _, resend in self.resets]
         self.records, self.model = frontend.run_plan(self.cfg, self.zone, self.glb, self.clocks,
                                                      plays, gates, loads, servo, resets)
+        if self.after_run is not None:
+            self.after_run(self)
         return self.records
 
 

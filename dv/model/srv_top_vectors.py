@@ -9,7 +9,7 @@ import sys
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
-from model import (asperity_vectors, code, corner, records, regmap,  # noqa: E402
+from model import (acq_model, asperity_vectors, code, corner, records, regmap,  # noqa: E402
                    reset_vectors, srv_model, srv_top, top_vectors, waveform, write_model,
                    zone_vectors)
 
@@ -55,6 +55,12 @@ ASPERITY_BEFORE_END = 300
 ASPERITY_GAP_STEP = 3
 ASPERITY_LEAD = 4
 PW50 = 2.5
+# Gates from three clocks before to three after a commit lands, the new zone's entry, its
+# srv_step off by 300 ppm, and a short lead-in before each gate
+COMMIT_SPAN = 3
+COMMIT_NEW = 4
+COMMIT_STEP_PPM = 300.0
+COMMIT_LEAD = 8
 # Precompensation codes of the written sector, the write gate's lead, the servo gate in it,
 # and the window of the write-status check
 WRITE_PRECOMP = [0x0, 0x3, 0x5, 0x6, 0x9, 0xA, 0xC, 0xF]
@@ -573,6 +579,111 @@ def asperity(cfg, out, seed):
     return {"scenarios": ["asperity"]}
 
 
+def commit_gate_plan(cfg, seed, kind, delay, landing=None):
+    """A commit that waits for a wedge, and a read or servo gate delay clocks from its landing.
+
+    landing is the clock in which the model makes the new set active without the
+    gate. The two sets differ in zone index and srv_step, so a record or result
+    shows which set it ran on.
+    """
+    lanes = cfg["lanes"]
+    fmt = servo_fmt()
+    glb = dict(top_vectors.default_glb(), srv_fmt=fmt)
+    old = dict(top_vectors.corner_zone(lanes), srv_step=srv_top.step_of(RATE_TRACK))
+    new = dict(old, srv_step=srv_top.step_of(RATE_TRACK * (1.0 + COMMIT_STEP_PPM * 1e-6)))
+    plan = srv_top.ServoPlan(cfg, old, glb, MIDDLE)
+    first = plan.wedge(srv_top.WedgePlay(cfg, fmt, RATE_TRACK, seed, track=TRACK, wedge_no=50))
+    free = first.play_clock + first.play_clocks + 1
+    end = plan.clock
+    if landing is not None:
+        rise = landing + delay
+        if kind == "read":
+            read = top_vectors.Read(cfg, new, glb, MIDDLE, seed + 1, lead_clocks=COMMIT_LEAD)
+            read.play_clock = rise - read.preamble_offset
+            read.gate_rise = rise
+            read.gate_fall = read.play_clock + read.gate_offset
+            plan.reads.append(read)
+            plan.order.append(("read", read))
+            last = read.play_clock + read.play_clocks
+        else:
+            read = srv_top.WedgePlay(cfg, fmt, RATE_TRACK, seed + 1, track=TRACK + 1,
+                                     wedge_no=51, lead_clocks=COMMIT_LEAD)
+            plan.wedge_at(read, rise)
+            last = plan.clock
+        expect(read.play_clock >= free, f"the {kind} play starts before the wedge's play ends")
+        end = max(end, last + top_vectors.PLAY_MARGIN)
+    plan.clock = end
+
+    # ZONE_SEL write in the wedge, the codes masked until shortly before the landing
+    start = first.gate_rise + COMMIT_DELAY
+    mask_end = start + srv_top.BUNDLE_CLOCKS if landing is None else landing - COMMIT_SPAN - 1
+    plan.commits.append((start, mask_end, new, glb, COMMIT_NEW, 2))
+    plan.busy_reads.append((start, MIDDLE, 1))
+    plan.extra_entries.append((COMMIT_NEW, new))
+    plan.commit_polls.append((plan.clock, plan.clock + srv_top.POLL_CLOCKS, COMMIT_NEW, 2))
+    plan.clock += srv_top.POLL_CLOCKS + top_vectors.PLAY_MARGIN
+    return plan, old, new
+
+
+def taken_clock(plan, rise):
+    """First clock from rise in which the read sequencer has left idle."""
+    return next(t for t in range(rise, len(plan.records))
+                if plan.records[t]["state"] != acq_model.IDLE)
+
+
+def take_zone(plan):
+    """Give the read the zone of the set that the model's sequencer takes with its gate."""
+    read = plan.reads[0]
+    loads = plan.model.load_clocks
+    taken = taken_clock(plan, read.gate_rise)
+    read.zone_index = COMMIT_NEW if loads and taken >= loads[0] else MIDDLE
+
+
+def commit_gates(cfg, out, seed):
+    """Read and servo gates rising in each clock from three before to three after a commit."""
+    name = build_name(cfg)
+    probe, old, new = commit_gate_plan(cfg, seed, "read", 0)
+    probe.run()
+    expect(len(probe.model.load_clocks) == 1, f"commit {name}: the set is not loaded once")
+    landing = probe.model.load_clocks[0]
+    print(f"srv_top_vectors: commit gates {name}: the set lands in clock {landing} without "
+          f"another gate", flush=True)
+    names = []
+    steps = {MIDDLE: old["srv_step"], COMMIT_NEW: new["srv_step"]}
+    for kind in ("read", "servo"):
+        sets = []
+        for delay in range(-COMMIT_SPAN, COMMIT_SPAN + 1):
+            label = f"commit_{kind}_{'m' if delay < 0 else 'p'}{abs(delay)}"
+            plan, _, _ = commit_gate_plan(cfg, seed, kind, delay, landing)
+            if kind == "read":
+                plan.after_run = take_zone
+                outcomes, sends, wedges = srv_top.write_servo_scenario(out, plan, label,
+                                                                       servo_fmt(), steps)
+                used = plan.reads[0].zone_index
+                expect(outcomes[0].get("decoded"), f"{label} {name}: the read fails")
+            else:
+                outcomes, sends, wedges = srv_top.write_servo_scenario(out, plan, label,
+                                                                       servo_fmt(), steps)
+                # A gate that is high before the unit is idle again is never taken
+                expect(len(wedges) == len(sends) and len(sends) in (1, 2),
+                       f"{label} {name}: {len(wedges)} wedges taken, {len(sends)} results")
+                used = None
+                if len(wedges) == 2:
+                    used = COMMIT_NEW if wedges[-1][1].step == new["srv_step"] else MIDDLE
+                    expect(sends[-1][1]["status"] == srv_model.SRV_OK,
+                           f"{label} {name}: the second wedge does not read")
+            loads = plan.model.load_clocks
+            print(f"srv_top_vectors: {label} {name}: gate in clock {landing + delay}, set "
+                  f"loaded in clock {loads}, the {kind} runs on zone {used}", flush=True)
+            if used is not None:
+                sets.append(used)
+            names.append(label)
+        switch = sets.index(COMMIT_NEW) if COMMIT_NEW in sets else len(sets)
+        expect(sets == [MIDDLE] * switch + [COMMIT_NEW] * (len(sets) - switch),
+               f"commit {kind} {name}: the sets {sets} do not change once")
+    return {"scenarios": names}
+
+
 def write_sector(cfg, out, seed):
     """A servo gate raised while a write sector is written, then the sector read back."""
     lanes = cfg["lanes"]
@@ -734,6 +845,7 @@ GROUPS = {
     "sam": (sam, None),
     "reset_gates": (reset_gates, None),
     "asperity": (asperity, None),
+    "commit_gates": (commit_gates, None),
     "write_sector": (write_sector, None),
 }
 

@@ -1,0 +1,11 @@
+#!/usr/bin/env python3
+"""Vectors for read and servo gates around a zone commit, through dsg_top."""
+
+import pathlib
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
+from model import srv_top_vectors  # noqa: E402
+
+if __name__ == "__main__":
+    srv_top_vectors.main("commit_gates")
