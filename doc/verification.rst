@@ -302,8 +302,8 @@ testbench reaches the models by hierarchical name, for example
 
 ``dv/tb/tb_top.sv`` runs ``dsg_top`` of the build that its file list selects
 (``tb_top_large.f`` or ``tb_top_small.f``) with the front-end model, an APB
-driver, the read-stream checker ``dsg_axis_sink`` and the write-stream source
-``dsg_axis_source``. The channel clock runs at 450 MHz and the host clock at
+driver, the read-stream checker ``dsg_axis_sink`` and a write-stream driver
+that sends the host words of the plan's write sectors. The channel clock runs at 450 MHz and the host clock at
 180 MHz unless ``+clk_half_ps`` and ``+host_half_ps`` say otherwise. A test
 folder lists its scenarios in ``scenarios_<build>.txt``, and each scenario
 folder holds:
@@ -356,6 +356,15 @@ host reset clears ``srv_result``, so the testbench then expects 0 on it
 until the next ``srv_valid``. A commit that the plan writes during a wedge
 reaches the model in the window as well, and the model holds it until the
 servo unit is idle.
+
+A line ``S rise fall words written bits`` raises the write gate from ``rise``
+to ``fall``. The testbench streams the host words of every such line from the
+scenario's start, takes every bit and precompensation code that the write
+port drives, and at the scenario's end compares them with the ``bits`` bit
+and code pairs of the written files, in one burst of ``wd_valid`` per
+sector. The closed-loop model has no write path, so a plan with a write
+sector plays nothing under the write gate, and a servo gate raised in the
+sector goes to the servo unit's model alone, with ``wr_idle`` low.
 
 The servo reset rows run in ``tb_top`` and not in ``tb_corner``, although
 ``tb_corner`` holds the other reset tests. ``tb_top`` already drives wedges
@@ -743,9 +752,10 @@ Tests
        equal those of the same reads without the wedge
      - ``frontend.py``, ``srv_model.py``
    * - ``srv_top_rates``, ``srv_top_rates_small``
-     - wedges at 4 samples per servo bit in the inner zone with
-       ``srv_pre_len`` 32, ``srv_settle`` 10, ``srv_dft_len`` 16 and
-       ``srv_sam_window`` 4, and at 16/3 samples per servo bit, at start
+     - wedges at 4 samples per servo bit in the inner zone with the shortest
+       preamble, ``srv_pre_len`` 32 with ``srv_settle`` 12 (large) or 10
+       (small), ``srv_dft_len`` 12 and ``srv_sam_window`` 5, and at 16/3
+       samples per servo bit, at start
        phases of 0.1 to 0.9 servo bit and offsets of 200 ppm either way,
        between reads
      - ``frontend.py``, ``srv_model.py``
@@ -755,7 +765,7 @@ Tests
        (A - B) / (A + B), formed by the testbench, rising at every step
      - ``frontend.py``, ``srv_model.py``
    * - ``srv_top_cases``, ``srv_top_cases_small``
-     - an inverted SAM and a SAM written as symbols 0 (missed), a servo
+     - a SAM written as symbols 0 (missed), a servo
        gate rising in a read's data field (refused, the read decodes), a
        read gate rising during a wedge (``END_SERVO``) and a servo gate
        dropped in burst B, each followed by a read, then a servo gate rising
@@ -803,6 +813,45 @@ Tests
        model, and the same sector written whole at the next gate and read
        back
      - ``frontend.py``, ``srv_model.py``, ``write_model.py``
+   * - ``srv_top_sam``, ``srv_top_sam_small``
+     - the SAM search at the default format: an inverted SAM (missed, only
+       the amplitude valid), the gate early and late by a quarter servo bit
+       less than ``srv_sam_window``, the gate 2.5 servo bits late with
+       window 3, the widest window that ``SRV_SAM`` takes, and
+       ``srv_phase_ofs`` off by one and by two servo bits (every wedge
+       missed). The writer requires each found SAM on a candidate place
+       within 4 servo bits of where the gate put it, with the right track
+       and wedge numbers
+     - ``frontend.py``, ``srv_model.py``
+   * - ``srv_top_reset_gates``, ``srv_top_reset_gates_small``
+     - a channel reset of 20 clocks and a host reset of 8 host clocks, each
+       once with a wedge's gate held high through it and once for each of
+       the first five clocks after the reset input rises with a servo gate
+       rising there. Every such gate stays high until 80 clocks after the
+       set is back and gives no result, and the wedge 64 clocks after its
+       fall reads
+     - ``frontend.py``, ``srv_model.py``
+   * - ``srv_top_asperity``, ``srv_top_asperity_small``
+     - an asperity of four signal ranges in the last 300 bits of a sector,
+       with ``ta_gap_step`` 3, so that the pole still steps back when the
+       next wedge comes. The writer checks in the model that ``fe_pole``
+       holds under ``srv_hold`` and that the next step comes one interval
+       after the last one, the hold not counted, and the testbench compares
+       ``fe_pole`` in every clock, the wedge's result and the next read
+     - ``frontend.py``, ``srv_model.py``
+   * - ``srv_top_commit_gates``, ``srv_top_commit_gates_small``
+     - a ``ZONE_SEL`` write during a wedge whose set lands when the unit is
+       idle again, and a read gate or a servo gate rising in each clock
+       from three before to three after that landing, one scenario each.
+       The new set has another zone index and a ``srv_step`` 300 ppm off,
+       so the record or result shows which set it ran on, and the writer
+       requires every gate after the switch to run on the new set
+     - ``frontend.py``, ``srv_model.py``
+   * - ``srv_top_write_sector``, ``srv_top_write_sector_small``
+     - a servo gate raised 400 clocks into a write sector: the result
+       ``SRV_REFUSED``, the sector written whole with ``WR_STATUS``
+       ``done``, then read back and a wedge after it
+     - ``srv_model.py``, ``write_model.py``, ``frontend.py``
 
 Front-end corner cases
 ~~~~~~~~~~~~~~~~~~~~~~
