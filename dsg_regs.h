@@ -254,7 +254,7 @@
 #define DSG_SRV_SAM_WINDOW_WIDTH   4
 #define DSG_SRV_SAM_TOL_SHIFT      28
 #define DSG_SRV_SAM_TOL_WIDTH      2
-#define DSG_SRV_SAM_RESET          0x180800F4u
+#define DSG_SRV_SAM_RESET          0x18100F31u
 /* Accepted only with len >= 2 K + 2 tol + 1, K = (window + 2) / 4 */
 #define DSG_SRV_SAM_K(window)      (((uint32_t)(window) + 2u) / 4u)
 #define DSG_SRV_SAM_ALLOWED(len, window, tol) \
@@ -291,7 +291,7 @@
 #define DSG_SRV_WEAK_SHIFT         0
 #define DSG_SRV_WEAK_WIDTH         12
 #define DSG_SRV_WEAK_MASK          0xFFFu
-#define DSG_SRV_WEAK_RESET         0x200u
+#define DSG_SRV_WEAK_RESET         0x400u
 
 /* SRV_STATUS, also the status of srv_result */
 #define DSG_SRV_STATUS_CODE_SHIFT  0

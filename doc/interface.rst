@@ -886,13 +886,13 @@ length is in servo bits unless it counts symbols.
    * - 0x044
      - ``SRV_SAM``
      - [15:0] ``srv_sam``
-     - 0x00F4
+     - 0x0F31
      - any
      - SAM pattern, symbol ``srv_sam_len`` - 1 first; bits above it unused
    * -
      -
      - [20:16] ``srv_sam_len``
-     - 8
+     - 16
      - 8 to 16
      - SAM length in symbols
    * -
@@ -952,7 +952,7 @@ length is in servo bits unless it counts symbols.
    * - 0x058
      - ``SRV_WEAK``
      - [11:0] ``srv_weak``
-     - 512
+     - 1024
      - any
      - weak-symbol threshold in 2^-16 of the preamble magnitude
 

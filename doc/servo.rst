@@ -423,12 +423,16 @@ preamble's CORDIC output is valid, the unit registers
 
 ::
 
-   beta  = ((angle - srv_phase_ofs) mod 2^14) * 4       (16 fraction bits)
+   beta  = sext16((angle - srv_phase_ofs) mod 2^16) * 4    (signed, 16 fraction bits)
 
-and in the next clock the lane offsets ``off_l = (ls_l - beta) mod 2^28``,
-which are valid from clock c_p + 26. The corrected position of a sample is
-``qpos = (pos - beta) mod 2^28``, so the servo bits of the wedge begin at
-integer ``qpos``. Nothing is divided.
+where ``sext16`` reads the 16-bit difference as two's complement, so
+``beta`` lies in [-2, 2) servo bits, the correction nearest to zero that
+places a group start on a multiple of 4. In the next clock the unit forms the
+lane offsets ``off_l = (ls_l - beta) mod 2^28``, which are valid from clock
+c_p + 26. The corrected position of a sample is ``qpos = (pos - beta) mod
+2^28``, so the servo bits of the wedge begin at integer ``qpos`` and every
+group of the tone begins at a multiple of 4. The SAM search relies on this
+(see `SAM search`_). Nothing is divided.
 
 Delay line
 ----------

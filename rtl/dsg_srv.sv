@@ -163,13 +163,13 @@ module dsg_srv
   end
 
   // NCO and delay line
-  logic [     LANES-1:0][    SMP_W-1:0] pre_sample;
-  logic [     LANES-1:0][SRV_POS_W-1:0] pre_pos;
-  logic                                 pre_gate;
-  logic [     LANES-1:0][    SMP_W-1:0] dly_sample;
-  logic [     LANES-1:0][SRV_POS_W-1:0] dly_pos;
-  logic                                 dly_gate;
-  logic [SRV_FRAC_W-1:0]                beta;
+  logic        [     LANES-1:0][    SMP_W-1:0] pre_sample;
+  logic        [     LANES-1:0][SRV_POS_W-1:0] pre_pos;
+  logic                                        pre_gate;
+  logic        [     LANES-1:0][    SMP_W-1:0] dly_sample;
+  logic        [     LANES-1:0][SRV_POS_W-1:0] dly_pos;
+  logic                                        dly_gate;
+  logic signed [SRV_FRAC_W+1:0]                beta;
 
   dsg_srv_nco #(
       .CFG(CFG)
@@ -268,16 +268,16 @@ module dsg_srv
 
   // Preamble amplitude and phase, and the start of the corrected positions
   // at the NCO output
-  logic                  pre_out;
-  logic [SRV_FRAC_W-3:0] phase_diff;
-  logic [ SRV_MAG_W-1:0] amp;
-  logic                  amp_valid;
-  logic                  beta_new;
-  logic                  offset_new;
-  logic                  sym_start;
+  logic                   pre_out;
+  logic [SRV_ANGLE_W-1:0] phase_diff;
+  logic [  SRV_MAG_W-1:0] amp;
+  logic                   amp_valid;
+  logic                   beta_new;
+  logic                   offset_new;
+  logic                   sym_start;
 
   assign pre_out = (state == ST_RUN) && cordic_valid && (cordic_tag == SRV_TAG_PRE);
-  assign phase_diff = (SRV_FRAC_W - 2)'(cordic_angle - fmt_q.phase_ofs);
+  assign phase_diff = cordic_angle - fmt_q.phase_ofs;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

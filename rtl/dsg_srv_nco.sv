@@ -6,19 +6,19 @@ module dsg_srv_nco
 #(
     parameter dsg_cfg_t CFG = DSG_LARGE
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 start,
-    input  logic [SRV_STEP_W-1:0]                step,
-    input  logic [ CFG.lanes-1:0][    SMP_W-1:0] sample,
-    input  logic                                 gate,
-    output logic [ CFG.lanes-1:0][    SMP_W-1:0] pre_sample,
-    output logic [ CFG.lanes-1:0][SRV_POS_W-1:0] pre_pos,
-    output logic                                 pre_gate,
-    input  logic [SRV_FRAC_W-1:0]                beta,
-    output logic [ CFG.lanes-1:0][    SMP_W-1:0] dly_sample,
-    output logic [ CFG.lanes-1:0][SRV_POS_W-1:0] dly_pos,
-    output logic                                 dly_gate
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        start,
+    input  logic        [SRV_STEP_W-1:0]                step,
+    input  logic        [ CFG.lanes-1:0][    SMP_W-1:0] sample,
+    input  logic                                        gate,
+    output logic        [ CFG.lanes-1:0][    SMP_W-1:0] pre_sample,
+    output logic        [ CFG.lanes-1:0][SRV_POS_W-1:0] pre_pos,
+    output logic                                        pre_gate,
+    input  logic signed [SRV_FRAC_W+1:0]                beta,
+    output logic        [ CFG.lanes-1:0][    SMP_W-1:0] dly_sample,
+    output logic        [ CFG.lanes-1:0][SRV_POS_W-1:0] dly_pos,
+    output logic                                        dly_gate
 );
 
   localparam int unsigned LANES = CFG.lanes;
@@ -117,7 +117,7 @@ module dsg_srv_nco
       lane_offset <= '0;
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
-        lane_offset[lane] <= lane_step[lane] - pos_t'(beta);
+        lane_offset[lane] <= lane_step[lane] - pos_t'(SRV_POS_W'(beta));
       end
     end
   end
