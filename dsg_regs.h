@@ -235,7 +235,7 @@
 #define DSG_SRV_PRE_LEN_MAX        256u
 #define DSG_SRV_SETTLE_SHIFT       16
 #define DSG_SRV_SETTLE_WIDTH       6
-#define DSG_SRV_SETTLE_MIN         10u
+#define DSG_SRV_SETTLE_MIN         12u
 #define DSG_SRV_SETTLE_MAX         63u
 #define DSG_SRV_DFT_LEN_SHIFT      24
 #define DSG_SRV_DFT_LEN_WIDTH      7

@@ -225,9 +225,9 @@ high, and that ``set_load`` is high only in the clock after one in which
 
 The harness ``chan_idle_formal`` joins ``dsg_regs_chan``, ``dsg_acq`` and
 ``dsg_wr_frame`` as ``dsg_top`` does, with ``chan_idle`` formed from both idle
-outputs. The gates follow free inputs by one clock, as the synchronized gates
-follow the first stage of their synchronizer, and the sequencers read those
-inputs as the gates of the next clock. The commits, equalizer outputs,
+outputs. The synchronized gates are free inputs of the sequencers, and the
+proof's gates follow them by one clock, as the sequencers' gate registers do,
+which the reset sets to 1. The commits, equalizer outputs,
 correlator result and write data are free. The servo hold is driven as
 ``dsg_srv`` drives it from a free servo gate: it rises only in the clock after
 one in which both sequencers were idle and stays high while the gate does.
@@ -248,7 +248,7 @@ Servo results
 
 The harness ``srv_order_formal`` runs ``dsg_srv`` at the small build. Reset
 is held in the first clock only. ``srv_gate`` is a register of a free input,
-which is also ``srv_gate_next``, as the gate synchronizer gives them. The set's
+as the gate synchronizer gives it, and ``host_in_reset`` is free. The set's
 valid bit, ``acq_idle``, ``wr_idle``, the format, the step and the samples are
 free in every clock. The crossing is abstract: ``res_busy`` rises in the clock
 after every ``res_send`` and falls at a free time, so it can hold a result for

@@ -596,8 +596,8 @@ ignored without an error. Bits that are not listed read as 0.
      - ``WR_COUNT``
      - RO, reset 0
      - write sectors ended, wraps
-   * - 0x040 to 0x054
-     - ``SRV_PRE`` to ``SRV_GAIN``
+   * - 0x040 to 0x058
+     - ``SRV_PRE`` to ``SRV_WEAK``
      - RW
      - servo format (see `Servo registers`_)
    * - 0x080 to 0x0A4
@@ -875,7 +875,7 @@ length is in servo bits unless it counts symbols.
      -
      - [21:16] ``srv_settle``
      - 12
-     - 10 to 63
+     - 12 to 63
      - servo bits from the gate to the DFT window
    * -
      -

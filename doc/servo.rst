@@ -327,9 +327,10 @@ Preamble window
 
 The preamble window is [``srv_settle``, ``srv_settle`` + ``srv_dft_len``) on
 the undelayed positions, with u = c + 2. Its samples must all lie in the
-preamble at the new gain, so ``srv_settle`` must cover five wedge clocks
-(10 servo bits at 4 samples per servo bit in the large build, 5 in the
-small build) and the gate's placement error. A gate that falls before the
+preamble at the new gain, so ``srv_settle`` must cover six wedge clocks
+(12 servo bits at 4 samples per servo bit in the large build, 6 in the
+small build) and the gate's placement error. The registers refuse a
+``srv_settle`` below 12. A gate that falls before the
 window closes leaves the wedge with no amplitude and no phase. If the
 preamble window closes in engine clock u_p, and c_p = u_p - 2 is the wedge
 clock after the window's last clock, the preamble sums reach the CORDIC in

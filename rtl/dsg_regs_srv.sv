@@ -57,7 +57,7 @@ module dsg_regs_srv
   // Field ranges of the format registers
   localparam logic [8:0] PRE_LEN_MIN = 9'd32;
   localparam logic [8:0] PRE_LEN_MAX = 9'd256;
-  localparam logic [5:0] SETTLE_MIN = 6'd10;
+  localparam logic [5:0] SETTLE_MIN = 6'd12;
   localparam logic [6:0] DFT_LEN_MIN = 7'd8;
   localparam logic [6:0] DFT_LEN_MAX = 7'd64;
   localparam logic [4:0] SAM_LEN_MIN = 5'd8;

@@ -8,8 +8,8 @@ module chan_idle_formal
     input logic                                       commit_valid,
     input dsg_set_t                                   commit_set,
     input logic                                       active_busy,
-    input logic                                       read_gate_next,
-    input logic                                       write_gate_next,
+    input logic                                       read_gate_sync,
+    input logic                                       write_gate_sync,
     input logic                                       srv_gate,
     input dsg_corr_t                                  corr,
     input logic                                       eq_valid,
@@ -37,14 +37,14 @@ module chan_idle_formal
 
   assign rst_n = started && !reset_in;
 
-  // Gates one clock after their free inputs, cleared with the reset as the
-  // gate synchronizer is
-  logic read_gate = 1'b0;
-  logic write_gate = 1'b0;
+  // Copies of the sequencers' gate registers, one clock after the free
+  // synchronized gates and set by the reset as those registers are
+  logic read_gate = 1'b1;
+  logic write_gate = 1'b1;
 
   always_ff @(posedge clk) begin
-    read_gate  <= rst_n && read_gate_next;
-    write_gate <= rst_n && write_gate_next;
+    read_gate  <= !rst_n || read_gate_sync;
+    write_gate <= !rst_n || write_gate_sync;
   end
 
   // Channel-side register file, idle when both sequencers are
@@ -94,28 +94,27 @@ module chan_idle_formal
   dsg_acq #(
       .CFG(CFG)
   ) u_acq (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .set           (set),
-      .read_gate     (read_gate),
-      .read_gate_next(read_gate_next),
-      .write_gate    (write_gate),
-      .zone_busy     (zone_busy),
-      .srv_hold      (srv_hold),
-      .corr          (corr),
-      .eq_valid      (eq_valid),
-      .eq_sample     (eq_sample),
-      .eq_level      (eq_level),
-      .eq_err        (eq_err),
-      .eq_erasure    (eq_erasure),
-      .loop_ctl      (loop_ctl),
-      .ref_valid     (ref_valid),
-      .ref_level     (ref_level),
-      .ref_preamble  (ref_preamble),
-      .cap_req       (cap_req),
-      .cap_sample    (cap_sample),
-      .cap_rsp       (cap_rsp),
-      .idle          (read_idle)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .set         (set),
+      .read_gate   (read_gate_sync),
+      .write_gate  (write_gate_sync),
+      .zone_busy   (zone_busy),
+      .srv_hold    (srv_hold),
+      .corr        (corr),
+      .eq_valid    (eq_valid),
+      .eq_sample   (eq_sample),
+      .eq_level    (eq_level),
+      .eq_err      (eq_err),
+      .eq_erasure  (eq_erasure),
+      .loop_ctl    (loop_ctl),
+      .ref_valid   (ref_valid),
+      .ref_level   (ref_level),
+      .ref_preamble(ref_preamble),
+      .cap_req     (cap_req),
+      .cap_sample  (cap_sample),
+      .cap_rsp     (cap_rsp),
+      .idle        (read_idle)
   );
 
   // Buffer answer: accept or refuse in the clock after each open
@@ -153,27 +152,26 @@ module chan_idle_formal
   dsg_wr_frame #(
       .CFG(CFG)
   ) u_frame (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .set            (set),
-      .write_gate     (write_gate),
-      .write_gate_next(write_gate_next),
-      .read_gate      (read_gate),
-      .zone_busy      (zone_busy),
-      .srv_hold       (srv_hold),
-      .enc_start      (enc_start),
-      .enc_abandon    (enc_abandon),
-      .word_valid     (word_valid),
-      .word_ready     (word_ready),
-      .word_data      (word_data),
-      .short_sector   (short_sector),
-      .bad_last       (bad_last),
-      .wd_valid       (wd_valid),
-      .wd_nrz         (wd_nrz),
-      .wd_precomp     (wd_precomp),
-      .idle           (write_idle),
-      .status_valid   (status_valid),
-      .status         (status)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .set         (set),
+      .write_gate  (write_gate_sync),
+      .read_gate   (read_gate_sync),
+      .zone_busy   (zone_busy),
+      .srv_hold    (srv_hold),
+      .enc_start   (enc_start),
+      .enc_abandon (enc_abandon),
+      .word_valid  (word_valid),
+      .word_ready  (word_ready),
+      .word_data   (word_data),
+      .short_sector(short_sector),
+      .bad_last    (bad_last),
+      .wd_valid    (wd_valid),
+      .wd_nrz      (wd_nrz),
+      .wd_precomp  (wd_precomp),
+      .idle        (write_idle),
+      .status_valid(status_valid),
+      .status      (status)
   );
 
   // Sectors in progress as seen at the ports

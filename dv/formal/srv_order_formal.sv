@@ -6,6 +6,7 @@ module srv_order_formal
 (
     input logic                                          clk,
     input logic                                          gate_in,
+    input logic                                          host_reset_in,
     input logic                                          set_valid_in,
     input logic                                          acq_idle_in,
     input logic                                          wr_idle_in,
@@ -49,7 +50,7 @@ module srv_order_formal
       .step         (step_in),
       .set_valid    (set_valid_in),
       .srv_gate     (srv_gate),
-      .srv_gate_next(gate_in),
+      .host_in_reset(host_reset_in),
       .acq_idle     (acq_idle_in),
       .wr_idle      (wr_idle_in),
       .dfe_sample   (sample_in),

@@ -137,7 +137,7 @@ SRV_COUNT = 0x0A4
 # Format fields as (register, low bit, width, lowest, highest, multiple)
 SRV_FORMAT_FIELDS = {
     "pre_len": (SRV_PRE, 0, 9, 32, 256, 1),
-    "settle": (SRV_PRE, 16, 6, 10, 63, 1),
+    "settle": (SRV_PRE, 16, 6, 12, 63, 1),
     "dft_len": (SRV_PRE, 24, 7, 8, 64, 4),
     "sam": (SRV_SAM, 0, 16, 0, 0xFFFF, 1),
     "sam_len": (SRV_SAM, 16, 5, 8, 16, 1),
