@@ -730,54 +730,58 @@ simulator the first stage never resolves late, so there the range is -w to w.
 Shortest read preamble
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A read locks only on the preamble, so every lane of the first eq output that
-the lock check looks at must still carry a preamble level. That output is
-the one of eq clock s + 10, which carries the port samples of clock s + 4,
-where s is the clock of the start. With the gate rising at the pin in clock
-0, the preamble's first bit d bits after lane 0 of clock 0, and the
-sequencer taking the gate in clock g (3, or 4 after a late first stage),
-the earliest start is
+A read locks on the preamble only if every lane of the first eq output that
+the lock check looks at still carries a preamble level. That output is the
+one of eq clock s + 10, which carries the port samples of clock s + 4, where
+s is the clock of the start. With the gate rising at the pin in clock 0, the
+preamble's first bit d bits after lane 0 of clock 0, and the sequencer
+taking the gate in clock g (3, or 4 after a late first stage), the start
+comes no earlier than
 
 .. code-block:: none
 
-   s = max(g + 4, ceil((d + 16) / L) + W/2 + 4)
+   s = g + 4
 
-The first term is the gate's path through IDLE, OPEN, ANSWER and TONE. The
-second is the tone, which passes at the earliest on the first correlator
+which is the gate's path through IDLE, OPEN, ANSWER and TONE. No read can
+lock on its preamble when
+
+.. code-block:: none
+
+   preamble_len < (g + 9) L - d
+
+The start usually waits for the tone as well, which passes on a correlator
 window whose last 16 samples are preamble and must then hold for W/2 + 1
-clocks. No read can lock when
+clocks, in clock ceil((d + 16) / L) + W/2 + 4 (clock 8 in the large build
+and 12 in the small one for d = 0). That clock is not a bound, because the
+tone test can also pass on a window that still holds bits from before the
+preamble. In ``make lock-rate`` two large-build reads at ``preamble_len`` 96
+started in clock 7 in this way, locked in clock 19 and were framed by SM1.
 
-.. code-block:: none
-
-   preamble_len < (s + 5) L - d
-
-Over every placement of the gate and both outcomes of the synchronizer,
-the bound is never below the values of the table, which hold for d = 0.
-A gate placed so late that the first term is the larger raises it, because
-the sequencer then starts from the gate and not from the tone. In the large
-build that is d <= -16 with an early first stage and d <= -8 with a late
-one, and in the small build d <= -24 and d <= -20. A d that is not a multiple of L raises it
-by up to L - 1 bits. Below the bound a read locks only where the first bits
-of SM1 happen to continue the 1100 pattern.
-
-.. list-table:: Bound below which no read can lock (gate on the preamble's first bit)
+.. list-table:: Bound below which no read can lock on its preamble (gate on the preamble's first bit, early capture)
    :header-rows: 1
 
    * - Build
+     - Earliest start
      - First lock eq clock
      - ``preamble_len`` bound
-     - Range over the default window (w = 12)
+     - Range over the default window (w = 12, both captures)
    * - Large
-     - 18
-     - 104
-     - 104 to 111 for d = -4 .. 12
+     - 7
+     - 17
+     - 96
+     - 84 to 108 for d = -4 .. 12
    * - Small
-     - 22
-     - 68
-     - 68 to 71 for d = -8 .. 12
+     - 7
+     - 17
+     - 48
+     - 36 to 60 for d = -8 .. 12
 
 Each clock by which the start or the lock comes later than the earliest adds
-L bits to these lengths.
+L bits to these lengths. Below the bound the lock check can still pass later
+on the bits that follow the preamble, on the first bits of SM1 where they
+continue the 1100 pattern or on the data field. Such a read is framed only
+if the lock comes before the mark's window closes, and the bit-exact model
+decides each case. The lock rate below gives how often this happens.
 
 Reads that never lock
 ~~~~~~~~~~~~~~~~~~~~~
@@ -789,8 +793,9 @@ first, and ``cap_req.close`` carries ``END_SYNC_TIMEOUT`` in clock t + 1.
 Both timeouts give the same reason, and ``restore`` comes with the close.
 For example, with ``preamble_len`` 64, a 16-bit mark, ``gap_len`` 1,024, the
 default window and the gate on the preamble's first bit, the large build
-starts in clock 8 and reaches c2 + 5 in clock 152, so a ``lock_timeout``
-below 144 ends such a read before SM2's window closes. In the same clock a
+reaches c2 + 5 in clock 152, so a ``lock_timeout`` below 152 - s ends such a
+read before SM2's window closes. That is 144 for a start in clock 8, and most
+reads of ``make lock-rate`` at that length started in clock 9 or 10. In the same clock a
 gate drop wins over both timeouts, SM2's window closing wins over a lock,
 and a lock wins over the lock timeout.
 
