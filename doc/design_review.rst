@@ -319,8 +319,9 @@ the shortest preamble, made on the same terms.
      - serious
      - The samples, the NCO positions and the gate's fall pass through a
        delay line of the fixed DFT-to-phase latency (26 clocks). The servo
-       chapter gives the latency and the shortest ``srv_pre_len``,
-       ``srv_settle`` + ``srv_dft_len`` + ``srv_sam_window`` + 2.
+       chapter gives the latency and the shortest ``srv_pre_len``, now
+       ``srv_settle`` + ``srv_dft_len`` + 4 K + 2 with the candidate places
+       of row 34.
      - ``srv`` and ``srv_small`` (the shortest preamble and one 2 servo bits
        shorter, at 4 samples per servo bit); ``srv_top_rates`` and
        ``srv_top_rates_small`` (the inner zone at 4 samples per servo bit
@@ -353,8 +354,9 @@ the shortest preamble, made on the same terms.
      - The gap is used for data-directed adaptation only after an SM1 hit.
        After a miss the taps hold (``loop_ctl.tap_hold``) until SM2 frames
        the sector, while gain and timing go on. The acquisition chapter gives
-       the shortest preamble at which a read locks and SM1 can frame it (104
-       bits in the large build, 68 in the small one).
+       bound below which no read can lock on its preamble (96 bits in the
+       large build, 48 in the small one) and the lock rate above it from
+       ``make lock-rate`` (every read locks from 144 and 72 bits).
      - ``acq_sync`` (the tap-hold clock after a missed SM1); ``eq`` (taps held
        under ``tap_hold``); ``top_sync_window`` and ``top_sync_window_small``
        (a missed SM1 with a 1,024-bit gap framed by SM2, a 32-bit gap);
