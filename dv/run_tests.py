@@ -52,15 +52,31 @@ def read_known():
     return known
 
 
+# Processor seconds of each finished command, by its log
+CPU_SECONDS = {}
+
+
 def run(cmd, log, timeout, cwd=ROOT, env=None):
     # Run one command into its log, never leaving a hung child behind
     start = time.time()
+    expired = threading.Event()
     with open(log, "w") as out:
+        proc = subprocess.Popen(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, env=env)
+
+        def expire():
+            expired.set()
+            proc.kill()
+
+        timer = threading.Timer(timeout, expire)
+        timer.start()
         try:
-            proc = subprocess.run(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=timeout, env=env)
-            code = proc.returncode
-        except subprocess.TimeoutExpired:
+            _, status, usage = os.wait4(proc.pid, 0)
+        finally:
+            timer.cancel()
+        proc.returncode = os.waitstatus_to_exitcode(status)
+        CPU_SECONDS[str(log)] = usage.ru_utime + usage.ru_stime
+        code = proc.returncode
+        if expired.is_set():
             out.write(f"\nrunner: wall-clock limit of {timeout} s reached\n")
             code = "timeout"
     return code, time.time() - start
@@ -92,8 +108,11 @@ def verilator_build(build, top, filelist, seed, timeout, coverage):
             log = folder / "build.log"
             env = dict(os.environ, VERILATOR_OBJ=str(folder / "obj"), VERILATOR_STEP="build",
                        COVERAGE="1" if coverage else "0")
-            code, _ = run(["bash", str(SIMULATORS["verilator"]), str(folder), top, str(seed),
-                           str(filelist)], log, timeout, env=env)
+            code, secs = run(["bash", str(SIMULATORS["verilator"]), str(folder), top, str(seed),
+                              str(filelist)], log, timeout, env=env)
+            print(f"BUILD {key:24s} {'verilator':10s} {secs:7.1f} s, "
+                  f"{CPU_SECONDS.get(str(log), 0.0):7.1f} s of CPU" +
+                  ("" if code == 0 else f"  exit {code}"), flush=True)
             BUILD_RESULTS[key] = (code == 0, folder / "obj", log)
     return BUILD_RESULTS[key]
 
@@ -363,6 +382,8 @@ def run_one(name, row, sims, build, seed, timeout, coverage, cache):
     if kind != "-":
         log = test_dir / "prep.log"
         code, secs = prepare_vectors(name, ROOT / kind, vec, log, timeout, cache)
+        print(f"VEC   {name:24s} {'vectors':10s} {secs:7.1f} s, "
+              f"{CPU_SECONDS.get(str(log), 0.0):7.1f} s of CPU", flush=True)
         if code != 0:
             why = f"prep exit {code}" if code != "failed for another run" else f"prep {code}"
             for sim in sims:
@@ -416,6 +437,27 @@ def run_one(name, row, sims, build, seed, timeout, coverage, cache):
     return results
 
 
+# Rows that take longest, so that the pool starts them first and no long row is left running
+# alone at the end. The servo top-level writers run the closed-loop model of both builds, which
+# costs several minutes of processor time a row.
+HEAVY_WRITERS = ("srv_top_",)
+HEAVY_BENCHES = ("tb_top", "tb_throughput", "tb_loopback", "tb_corner")
+
+
+def expected_weight(row):
+    if not row:
+        return 0
+    if row[0] == "script":
+        return len(HEAVY_BENCHES)
+    weight = 0
+    for word in row[1:]:
+        if word.startswith("top=") and word[4:] in HEAVY_BENCHES:
+            weight = len(HEAVY_BENCHES) - HEAVY_BENCHES.index(word[4:]) + 1
+    if pathlib.Path(row[0]).name.startswith(HEAVY_WRITERS):
+        weight += len(HEAVY_BENCHES) + 1
+    return weight
+
+
 def main():
     if sys.argv[1:2] == ["--write-vectors"]:
         write_vectors(sys.argv[2], sys.argv[3], sys.argv[4:])
@@ -460,24 +502,26 @@ def main():
     passed = failed = known_failed = 0
     report = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, n, r, sims, build, args.seed, args.timeout, args.coverage,
-                               cache)
-                   for n, r in tests.items()]
+        futures = [pool.submit(run_one, n, tests[n], sims, build, args.seed, args.timeout,
+                               args.coverage, cache)
+                   for n in sorted(tests, key=lambda n: -expected_weight(tests[n]))]
         for future in concurrent.futures.as_completed(futures):
             for name, sim, ok, secs, why, log in future.result():
                 rel = os.path.relpath(log, ROOT)
+                cpu = CPU_SECONDS.get(str(log), 0.0)
                 if ok:
                     passed += 1
                     note = " (listed as a known issue, now passes)" if name in known else ""
-                    print(f"PASS  {name:24s} {sim:10s} {secs:7.1f} s{note}", flush=True)
+                    print(f"PASS  {name:24s} {sim:10s} {secs:7.1f} s, {cpu:7.1f} s of CPU{note}",
+                          flush=True)
                 elif name in known:
                     known_failed += 1
-                    print(f"KNOWN {name:24s} {sim:10s} {secs:7.1f} s  {why}; {known[name]}",
-                          flush=True)
+                    print(f"KNOWN {name:24s} {sim:10s} {secs:7.1f} s, {cpu:7.1f} s of CPU  {why}; "
+                          f"{known[name]}", flush=True)
                 else:
                     failed += 1
-                    print(f"FAIL  {name:24s} {sim:10s} {secs:7.1f} s  {why}; log {rel}",
-                          flush=True)
+                    print(f"FAIL  {name:24s} {sim:10s} {secs:7.1f} s, {cpu:7.1f} s of CPU  {why}; "
+                          f"log {rel}", flush=True)
                     report.append(log)
 
     for log in report:
