@@ -28,6 +28,8 @@ SIMULATORS = {
 }
 VECTOR_CACHE = ROOT / "build" / "vectors"
 CACHE_FORMAT = 1
+# Writers that read the row's name from their output path, and so never share vectors
+ROW_NAMED_WRITERS = ("dv/model/throughput_vectors.py",)
 SYSTEM_FOLDERS = ("/proc/", "/sys/", "/dev/")
 CHILD_EVENTS = ("subprocess.Popen", "os.exec", "os.posix_spawn", "os.spawn", "os.system",
                 "os.startfile")
@@ -117,10 +119,12 @@ def verilator_build(build, top, filelist, seed, timeout, coverage):
     return BUILD_RESULTS[key]
 
 
-# Vector cache. A row's vector folder is kept under a key of the row's name and the writer's
-# sources, beside the list of every file and environment variable that the writer read, and
-# a later run of the same row takes it while all of them read the same. Rows of one writer
-# never share a folder, because a writer may read the row's name from its output path.
+# Vector cache. A writer's vector folder is kept under a key of the writer's sources, beside
+# the list of every file and environment variable that the writer read, and a later row of
+# the same writer takes it while all of them read the same. Every writer is given only its
+# output folder, so its rows share one folder, written once in a path that names no row. A
+# writer that reads the row's name from that path must be listed in ROW_NAMED_WRITERS, whose
+# rows are keyed by their name as well and never share a folder.
 
 def write_vectors(record, writer, args):
     """Run one vector writer in this process and log what it reads into the record file."""
@@ -308,9 +312,11 @@ def prepare_vectors(name, writer, vec, log, timeout, cache):
         vec.mkdir(parents=True)
         return run([sys.executable, str(writer), str(vec)], log, timeout)
 
-    # Hold the key's lock, so that runs of one row wait for a single run of the writer
+    # Hold the key's lock, so that runs of one row wait for a single run of the writer. The rows
+    # of a writer that does not read its row's name share one entry.
     cache.mkdir(parents=True, exist_ok=True)
-    key = writer_key(name, writer)
+    shared = os.path.relpath(writer, ROOT) not in ROW_NAMED_WRITERS
+    key = writer_key(None if shared else name, writer)
     entry = cache / key
     failed = cache / f"{key}.failed"
     with open(cache / f"{key}.lock", "w") as lock:
@@ -339,11 +345,14 @@ def prepare_vectors(name, writer, vec, log, timeout, cache):
                 return 0, time.time() - start
             shutil.rmtree(vec, ignore_errors=True)
 
-        # Run the writer and keep its folder for the next row with the same inputs
-        vec.mkdir(parents=True)
+        # Run the writer and keep its folder for the next row with the same inputs. A shared
+        # writer writes into a folder of the cache, whose path names no row.
+        target = cache / f"{key}.out" / "vec" if shared else vec
+        shutil.rmtree(target, ignore_errors=True)
+        target.mkdir(parents=True)
         record = log.with_suffix(".reads")
         code, _ = run([sys.executable, str(ROOT / "dv" / "run_tests.py"), "--write-vectors",
-                       str(record), str(writer), str(vec)], log, timeout)
+                       str(record), str(writer), str(target)], log, timeout)
         written = log.read_text(errors="replace")
         notes = [f"cache entry {key} not used: {why}"]
         if code != 0:
@@ -352,11 +361,15 @@ def prepare_vectors(name, writer, vec, log, timeout, cache):
                               f"{os.path.relpath(log, ROOT)}\n")
         else:
             failed.unlink(missing_ok=True)
-            inputs, why = read_record(record, vec) if record.exists() else (None, "no record")
+            inputs, why = read_record(record, target) if record.exists() else (None, "no record")
             if inputs is None:
                 notes.append(f"vectors not kept in the cache: {why}")
             else:
-                notes.append(store_entry(cache, key, name, writer, vec, written, inputs))
+                notes.append(store_entry(cache, key, name, writer, target, written, inputs))
+        if shared:
+            vec.mkdir(parents=True, exist_ok=True)
+            shutil.copytree(target, vec, copy_function=link_or_copy, dirs_exist_ok=True)
+            shutil.rmtree(target.parent, ignore_errors=True)
         with open(log, "a") as out:
             out.writelines(f"runner: {note}\n" for note in notes)
     return code, time.time() - start
