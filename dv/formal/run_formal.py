@@ -162,6 +162,12 @@ def stop_all():
         stop(process)
 
 
+def expected_length(proof):
+    # Start the bounded and cover tasks first, deepest first, because they run longest
+    bounded = proof["mode"] in ("bmc", "cover")
+    return (bounded, int(proof["depth"]) if proof["depth"].isdigit() else 0)
+
+
 def describe(proof):
     if proof["mode"] == "bmc":
         return f"bounded, depth {proof['depth']}"
@@ -208,7 +214,8 @@ def main():
     finished = []
     pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
     try:
-        futures = [pool.submit(run_proof, proof, env, args.time_limit) for proof in proofs]
+        futures = [pool.submit(run_proof, proof, env, args.time_limit)
+                   for proof in sorted(proofs, key=expected_length, reverse=True)]
         for future in concurrent.futures.as_completed(futures):
             proof = future.result()
             finished.append(proof)
