@@ -53,7 +53,11 @@ class GrowingWedge:
 
 
 class LoopUnit(srv_model.Unit):
-    """dsg_srv in the closed loop, its wedges taking the samples as the loop makes them."""
+    """dsg_srv in the closed loop, its wedges taking the samples as the loop makes them.
+
+    future(c0) gives the sample register and the gate register of the rise clock, which
+    hold dfe_sample and srv_gate of the clock before.
+    """
 
     def make_wedge(self, t, inputs, future):
         wedge = GrowingWedge(inputs["fmt"], inputs["step"], self.lanes)
@@ -83,6 +87,8 @@ class ReadFrontEnd:
         self.gate_sync = [READ_SYNC_RESET] * GATE_SYNC
         self.srv_sync = [SERVO_SYNC_RESET] * GATE_SYNC
         self.srv = LoopUnit(cfg["lanes"])
+        self.srv_sample_reg = [0] * cfg["lanes"]
+        self.host_in_reset = 0
         self.srv_events = []
         self.load_clocks = []
         self.adc_valid = 0
@@ -105,6 +111,7 @@ class ReadFrontEnd:
         fresh.load_clocks = self.load_clocks
         fresh.srv.wedges = self.srv.wedges
         fresh.set_valid = False
+        fresh.host_in_reset = 1
         if domain == "host":
             fresh.front_end = self.front_end
             fresh.playing = self.playing
@@ -143,13 +150,14 @@ class ReadFrontEnd:
         srv_fmt, srv_step = servo_set(zone, glb)
         srv_gate = self.srv_sync[-1]
         acq_idle = self.acq.idle()
+        wr_idle = 1
+        sample_reg, gate_reg = list(self.srv_sample_reg), self.srv.gate_reg
         if self.srv.state == srv_model.RUN:
-            self.srv.wedge.add(dfe_out["dfe_sample"], srv_gate)
-        srv_in = {"rst_n": 1, "gate": srv_gate, "gate_next": self.srv_sync[0],
-                  "acq_idle": acq_idle, "wr_idle": 1, "set_valid": int(self.set_valid),
+            self.srv.wedge.add(sample_reg, gate_reg)
+        srv_in = {"rst_n": 1, "gate": srv_gate, "host_in_reset": self.host_in_reset,
+                  "acq_idle": acq_idle, "wr_idle": wr_idle, "set_valid": int(self.set_valid),
                   "fmt": srv_fmt, "step": srv_step, "res_busy": 0}
-        srv_out = self.srv.step(self.clock, srv_in,
-                                lambda t: (dfe_out["dfe_sample"], srv_gate))
+        srv_out = self.srv.step(self.clock, srv_in, lambda t: (sample_reg, gate_reg))
         hold = srv_out["hold"]
         if srv_out["send"]:
             self.srv_events.append((self.clock, srv_out["result"]))
@@ -203,6 +211,7 @@ class ReadFrontEnd:
             else:
                 self.adc_valid = 1
                 self.adc_sample = word
+        self.srv_sample_reg = list(dfe_out["dfe_sample"])
         self.gate_sync = [read_gate_pin] + self.gate_sync[:-1]
         self.srv_sync = [servo_gate_pin] + self.srv_sync[:-1]
         self.clock += 1
@@ -226,23 +235,37 @@ def run_plan(cfg, zone, glb, clocks, plays, gates, loads=(), servo_gates=(), res
 
     plays holds (clock, wave, phase_offset), gates and servo_gates (rise, fall)
     and loads (clock, zone, glb). The first set is loaded LEAD_CLOCKS before
-    clock 0. resets holds (clock, domain, resend): the loop starts afresh in
-    that clock, and resend, if not None, is the clock in which the host side's
-    resend of the active set arrives.
+    clock 0.
+
+    resets holds (clock, domain, resend) or (clock, domain, resend, release):
+    the loop starts afresh in that clock, resend, if not None, is the clock in
+    which the host side's resend of the active set arrives, and release is the
+    clock in which the crossings' channel end leaves reset. Without release,
+    host_in_reset falls two clocks before the next set arrives, the latest that
+    still lets the set land at once. No servo outcome depends on that clock,
+    because the set stays invalid until the crossings are out of reset.
     """
     model = ReadFrontEnd(cfg, zone, glb, plays[0][1], plays[0][2])
     starts = {clock: (wave, offset) for clock, wave, offset in plays}
     loaded = {clock: (z, g) for clock, z, g in loads}
-    cleared = {clock: (domain, resend) for clock, domain, resend in resets}
+    cleared = {reset[0]: (reset[1], reset[2], reset[3] if len(reset) > 3 else None)
+               for reset in resets}
     records = []
     pending = None
+    release = None
     for t in range(-LEAD_CLOCKS, clocks):
         if t in cleared:
-            domain, resend = cleared[t]
+            domain, resend, release = cleared[t]
             model = model.after_reset(domain)
             pending = None
             if resend is not None:
                 loaded[resend] = (model.zone, model.glb)
+            if release is None:
+                arrivals = [clock for clock in loaded if clock > t]
+                release = min(arrivals) - 2 if arrivals else clocks
+        if release is not None and t >= release:
+            model.host_in_reset = 0
+            release = None
         gate = int(any(rise <= t < fall for rise, fall in gates))
         servo_gate = int(any(rise <= t < fall for rise, fall in servo_gates))
         if t in starts and model.playing:
