@@ -89,6 +89,8 @@ class ReadFrontEnd:
         self.srv = LoopUnit(cfg["lanes"])
         self.srv_sample_reg = [0] * cfg["lanes"]
         self.host_in_reset = 0
+        self.chan_idle = 0
+        self.zone_busy = 0
         self.srv_events = []
         self.load_clocks = []
         self.adc_valid = 0
@@ -161,6 +163,7 @@ class ReadFrontEnd:
         hold = srv_out["hold"]
         if srv_out["send"]:
             self.srv_events.append((self.clock, srv_out["result"]))
+        self.chan_idle = int(acq_idle and wr_idle and srv_out["idle"])
 
         # Equalizer output of this clock, then every unit's registers
         eq_out = self.eq.step(zone, glb, int(set_load), ctl, dfe_out["ta_active"],
@@ -174,8 +177,8 @@ class ReadFrontEnd:
                       self.adc_sample, eq_out, srv_hold=hold)
         self.agc.step(zone, int(set_load), ctl, dfe_out["ta_active"], tim_out["corr"], eq_out,
                       srv_hold=hold, srv_gain=srv_fmt["gain"])
-        self.acq.step(zone, glb, self.gate_sync[-1], 0, 0, 1, tim_out["corr"], eq_out,
-                      srv_hold=hold)
+        self.acq.step(zone, glb, self.gate_sync[-1], 0, self.zone_busy, int(self.set_valid),
+                      tim_out["corr"], eq_out, srv_hold=hold)
 
         # Events for reports
         if ctl.start and "start" not in self.events:
@@ -195,7 +198,9 @@ class ReadFrontEnd:
                   "dfe_erasure": list(dfe_out["dfe_erasure"]), "ta_active": dfe_out["ta_active"],
                   "ta_erase": dfe_out["ta_erase"], "srv_gate": srv_gate, "srv_hold": hold,
                   "srv_idle": srv_out["idle"], "srv_send": srv_out["send"],
-                  "srv_result": srv_out["result"], "acq_idle": acq_idle}
+                  "srv_result": srv_out["result"], "acq_idle": acq_idle,
+                  "chan_idle": self.chan_idle, "zone_busy": self.zone_busy,
+                  "set_load": int(set_load)}
 
         # Front-end model: the codes of this clock give the next clock's samples
         if start_play:
@@ -234,8 +239,8 @@ def run_plan(cfg, zone, glb, clocks, plays, gates, loads=(), servo_gates=(), res
     """Closed loop over several plays, gates and set loads, in clocks from the first play.
 
     plays holds (clock, wave, phase_offset), gates and servo_gates (rise, fall)
-    and loads (clock, zone, glb). The first set is loaded LEAD_CLOCKS before
-    clock 0.
+    and loads (clock, zone, glb), the clock in which the set arrives in the
+    channel domain. The first set is loaded LEAD_CLOCKS before clock 0.
 
     resets holds (clock, domain, resend) or (clock, domain, resend, release):
     the loop starts afresh in that clock, resend, if not None, is the clock in
@@ -271,12 +276,13 @@ def run_plan(cfg, zone, glb, clocks, plays, gates, loads=(), servo_gates=(), res
         if t in starts and model.playing:
             raise ValueError(f"play restarted in clock {t} before the last one ended")
 
-        # Hold a set that arrives during a wedge until the servo unit is idle again
+        # Load a pending set in a clock that follows a clock with chan_idle high
         pending = loaded.get(t, pending)
         load = None
-        if pending is not None and model.srv.state == srv_model.IDLE and not servo_gate:
+        if pending is not None and model.chan_idle:
             load, pending = pending, None
             model.load_clocks.append(t)
+        model.zone_busy = int(pending is not None)
         record = model.step(gate, set_load=(t == -LEAD_CLOCKS), play=starts.get(t),
                             load=load, servo_gate_pin=servo_gate)
         if t >= 0:
