@@ -38,7 +38,7 @@ LEFT_CLOCKS = 40
 # Wedge clocks at the previous gain that srv_settle must cover, the lowest srv_settle and
 # the lowest srv_pre_len
 SETTLE_CLOCKS = 6
-SETTLE_LOW = 10
+SETTLE_LOW = 12
 PRE_LOW = 32
 # Samples per servo bit of the inner zone
 INNER_RATIO = 4
