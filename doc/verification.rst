@@ -882,6 +882,20 @@ Tests
        ``SRV_REFUSED``, the sector written whole with ``WR_STATUS``
        ``done``, then read back and a wedge after it
      - ``srv_model.py``, ``write_model.py``, ``frontend.py``
+   * - ``top_commit_write``, ``top_commit_write_small``
+     - a ``ZONE_SEL`` write 500 clocks into a write sector, which holds the
+       commit pending until its gate falls, and the next write gate rising
+       in each clock from three before to three after the landing, one
+       scenario each. The writer works the landing and the set that each
+       gate takes from the rule of the interface chapter, section Committing
+       a zone, and the gate timing of the write path chapter. The new set
+       has ``preamble_len`` 264 against 200, ``gap_len`` 128 against 64 and
+       another code in every entry of ``precomp``, so each written bit and
+       code shows the set. ``ZONE_STATUS`` shows ``busy`` with the old set
+       during the first sector, the poll after the second shows the new
+       zone and epoch 2, ``WR_COUNT`` reads 2 with ``WR_STATUS`` ``done``,
+       and the second sector is read back on the new set
+     - ``write_model.py``, ``frontend.py``
 
 Front-end corner cases
 ~~~~~~~~~~~~~~~~~~~~~~
