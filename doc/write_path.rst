@@ -162,7 +162,13 @@ synchronizer and the gate register:
      - 6
 
 ``idle`` is high in a clock in which the framer is idle and the write gate
-register is low. It is a register, written from the framer's next state and
+register is low. After a sector's postamble the framer waits for its gate
+register to be low, and after a fall mid-sector it ends the sector there, so
+in both cases it is idle from the clock after the first clock in which its
+gate register is low. A write gate that is low at the pin for a single clock
+between two sectors therefore leaves no clock in which ``idle`` is high, and a
+commit that waits for the first sector still waits when the second gate
+rises. It is a register, written from the framer's next state and
 from the synchronized write gate, which the gate register shows one clock
 later, so it is already low in the clock in which the framer takes a rising
 gate. It is low in the first clock after reset. The gate registers and the

@@ -48,7 +48,9 @@ class CommitRule:
         return t >= GATE_CLOCKS and bool(self.pin[t - GATE_CLOCKS])
 
     def chan_idle(self, t):
-        return not self.gate_register(t) and not self.busy[t]
+        """The framer is idle from the clock after the first clock with its gate register low."""
+        return (not self.gate_register(t) and not self.gate_register(t - 1) and not self.busy[t]
+                and not self.busy[t - 1])
 
     def landing(self, sent):
         """Clock of set_load for a ZONE_SEL write in clock sent.
