@@ -468,8 +468,10 @@ the shortest preamble, made on the same terms.
        held valid); ``srv_top_reset_gates`` and ``srv_top_reset_gates_small``
        (the same through ``dsg_top``, no result until the gate falls and
        rises again); ``srv_top_commit_gates`` and
-       ``srv_top_commit_gates_small`` (read, write and servo gates rising in
-       every clock from three before to three after a zone commit lands)
+       ``srv_top_commit_gates_small`` (read and servo gates rising in every
+       clock from three before to three after a zone commit lands);
+       ``top_commit_write`` and ``top_commit_write_small`` (the same for a
+       write gate, each sector written wholly on the old or the new set)
    * - 37
      - Large build. The lock check's first samples reach the port 12 clocks
        after the gate, so below about 104 bits no read locks, a certain
