@@ -168,20 +168,20 @@ equivalence:
 	echo "equivalence: $$failed of $(words $(PNR_RUNS)) runs not proved"; test $$failed = 0
 
 # Simulate a synthesized netlist from X with the cell models and fail on any
-# listed output that is unknown after reset, by default the small-build top
-# (outside CI)
-GATE_NETLIST ?= build/syn/small/dsg_top/dsg_top.v
+# listed output that is unknown after reset, by default the top of the build
+# that GATE_BUILD names, small unless set (outside CI)
+GATE_BUILD   ?= small
+GATE_NETLIST ?= build/syn/$(GATE_BUILD)/dsg_top/dsg_top.v
 GATE_TOP     ?= dsg_top
 GATE_OUTPUTS ?= fe_phase,fe_gain,fe_pole,wd_valid,wd_nrz,wd_precomp,s_axis_tready,m_axis_tvalid,pready,pslverr,irq
 gate-x:
-	$(call GATE_SIM,x $(GATE_NETLIST) $(GATE_TOP) build/gate/x_$(GATE_TOP) $(GATE_OUTPUTS))
+	$(call GATE_SIM,x $(GATE_NETLIST) $(GATE_TOP) build/gate/x_$(GATE_TOP)_$(GATE_BUILD) $(GATE_OUTPUTS))
 
-# Run the top_loop vectors of one build through tb_top on its top netlist,
-# beside an RTL shadow, by default the small build (outside CI)
-GATE_BUILD   ?= small
-GATE_TOP_RUN  = build/gate/top_loop$(if $(filter small,$(GATE_BUILD)),_small)
+# Run one servo wedge and one sector of one build through tb_top on its top
+# netlist, beside an RTL shadow (outside CI)
+GATE_TOP_RUN  = build/gate/top_wedge$(if $(filter small,$(GATE_BUILD)),_small)
 gate-top:
-	$(PYTHON) dv/model/top_vectors.py $(GATE_TOP_RUN)/vec
+	$(PYTHON) dv/gate/wedge_sector_vectors.py $(GATE_TOP_RUN)/vec --build $(GATE_BUILD)
 	GATE_BUILD=$(GATE_BUILD) $(call GATE_SIM,top $(GATE_NETLIST) $(GATE_TOP_RUN) $(GATE_TOP_RUN)/vec)
 
 # Check that the generated code table matches its generator
