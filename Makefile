@@ -131,9 +131,10 @@ synth:
 # Sign-off runs, each BUILD:UNIT, where UNIT may name a reduced size such as
 # dsg_det+engines=2 or a sub-unit such as dsg_det_engine (outside CI). The
 # detector is taken at two engines and by its set, because the whole of it is
-# too large to lay out flat.
+# too large to lay out flat. The small build's servo unit is the same logic at
+# four lanes, so only the large build's is laid out.
 PNR_LARGE ?= dsg_reset_bridge dsg_regs dsg_dfe dsg_eq dsg_tim dsg_agc dsg_acq dsg_sbuf \
-             dsg_det+engines=2 dsg_det_set dsg_ldpc dsg_fmt dsg_wr
+             dsg_det+engines=2 dsg_det_set dsg_ldpc dsg_fmt dsg_wr dsg_srv
 PNR_SMALL ?= dsg_eq
 PNR_RUNS  ?= $(addprefix large:,$(PNR_LARGE)) $(addprefix small:,$(PNR_SMALL))
 PNR_CORES ?= 2
