@@ -892,12 +892,12 @@ Sign-off flow
 Each unit is laid out alone from its own synthesis, under the unit
 constraints and at 450 MHz, and then proved equal to its RTL. A run is named
 ``<build>:<unit>``, and each run works in its own folder. The list
-``PNR_RUNS`` holds fourteen runs: every unit that ``make synth``
+``PNR_RUNS`` holds fifteen runs: every unit that ``make synth``
 synthesizes for the large build, with ``dsg_det`` taken at two engines
 (``large:dsg_det+engines=2``), the detector's set (``large:dsg_det_set``)
 and the sign-sign equalizer of the small build (``small:dsg_eq``). The
-section How each unit is taken below gives the reason for the detector. To
-take a part of the list, name the runs:
+section How each unit is taken below gives the reason for the detector and
+for the small build's servo unit. To take a part of the list, name the runs:
 
 .. code-block:: sh
 
@@ -934,12 +934,12 @@ estimate as well.
    * - ``make gate-x``
      - Simulates a synthesized netlist from X and checks its control
        outputs after reset.
-     - ``build/gate/x_<top>/``
+     - ``build/gate/x_<top>_<build>/``
    * - ``make gate-top``
-     - Runs the ``top_loop`` vectors of one build through ``tb_top`` on
-       that build's top netlist, the small build unless ``GATE_BUILD`` is
-       ``large``.
-     - ``build/gate/top_loop_small/``, ``build/gate/top_loop/``
+     - Runs one servo wedge and then one sector of one build through
+       ``tb_top`` on that build's top netlist, the small build unless
+       ``GATE_BUILD`` is ``large``.
+     - ``build/gate/top_wedge_small/``, ``build/gate/top_wedge/``
 
 A large unit can also be taken at a reduced size of the same RTL, through
 its configuration, or sub-unit by sub-unit. ``large:dsg_det+engines=2`` is
@@ -992,9 +992,10 @@ refused job, a difference or no answer within the budget (``EQ_WALL_S``,
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make gate-x`` runs the synthesized netlist of the small-build ``dsg_top``,
-or the one that ``GATE_NETLIST`` names, with the ASAP7 RVT cell models and the RAM macro models,
-without timing, and every flop starting at X. It holds the inputs at zero
+``make gate-x`` runs the synthesized netlist of ``dsg_top`` in the build that
+``GATE_BUILD`` names (``small`` by default, or ``large``), or the netlist that
+``GATE_NETLIST`` names, with the ASAP7 RVT cell models and the RAM macro
+models, without timing, and every flop starting at X. It holds the inputs at zero
 and both resets low for 16 clocks, releases them, and after 64 clocks checks
 for 64 clocks that every listed output is 0 or 1. The list is ``fe_phase``,
 ``fe_gain``, ``fe_pole``, ``wd_valid``, ``wd_nrz``, ``wd_precomp``,
@@ -1002,22 +1003,37 @@ for 64 clocks that every listed output is 0 or 1. The list is ``fe_phase``,
 An unknown bit fails the run. ``GATE_TOP`` and ``GATE_OUTPUTS`` take another
 netlist, where an empty list checks every output.
 
-``make gate-top`` writes the ``top_loop_small`` vectors and runs ``tb_top``
-with ``dsg_top`` replaced by ``dv/gate/dsg_top_shadow.sv``. With
-``GATE_BUILD=large`` and the large netlist in ``GATE_NETLIST`` it runs the
-``top_loop`` vectors of the large build in the same way. That module runs
-the netlist and a copy of the RTL on the same inputs. The testbench's port
-checks see the netlist. Its probes of the capture request and the loop
-controls read the RTL copy, because the netlist no longer names those
-signals. The module also fails the run on every output where the netlist
-differs from a known RTL value. Synthesize the top first with
-``bash tools/synth.sh small dsg_top`` (or ``large``).
+``make gate-top`` writes one scenario of the build that ``GATE_BUILD``
+names with ``dv/gate/wedge_sector_vectors.py`` and runs ``tb_top`` on it,
+with ``dsg_top`` replaced by ``dv/gate/dsg_top_shadow.sv``. The scenario
+holds a servo wedge of the default servo format at 8 samples per servo bit
+and then one sector at the default zone set. Its waveforms, plan and
+expected values come from the reference model through the scenario code of
+the top-level servo tests, so the test follows the model's servo format and
+timing. The writer stops if the model does not read the wedge or decode the
+sector.
+
+The shadow module runs the netlist and a copy of the RTL on the same
+inputs. The testbench's port checks see the netlist. They cover the
+front-end codes in every clock, the servo result at ``srv_valid`` and
+``srv_result`` and its clock, the servo result registers, ``SRV_COUNT`` and
+the servo interrupt bits read over APB4, and the sector's record on the read
+stream. Its probes of the capture request and the loop controls read the RTL
+copy, because the netlist no longer names those signals. The module also
+fails the run on every output where the netlist differs from a known RTL
+value. Synthesize the top first with ``bash tools/synth.sh small dsg_top``
+(or ``large``).
 
 How each unit is taken
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Every unit of the large build and the small build's ``dsg_eq`` is laid out
-whole from its own synthesis, except ``dsg_det``. A flat layout of the whole
+whole from its own synthesis, except ``dsg_det``. The small build's
+``dsg_srv`` has no run of its own. It differs from the large build's only
+in the stages that take one sample of each lane (the sample registers, the
+lane positions, the DFT products and the symbol sums), which are half as
+wide, and every other
+stage is the same in both builds. A flat layout of the whole
 detector (1,837,957 cells) is not planned. It is taken at a reduced size of
 the same RTL, ``large:dsg_det+engines=2`` (two engines in place of sixteen,
 304,773 cells), which holds the set, the update and two complete engines,
@@ -1442,8 +1458,9 @@ Servo unit
 ``dsg_srv`` was synthesized alone under the unit constraints on the RTL of
 commit ``20731b8``, with
 ``make pnr-synth PNR_RUNS="large:dsg_srv small:dsg_srv"`` (7 s for both
-runs). It has not been laid out, because its RTL is still changing. Slacks
-are in picoseconds at the slow corner.
+runs). It has not been laid out, because its RTL is still changing. It is
+in the sign-off runs as ``large:dsg_srv``. Slacks are in picoseconds at the
+slow corner.
 
 .. list-table::
    :header-rows: 1
@@ -1509,7 +1526,8 @@ found ``fe_phase``, ``fe_gain``, ``fe_pole``, ``wd_valid``, ``wd_nrz``,
 64 clocks out of reset, in both builds.
 
 ``make gate-top`` ran the ``top_loop`` vectors of each build through
-``tb_top`` on its netlist. The checks at the ports, which see the netlist,
+``tb_top`` on its netlist, before the servo wedge was added to its
+scenario. The checks at the ports, which see the netlist,
 passed over the 4,734 compared clocks of the large build and the 9,387 of
 the small build, and the record on the read stream, with its 1,023 data
 words, matched the model's in both. The probes of the capture beats and the
