@@ -23,11 +23,13 @@ unit of the ASAP7 libraries.
    * - ``clk``
      - ``clk``
      - 2,222 ps (450 MHz)
-     - ``adc_*``, ``fe_*``, ``wd_*``, ``read_gate``, ``write_gate``, ``rst_n``
+     - ``adc_*``, ``fe_*``, ``wd_*``, ``read_gate``, ``write_gate``,
+       ``servo_gate``, ``rst_n``
    * - ``host_clk``
      - ``host_clk``
      - 2,222 ps (450 MHz)
-     - APB4, both streams, ``irq``, ``host_rst_n``
+     - APB4, both streams, ``irq``, ``srv_valid``, ``srv_result``,
+       ``host_rst_n``
 
 Every input and output has a maximum delay of 40% of its clock's period
 (889 ps) and a minimum delay of 20 ps. The block is expected to sit between
@@ -46,8 +48,8 @@ The constraints hold two exceptions:
    * - ``set_clock_groups -asynchronous`` between ``clk`` and ``host_clk``
      - Every crossing goes through a two-flop synchronizer, a gray-pointer
        FIFO or a bundle whose data is held stable until it is acknowledged.
-   * - ``set_false_path -from`` ``rst_n``, ``host_rst_n``, ``read_gate`` and
-       ``write_gate``
+   * - ``set_false_path -from`` ``rst_n``, ``host_rst_n``, ``read_gate``,
+       ``write_gate`` and ``servo_gate``
      - The resets assert asynchronously and are released through reset
        synchronizers, and the gates enter through two-flop synchronizers.
        Their port delays only document the budget.

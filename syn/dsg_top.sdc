@@ -20,10 +20,10 @@ create_clock -name host_clk -period $host_period [get_ports host_clk]
 set_clock_groups -asynchronous -group {clk} -group {host_clk}
 
 # List ports by domain
-set clk_inputs [get_ports {adc_valid adc_sample* read_gate write_gate rst_n}]
+set clk_inputs [get_ports {adc_valid adc_sample* read_gate write_gate servo_gate rst_n}]
 set clk_outputs [get_ports {fe_phase* fe_gain* fe_pole* wd_valid wd_nrz* wd_precomp*}]
 set host_inputs [get_ports {host_rst_n psel penable pwrite paddr* pwdata* pstrb* pprot* m_axis_tready s_axis_tvalid s_axis_tdata* s_axis_tlast}]
-set host_outputs [get_ports {pready prdata* pslverr m_axis_tvalid m_axis_tdata* m_axis_tlast s_axis_tready irq}]
+set host_outputs [get_ports {pready prdata* pslverr m_axis_tvalid m_axis_tdata* m_axis_tlast s_axis_tready irq srv_valid srv_result*}]
 
 # Apply input and output delays
 set_input_delay -max [expr {$io_max_share * $clk_period}] -clock clk $clk_inputs
@@ -36,7 +36,7 @@ set_output_delay -max [expr {$io_max_share * $host_period}] -clock host_clk $hos
 set_output_delay -min $io_min -clock host_clk $host_outputs
 
 # Both resets assert asynchronously and are released through reset
-# synchronizers, and both gates enter through two-flop synchronizers. Their
-# port delays above only document the budget, so the paths from these ports
-# are cut.
-set_false_path -from [get_ports {rst_n host_rst_n read_gate write_gate}]
+# synchronizers, and the three gates enter through two-flop synchronizers.
+# Their port delays above only document the budget, so the paths from these
+# ports are cut.
+set_false_path -from [get_ports {rst_n host_rst_n read_gate write_gate servo_gate}]
