@@ -32,9 +32,9 @@ the first preamble sample reaches the ADC port (clock 0):
    * - Step
      - Clocks
      - Clock reached
-   * - Gate synchronizer, then ``open`` and ``accept``
-     - 5
-     - sequencer waits for the tone from clock 5
+   * - Gate synchronizer and gate register, then ``open`` and ``accept``
+     - 6
+     - sequencer waits for the tone from clock 6
    * - Correlator window (port clocks 0 to 3) and its four stages
      - 8
      - window wholly in the preamble in clock 7
@@ -59,7 +59,9 @@ the first preamble sample reaches the ADC port (clock 0):
 
 The rows after the tone assume the earliest start. The tone test passes on a
 window that is half preamble, so the start waits until the tone has held for
-W/2 + 1 clocks, by which time the window lies wholly in the preamble. With a
+W/2 + 1 clocks, by which time the window lies wholly in the preamble. The
+sequencer is already waiting by then, so the path of the gate does not
+delay the start when the gate is placed on the preamble's first bit. With a
 preamble of 200 bits, SM1 reaches the slicer from clock 31, so the search has
 at least 9 clocks of margin. The small build takes 24 to 28 clocks (96 to 112
 bits) to lock, because its window is 8 clocks long. The lock clock is the
@@ -268,8 +270,8 @@ A start in clock s uses phi_ref of clock s+1, so a start must come at least
 three clocks after ``set_load``. ``dsg_tim`` asserts this.
 
 The sequencer keeps that distance for every read gate. A set is loaded only
-after a clock in which ``dsg_acq`` was idle with its synchronized
-``read_gate`` low, so the first gate after a load reaches ``dsg_acq`` in the
+after a clock in which ``dsg_acq`` was idle with its read gate register
+low, so the first gate after a load reaches ``dsg_acq`` in the
 clock of ``set_load`` at the earliest. It then passes OPEN, ANSWER and TONE,
 and ``start`` follows at least four clocks after the gate. The first read
 gate may therefore come in the clock of ``set_load`` or any clock after it.
@@ -440,10 +442,13 @@ Loop latencies
 Sequencer
 ---------
 
-The sequencer in ``dsg_acq`` sees ``read_gate`` and ``write_gate`` after the
-top level's synchronizer. It keeps ``gate_q``, the read gate of the previous
-clock, which resets to 1. A gate that is high when the channel reset ends is
-therefore taken only after it falls and rises again.
+The sequencer in ``dsg_acq`` takes ``read_gate`` and ``write_gate`` from the
+top level's synchronizer and registers each of them once more, in
+``read_gate_reg`` and ``write_gate_reg``. It acts only on these gate
+registers, one clock after the synchronized gates. It also keeps
+``gate_q``, the read gate register of the previous clock. All three reset
+to 1, so a gate that is high at the port of ``dsg_acq`` when the channel
+reset ends is taken only after it falls and rises again.
 
 .. list-table::
    :header-rows: 1
@@ -452,8 +457,8 @@ therefore taken only after it falls and rises again.
      - In clock t
      - Next
    * - IDLE
-     - ``read_gate`` and not ``gate_q``: latch the refusal reason
-       (``END_ABORTED`` if ``write_gate``, else ``END_NO_ZONE`` if
+     - ``read_gate_reg`` and not ``gate_q``: latch the refusal reason
+       (``END_ABORTED`` if ``write_gate_reg``, else ``END_NO_ZONE`` if
        ``zone_busy`` or not ``set.valid``, else none)
      - OPEN
    * - OPEN
@@ -470,14 +475,14 @@ therefore taken only after it falls and rises again.
      - ``accept``
      - TONE
    * - TONE
-     - ``read_gate`` low, or no tone after the limit: ``close`` with
+     - ``read_gate_reg`` low, or no tone after the limit: ``close`` with
        ``END_NO_TONE`` and ``restore``
      - IDLE
    * -
      - tone held: ``start`` in clock t+1
      - SETTLE
    * - SETTLE
-     - ``read_gate`` low: ``close`` with ``END_GATE_DROP`` and ``restore``
+     - ``read_gate_reg`` low: ``close`` with ``END_GATE_DROP`` and ``restore``
      - IDLE
    * -
      - SM2's window closed: ``close`` with ``END_SYNC_TIMEOUT`` and
@@ -491,7 +496,7 @@ therefore taken only after it falls and rises again.
        ``END_SYNC_TIMEOUT`` and ``restore``
      - IDLE
    * - SEARCH
-     - ``read_gate`` low: ``close`` with ``END_GATE_DROP`` and ``restore``
+     - ``read_gate_reg`` low: ``close`` with ``END_GATE_DROP`` and ``restore``
      - IDLE
    * -
      - a mark found
@@ -501,13 +506,13 @@ therefore taken only after it falls and rises again.
        ``restore``
      - IDLE
    * - WAIT
-     - ``read_gate`` low: ``close`` with ``END_GATE_DROP``
+     - ``read_gate_reg`` low: ``close`` with ``END_GATE_DROP``
      - IDLE
    * -
      - the first beat is formed (``first`` in clock t+1)
      - DATA
    * - DATA
-     - ``read_gate`` low: ``close`` with ``END_GATE_DROP``
+     - ``read_gate_reg`` low: ``close`` with ``END_GATE_DROP``
      - IDLE
    * -
      - the last beat is formed (``last`` in clock t+1)
@@ -634,10 +639,11 @@ sample of lane o in eq clock t stands at the gate position
    q(t, o) = (t - g) L + o - A
 
 which counts bits from the bit that reached the ADC port in lane 0 of the
-clock in which the gate rose at the pin, when the synchronizer takes the gate
-in its second clock. A is the sync latency in bits, 35 in the large build and
-18 in the small one. It is the sample pipeline up to the compared samples
-less the gate's synchronizer, which the count already contains. The
+clock in which the gate rose at the pin, when the synchronizer's first stage
+resolves at once. A is the sync latency in bits, 27 in the large build and
+14 in the small one. It is the sample pipeline up to the compared samples
+less the path of the gate to the sequencer (synchronizer and gate register),
+which the count already contains. The
 equalizer's main cursor lies on tap C (section Constrained taps of the
 :doc:`equalizer` chapter), so the eq sample that carries a bit as its newest
 one comes C - 1 samples after it:
@@ -658,12 +664,12 @@ one comes C - 1 samples after it:
      - 3
      - 2
    * - Read gate at the pin to the clock in which the sequencer takes it
-       (two-flop synchronizer, 2 clocks), subtracted
-     - -16
-     - -8
+       (two-flop synchronizer and gate register, 3 clocks), subtracted
+     - -24
+     - -12
    * - Sync latency A
-     - 35
-     - 18
+     - 27
+     - 14
 
 With n = ``glb.sm_len`` and w = ``sync_window``, a mark's end position is the
 gate position of its last sample. SM1 is expected to end at Q1 and SM2 at Q2:
@@ -708,7 +714,7 @@ The window must cover the synchronizer's one-clock spread and the error with
 which the drive places the read gate. With the gate rising at the pin in
 clock 0 and the preamble's first bit reaching the ADC port d bits after lane
 0 of clock 0 (d is negative when the preamble comes first), the sequencer
-takes the gate in clock 2, or in clock 3 when the synchronizer's first stage
+takes the gate in clock 3, or in clock 4 when the synchronizer's first stage
 resolves late, so SM1's last sample stands at position Q1 + d or Q1 + d - L.
 Both lie inside SM1's window, and SM2's at the same offset inside its own,
 when
@@ -721,21 +727,193 @@ which needs w of at least L/2 (4 in the large build, 2 in the small one),
 and each further bit of w widens the range by one bit at each end. In the
 simulator the first stage never resolves late, so there the range is -w to w.
 
-A read locks only on the preamble, so the preamble must still reach the
-eq outputs that the lock check looks at. The earliest of these is eq clock 18
-in the large build and 22 in the small one, counted from the gate's clock at
-the pin (section Overview of one sector), and every lane of it must carry a
-preamble level. With the gate on the preamble's first bit (d = 0) a read can
-therefore lock only when ``preamble_len`` is at least 104 in the large build
-and 68 in the small one. Below that a read locks only where the first bits of
-SM1 happen to continue the 1100 pattern, and otherwise it ends with
-``END_SYNC_TIMEOUT`` when SM2's window closes, or earlier by ``lock_timeout``.
+Shortest read preamble
+~~~~~~~~~~~~~~~~~~~~~~
+
+A read locks on the preamble only if every lane of the first eq output that
+the lock check looks at still carries a preamble level. That output is the
+one of eq clock s + 10, which carries the port samples of clock s + 4, where
+s is the clock of the start. With the gate rising at the pin in clock 0, the
+preamble's first bit d bits after lane 0 of clock 0, and the sequencer
+taking the gate in clock g (3, or 4 after a late first stage), the start
+comes no earlier than
+
+.. code-block:: none
+
+   s = g + 4
+
+which is the gate's path through IDLE, OPEN, ANSWER and TONE. No read can
+lock on its preamble when
+
+.. code-block:: none
+
+   preamble_len < (g + 9) L - d
+
+The start usually waits for the tone as well, which passes on a correlator
+window whose last 16 samples are preamble and must then hold for W/2 + 1
+clocks, in clock ceil((d + 16) / L) + W/2 + 4 (clock 8 in the large build
+and 12 in the small one for d = 0). That clock is not a bound, because the
+tone test can also pass on a window that still holds bits from before the
+preamble. In ``make lock-rate`` two large-build reads at ``preamble_len`` 96
+started in clock 7 in this way, locked in clock 19 and were framed by SM1.
+
+.. list-table:: Bound below which no read can lock on its preamble (gate on the preamble's first bit, early capture)
+   :header-rows: 1
+
+   * - Build
+     - Earliest start
+     - First lock eq clock
+     - ``preamble_len`` bound
+     - Range over the default window (w = 12, both captures)
+   * - Large
+     - 7
+     - 17
+     - 96
+     - 84 to 108 for d = -4 .. 12
+   * - Small
+     - 7
+     - 17
+     - 48
+     - 36 to 60 for d = -8 .. 12
+
 Each clock by which the start or the lock comes later than the earliest adds
-L bits to these lengths.
+L bits to these lengths. Below the bound the lock check can still pass later
+on the bits that follow the preamble, on the first bits of SM1 where they
+continue the 1100 pattern or on the data field. Such a read is framed only
+if the lock comes before the mark's window closes, and the bit-exact model
+decides each case. The lock rate below gives how often this happens.
+
+Reads that never lock
+~~~~~~~~~~~~~~~~~~~~~
+
+A read that never locks stays in SETTLE from its start in clock s. It ends
+in the first clock t in which either t - s >= ``lock_timeout`` or SM2's
+window has closed (t >= c2 + 5 of section Sync windows), whichever comes
+first, and ``cap_req.close`` carries ``END_SYNC_TIMEOUT`` in clock t + 1.
+Both timeouts give the same reason, and ``restore`` comes with the close.
+For example, with ``preamble_len`` 64, a 16-bit mark, ``gap_len`` 1,024, the
+default window and the gate on the preamble's first bit, the large build
+reaches c2 + 5 in clock 152, so a ``lock_timeout`` below 152 - s ends such a
+read before SM2's window closes. That is 144 for a start in clock 8, and most
+reads of ``make lock-rate`` at that length started in clock 9 or 10. In the same clock a
+gate drop wins over both timeouts, SM2's window closing wins over a lock,
+and a lock wins over the lock timeout.
+
+Lock rate
+~~~~~~~~~
+
+Between the bound and the preamble length at which every read locks, the
+noise and the initial phase and gain decide whether a read locks, and the
+bit-exact model decides each read. ``make lock-rate`` measures the share of
+reads that lock against ``preamble_len`` at 21 dB and PW50/T 2.5, with at
+least 100 reads per length, a random initial phase and a gain error of up
+to 6 dB either way, in both builds.
+
+The run takes the zone of the acquisition sweep with the trained taps of
+each build, ``gap_len`` 64 and ``lock_timeout`` 400, and plays 500 reads at
+every ``preamble_len`` from 64 to 200 bits in steps of 8. The gate rises at
+the pin in the clock in which the preamble's first bit reaches lane 0 of
+the ADC port (d = 0), and the initial phase, drawn from 0 to 127 codes,
+moves the sampling instant by up to one bit. A read counts as locked when
+``loop_ctl.locked`` rises, and as framed by the mark that ``sm2_framed`` of
+its first beat names.
+
+.. list-table:: Lock rate at 21 dB, 500 reads per length (``make lock-rate``)
+   :header-rows: 1
+
+   * - ``preamble_len``
+     - Large, locked
+     - Large, framed by SM1
+     - Small, locked
+     - Small, framed by SM1
+     - Small, framed by SM2
+   * - 64
+     - 21
+     - 0
+     - 499
+     - 21
+     - 464
+   * - 72
+     - 20
+     - 0
+     - 500
+     - 217
+     - 276
+   * - 80
+     - 14
+     - 0
+     - 500
+     - 473
+     - 26
+   * - 88
+     - 20
+     - 0
+     - 500
+     - 500
+     - 0
+   * - 96
+     - 23
+     - 2
+     - 500
+     - 500
+     - 0
+   * - 104
+     - 38
+     - 20
+     - 500
+     - 500
+     - 0
+   * - 112
+     - 172
+     - 155
+     - 500
+     - 500
+     - 0
+   * - 120
+     - 356
+     - 351
+     - 500
+     - 500
+     - 0
+   * - 128
+     - 494
+     - 493
+     - 500
+     - 500
+     - 0
+   * - 136
+     - 497
+     - 497
+     - 500
+     - 500
+     - 0
+   * - 144
+     - 500
+     - 500
+     - 500
+     - 500
+     - 0
+
+Every read locked from 144 bits on in the large build and from 72 bits on
+in the small one, and every read was framed by SM1 from 144 and 88 bits on.
+No read of the large build was framed by SM2. A read that was framed by
+neither mark was closed with ``END_SYNC_TIMEOUT`` when SM2's window closed,
+from SETTLE when it had not locked and from SEARCH when it had, and
+``lock_timeout`` never came first. One read of the small build at 64 bits
+was framed by SM2 more than six bits from its place.
+
+Below 96 bits, the reads of the large build that locked did so 224 to 280
+bits after the gate's clock, on data bits that matched the 1100 pattern
+after SM2 had passed, and none of them was framed. At 96 bits two reads
+locked at 152 bits (clock 19) and were framed by SM1. In both, the tone
+test passed from clock 4 on, on a correlator window that held one clock of
+preamble and three clocks of the bits before it, so the tone was held when
+the sequencer reached TONE in clock 6 and the start came in clock 7, the
+earliest that the gate's path allows.
 
 SM1 can frame a read at its place only if lock comes no later than the eq
 clock of SM1's last sample, because the search starts at lock. That eq clock
-is 2 + ((Q1 + A) >> log2(L)), and the earliest lock is in clock 20 in the
+is 3 + ((Q1 + A) >> log2(L)), and the earliest lock is in clock 20 in the
 large build and 24 in the small one, so SM1 can frame a read only when
 ``preamble_len`` + n - 1 >= 109 (large) or >= 70 (small). For every mark
 length from 16 to 32 the length at which a read locks at all is the longer
@@ -941,11 +1119,13 @@ same clock. In clock t, for the eq output of clock t+1:
      - the sequencer is in SEARCH with the preamble levels running, takes no
        mark and does not time out in clock t
 
-Lane l of the output of clock t+1 has a known level when ``read_gate`` is
-high in clock t and either ``ref_valid_l`` is high, or ``ref_preamble`` and
-``eq_valid`` are high and ``eq_level`` equals ``ref_level`` in at least L-1
-lanes in clock t. These are the known levels of the two sections above, in
-the same clocks.
+Lane l of the output of clock t+1 has a known level when the equalizer's
+``read_gate`` is high in clock t and either ``ref_valid_l`` is high, or
+``ref_preamble`` and ``eq_valid`` are high and ``eq_level`` equals
+``ref_level`` in at least L-1 lanes in clock t. These are the known levels of the two sections above, in
+the same clocks. The top level drives the equalizer's ``read_gate`` from a
+register of the synchronized read gate, so it equals the sequencer's
+``read_gate_reg`` in every clock.
 
 Capture
 -------
@@ -977,11 +1157,11 @@ which the last postamble sample reaches the ADC port, the last beat is driven
 in clock P+13 (P+12 when a > 0), so you must keep the read gate high at the
 pin through clock P+10.
 
-``idle`` is high in a clock in which the state is IDLE and ``read_gate`` is
-low. It is a register, written from the next state and from
-``read_gate_next``, the first stage of the top level's gate synchronizer,
-which holds in each clock the gate that ``read_gate`` shows in the next. It is
-low in the first clock after reset.
+``idle`` is high in a clock in which the state is IDLE and
+``read_gate_reg`` is low. It is a register, written from the next state and
+from the synchronized ``read_gate``, which ``read_gate_reg`` shows one clock
+later. It is therefore already low in the clock in which the sequencer
+takes a rising gate, and it is low in the first clock after reset.
 
 Acquisition sweep
 -----------------
@@ -1150,8 +1330,8 @@ Resets
 ------
 
 A channel reset returns all three units to their reset state at once: the
-sequencer to IDLE with ``gate_q`` high, the accumulators to zero and the
-saved copies to zero. The loop states are not valid again until the next
+sequencer to IDLE with both gate registers and ``gate_q`` high, the
+accumulators to zero and the saved copies to zero. The loop states are not valid again until the next
 ``set_load``, which the register block sends when it has copied the zone set
 again.
 
@@ -1172,7 +1352,9 @@ Each unit carries concurrent assertions that are checked in simulation:
   ``refuse`` in the next clock; ``open``, ``close`` and ``beat`` are never
   high together; ``first`` and ``last`` come only with ``beat``; every
   accepted sector ends with exactly one ``close`` or ``last``; N beats lie
-  between ``first`` and ``last``; ``start`` comes only with ``gate``.
+  between ``first`` and ``last``; ``start`` comes only with ``gate``;
+  ``idle`` equals the idle state with ``read_gate_reg`` low, and with the
+  synchronized ``read_gate`` of the clock before low.
 * ``dsg_acq_sync``: a found mark is taken only in SEARCH, at most one mark
   is taken per sector, the SM2 window is armed only by a taken SM1 and
   decided only in WAIT, a chosen position lies within two bits after the
@@ -1262,9 +1444,10 @@ index of codeword bit 0, ``close`` the clock of ``cap_req.close`` and
 testbench also checks that beat 0 comes in clock (``start`` >> log2(L)) + 7
 and that every beat up to the close holds the samples from ``start`` on.
 
-The line's gate is the synchronized gate of ``dsg_acq`` and its samples are
-the eq outputs, so with the gate taken in clock g of the case, sample index
-i stands at gate position i - g L - A of section Sync windows. A case that
+The line's gate is the synchronized ``read_gate`` at the port of
+``dsg_acq`` and its samples are the eq outputs. A gate that rises in line
+clock r is taken by the sequencer in clock g = r + 1, and sample index i
+stands at gate position i - g L - A of section Sync windows. A case that
 places a mark at a given position therefore puts its last sample at sample
 index g L + A plus that position.
 

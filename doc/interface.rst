@@ -246,7 +246,8 @@ of each clock.
    * - ``servo_gate``
      - in
      - 1
-     - servo gate, asynchronous to ``clk`` (two-flop synchronizer)
+     - servo gate, asynchronous to ``clk`` (two-flop synchronizer that
+       leaves reset high)
    * - ``wd_valid``
      - out
      - 1
@@ -595,8 +596,8 @@ ignored without an error. Bits that are not listed read as 0.
      - ``WR_COUNT``
      - RO, reset 0
      - write sectors ended, wraps
-   * - 0x040 to 0x054
-     - ``SRV_PRE`` to ``SRV_GAIN``
+   * - 0x040 to 0x058
+     - ``SRV_PRE`` to ``SRV_WEAK``
      - RW
      - servo format (see `Servo registers`_)
    * - 0x080 to 0x0A4
@@ -841,10 +842,17 @@ The servo format registers, the template and ``SRV_STEP`` are taken with the
 global settings at every commit and travel with the active set, so a change
 takes effect at the next ``ZONE_SEL`` write. A write whose resulting value
 puts any field of a format register or of ``SRV_STEP`` outside its range
-answers ``PSLVERR`` and leaves the whole register unchanged. The rules that
-tie fields of different registers together are not checked, and
-:doc:`servo` gives what breaking each of them does. Every length is in servo
-bits unless it counts symbols.
+answers ``PSLVERR`` and leaves the whole register unchanged. A write to
+``SRV_SAM`` is refused in the same way unless its resulting fields keep
+
+::
+
+   srv_sam_len >= 2 K + 2 srv_sam_tol + 1,   K = floor((srv_sam_window + 2) / 4)
+
+with K from the written ``srv_sam_window``. Every reset value keeps this
+rule. The rules that tie fields of different registers together are not
+checked, and :doc:`servo` gives what breaking each of them does. Every
+length is in servo bits unless it counts symbols.
 
 .. list-table:: Servo format
    :header-rows: 1
@@ -861,13 +869,13 @@ bits unless it counts symbols.
      - [8:0] ``srv_pre_len``
      - 64
      - 32 to 256
-     - servo preamble length, at least ``srv_settle`` + ``srv_dft_len`` +
-       ``srv_sam_window`` + 2
+     - servo preamble length (see :doc:`servo`, section The shortest
+       preamble)
    * -
      -
      - [21:16] ``srv_settle``
      - 12
-     - 10 to 63
+     - 12 to 63
      - servo bits from the gate to the DFT window
    * -
      -
@@ -878,13 +886,13 @@ bits unless it counts symbols.
    * - 0x044
      - ``SRV_SAM``
      - [15:0] ``srv_sam``
-     - 0x00F4
+     - 0x0F31
      - any
      - SAM pattern, symbol ``srv_sam_len`` - 1 first; bits above it unused
    * -
      -
      - [20:16] ``srv_sam_len``
-     - 8
+     - 16
      - 8 to 16
      - SAM length in symbols
    * -
@@ -892,7 +900,7 @@ bits unless it counts symbols.
      - [27:24] ``srv_sam_window``
      - 8
      - 0 to 15
-     - search either side of the expected place
+     - gate placement error that the SAM search covers
    * -
      -
      - [29:28] ``srv_sam_tol``
@@ -941,6 +949,12 @@ bits unless it counts symbols.
      - 128
      - any
      - ``fe_gain`` during a wedge
+   * - 0x058
+     - ``SRV_WEAK``
+     - [11:0] ``srv_weak``
+     - 1024
+     - any
+     - weak-symbol threshold in 2^-16 of the preamble magnitude
 
 ``SRV_TEMPLATE[i]`` holds any signed 8-bit value and resets to the default
 template of :doc:`servo`, section Default template. ``SRV_STEP[z]`` is in
@@ -1050,6 +1064,30 @@ always starts with both pointers at zero. The two ends are released a few
 clocks apart, and the end released first sees an empty FIFO or a peer that
 does not yet answer until the other end is released.
 
+Gates after a reset
+~~~~~~~~~~~~~~~~~~~
+
+Each gate passes through a two-flop synchronizer and then through a gate
+register in every unit that acts on it, so a unit acts on a gate edge three
+channel clocks after the pin (four when the synchronizer's first stage
+resolves late). The read and write synchronizer stages leave a reset low.
+A read or write gate that is high through a channel reset therefore shows
+as a rise three clocks after the release. The channel's zone set is not
+valid then, so the read gate gives a record with no data and reason
+``END_NO_ZONE``, and the write gate is refused.
+
+The servo synchronizer stages leave a reset high, and so do the servo
+unit's gate register and the register after it that forms the rise. The
+unit also holds both of these at 1 while the channel end of the crossings is
+in reset (``chan_xing_rst_n`` low), which is how the channel domain sees the
+host reset state. After either reset that hold lasts a few clocks past the
+release of the channel core. The unit therefore takes a servo gate only
+after the gate has been low at the pin in some clock from two clocks before
+the crossings' release on. In particular, a servo gate that is high when
+``rst_n`` or ``host_rst_n`` rises, or that rises in either of the two
+channel clocks after it, is taken only after it has fallen and risen again,
+whatever the zone set.
+
 Crossings
 ~~~~~~~~~
 
@@ -1090,13 +1128,14 @@ A zone set becomes active in the channel domain only while the channel is
 between sectors, which means both gates low, the read sequencer idle and the
 write path idle. ``chan_idle`` is the AND of three registers, the idle outputs
 of ``dsg_acq``, ``dsg_wr`` and ``dsg_srv``, so a commit also waits for the
-end of a servo wedge. Each is written from its sequencer's next state
-and from the first stage of the gate synchronizer, which holds the gate of the
-next clock, so ``chan_idle`` is high in exactly the clocks in which the three
-units are idle and the three synchronized gates are low, except the first
-clock after a channel reset, in which it is low. A gate that the sequencer
-takes in clock t therefore always finds ``chan_idle`` low in clock t, and no
-``set_load`` follows in clock t+1. Back-end parameters travel with each sector in its
+end of a servo wedge. Each unit acts on its gate register, which holds the
+synchronized gate of the clock before, and writes its idle register from its
+sequencer's next state and the synchronized gate. ``chan_idle`` is therefore
+high in exactly the clocks in which the three units are idle and their three
+gate registers are low. The gate registers leave a reset high, so this holds
+in the first clock after a reset too. A gate that a unit takes in clock t
+therefore always finds ``chan_idle`` low in clock t, and no ``set_load``
+follows in clock t+1. Back-end parameters travel with each sector in its
 descriptor, so sectors of two zones can be in the back end at once. A commit
 reloads the equalizer taps, the gain and the timing frequency from the zone's
 initial values. The detector reloads its adaptive set when the first pass of

@@ -80,8 +80,8 @@ Unit structure
    * - ``dsg_srv_cordic``
      - vectoring CORDIC, pipelined, one input a clock
    * - ``dsg_srv_sym``
-     - template correlation, symbol decisions at both alignments, SAM
-       search, Gray and binary decode
+     - weak threshold, template correlation, symbol decisions, SAM search,
+       Gray and binary decode
    * - ``dsg_srv_burst``
      - burst window bounds from the SAM, and the burst magnitudes
    * - ``dsg_srv_result``
@@ -103,10 +103,14 @@ Unit structure
      - in
      - ``dsg_srv_fmt_t``, 16, 1
      - format, ``srv_step`` and valid bit of the active set
-   * - ``srv_gate``, ``srv_gate_next``
+   * - ``srv_gate``
      - in
-     - 1 each
-     - synchronized servo gate and the synchronizer's first stage
+     - 1
+     - synchronized servo gate
+   * - ``host_in_reset``
+     - in
+     - 1
+     - high while the channel end of the crossings is in reset
    * - ``acq_idle``, ``wr_idle``
      - in
      - 1 each
@@ -145,12 +149,22 @@ Taking a wedge
 --------------
 
 The top level synchronizes ``servo_gate`` with ``dsg_gate_sync``, as it does
-the read gate, and gives the unit ``srv_gate`` and its first stage. The unit
-keeps ``gate_q``, the synchronized gate of the previous clock, which resets
-to 1, so a gate that is high when the channel reset ends is taken only after
-it has fallen and risen again. A gate that rises in the first clock after the
-reset is ignored in the same way. The rise clock c0 is a clock in which the unit
-is idle, ``srv_gate`` is high and ``gate_q`` is low. In c0 the unit:
+the read gate, and gives the unit the synchronized gate ``srv_gate``. The
+unit registers it once more in its gate register ``srv_gate_reg`` and keeps
+``gate_q``, the gate register of the previous clock. The servo stages of
+the synchronizer, ``srv_gate_reg`` and ``gate_q`` all leave a reset at 1.
+``srv_gate_reg`` and ``gate_q`` are also written 1 at the end of every clock
+in which ``host_in_reset`` is high, which the top level drives while the
+channel end of the crossings is in reset (``chan_xing_rst_n`` low). A gate
+that is high when a channel or host reset ends, or that rises within two
+clocks of its end, is therefore taken only after it has fallen and risen
+again, whatever the zone set. The :doc:`interface` chapter, section Gates
+after a reset, gives the rule from the pins.
+
+The rise clock c0 is a clock in which the unit is idle, ``srv_gate_reg`` is
+high and ``gate_q`` is low. With the gate rising at the port in clock 0, c0
+is clock 3, or clock 4 when the synchronizer's first stage resolves late.
+In c0 the unit:
 
 * ignores the gate, with no result, if ``set.valid`` is low;
 * refuses it if ``acq_idle`` or ``wr_idle`` is low in c0, which means that
@@ -159,20 +173,24 @@ is idle, ``srv_gate`` is high and ``gate_q`` is low. In c0 the unit:
 * otherwise takes the wedge, and registers the format and ``srv_step`` of
   the active set at the end of c0. They stay fixed for the whole wedge.
 
-Sample k of the wedge is lane l of ``dfe_sample`` in clock c0 + j, with
-k = L j + l. If the gate is placed on the first bit of the servo preamble,
-sample 0 is the first preamble sample, because the synchronizer and
-``dsg_dfe`` both take two clocks. A late capture by the synchronizer moves
-sample 0 one clock (L samples, at most 2 servo bits) into the preamble. The
+The unit registers ``dfe_sample`` once more in its sample register, and
+wedge clock j is clock c0 + j at that register. Sample k of the wedge is
+lane l of the sample register in clock c0 + j (``dfe_sample`` of clock
+c0 + j - 1), with k = L j + l. If the gate is placed on the first bit of
+the servo preamble, sample 0 is the first preamble sample, because the gate
+(synchronizer and gate register) and the samples (``dsg_dfe`` and the
+sample register) both take three clocks. A late capture by the synchronizer
+moves sample 0 one clock (L samples, at most 2 servo bits) into the
+preamble. The
 front end must deliver samples in every clock while the servo gate is high
 (``adc_valid`` high), and the unit does not look at ``dfe_valid``.
 
 Front end during a wedge
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``srv_hold`` is written at the end of clock t as ``srv_gate(t) and (taken(t)
-or srv_hold(t))``, so it is high from c0 + 1 up to and including the first
-clock in which the synchronized gate is low. In every clock with
+``srv_hold`` is written at the end of clock t as ``srv_gate_reg(t) and
+(taken(t) or srv_hold(t))``, so it is high from c0 + 1 up to and including
+the first clock in which the gate register is low. In every clock with
 ``srv_hold`` high:
 
 .. list-table::
@@ -196,10 +214,12 @@ clock in which the synchronized gate is low. In every clock with
    * - ``dsg_eq``
      - the taps and every adaptation hold.
 
-With c0 = 2 (gate and first sample at the ports in clock 0), ``fe_gain``
-carries ``srv_gain`` from clock 4 and the first sample at that gain leaves
-``dsg_dfe`` in clock 7. The samples of wedge clocks 0 to 4 are therefore at
-the previous gain, which is what ``srv_settle`` must cover.
+With c0 = 3 (gate and first sample at the ports in clock 0), ``fe_gain``
+carries ``srv_gain`` from clock 5 and the first sample at that gain leaves
+``dsg_dfe`` in clock 8, which is wedge clock 6. The samples of wedge clocks
+0 to 5 are therefore at the previous gain, so ``srv_settle`` must cover six
+wedge clocks (12 servo bits at 4 samples per servo bit in the large build,
+6 in the small build) and the gate's placement error.
 
 NCO and lane positions
 ----------------------
@@ -220,15 +240,15 @@ reaches 4,096 servo bits before its result.
    * - Clock
      - Registers
    * - c + 1
-     - ``x_l`` = ``dfe_sample`` lane l of clock c, ``g`` = ``srv_gate`` of
-       clock c, ``acc``
+     - ``x_l`` = lane l of the sample register in clock c, ``g`` = the gate
+       bit of clock c, ``acc``
    * - c + 2
      - ``pos_l = (acc + ls_l) mod 2^28`` and ``x_l``, ``g``, into the DFT
        engine (preamble)
 
 The gate bit ``g`` is the value that ``srv_hold`` takes at the end of clock c,
-so it is low from the first clock in which ``srv_gate`` is low to the end of
-the wedge, and a gate that rises again within the wedge adds no samples.
+so it is low from the first clock in which ``srv_gate_reg`` is low to the end
+of the wedge, and a gate that rises again within the wedge adds no samples.
 
 The NCO does not follow the wedge's frequency. The wedge may differ from the
 NCO by 200 ppm, and rounding ``srv_step`` to 16 fraction bits adds at most
@@ -307,9 +327,10 @@ Preamble window
 
 The preamble window is [``srv_settle``, ``srv_settle`` + ``srv_dft_len``) on
 the undelayed positions, with u = c + 2. Its samples must all lie in the
-preamble at the new gain, so ``srv_settle`` must cover five wedge clocks
-(10 servo bits at 4 samples per servo bit in the large build, 5 in the
-small build) and the gate's placement error. A gate that falls before the
+preamble at the new gain, so ``srv_settle`` must cover six wedge clocks
+(12 servo bits at 4 samples per servo bit in the large build, 6 in the
+small build) and the gate's placement error. The registers refuse a
+``srv_settle`` below 12. A gate that falls before the
 window closes leaves the wedge with no amplitude and no phase. If the
 preamble window closes in engine clock u_p, and c_p = u_p - 2 is the wedge
 clock after the window's last clock, the preamble sums reach the CORDIC in
@@ -403,12 +424,16 @@ preamble's CORDIC output is valid, the unit registers
 
 ::
 
-   beta  = ((angle - srv_phase_ofs) mod 2^14) * 4       (16 fraction bits)
+   beta  = sext16((angle - srv_phase_ofs) mod 2^16) * 4    (signed, 16 fraction bits)
 
-and in the next clock the lane offsets ``off_l = (ls_l - beta) mod 2^28``,
-which are valid from clock c_p + 26. The corrected position of a sample is
-``qpos = (pos - beta) mod 2^28``, so the servo bits of the wedge begin at
-integer ``qpos``. Nothing is divided.
+where ``sext16`` reads the 16-bit difference as two's complement, so
+``beta`` lies in [-2, 2) servo bits, the correction nearest to zero that
+places a group start on a multiple of 4. In the next clock the unit forms the
+lane offsets ``off_l = (ls_l - beta) mod 2^28``, which are valid from clock
+c_p + 26. The corrected position of a sample is ``qpos = (pos - beta) mod
+2^28``, so the servo bits of the wedge begin at integer ``qpos`` and every
+group of the tone begins at a multiple of 4. The SAM search relies on this
+(see `SAM search`_). Nothing is divided.
 
 Delay line
 ----------
@@ -439,32 +464,39 @@ The shortest preamble
 
 The symbol path begins with wedge clock c_p - 1, whose lane 0 lies less
 than 2 servo bits (one clock) before the window's end, and drops the symbol
-that holds that lane. Every symbol that starts 2 servo bits or more after
-the window is therefore decided, and a format needs
+that holds that lane. The phase moves a corrected position by less than 2
+servo bits either way, so that lane lies before the window's end + 2 in
+corrected positions. Symbols begin at positions of one parity, and every
+symbol that starts 2 servo bits or more after the window is therefore
+decided. The earliest SAM candidate begins at
+P - 4 K (see `SAM search`_), so a format needs
 
 ::
 
-   srv_pre_len >= srv_settle + srv_dft_len + srv_sam_window + 2
+   srv_pre_len >= srv_settle + srv_dft_len + 4 K + 2
+   K = floor((srv_sam_window + 2) / 4)
 
-The 2 servo bits are all that the DFT-to-phase latency still costs.
-``srv_sam_window`` must cover the gate's placement error, one clock of the
-synchronizer (L s servo bits, 2 at 4 samples per servo bit in the large
-build) and one servo bit more, because ``beta`` lies in [0, 1) and so a SAM
-that begins a fraction of a servo bit after a sample-grid boundary is found
-one servo bit early. The case that the delay line exists for is the large build at
-0.9 Gb/s, 4 samples and so 2 servo bits a clock, with ``srv_pre_len`` 32:
-``srv_settle`` 10, ``srv_dft_len`` 16 and ``srv_sam_window`` 4 (a gate
-placed to within one servo bit) fit, while
-without the delay line the phase would come 52 servo bits after the window,
+The 2 servo bits are all that the DFT-to-phase latency still costs. The
+registers do not check this rule. If you break it, the first candidates are
+never evaluated, and a SAM that lies at one of them is missed.
+
+``srv_sam_window`` must cover the gate's placement error and one clock of
+the synchronizer (L s servo bits, 2 at 4 samples per servo bit in the large
+build). The delay line exists for the large build at 0.9 Gb/s, 4 samples
+and so 2 servo bits a clock, with ``srv_pre_len`` 32. There
+``srv_settle`` 12, ``srv_dft_len`` 12 and ``srv_sam_window`` 5 (K = 1, a
+gate placed to within 3 servo bits) fit, because 12 + 12 + 4 + 2 = 30.
+Without the delay line the phase would come 52 servo bits after the window,
 after half of an 8-symbol SAM had passed.
 
 Symbols
 -------
 
-``dsg_srv_sym`` decides symbols at both alignments. At alignment a (0 or 1)
-symbol m covers servo bits 2 m + a and 2 m + a + 1. For lane l, with
-``r = (qpos_l - a 2^16) mod 2^28``, the symbol index is ``r[27:17]`` and the
-template index, the position within the symbol in 32 steps, is
+``dsg_srv_sym`` decides symbols at one alignment, a = ``srv_pre_len`` mod 2,
+so that the SAM's first symbol begins on a symbol boundary. Symbol m covers
+servo bits 2 m + a and 2 m + a + 1 of the corrected positions. For lane l,
+with ``r = (qpos_l - a 2^16) mod 2^28``, the symbol index is ``r[27:17]``
+and the template index, the position within the symbol in 32 steps, is
 ``t = r[16:12]``.
 
 The template is 32 signed 8-bit entries ``srv_template[t]``, the expected
@@ -474,9 +506,9 @@ the products of its samples (signed 21 bits, at most 32 samples). Symbol 1 is
 decided when the sum is greater than zero, and a zero sum decides 0.
 
 A symbol is complete in the clock that holds the first sample past its end.
-A clock spans at most 2 servo bits, so each alignment completes at most one
-symbol a clock, and the lanes of a clock split into the symbol of lane 0 and
-at most one next symbol.
+A clock spans at most 2 servo bits, so at most one symbol completes a clock,
+and the lanes of a clock split into the symbol of lane 0 and at most one
+next symbol.
 
 .. list-table:: Stages of the symbol path, from delay output clock e
    :header-rows: 1
@@ -487,7 +519,7 @@ at most one next symbol.
    * - e
      - ``qpos_l``
    * - e + 1
-     - template entries and the next-symbol flags, both alignments
+     - template entries and the next-symbol flags
    * - e + 2
      - products
    * - e + 3
@@ -495,11 +527,11 @@ at most one next symbol.
    * - e + 4
      - last level and accumulation, giving the completed symbol's sum
    * - e + 5
-     - decision and symbol index (valid in e + 6)
+     - decision, weak flag and symbol index (valid in e + 6)
    * - e + 6
      - SAM comparison and partial error counts
    * - e + 7
-     - error counts against ``srv_sam_tol`` and the window
+     - error counts against ``srv_sam_tol`` and the candidate's place
    * - e + 8
      - SAM found or missed (valid in e + 9)
    * - e + 9
@@ -508,37 +540,111 @@ at most one next symbol.
    * - e + 10
      - a field whose last symbol was taken in e + 9 is valid
 
-In the first delayed clock of the symbol path (clock c_p + 26) the symbol that
-holds lane 0 is dropped at both alignments, because part of it came before
-the phase. Decisions begin with the next symbol.
+In the first delayed clock of the symbol path, e_0 = c_p + 26, the symbol
+that holds lane 0 is dropped, because part of it came before the phase.
+Decisions begin with the next symbol.
+
+Weak symbols
+~~~~~~~~~~~~
+
+A symbol whose sum is small against the preamble's amplitude is weak. The
+weak threshold of a wedge is
+
+::
+
+   thr = (amp * srv_weak) >> 16
+
+where ``amp`` is the preamble magnitude (27 bits, the result's ``amp``
+field) and ``srv_weak`` the 12-bit register field, so ``thr`` is unsigned
+and below 2^23. A symbol is weak when ``-thr < sum < thr``. With
+``srv_weak`` 0 no symbol is weak.
+
+The threshold is formed once a wedge, from the amplitude that is valid from
+clock c_p + 25:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Clock
+     - Step, registered at the end of the clock
+   * - e_0 + 1
+     - the six products of ``amp[8:0]``, ``amp[17:9]`` and ``amp[26:18]``
+       with ``srv_weak[5:0]`` and ``srv_weak[11:6]``
+   * - e_0 + 2
+     - the three products of each part of ``amp`` with ``srv_weak``
+   * - e_0 + 3
+     - ``thr``, the sum of the three products at their places shifted right
+       by 16
+   * - e_0 + 4
+     - ``-thr`` (``thr`` and ``-thr`` valid from e_0 + 5)
+
+The first decision is formed in clock e_0 + 6 at the earliest, so every
+decision of the wedge sees the wedge's own threshold.
+
+At alignment a every symbol of the preamble covers a pair 1, 1 or 0, 0,
+which correlates to almost nothing with the template, so it is weak when
+``srv_weak`` suits the template and ``srv_dft_len``.
 
 SAM search
 ~~~~~~~~~~
 
 The SAM is expected at servo bit P = ``srv_pre_len`` of the corrected
-positions. After each decision at alignment a, the last ``srv_sam_len``
-decisions of that alignment are compared with ``srv_sam``: decision
-m - ``srv_sam_len`` + 1 + i with pattern bit ``srv_sam_len`` - 1 - i, for
-i = 0 to ``srv_sam_len`` - 1. The candidate's first servo bit is
-b = 2 (m - ``srv_sam_len`` + 1) + a, and the candidate counts only when all
-its symbols were decided. The errors are the mismatches, and a candidate is a
-hit when b lies in [P - ``srv_sam_window``, P + ``srv_sam_window``] and its
-errors are at most ``srv_sam_tol``.
+positions. The positions are counted from the gate, and the phase places
+them on the tone, whose period is 4 servo bits. A gate placed e servo bits
+off therefore puts the SAM the whole number of tone periods nearest to e
+from P, and never a fraction of a period. A gate error of up to
+``srv_sam_window`` servo bits moves the SAM by up to
+``srv_sam_window`` + 2 servo bits, so the search looks only at the
+2 K + 1 places
 
-The first clock with a hit decides. If both alignments hit in that clock,
-the one with fewer errors wins, and of equal errors the smaller b. The SAM
-is missed in the first clock in which an evaluated candidate has
-b > P + ``srv_sam_window`` and no hit has been taken, and the wedge then
-ends with ``SRV_SAM_MISSED``. A hit at the other alignment in that same clock
-is taken, and the SAM is not missed. The result's ``sam_pos`` is b, in servo
-bits from the gate.
+::
+
+   b = P + 4 k,   k an integer,   |k| <= K = floor((srv_sam_window + 2) / 4)
+
+The other alignment is never searched. There a symbol written inverted reads
+as the symbol one servo bit later, and the tone reads as alternating
+symbols.
+
+After each decision, the last ``srv_sam_len`` decisions are compared with
+``srv_sam``: decision m - ``srv_sam_len`` + 1 + i with pattern bit
+``srv_sam_len`` - 1 - i, for i = 0 to ``srv_sam_len`` - 1. This candidate's
+first servo bit is b = 2 (m - ``srv_sam_len`` + 1) + a, and the candidate is
+evaluated only when all its symbols were decided in this wedge. Its errors
+are the symbols that are weak or differ from the pattern bit. A weak symbol
+counts as one error whatever its sign, so a candidate that overlaps the
+preamble by more than ``srv_sam_tol`` symbols cannot hit.
+
+An evaluated candidate hits when b is one of the places above and its errors
+are at most ``srv_sam_tol``. At most one candidate is evaluated a clock, and
+the first hit ends the search with the SAM found. The first evaluated
+candidate with b >= P + 4 K that does not hit ends the search with the SAM
+missed, if no hit came before it. With a format that keeps the rule of `The
+shortest preamble`_ this is the candidate at P + 4 K. If the last symbol of
+the deciding candidate completes in delayed clock e, the SAM is found or
+missed in clock e + 9, and a miss ends the wedge with ``SRV_SAM_MISSED``.
+The result's ``sam_pos`` is b of the found candidate, in servo bits from the
+gate.
+
+The SAM compared with its own shift by 2 k symbols overlaps it in
+``srv_sam_len`` - 2 k symbols. The format registers therefore refuse a
+window, length and tolerance for which that overlap cannot carry
+2 ``srv_sam_tol`` + 1 mismatches at every shift of the search (see
+:doc:`interface`, section Servo registers). The rule does not choose the
+pattern. The default SAM, tolerance, window and ``srv_weak`` are chosen
+against the SAM shifted by whole symbols, inverted and shifted, overlapping
+the preamble or random track numbers, damaged beyond ``srv_sam_tol`` at its
+own place, and read with ``srv_phase_ofs`` off by one and by two servo bits.
+If you load your own SAM, check it against the same cases.
 
 Track and wedge numbers
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The symbols of the found alignment that follow the SAM are the track field
-(``srv_track_bits`` symbols) and then the wedge field (``srv_wedge_bits``).
-The track's Gray symbols g_0, g_1, ... decode as they arrive:
+The symbols that follow the SAM are the track field (``srv_track_bits``
+symbols) and then the wedge field (``srv_wedge_bits``). Each takes the
+symbol's decision, 1 when its sum is greater than zero, whether or not the
+symbol is weak. The track's Gray symbols g_0, g_1, ... decode as they
+arrive:
 
 ::
 
@@ -621,13 +727,14 @@ one. The first of the events in the table ends the wedge, so a SAM missed
 before e_f + 22 gives ``SRV_SAM_MISSED``.
 
 The unit then waits until its result has been handed to the crossing and the
-synchronized gate is low before it is idle again. It is idle from the clock
+gate register is low before it is idle again. It is idle from the clock
 after the one in which ``res_send`` is high, or after the first later clock
-in which ``srv_gate`` is low. ``srv_idle`` is a register written from the
-next state and from the synchronizer's first stage, so it is high in exactly
-the clocks in which the unit is idle and ``srv_gate`` is low.
-Like every register it leaves the reset low, so it follows this rule from the
-second clock after the reset.
+in which ``srv_gate_reg`` is low. ``srv_idle`` is a register written from
+the next state and from the value that ``srv_gate_reg`` takes at the same
+edge (``srv_gate``, or 1 while ``host_in_reset`` is high), so it is high in
+exactly the clocks in which the unit is idle and ``srv_gate_reg`` is low.
+It leaves a reset low while ``srv_gate_reg`` leaves it high, so the rule
+holds in the first clock after a reset too.
 
 Results
 -------
@@ -701,7 +808,8 @@ Pipeline
 --------
 
 With the servo gate and the first preamble sample at the ports in clock 0 and
-an early capture by the synchronizer (a late one adds a clock to every row):
+an early capture by the synchronizer (a late one adds a clock to every row).
+Wedge clock c is clock c0 + c at the sample register:
 
 .. list-table::
    :header-rows: 1
@@ -710,17 +818,20 @@ an early capture by the synchronizer (a late one adds a clock to every row):
    * - Step
      - Clock
      - Relative to
-   * - ``srv_gate`` high, rise clock c0
+   * - ``srv_gate`` high
      - 2
      - port
-   * - ``srv_hold`` high; a refused result
+   * - ``srv_gate_reg`` high, rise clock c0
      - 3
      - port
-   * - ``fe_gain`` at ``srv_gain``
+   * - ``srv_hold`` high; a refused result
      - 4
      - port
-   * - first sample at ``srv_gain`` at the unit
-     - 7 (wedge clock 5)
+   * - ``fe_gain`` at ``srv_gain``
+     - 5
+     - port
+   * - first sample at ``srv_gain`` on ``dfe_sample``
+     - 8 (wedge clock 6)
      - port
    * - lane positions into the engine
      - c + 2
@@ -790,15 +901,21 @@ Servo and data never overlap on the disk, so the gates are exclusive.
    * - Servo gate rises while the set is not valid
      - ignored, no result
    * - Channel reset
-     - a wedge in progress is dropped without a result, a result still in
-       the crossing is lost, and the gate is ignored until it has fallen
+     - a wedge in progress is dropped without a result, and a result still
+       in the crossing is lost. A gate that is high when the reset ends, or
+       rises within two clocks of its end, is ignored until it has fallen
+       and risen again
    * - Host reset
-     - the same, and the gate is also ignored until the host reset has
-       ended and a zone set is loaded. A result that the host side has not
-       yet taken is discarded, so no stale result appears on ``srv_result``
+     - the same, with the gate registers held at 1 until the crossings are
+       released, and the gate is also ignored until a zone set is loaded. A
+       result that the host side has not yet taken is discarded, so no stale
+       result appears on ``srv_result``
 
 The read sequencer and the write path apply these rules in the clock in
-which they see their synchronized gate rise. A data gate that rises in c0 or
+which their gate registers rise. Every gate takes the same three clocks from
+its pin to the gate register of its unit, so gates that rise at the pins in
+the same clock rise at the units in the same clock, unless a synchronizer
+resolves late. A data gate that rises in c0 or
 earlier makes the unit refuse the servo gate. One that rises from c0 + 1 up
 to and including the first clock in which the synchronized servo gate is low
 finds ``srv_hold`` high and is refused. A data gate that rises after that
@@ -836,10 +953,12 @@ its first 1).
 Registers
 ---------
 
-The servo format registers, ``SRV_STEP`` and the template are taken with the
-global settings at every commit, so a change takes effect at the next
-``ZONE_SEL`` write. The register map and every field's range are in
-:doc:`interface`, section Servo registers.
+The servo format registers, ``SRV_STEP`` and the template are
+taken with the global settings at every commit, so a change takes effect at
+the next ``ZONE_SEL`` write. The register map, every field's range and the
+rule that ``SRV_SAM`` checks are in :doc:`interface`, section Servo
+registers. The rule of `The shortest preamble`_ ties fields of two registers
+and is not checked, so keep it when you write ``SRV_PRE`` or ``SRV_SAM``.
 
 Assertions
 ----------
@@ -847,12 +966,18 @@ Assertions
 * ``dsg_srv``: every taken gate gives exactly one result; ``dfe_valid`` is
   high in every clock of a taken wedge while the gate is high; ``srv_hold`` is
   high only after a taken gate; the format and step never change during a
-  wedge; ``srv_idle`` is low in every clock with ``srv_hold``.
+  wedge; ``srv_idle`` is low in every clock with ``srv_hold``; the gate
+  register and ``gate_q`` are 1 in the clock after one with
+  ``host_in_reset`` high.
 * ``dsg_srv_dft``: ``done`` never comes in two consecutive clocks; a window
   never holds a sample outside [first, end).
 * ``dsg_srv_cordic``: X never decreases through the iterations and never
   leaves 28 bits.
-* ``dsg_srv_sym``: at most one decision per alignment a clock; at most one
-  SAM per wedge, and only within the window; the fields decode only after a
-  SAM.
+* ``dsg_srv_sym``: at most one symbol completes a clock; at most one SAM
+  decision per wedge; a SAM is found only at a place ``b = P + 4 k`` with
+  ``|k| <= K``; a weak symbol never counts as a match in the SAM compare; the
+  threshold is valid before the first decision; the fields decode only after
+  a SAM.
+* ``dsg_regs_srv``: the format registers never hold a SAM length, window and
+  tolerance outside the rule of ``SRV_SAM``.
 * ``dsg_srv_result``: a result is sent only while the bundle is not busy.

@@ -302,8 +302,8 @@ testbench reaches the models by hierarchical name, for example
 
 ``dv/tb/tb_top.sv`` runs ``dsg_top`` of the build that its file list selects
 (``tb_top_large.f`` or ``tb_top_small.f``) with the front-end model, an APB
-driver, the read-stream checker ``dsg_axis_sink`` and the write-stream source
-``dsg_axis_source``. The channel clock runs at 450 MHz and the host clock at
+driver, the read-stream checker ``dsg_axis_sink`` and a write-stream driver
+that sends the host words of the plan's write sectors. The channel clock runs at 450 MHz and the host clock at
 180 MHz unless ``+clk_half_ps`` and ``+host_half_ps`` say otherwise. A test
 folder lists its scenarios in ``scenarios_<build>.txt``, and each scenario
 folder holds:
@@ -356,6 +356,15 @@ host reset clears ``srv_result``, so the testbench then expects 0 on it
 until the next ``srv_valid``. A commit that the plan writes during a wedge
 reaches the model in the window as well, and the model holds it until the
 servo unit is idle.
+
+A line ``S rise fall words written bits`` raises the write gate from ``rise``
+to ``fall``. The testbench streams the host words of every such line from the
+scenario's start, takes every bit and precompensation code that the write
+port drives, and at the scenario's end compares them with the ``bits`` bit
+and code pairs of the written files, in one burst of ``wd_valid`` per
+sector. The closed-loop model has no write path, so a plan with a write
+sector plays nothing under the write gate, and a servo gate raised in the
+sector goes to the servo unit's model alone, with ``wr_idle`` low.
 
 The servo reset rows run in ``tb_top`` and not in ``tb_corner``, although
 ``tb_corner`` holds the other reset tests. ``tb_top`` already drives wedges
@@ -648,11 +657,29 @@ a start phase within one servo bit before the gate and a frequency offset of
 up to 200 ppm, in the default format. A SAM must be found and the wedge
 number must be exact in every wedge, and the track number must be exact
 wherever the head lies within a quarter track of a centre line and one of
-the two nearest tracks elsewhere. In both builds every target was met in
-1,000 of 1,000 wedges. The position error (A - B) / (A + B), measured on 200
-further wedges of each build with the head on a centre line, has a standard
-deviation of 0.025 in both builds, from 0.032 to 0.034 at 4 samples per servo
-bit down to 0.015 at 16. It has no target.
+the two nearest tracks elsewhere. No wedge may end with ``SRV_OK`` and a
+wrong track or wedge number. 100 further wedges of each build carry the SAM
+written inverted and 100 carry it damaged at ``srv_sam_tol`` + 1 symbols,
+and each of them must end with ``SRV_SAM_MISSED``. In both builds every
+target was met: the SAM was found in 1,000 of 1,000 wedges, no wedge of
+1,200 ended OK with a wrong number, and 200 of 200 wrong SAMs were missed.
+The position error (A - B) / (A + B), measured on 200 further wedges of each
+build with the head on a centre line, has a standard deviation of 0.022 in
+the large build and 0.026 in the small, from 0.028 to 0.032 at 4 samples per
+servo bit down to 0.014 at 16. It has no target.
+
+``make servo-defaults`` chooses the default SAM, ``srv_sam_len``,
+``srv_sam_tol``, ``srv_sam_window`` and ``srv_weak`` and writes them with
+their figures to ``dv/model/srv_defaults.py``. It takes the symbol sums of
+the model's noiseless wedges with Gaussian noise on each sum, at every gate
+placement the window covers, four sample phases and random track fields.
+With the defaults, the chance per wedge at 21 dB that a wrong place is taken
+with an OK status is below 10^-30 for the SAM as written, inverted, damaged
+at two symbols and read with ``srv_phase_ofs`` off by one or two servo bits,
+and 4.3 x 10^-8 at 4 samples per servo bit for an inverted SAM read with
+``srv_phase_ofs`` one servo bit high. The chance that the SAM is missed at
+its place is 1.6 x 10^-7 at 4 samples per servo bit, 1.5 x 10^-10 at 16/3
+and below 10^-16 at 8 and 16, the same in both builds.
 
 Tests
 -----
@@ -700,40 +727,52 @@ Tests
      - the equalization target on both builds
      - SciPy's solve of the Wiener equations
    * - ``srv``, ``srv_small``
-     - ``dsg_srv`` of both builds, ``srv_hold``, ``srv_idle`` and
-       ``res_send`` in every clock and the result in the clock it is sent:
-       the NCO at 4, 16/3, 8, 16 and 6.7 samples per servo bit with offsets
-       of up to 200 ppm, the SAM at both edges of its window and one servo
-       bit beyond each at both alignments, hits at both alignments in one
-       clock and beside a candidate past the window, ``srv_sam_tol`` 0 to 3
-       against 0 to 4 symbol errors, every Gray bit between neighbouring
-       tracks with the head between them, symbol sums of exactly 0, samples
-       on each burst window's first servo bit and end (``srv_phase_ofs`` set
-       so that ``beta`` is 0 or 4), a burst window that begins in the clock
-       closing the one before, burst A at and inside the 20 servo bits of
-       its rule, the shortest preamble and one two servo bits shorter, the
-       CORDIC at every octant boundary and at I = Q = 0, the gate dropped in
-       each field, in the clock that completes each field and in the clock
-       after it, and in the clock that would close burst D, refused and
-       ignored gates, channel resets in a wedge and with a result held by
-       ``res_busy``, and noisy wedges at 21 dB. The preamble's start phase
-       puts the DFT vector near each octant boundary, and a few samples of
-       the DFT window are then moved by one or two codes so that I or Q is
-       exactly 0 or |I| = |Q|
+     - ``dsg_srv`` of both builds behind the servo bit of ``dsg_gate_sync``,
+       ``srv_hold``, ``srv_idle`` and ``res_send`` in every clock and the
+       result in the clock it is sent: the NCO at 4, 16/3, 8, 16 and 6.7
+       samples per servo bit with offsets of up to 200 ppm, the SAM at every
+       place of the search and 1, 2 and 3 servo bits and one tone period
+       beyond, at windows 0, 3, 8 and 15, the gate placed at each end of the
+       window and 2.5 servo bits late with window 3, ``srv_sam_tol`` 0 to 3
+       against 0 to 4 symbol errors at the default window, the SAM inverted,
+       damaged at ``srv_sam_tol`` + 1 symbols and read with
+       ``srv_phase_ofs`` one servo bit either way and two servo bits off (each
+       missed), SAM symbols whose sums lie on the weak threshold and one step
+       inside it, ``srv_weak`` 0 and 4095, every Gray bit between
+       neighbouring tracks with the head between them, symbol sums of
+       exactly 0, samples on each burst window's first servo bit and end
+       (``srv_phase_ofs`` set so that ``beta`` is 0 or 4), a burst window
+       that begins in the clock closing the one before, burst A at and
+       inside the 20 servo bits of its rule, the shortest preamble and one
+       two servo bits shorter, the CORDIC at every octant boundary and at
+       I = Q = 0, the gate dropped in each field, in the clock that completes
+       each field and in the clock after it, and in the clock that would
+       close burst D, refused and ignored gates, channel resets in a wedge
+       and with a result held by ``res_busy``, the gate held high through a
+       core reset, through one with ``host_in_reset`` held four clocks past
+       it and through a long host reset state, and rising in each clock
+       around the end of each with the set valid throughout, and noisy
+       wedges at 21 dB. Whether each rise after a reset is taken is checked
+       against the rule of the interface chapter, section Gates after a
+       reset
      - ``srv_model.py``
    * - ``srv_model``
      - the servo model's tables against the chapter, its CORDIC against
        floating point (at most 2 units of angle and a gain error below
-       10^-4 for vectors of 2^16 and more, octant boundaries included) and
-       a preamble tone's magnitude against 1.6468 x 127.5 N A
-     - ``math.atan2``, the chapter's figures
+       10^-4 for vectors of 2^16 and more, octant boundaries included), a
+       preamble tone's magnitude against 1.6468 x 127.5 N A, the rule of
+       ``SRV_SAM`` over every length, window and tolerance, the reset values
+       against it and against the shortest preamble, and the SAM at the
+       nearest whole tone period for gate errors across the default window
+     - ``math.atan2``, the chapter's figures and rules
    * - ``srv_random``, ``srv_random_small``
      - ``dsg_srv`` of both builds as in ``srv``, on 24 random formats a
-       build within the register ranges and the rules between fields, steps
-       that need not divide 65,536, random templates and ``srv_phase_ofs``
-       in some, noise, early gate falls, gates that rise again within a
-       wedge, idle and valid inputs that fall after the rise clock, and
-       round trips of 1 to 11 clocks in the crossing
+       build within the register ranges, the rule of ``SRV_SAM`` and the
+       rules between fields, random ``srv_weak``, steps that need not
+       divide 65,536, random templates and ``srv_phase_ofs`` in some, noise,
+       early gate falls, gates that rise again within a wedge, idle and
+       valid inputs that fall after the rise clock, and round trips of 1 to
+       11 clocks in the crossing
      - ``srv_model.py``
    * - ``srv_top_sectors``, ``srv_top_sectors_small``
      - nine reads at the top zone with a wedge after the eighth, every clock
@@ -743,9 +782,10 @@ Tests
        equal those of the same reads without the wedge
      - ``frontend.py``, ``srv_model.py``
    * - ``srv_top_rates``, ``srv_top_rates_small``
-     - wedges at 4 samples per servo bit in the inner zone with
-       ``srv_pre_len`` 32, ``srv_settle`` 10, ``srv_dft_len`` 16 and
-       ``srv_sam_window`` 4, and at 16/3 samples per servo bit, at start
+     - wedges at 4 samples per servo bit in the inner zone with the shortest
+       preamble, ``srv_pre_len`` 32 with ``srv_settle`` 12 (large) or 10
+       (small), ``srv_dft_len`` 12 and ``srv_sam_window`` 5, and at 16/3
+       samples per servo bit, at start
        phases of 0.1 to 0.9 servo bit and offsets of 200 ppm either way,
        between reads
      - ``frontend.py``, ``srv_model.py``
@@ -755,7 +795,7 @@ Tests
        (A - B) / (A + B), formed by the testbench, rising at every step
      - ``frontend.py``, ``srv_model.py``
    * - ``srv_top_cases``, ``srv_top_cases_small``
-     - an inverted SAM and a SAM written as symbols 0 (missed), a servo
+     - a SAM written as symbols 0 (missed), a servo
        gate rising in a read's data field (refused, the read decodes), a
        read gate rising during a wedge (``END_SERVO``) and a servo gate
        dropped in burst B, each followed by a read, then a servo gate rising
@@ -803,6 +843,45 @@ Tests
        model, and the same sector written whole at the next gate and read
        back
      - ``frontend.py``, ``srv_model.py``, ``write_model.py``
+   * - ``srv_top_sam``, ``srv_top_sam_small``
+     - the SAM search at the default format: an inverted SAM (missed, only
+       the amplitude valid), the gate early and late by a quarter servo bit
+       less than ``srv_sam_window``, the gate 2.5 servo bits late with
+       window 3, the widest window that ``SRV_SAM`` takes, and
+       ``srv_phase_ofs`` off by one and by two servo bits (every wedge
+       missed). The writer requires each found SAM on a candidate place
+       within 4 servo bits of where the gate put it, with the right track
+       and wedge numbers
+     - ``frontend.py``, ``srv_model.py``
+   * - ``srv_top_reset_gates``, ``srv_top_reset_gates_small``
+     - a channel reset of 20 clocks and a host reset of 8 host clocks, each
+       once with a wedge's gate held high through it and once for each of
+       the first five clocks after the reset input rises with a servo gate
+       rising there. Every such gate stays high until 80 clocks after the
+       set is back and gives no result, and the wedge 64 clocks after its
+       fall reads
+     - ``frontend.py``, ``srv_model.py``
+   * - ``srv_top_asperity``, ``srv_top_asperity_small``
+     - an asperity of four signal ranges in the last 300 bits of a sector,
+       with ``ta_gap_step`` 3, so that the pole still steps back when the
+       next wedge comes. The writer checks in the model that ``fe_pole``
+       holds under ``srv_hold`` and that the next step comes one interval
+       after the last one, the hold not counted, and the testbench compares
+       ``fe_pole`` in every clock, the wedge's result and the next read
+     - ``frontend.py``, ``srv_model.py``
+   * - ``srv_top_commit_gates``, ``srv_top_commit_gates_small``
+     - a ``ZONE_SEL`` write during a wedge whose set lands when the unit is
+       idle again, and a read gate or a servo gate rising in each clock
+       from three before to three after that landing, one scenario each.
+       The new set has another zone index and a ``srv_step`` 300 ppm off,
+       so the record or result shows which set it ran on, and the writer
+       requires every gate after the switch to run on the new set
+     - ``frontend.py``, ``srv_model.py``
+   * - ``srv_top_write_sector``, ``srv_top_write_sector_small``
+     - a servo gate raised 400 clocks into a write sector: the result
+       ``SRV_REFUSED``, the sector written whole with ``WR_STATUS``
+       ``done``, then read back and a wedge after it
+     - ``srv_model.py``, ``write_model.py``, ``frontend.py``
 
 Front-end corner cases
 ~~~~~~~~~~~~~~~~~~~~~~

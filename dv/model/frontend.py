@@ -5,6 +5,9 @@ from model import acq_model, eq_model, fe_model, srv_model
 # Clocks the model runs with the zone set loaded before play starts
 LEAD_CLOCKS = 16
 GATE_SYNC = 2
+# Reset values of the synchronizer's read and servo bits
+READ_SYNC_RESET = 0
+SERVO_SYNC_RESET = 1
 # Wedge clocks between two looks for a wedge's result while its samples arrive
 RESULT_RECHECK = 8
 
@@ -77,8 +80,8 @@ class ReadFrontEnd:
         self.tim = acq_model.Tim(cfg)
         self.agc = acq_model.Agc(cfg)
         self.acq = acq_model.Acq(cfg)
-        self.gate_sync = [0] * GATE_SYNC
-        self.srv_sync = [0] * GATE_SYNC
+        self.gate_sync = [READ_SYNC_RESET] * GATE_SYNC
+        self.srv_sync = [SERVO_SYNC_RESET] * GATE_SYNC
         self.srv = LoopUnit(cfg["lanes"])
         self.srv_events = []
         self.load_clocks = []
@@ -139,7 +142,7 @@ class ReadFrontEnd:
         # Servo unit, with the read sequencer's idle register as its input
         srv_fmt, srv_step = servo_set(zone, glb)
         srv_gate = self.srv_sync[-1]
-        acq_idle = int(self.acq.state == acq_model.IDLE and not self.gate_sync[-1])
+        acq_idle = self.acq.idle()
         if self.srv.state == srv_model.RUN:
             self.srv.wedge.add(dfe_out["dfe_sample"], srv_gate)
         srv_in = {"rst_n": 1, "gate": srv_gate, "gate_next": self.srv_sync[0],

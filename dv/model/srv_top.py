@@ -4,7 +4,8 @@ import math
 
 import numpy as np
 
-from model import frontend, records, regmap, srv_model, srv_wedge, top_vectors, waveform
+from model import (frontend, records, regmap, srv_model, srv_wedge, top_vectors, waveform,
+                   write_model)
 
 # Wedge placement on the channel-bit grid
 LEAD_CLOCKS = 16
@@ -25,12 +26,40 @@ SERVO_GAP = 64
 # Channel clocks from a ZONE_SEL write to the set's arrival, and the window of a status poll
 BUNDLE_CLOCKS = 80
 POLL_CLOCKS = 300
+# Clocks from a write gate to the first bit written, at most, and that the gate stays high
+# after the last bit
+WRITE_START = 8
+WRITE_TAIL = 16
 # Channel clocks before a reset within which a sent result is still in the crossing, and the
 # clocks after which it has surely left it
 LOST_CLOCKS = 4
 LEFT_CLOCKS = 40
 
-INNER_FMT = dict(srv_model.DEFAULT_FMT, pre_len=32, settle=10, dft_len=16, sam_window=4)
+# Wedge clocks at the previous gain that srv_settle must cover, the lowest srv_settle and
+# the lowest srv_pre_len
+SETTLE_CLOCKS = 6
+SETTLE_LOW = 10
+PRE_LOW = 32
+# Samples per servo bit of the inner zone
+INNER_RATIO = 4
+
+
+def candidate_reach(window):
+    """K, the candidate places either side of the SAM's expected place."""
+    return (window + 2) // 4
+
+
+def shortest_preamble(fmt):
+    """Shortest srv_pre_len for the format's settle, DFT window and SAM window."""
+    return fmt["settle"] + fmt["dft_len"] + 4 * candidate_reach(fmt["sam_window"]) + 2
+
+
+def inner_fmt(lanes):
+    """The shortest preamble at 4 samples per servo bit, with a SAM window of 5 (K = 1)."""
+    settle = max(SETTLE_LOW, SETTLE_CLOCKS * lanes // INNER_RATIO)
+    fmt = dict(srv_model.DEFAULT_FMT, settle=settle, dft_len=12, sam_window=5)
+    fmt["pre_len"] = max(PRE_LOW, shortest_preamble(fmt))
+    return fmt
 
 
 def step_of(samples_per_bit):
@@ -43,19 +72,22 @@ class WedgePlay:
     The head sits offset tracks from the centre of track. start is the servo
     bit of the preamble that the first preamble-clock sample falls on.
     drop_bit, in servo bits from the first preamble bit, lowers the gate early.
-    sam overrides the written SAM pattern.
+    sam overrides the written SAM pattern. gate_delay moves the gate by whole
+    clocks from the first preamble clock. asperity (start, height, rise, decay)
+    adds a thermal asperity in waveform units, its start in channel bits from
+    the first preamble clock and possibly negative.
     """
 
     def __init__(self, cfg, fmt, samples_per_bit, seed, track=0, offset=0.0, wedge_no=0,
                  start=0.25, ppm=0.0, snr_db=SERVO_SNR_DB, peak_lsb=PEAK_LSB, sam=None,
-                 drop_bit=None, gate_delay=0):
+                 drop_bit=None, gate_delay=0, lead_clocks=LEAD_CLOCKS, asperity=None):
         lanes = cfg["lanes"]
         self.cfg, self.fmt, self.ratio = cfg, fmt, samples_per_bit
         self.track, self.offset, self.wedge_no = track, offset, wedge_no
         mag, places = srv_wedge.magnetization(fmt, track, wedge_no, offset, sam)
         self.places = places
         self.start_bit = START_BIT
-        lead_bits = START_BIT + lanes * LEAD_CLOCKS
+        lead_bits = START_BIT + lanes * lead_clocks
         end_bit = places["end"] + GATE_TAIL_BITS
         wedge_channel = math.ceil((end_bit - start) * samples_per_bit)
         count = lead_bits + wedge_channel + TAIL_CLOCKS * lanes
@@ -66,10 +98,12 @@ class WedgePlay:
         servo_time = start + (grid - lead_bits) * (1.0 + ppm * 1e-6) / samples_per_bit
         peak = peak_lsb * waveform.WAVE_PER_LSB / 2.0 ** ((fmt["gain"] - 128) / 32.0)
         wave = peak * srv_wedge.readback(mag, servo_time)
-        self.places = places
         if snr_db is not None:
             rng = np.random.default_rng(seed)
             wave += waveform.bandlimited_noise(count, peak * 10.0 ** (-snr_db / 20.0), rng)
+        if asperity is not None:
+            begin, height, rise, decay = asperity
+            wave += waveform.asperity(count, lead_bits + begin, height, rise, decay)
         self.wave = np.rint(wave).astype(np.int64)
         self.phase_offset = 128 * START_BIT
 
@@ -78,7 +112,7 @@ class WedgePlay:
             channel = lead_bits + (servo_bit - start) * samples_per_bit
             return 1 + int(channel - START_BIT) // lanes
 
-        self.preamble_offset = LEAD_CLOCKS + 1
+        self.preamble_offset = lead_clocks + 1
         self.gate_offset = self.preamble_offset + gate_delay
         fall_bit = end_bit if drop_bit is None else drop_bit
         self.fall_offset = clock_of(fall_bit)
@@ -104,6 +138,10 @@ class ServoPlan(top_vectors.Plan):
         self.resets = []
         self.scripts = []
         self.script_loads = []
+        self.writes = []
+        self.refused_servo = []
+        # Called with the plan once the model has run
+        self.after_run = None
 
     def read(self, read):
         super().read(read)
@@ -161,6 +199,21 @@ class ServoPlan(top_vectors.Plan):
     def servo_gate(self, rise, fall):
         self.bare_servo.append((rise, fall))
 
+    def write(self, rise, host_words, zone, glb):
+        """A write sector of host_words from a write gate in clock rise; returns its fall."""
+        bits, codes = write_model.sector(host_words, zone, glb)
+        fall = rise + WRITE_START + -(-bits.size // self.cfg["lanes"]) + WRITE_TAIL
+        self.writes.append((rise, fall, host_words, bits, codes))
+        return fall
+
+    def servo_refused(self, rise, fall):
+        """A servo gate that the write path's idle register makes the unit refuse.
+
+        The closed-loop model has no write path, so the gate goes to the servo
+        unit's model alone, with wr_idle low, and not to the loop.
+        """
+        self.refused_servo.append((rise, fall))
+
     def run(self):
         self.clocks = self.clock
         plays = sorted([(r.play_clock, r.wave, r.phase_offset) for r in self.reads]
@@ -175,6 +228,8 @@ class ServoPlan(top_vectors.Plan):
         resets = [(clock, domain, resend) for clock, domain, _, _, resend in self.resets]
         self.records, self.model = frontend.run_plan(self.cfg, self.zone, self.glb, self.clocks,
                                                      plays, gates, loads, servo, resets)
+        if self.after_run is not None:
+            self.after_run(self)
         return self.records
 
 
@@ -209,9 +264,27 @@ def read_outcomes(plan):
     return results, expected
 
 
+def refused_sends(plan):
+    """Results that the servo unit's model sends for the gates raised during a write sector."""
+    sends = []
+    for rise, fall in plan.refused_servo:
+        unit = srv_model.Unit(plan.cfg["lanes"])
+        fmt, step = frontend.servo_set(plan.zone, plan.glb)
+        sync = [0] * frontend.GATE_SYNC
+        for t in range(rise - frontend.GATE_SYNC - 2, fall + RESULT_CLOCKS):
+            inputs = {"rst_n": 1, "gate": sync[-1], "gate_next": sync[0], "acq_idle": 1,
+                      "wr_idle": 0, "set_valid": 1, "fmt": fmt, "step": step, "res_busy": 0}
+            out = unit.step(t, inputs, None)
+            if out["send"]:
+                sends.append((t, out["result"]))
+            sync = [int(rise <= t < fall)] + sync[:-1]
+    return sends
+
+
 def servo_results(plan):
     """Every result that the model sends, as (clock, result), and the wedges it took."""
-    return list(plan.model.srv_events), [(t, w.final) for t, w in plan.model.srv.wedges]
+    sends = sorted(list(plan.model.srv_events) + refused_sends(plan), key=lambda send: send[0])
+    return sends, [(t, w.final) for t, w in plan.model.srv.wedges]
 
 
 def presented(plan, sends):
@@ -289,8 +362,15 @@ def write_servo_scenario(out, plan, name, fmt, steps):
         lines.append(f"V {wedge.gate_rise} {wedge.gate_fall}")
     for rise, fall in plan.bare_reads:
         lines.append(f"G {rise} {fall}")
-    for rise, fall in plan.bare_servo:
+    for rise, fall in plan.bare_servo + plan.refused_servo:
         lines.append(f"V {rise} {fall}")
+    for index, (rise, fall, host_words, bits, codes) in enumerate(plan.writes):
+        words_name = f"words_{build}_{index}.hex"
+        codes_name = f"written_{build}_{index}.txt"
+        (folder / words_name).write_text("".join(f"{int(w):08x}\n" for w in host_words))
+        (folder / codes_name).write_text("".join(f"{int(b)} {int(c):x}\n"
+                                                 for b, c in zip(bits, codes)))
+        lines.append(f"S {rise} {fall} {words_name} {codes_name} {bits.size}")
     mask = regmap.STATUS_VALID | regmap.STATUS_BUSY | 0x1F | (0xF << 12)
     busy = {start: (old_index, old_epoch) for start, old_index, old_epoch in plan.busy_reads}
     for index, (start, end, zone, glb, zone_index, epoch) in enumerate(plan.commits):
