@@ -15,8 +15,10 @@ set io_min 20
 # Match ports of the host domain by name, every other port is in the channel domain
 set host_pattern {^(host_.*|psel|penable|pwrite|paddr|pwdata|pstrb|pprot|pready|prdata|pslverr|irq|m_axis_.*|s_axis_.*|stat_valid|stat)(\[.*\])?$}
 
-# Match inputs that enter through a synchronizer or only assert resets
-set async_pattern {^(rst_n|host_rst_n|chan_xing_rst_n|host_xing_rst_n|read_gate|write_gate)$}
+# Match inputs that only assert resets
+# The gate ports of a unit are driven by the output register of the gate
+# synchronizer, so they are timed like any other channel input.
+set async_pattern {^(rst_n|host_rst_n|chan_xing_rst_n|host_xing_rst_n)$}
 
 # Create the clocks that the unit has
 set clocks {}
@@ -96,7 +98,7 @@ apply_port_delays set_output_delay clk $clk_period $output_max_share $clk_output
 apply_port_delays set_input_delay host_clk $host_period $input_max_share $host_inputs
 apply_port_delays set_output_delay host_clk $host_period $output_max_share $host_outputs
 
-# Cut resets and gates for the reason given in dsg_top.sdc
+# Cut the resets for the reason given in dsg_top.sdc
 if {[llength $async_inputs] > 0} {
   set_false_path -from [get_ports $async_inputs]
 }
