@@ -64,7 +64,7 @@ Units are synthesized and laid out alone with ``syn/dsg_unit.sdc``. It
 creates the same clocks on the unit's own ``clk`` and ``host_clk`` ports,
 places the APB4, stream, ``irq``, ``stat`` and ``host_*`` ports in the host
 domain and every other port in the channel domain, and cuts the same resets
-and gates as the top level, and the crossing resets ``chan_xing_rst_n`` and
+as the top level, and the crossing resets ``chan_xing_rst_n`` and
 ``host_xing_rst_n`` with them. Its port budgets differ from those of the top
 level, because both ends of a path between two units are units:
 
@@ -89,6 +89,15 @@ The two ends of a path between units therefore use 90% of the period, and
 register or close to it. A combinational path from an input port to an
 output port of the same unit fails, as it should, because at the top level
 it would join two budgets of 60% and 30% to a third.
+
+The gate inputs of the units (``read_gate`` and ``write_gate`` of
+``dsg_acq``, ``dsg_wr`` and ``dsg_eq``, and ``srv_gate`` of ``dsg_srv``)
+are timed under these budgets like every other channel input. At the top
+level each is driven by the output register of the gate synchronizer (for
+``dsg_eq``, by a register after it), so every path through a gate port of a
+unit runs between two registers of the channel domain and must meet the
+clock. Only the first stage of the synchronizer takes the asynchronous
+gate, and the top level cuts its paths at the gate ports.
 
 Every port delay of a unit is measured from the clock at a reference pin,
 not from the ideal clock edge. The reference pin of each clock is the clock
