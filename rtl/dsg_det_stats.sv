@@ -247,15 +247,18 @@ module dsg_det_stats
     if (init) begin
       sums_q <= '0;
     end else begin
+      // Add the merged and the counted level before selecting
+      // The merge select drives every sum of the engine, so its buffer tree is
+      // kept off the carry chain of the level sums.
       for (int j = 0; j < int'(LEVELS); j++) begin
-        logic signed [SUM_LEVEL_W-1:0] addend;
-        addend = '0;
-        if (level_merge_q[j]) begin
-          addend = sums_in.level[j];
-        end else if (level_hit_q[j]) begin
-          addend = SUM_LEVEL_W'(term_n0_q);
+        logic signed [SUM_LEVEL_W-1:0] merged;
+        logic signed [SUM_LEVEL_W-1:0] counted;
+        merged  = sums_q.level[j] + sums_in.level[j];
+        counted = sums_q.level[j];
+        if (level_hit_q[j]) begin
+          counted = sums_q.level[j] + SUM_LEVEL_W'(term_n0_q);
         end
-        sums_q.level[j] <= sums_q.level[j] + addend;
+        sums_q.level[j] <= level_merge_q[j] ? merged : counted;
       end
       for (int p = 0; p < int'(PATTERNS); p++) begin
         logic signed [SUM_ERR_W-1:0] add_err;
