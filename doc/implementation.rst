@@ -175,20 +175,16 @@ described under Sign-off flow below.
 Results
 -------
 
-Both builds were synthesized with ``tools/synth.sh``, the script that
-``make synth`` runs, whole and unit by unit: ``dsg_top`` and each of the
-twelve units of each build, under the unit constraints of the Constraints
-section. ``dsg_top``, ``dsg_sbuf``, ``dsg_det``, ``dsg_ldpc`` and ``dsg_fmt``
-were synthesized on the RTL of commit ``2f1031e``. The other eight units were
-synthesized on commit ``76cebd1``, and their RTL is the same in ``2f1031e``.
-The runs were started one build, or a few units, at a time rather than as one
-``make synth`` call, and the summary of each build passed over all thirteen
-rows. Slacks are in picoseconds at the slow corner. The estimate is the
-figure that the target checks. The ideal-clock columns give the worst path of
-each clock as timed with ideal clocks and no buffering. Every array of more
-than 4,096 bits was placed in macros in every run. Only four arrays, in the
-two stream FIFOs and the encoder (the largest 4,096 bits), were built from
-flip-flops.
+Both builds were synthesized by one ``make synth`` call on commit
+``ad474f7`` (the RTL of ``34829f8`` with the change to the detector
+statistics described under Critical paths), whole and unit by unit:
+``dsg_top`` and each of the thirteen units of each build, under the unit
+constraints of the Constraints section. The call took 22 minutes on two
+threads, one build after the other. Slacks are in picoseconds at the slow
+corner. The estimate is the figure that the target checks. The ideal-clock
+columns give the worst path of each clock as timed with ideal clocks and no
+buffering. Every array of more than 4,096 bits was placed in macros in every
+run.
 
 Large build:
 
@@ -204,13 +200,13 @@ Large build:
      - ``clk``, ideal
      - ``host_clk``, ideal
    * - ``dsg_top``
-     - 2,248,197
-     - 413,260
-     - 698,588
+     - 2,290,968
+     - 422,780
+     - 705,796
      - 187
-     - +40
-     - -111
-     - +98
+     - +20
+     - -155
+     - -267
    * - ``dsg_reset_bridge``
      - 32
      - 15
@@ -220,69 +216,69 @@ Large build:
      - +553
      - +565
    * - ``dsg_regs``
-     - 8,752
-     - 2,677
-     - 2,131
+     - 18,973
+     - 5,706
+     - 3,846
      - 2
-     - +35
-     - +548
-     - +25
+     - +28
+     - +481
+     - -45
    * - ``dsg_dfe``
-     - 3,338
+     - 3,374
      - 493
-     - 513
+     - 516
      - 0
-     - +12
-     - -57
-     - none
+     - +89
+     - +29
+     - -
    * - ``dsg_eq``
-     - 35,458
+     - 35,567
      - 5,269
-     - 5,696
+     - 5,699
      - 0
-     - +24
-     - -82
-     - none
+     - +2
+     - -76
+     - -
    * - ``dsg_tim``
-     - 6,784
+     - 6,993
      - 832
-     - 979
+     - 991
      - 0
-     - +12
-     - +24
-     - none
-   * - ``dsg_agc``
-     - 1,229
-     - 209
-     - 185
-     - 0
-     - +321
-     - +256
-     - none
-   * - ``dsg_acq``
-     - 23,120
-     - 3,190
-     - 3,472
-     - 0
-     - +27
-     - -118
-     - none
-   * - ``dsg_sbuf``
-     - 28,642
-     - 5,972
-     - 228,066
-     - 92
-     - +34
-     - +54
-     - none
-   * - ``dsg_det``
-     - 1,856,373
-     - 344,150
-     - 270,803
-     - 0
+     - +7
      - +52
+     - -
+   * - ``dsg_agc``
+     - 1,265
+     - 218
+     - 191
+     - 0
+     - +206
+     - +171
+     - -
+   * - ``dsg_acq``
+     - 22,784
+     - 3,377
+     - 3,517
+     - 0
+     - +15
+     - -91
+     - -
+   * - ``dsg_sbuf``
+     - 28,711
+     - 5,989
+     - 228,078
+     - 92
+     - +24
+     - +6
+     - -
+   * - ``dsg_det``
+     - 1,875,088
+     - 344,126
+     - 272,819
+     - 0
+     - +38
      - -66
-     - none
+     - -
    * - ``dsg_ldpc``
      - 230,431
      - 41,962
@@ -290,23 +286,31 @@ Large build:
      - 93
      - +2
      - +246
-     - none
+     - -
    * - ``dsg_fmt``
-     - 5,084
-     - 1,337
-     - 774
+     - 5,063
+     - 1,336
+     - 772
      - 0
-     - +16
-     - +148
-     - +490
+     - +39
+     - +193
+     - +481
    * - ``dsg_wr``
-     - 44,253
-     - 7,318
-     - 6,096
+     - 44,645
+     - 7,320
+     - 6,354
      - 0
-     - +0
-     - -100
-     - +395
+     - +5
+     - -31
+     - +369
+   * - ``dsg_srv``
+     - 26,553
+     - 6,578
+     - 4,538
+     - 0
+     - +141
+     - +83
+     - -
 
 Small build:
 
@@ -322,13 +326,13 @@ Small build:
      - ``clk``, ideal
      - ``host_clk``, ideal
    * - ``dsg_top``
-     - 1,315,947
-     - 246,314
-     - 497,233
+     - 1,348,196
+     - 254,338
+     - 503,042
      - 158
-     - +10
-     - -134
-     - +45
+     - -12
+     - -201
+     - -298
    * - ``dsg_reset_bridge``
      - 32
      - 15
@@ -338,69 +342,69 @@ Small build:
      - +553
      - +565
    * - ``dsg_regs``
-     - 8,628
-     - 2,677
-     - 2,125
+     - 19,806
+     - 5,707
+     - 3,885
      - 2
-     - +3
-     - +548
-     - -149
+     - +4
+     - +498
+     - -42
    * - ``dsg_dfe``
-     - 2,112
+     - 2,149
      - 350
-     - 327
+     - 331
      - 0
-     - +72
-     - -3
-     - none
+     - +89
+     - +35
+     - -
    * - ``dsg_eq``
-     - 12,730
+     - 12,785
      - 2,258
-     - 2,088
+     - 2,090
      - 0
-     - +7
-     - +42
-     - none
+     - +63
+     - +44
+     - -
    * - ``dsg_tim``
-     - 5,362
+     - 5,405
      - 749
-     - 780
+     - 782
      - 0
-     - +14
-     - -37
-     - none
+     - +6
+     - +23
+     - -
    * - ``dsg_agc``
-     - 1,024
-     - 172
-     - 151
+     - 1,055
+     - 181
+     - 158
      - 0
-     - +266
-     - +239
-     - none
+     - +278
+     - +285
+     - -
    * - ``dsg_acq``
-     - 15,822
-     - 2,547
-     - 2,461
+     - 15,836
+     - 2,703
+     - 2,515
      - 0
-     - +86
-     - +7
-     - none
+     - +4
+     - -90
+     - -
    * - ``dsg_sbuf``
-     - 25,348
-     - 5,790
-     - 162,484
+     - 25,508
+     - 5,807
+     - 162,502
      - 63
-     - +10
-     - +80
-     - none
+     - +21
+     - +65
+     - -
    * - ``dsg_det``
-     - 972,689
-     - 181,267
-     - 141,533
+     - 977,328
+     - 181,258
+     - 142,070
      - 0
-     - +45
-     - -84
-     - none
+     - +32
+     - -99
+     - -
    * - ``dsg_ldpc``
      - 230,431
      - 41,962
@@ -408,43 +412,64 @@ Small build:
      - 93
      - +2
      - +246
-     - none
+     - -
    * - ``dsg_fmt``
-     - 5,084
-     - 1,337
-     - 774
+     - 5,063
+     - 1,336
+     - 772
      - 0
-     - +16
-     - +148
-     - +490
+     - +39
+     - +193
+     - +481
    * - ``dsg_wr``
-     - 44,513
-     - 7,295
-     - 6,078
+     - 44,009
+     - 7,297
+     - 6,241
      - 0
-     - +8
-     - +17
-     - +383
+     - +6
+     - +1
+     - +367
+   * - ``dsg_srv``
+     - 19,235
+     - 4,991
+     - 3,337
+     - 0
+     - +65
+     - +25
+     - -
 
-Every run of both builds meets 450 MHz by the estimate, so ``make synth``
-passes. ``dsg_top`` meets by 40 ps in the large build and by 10 ps in the
-small build, and its latest path by the estimate runs from an engine's merge
-flag into its statistics sums in both builds. Synthesis spends the time that
-it does not need on area, so these margins say little about a single path.
-With ideal clocks the worst ``clk`` path of ``dsg_top`` runs inside the FIR
-of ``dsg_eq`` (-111 ps large, -134 ps small) and the worst ``host_clk`` path
-from ``paddr`` into the zone-table copy of ``dsg_regs`` (+98 ps large, +45 ps
-small). Most negative ideal-clock figures of the unit runs start at ports with
-the full input budget (``set`` in ``dsg_wr``, ``dfe_sample`` in ``dsg_eq``
-and ``stat_valid`` in the small ``dsg_regs``). Those that run between
-registers are the gap levels of ``dsg_acq`` (-118 ps large), the correction
-stage of ``dsg_dfe`` (-57 ps large), the statistics sums into the step
-registers of ``dsg_det`` (-66 ps large, -84 ps small) and the frequency
-register of the small ``dsg_tim`` (-37 ps). ``dsg_fmt`` and ``dsg_ldpc`` take
-the build configuration but use none of its fields, so their figures are the
-same in both builds. The small build's ``dsg_eq``, which missed the estimate by
-2 ps before its products were formed from radix-4 digits, now meets it by
-7 ps.
+Every unit of both builds and the large ``dsg_top`` meet 450 MHz by the
+estimate. The small ``dsg_top`` misses it by 12 ps at ``host_clk``, so
+``make synth`` fails on the small build. Its latest path runs from the
+``paddr`` port, with its full input budget of 889 ps, through the address
+decode and the checks of a servo format write into the servo format register
+of ``dsg_regs`` (``u_regs.u_host.u_srv.fmt_q[252]``), -298 ps with ideal
+clocks. The same kind of path is the worst ``host_clk`` path of the large
+``dsg_top`` (``paddr[10]`` to ``u_srv.step_q[187]``, -267 ps with ideal
+clocks), which meets by the estimate. On the RTL of ``34829f8`` the small
+``dsg_top`` met by 4 ps, with its latest path in the detector statistics,
+although no host logic differs between the two commits. The margin on this
+path therefore moves by about 16 ps between runs of the whole top level, and
+the path is to be shortened in the RTL.
+
+The latest path of the large ``dsg_top`` by the estimate runs from an
+engine's level merge flag into its level sums (``sums_q[4432]``) and meets
+by 20 ps. On commit ``c99e936``, before the change to the statistics, the
+same path missed by 6 ps. With ideal clocks the worst ``clk`` path of
+``dsg_top`` runs inside ``dsg_eq`` in the large build (``u_eq.acc[63]`` to
+``u_eq.product[53]``, -155 ps) and inside ``dsg_dfe`` in the small build
+(``u_dfe.asym_coef[1]`` to ``u_dfe.dfe_sample[3]``, -201 ps). The negative
+ideal-clock figures of the unit runs either start at an input port with
+its full budget (``set`` in the large ``dsg_wr``, ``dfe_sample`` in the
+large ``dsg_eq``, ``paddr`` and ``stat_valid`` in ``dsg_regs``) or run
+between registers: the gap levels of ``dsg_acq`` (-91 ps large, -90 ps
+small) and the statistics sums into the step registers of ``dsg_det``
+(-66 ps large, -99 ps small). ``dsg_fmt`` and ``dsg_ldpc`` take the build
+configuration but use none of its fields, so their figures are the same in
+both builds. No output of ``dsg_top`` is reached from an input through
+logic alone (``ports_through.txt``), and no output path of ``dsg_top``
+fails with ideal clocks (``ports_to.txt``), ``srv_valid`` and ``srv_result``
+included.
 
 Critical paths
 --------------
@@ -632,9 +657,18 @@ was to be fixed in the RTL, not by an exception.
      - paths from cut inputs to outputs, untimed
      - none, the inputs are cut
      - Changed. ``idle`` is a register written from the next state and the
-       first stage of the gate synchronizer, and the stream and the write
-       status open one clock after their crossing reset, from registers
-       that the reset clears.
+       gate at the unit port, which is now the synchronized gate and is
+       timed, and the stream and the write status open one clock after
+       their crossing reset, from registers that the reset clears.
+   * - ``dsg_det``: an engine's merge flag to its statistics level sums
+     - the merge select, fanned out through a buffer tree to every sum of
+       the engine, then the 27-bit add of each level sum
+     - -6 ps by the estimate (``dsg_top``, large build, commit ``c99e936``),
+       +52 ps in ``dsg_det`` alone
+     - Changed. Each level sum adds the merged and the counted term in
+       parallel and the merge flag selects between the two results. The
+       function is the same, and a proof of the old against the new
+       statistics module found them equal.
 
 After these changes, ``bash tools/synth.sh`` with 70 % of the period at the
 unit outputs gives, by the estimate, +24 ps for ``dsg_eq`` large, +7 ps for
@@ -1057,51 +1091,21 @@ die at 45% utilization.
 Layout results
 ~~~~~~~~~~~~~~
 
-Every run below was synthesized, laid out and proved under the unit
-constraints of the Constraints section, on the RTL of the commit named in its
-row. The runs on ``d1477c5`` were started as
-``make -k pnr-synth pnr equivalence PNR_RUNS=<run>`` with ``PNR_CORES=2``,
-four runs at a time on a shared machine, and ``make pnr-report`` read all
-fourteen at the end. Every run took the layout settings of
-``syn/layout/config.mk``. Slacks are in picoseconds at 450 MHz. The
-insertion delay is the latest arrival of the clock's rising edge at the
-run's reference pin, at WC and at BC, in picoseconds, given for each clock
-where a unit has two.
-
-The sync search of ``dsg_acq`` was changed after ``d1477c5`` to count marked
-samples as errors, and it was synthesized, laid out (326 s) and proved again
-on the RTL of commit ``9992780`` with
-``make pnr-synth pnr pnr-report equivalence PNR_RUNS=large:dsg_acq``. On
-``d1477c5`` it had met with +340.0 ps setup and +12.1 ps hold at BC. The
-buffer then registered the detector's read data, which moved every engine
-stage after the sample stage by one clock, and ``large:dsg_sbuf`` (second
-attempt) and ``large:dsg_det+engines=2`` were synthesized, laid out and
-proved again on the RTL of commit ``719f616``, each with
-``make -k pnr-synth pnr equivalence PNR_RUNS=<run>``, with ``PNR_CORES=3``
-for ``dsg_sbuf`` and 2 for the detector, both at once, and read back with
-``make pnr-report`` on both runs. ``large:dsg_det_set`` was not run again,
-because neither its RTL nor the timing of its ports changed.
-
-The buffer then registered its other two read ports, ``dec_chn_data`` and
-``res_data``, so that ``dsg_fmt`` reads its result words two clocks deep and
-``dsg_ldpc`` takes its channel word in the second clock after its read.
-``large:dsg_sbuf`` (third attempt), ``large:dsg_fmt`` and ``large:dsg_ldpc``
-were synthesized on the RTL of commit ``2f1031e`` in one call of
-``make -k pnr-synth PNR_RUNS="large:dsg_sbuf large:dsg_fmt large:dsg_ldpc"``,
-laid out by one ``make -k pnr PNR_RUNS=<run> PNR_CORES=2`` call per run, the
-three at once, and read back and proved in one call of
-``make -k pnr-report equivalence`` on the three runs.
-``large:dsg_det+engines=2`` was not run again on ``2f1031e``, because
-neither the detector's RTL nor the timing of its ports changed after
-``719f616``. The earlier attempts of ``dsg_sbuf`` are given below the table.
-
-The servo holds and the sync windows then changed the RTL of ``dsg_eq``,
-``dsg_dfe``, ``dsg_agc``, ``dsg_tim`` and ``dsg_fmt``. Their six runs were
-synthesized on the RTL of commit ``20731b8`` in one call of
-``make pnr-synth`` on the six runs, and each run was then laid out with
+Every run below was laid out, read back and proved on the RTL of commit
+``ad474f7``, under the unit constraints of the Constraints section, in which
+the gate ports of the units are timed. Each run was synthesized by
+``make pnr-synth PNR_RUNS=<runs>``. The netlist of every unit that
+``make synth`` also synthesizes is the same file as that of the ``make synth``
+call on ``ad474f7``. ``large:dsg_det_set`` was synthesized and laid out on
+commit ``c99e936``, whose RTL differs from ``ad474f7`` only in the engine's
+statistics, which the set does not hold. Each run was then laid out with
 ``make pnr PNR_RUNS=<run> PNR_CORES=2``, read back with ``make pnr-report``
-and proved with ``make equivalence``, two runs at a time. ``dsg_agc`` reached
-placement at its third attempt, as described below the table.
+and proved with ``make equivalence``, two runs at a time on a shared
+machine. Every run took the layout settings of ``syn/layout/config.mk``.
+Slacks are in picoseconds at 450 MHz. The insertion delay is the latest
+arrival of the clock's rising edge at the run's reference pin, at WC and at
+BC, in picoseconds, given for each clock where a unit has two. The layout
+times are only a guide.
 
 .. list-table::
    :header-rows: 1
@@ -1113,238 +1117,206 @@ placement at its third attempt, as described below the table.
      - Reference insertion, WC/BC
      - Nets, router DRC
      - Proof
-     - RTL
+     - Layout time
    * - ``large:dsg_reset_bridge``
      - +513.6
      - +64.0
      - +24.3
      - clk 28/14; host_clk 29/15
      - all routed, 0
-     - equivalent (2 s)
-     - ``d1477c5``
+     - equivalent (1 s)
+     - 39 s
    * - ``large:dsg_regs``
-     - +423.7
-     - +17.1
-     - +16.1
-     - clk 105/67; host_clk 143/86
-     - all routed, 0
-     - equivalent (10 s)
-     - ``d1477c5``
-   * - ``large:dsg_dfe``
-     - +413.7
-     - +12.4
-     - +13.9
-     - 89/49
-     - all routed, 0
-     - equivalent (3 s)
-     - ``20731b8``
-   * - ``large:dsg_eq``
-     - +67.7
-     - +13.6
-     - +15.4
-     - 161/100
-     - all routed, 0
-     - equivalent (18 s)
-     - ``20731b8``
-   * - ``small:dsg_eq``
-     - +165.4
-     - +12.9
-     - +11.2
-     - 121/77
-     - all routed, 0
-     - equivalent (9 s)
-     - ``20731b8``
-   * - ``large:dsg_tim``
-     - +185.3
-     - +15.4
+     - +292.4
+     - +21.7
      - +14.2
-     - 89/55
+     - clk 145/93; host_clk 138/80
      - all routed, 0
-     - equivalent (12 s)
-     - ``20731b8``
-   * - ``large:dsg_agc``
-     - +420.7
-     - +15.1
-     - +16.5
-     - 69/36
+     - equivalent (5 s)
+     - 71 s
+   * - ``large:dsg_dfe``
+     - +418.7
+     - +11.1
+     - +14.2
+     - 90/50
      - all routed, 0
      - equivalent (3 s)
-     - ``20731b8``
+     - 37 s
+   * - ``large:dsg_eq``
+     - +157.6
+     - +22.1
+     - +15.8
+     - 165/104
+     - all routed, 0
+     - equivalent (26 s)
+     - 81 s
+   * - ``small:dsg_eq``
+     - +185.7
+     - +14.0
+     - +12.3
+     - 125/80
+     - all routed, 0
+     - equivalent (17 s)
+     - 73 s
+   * - ``large:dsg_tim``
+     - +200.8
+     - +26.9
+     - +19.2
+     - 91/56
+     - all routed, 0
+     - equivalent (13 s)
+     - 39 s
+   * - ``large:dsg_agc``
+     - +415.7
+     - +11.3
+     - +14.8
+     - 68/36
+     - all routed, 0
+     - equivalent (1 s)
+     - 40 s
    * - ``large:dsg_acq``
-     - +283.6
-     - +21.3
-     - +16.7
-     - 143/90
+     - +418.1
+     - +20.3
+     - +15.3
+     - 137/85
      - all routed, 0
-     - equivalent (73 s)
-     - ``9992780``
+     - equivalent (8 s)
+     - 128 s
    * - ``large:dsg_sbuf``
-     - +167.1
-     - +36.7
-     - +25.7
-     - 910/538
+     - +103.1
+     - +14.9
+     - +11.5
+     - 905/537
      - all routed, 0
-     - equivalent (11 s)
-     - ``2f1031e``
+     - equivalent (21 s)
+     - 851 s
    * - ``large:dsg_det+engines=2``
-     - +379.9
-     - +10.3
-     - +8.1
-     - 350/210
+     - +360.5
+     - +16.5
+     - +11.6
+     - 395/234
      - all routed, 0
-     - equivalent (192 s)
-     - ``719f616``
+     - equivalent (103 s)
+     - 680 s
    * - ``large:dsg_det_set``
      - +336.3
      - +5.9
      - +9.3
      - 280/170
      - all routed, 0
-     - equivalent (101 s)
-     - ``d1477c5``
-   * - ``large:dsg_det_engine``
-     - -
-     - -
-     - -
-     - -
-     - not placed (section How each unit is taken)
-     - not run
-     - -
+     - equivalent (67 s)
+     - 208 s
    * - ``large:dsg_ldpc``
      - +178.2
      - +26.6
      - +7.4
      - 559/347
      - all routed, 0
-     - equivalent (155 s)
-     - ``2f1031e``
+     - equivalent (137 s)
+     - 865 s
    * - ``large:dsg_fmt``
      - +273.1
      - +26.1
      - +18.9
      - clk 90/56; host_clk 42/28
      - all routed, 0
-     - equivalent (2 s)
-     - ``20731b8``
+     - equivalent (3 s)
+     - 60 s
    * - ``large:dsg_wr``
-     - +148.2
-     - +38.4
-     - +23.9
-     - clk 171/109; host_clk 87/54
+     - +153.0
+     - +21.1
+     - +15.3
+     - clk 178/115; host_clk 93/59
      - all routed, 0
-     - equivalent (28 s)
-     - ``d1477c5``
+     - equivalent (12 s)
+     - 87 s
+   * - ``large:dsg_srv``
+     - +395.3
+     - +20.9
+     - +14.1
+     - 157/94
+     - all routed, 0
+     - equivalent (17 s)
+     - 94 s
 
-``dsg_sbuf`` meets at its third attempt, with every read data port leaving
-from a register. Setup meets by 167.1 ps at WC, on the path from the record
-queue's take sequence register (``u_recq.take_seq[1]``) through logic to
-``rec[5]``. Synthesis gave its worst path by the estimate from the same
-register to ``rec[6]``. Hold meets by 36.7 ps at WC and 25.7 ps at BC. A
-timing run on the routed database with its extracted parasitics, outside
-the make targets, gives the worst setup slack at WC of each read data port
-as +388.0 ps at ``dec_chn_data``, +396.4 ps at ``res_data``, +414.4 ps at
-``det_ext_data`` and +485.2 ps at ``det_smp_data``, and their worst hold
-slack at BC as +45.2 ps or more. The run took 502 s on two threads.
-
-At the first attempt, on ``d1477c5``, setup at WC missed by 46.5 ps on the
-path from the row select register of a sample slot's RAM
-(``u_mem.g_slot[0].u_samples.g_macro.read_row[0]``) through the read
-multiplexer to ``det_smp_data``, which then left the unit without a register
-and so had only 30% of the period ahead of the port. Hold missed by 29.1 ps
-at WC and 1.6 ps at BC on the paths from the extrinsic RAM macros to
-``det_ext_data``, because the clock tree reached those macros about 500 ps
-before the reference register (``u_mem.assembly[0]``, 981 ps) and the hold
-buffers did not close the difference. That run took 3,113 s.
-
-At the second attempt, on ``719f616``, ``det_smp_data`` and
-``det_ext_data`` left from registers of their own, and both met setup and
-hold at both corners, with hold met by 31.1 ps at WC and 27.5 ps at BC.
-Setup at WC missed by 37.1 ps at ``res_data``, the result read towards
-``dsg_fmt``, which then left the unit without a register, on the path from
-the row select register of a result entry's RAM
-(``u_mem.g_entry[2].u_result.g_macro.read_row``) through the entry read
-multiplexer to the port. 75 of the 256 bits of ``res_data`` missed, and no
-other endpoint did. The decoder's read, ``dec_chn_data``, built the same
-way, met by 7.1 ps. These endpoint figures were read from the routed
-database in a separate timing run, because ``make pnr-report`` gives only
-the worst slack of each corner. That run took 944 s on three threads.
-
-``dsg_ldpc`` meets with 60.2 ps less setup slack than on ``d1477c5``
-(+178.2 ps). In the same kind of timing run its worst setup path runs from
-the state register (``state[0]``) through the read address logic to
-``chn_rd[0]``, which leaves the decoder without a register.
-
-On ``20731b8`` all six runs of the changed units meet. Their worst paths
-are the following:
+Every run meets 450 MHz with every net routed, no router DRC and positive
+setup and hold slack at both corners, and every routed netlist is proved
+equal to its RTL, the RAM macros of ``dsg_regs``, ``dsg_sbuf`` and
+``dsg_ldpc`` compared at their pins. Each run met at its first attempt. The
+worst paths, from the final report of each layout, are the following:
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Worst setup path, WC
-     - Worst hold path, WC
-   * - ``large:dsg_eq``
-     - ``dfe_sample[2]`` to ``product[17]``
-     - ``set[752]`` to ``leak_shift[3]``
-   * - ``small:dsg_eq``
-     - ``dfe_sample[1]`` to ``product[16]``
-     - ``dfe_sample[10]`` to ``window_pipe[66]``
+     - Worst hold path (corner)
+   * - ``large:dsg_reset_bridge``
+     - ``u_host_core.chain[1]`` to ``host_chan_reset``
+     - ``u_host_core.chain[1]`` to ``host_chan_reset`` (BC)
+   * - ``large:dsg_regs``
+     - ``u_chan.set[394]`` to ``set[394]``
+     - ``srv_res[110]`` to ``u_srv_xing.hold[110]`` (BC)
    * - ``large:dsg_dfe``
-     - ``adc_sample[7]`` to ``port_clips[2]``
-     - ``set[628]`` to ``asym_coef[7]``
-   * - ``large:dsg_agc``
-     - ``servo_on`` to ``fe_gain[2]``
-     - ``srv_hold`` to ``servo_on``
+     - ``adc_sample[2]`` to ``port_clips[2]``
+     - ``set[636]`` to ``asym_coef[3]`` (WC)
+   * - ``large:dsg_eq``
+     - ``dfe_sample[8]`` to ``product[1384]``
+     - ``ta_erase`` to ``u_erase.erase_line[0]`` (BC)
+   * - ``small:dsg_eq``
+     - ``dfe_sample[0]`` to ``product[502]``
+     - ``loop_ctl[6]`` to ``u_track.gate_q`` (BC)
    * - ``large:dsg_tim``
      - ``set_load`` to ``phase_acc[14]``
-     - ``adc_sample[8]`` to ``port_sample[8]``
+     - ``set[649]`` to ``saved_freq[0]`` (BC)
+   * - ``large:dsg_agc``
+     - ``servo_on`` to ``fe_gain[2]``
+     - ``loop_ctl[6]`` to ``u_track.gate_q`` (WC)
+   * - ``large:dsg_acq``
+     - ``set[909]`` to ``u_sync.gap_newer[1]``
+     - ``set[382]`` to ``loop_ctl[2]`` (BC)
+   * - ``large:dsg_sbuf``
+     - ``u_recq.take_seq[0]`` to ``rec[0]``
+     - ``cap_sample[4]`` to ``u_mem.assembly[132]`` (BC)
+   * - ``large:dsg_det+engines=2``
+     - ``u_set.norm_q[137]`` to ``u_set.run_q[280]``
+     - ``req[58]`` to ``u_set.desc_q[58]`` (BC)
+   * - ``large:dsg_det_set``
+     - ``desc[45]`` to ``seed_norm_q[18]``
+     - ``sums[1745]`` to ``sums_q[1745]`` (WC)
+   * - ``large:dsg_ldpc``
+     - ``state[0]`` to ``chn_rd[0]``
+     - ``u_cnu.fin[2348]`` to a RAM macro of ``u_cmp`` (BC)
    * - ``large:dsg_fmt``
      - ``u_credit_sync.q[4]`` to ``rec_release``
-     - ``rec[15]`` to ``u_chan.cur[15]``
+     - ``rec[15]`` to ``u_chan.cur[15]`` (BC)
+   * - ``large:dsg_wr``
+     - ``set[913]`` to ``u_frame.data_word[2]``
+     - ``read_gate`` to ``u_frame.read_gate_reg`` (BC)
+   * - ``large:dsg_srv``
+     - ``step[2]`` to ``u_nco.lane_step[213]``
+     - ``dfe_sample[10]`` to ``sample_reg[10]`` (BC)
 
-Against ``d1477c5``, setup slack at WC fell by 57.5 ps in ``dsg_tim``, by
-62.5 ps in ``dsg_agc``, whose worst path now ends at ``fe_gain`` through the
-servo gain select, and by 38.0 ps in the small ``dsg_eq``. It moved by less
-than 3 ps in the other three runs. ``dsg_fmt`` meets at ``rec_release`` as
-before.
+The gate ports are now timed, and they meet in every unit that has one. The
+worst hold path of ``dsg_wr`` runs from its ``read_gate`` port into the gate
+register of the framer (+15.3 ps at BC). ``dsg_agc`` again places its core
+at 25% utilization, and its pins fit with the wider zone set. Against the
+earlier layouts of the same units, setup slack at WC fell by 64 ps in
+``dsg_sbuf`` and by 131 ps in ``dsg_regs``, whose worst path is now a zone
+set bit to its port. It rose by 135 ps in ``dsg_acq`` and by 90 ps in the
+large ``dsg_eq``.
 
-``dsg_agc`` did not reach placement at its first two attempts. Its zone set
-port now carries the servo format, so the unit has 1,128 port bits on 1,280
-cells, and pin placement found only 964 positions on the edge of the die at
-45% utilization and 1,080 at 35%. At 25% (a die 31.7 µm wide) every pin was
-placed, and ``syn/layout/config.mk`` now sets that utilization for
-``dsg_agc``. The row in the table comes from a run with that file.
+``dsg_det+engines=2`` was also laid out on ``c99e936``, before the change to
+the statistics. It met with +379.9 ps setup at WC and +10.3 ps and +8.1 ps
+hold at WC and BC, its worst setup path then running from an engine's merge
+flag into its level sums, and it was proved equal to that RTL.
 
-Every other run meets 450 MHz with every net routed, no router DRC and
-positive setup and hold at both corners, and every routed netlist is proved
-equal to its RTL, the RAM macros of ``dsg_regs``, ``dsg_sbuf`` and
-``dsg_ldpc`` compared at their pins. The insertion delay at the reference
-pin is 1.5 to 2 times as long at WC as at BC in every run (559 ps against
-347 ps in ``dsg_ldpc``), so one latency for both corners would have shifted
-every port of ``dsg_ldpc`` by about 210 ps at one of them. While the port
-delays referred to the ideal edge, ``dsg_ldpc`` missed hold at BC and
-``dsg_sbuf`` missed it by up to 554 ps. Both now meet hold at both corners.
-
-The layout times of the runs on ``d1477c5`` were 84 s (``dsg_tim``) to
-241 s for the units without macros, 581 s for ``dsg_det_set``, 1,797 s for
-``dsg_det+engines=2``, 2,539 s for ``dsg_ldpc`` and 3,113 s for
-``dsg_sbuf``, with the machine loaded well beyond its eight cores. On
-``719f616`` ``dsg_sbuf`` took 944 s on three threads and
-``dsg_det+engines=2`` 1,127 s on two, beside simulations on the same
-machine. On ``2f1031e`` ``dsg_fmt`` took 51 s, ``dsg_sbuf`` 502 s and
-``dsg_ldpc`` 835 s, each on two threads and the three at once, on a machine
-loaded beyond its eight cores. On ``20731b8`` the six layouts took 30 s
-(``dsg_dfe``) to 78 s (the large ``dsg_eq``), each on two threads with two
-at once, and their proofs took 2 s to 18 s. The times are only a guide.
-
-The same fourteen runs were synthesized by ``make pnr-synth``, each through
-``bash tools/synth.sh <build> <unit>``, on the same RTL as their layout
-(``719f616`` for ``dsg_det+engines=2``, ``2f1031e`` for ``dsg_sbuf`` and
-``dsg_ldpc``, and ``20731b8`` for ``dsg_eq``, ``dsg_dfe``, ``dsg_agc``,
-``dsg_tim`` and ``dsg_fmt``), except ``dsg_acq``, whose row was not
-updated from its synthesis on ``9992780``.
-Slacks are in picoseconds at the slow corner, by the estimate and with ideal
-clocks, the worse of the two clocks where a unit has both.
+Every ``make pnr-synth`` call failed at its end on the summary of its
+build, which also reads the ``dsg_top`` row. The large ``dsg_top`` row
+missed the estimate on ``c99e936`` or was still being written by a
+``make synth`` call that ran at the same time, and the small ``dsg_top``
+misses it on ``ad474f7`` (see Results). Every synthesis of a run finished, and every run meets the
+estimate:
 
 .. list-table::
    :header-rows: 1
@@ -1355,162 +1327,39 @@ clocks, the worse of the two clocks where a unit has both.
      - Estimate
      - Ideal clocks
      - Worst path with ideal clocks
-   * - ``large:dsg_reset_bridge``
-     - 32
-     - 0
-     - +453
-     - +553
-     - ``u_chan_core.chain[1]`` to ``chan_rst_n``
-   * - ``large:dsg_regs``
-     - 8,752
-     - 2
-     - +35
-     - +25
-     - ``stat_valid`` to ``u_host.record_count[31]``
-   * - ``large:dsg_dfe``
-     - 3,373
-     - 0
-     - +87
-     - +37
-     - ``asym_coef[0]`` to ``dfe_sample[0]``
-   * - ``large:dsg_eq``
-     - 35,629
-     - 0
-     - +1
-     - -116
-     - ``dfe_sample[0]`` to ``product[17]``
-   * - ``small:dsg_eq``
-     - 12,740
-     - 0
-     - +24
-     - -25
-     - ``set_load`` to ``acc[164]``
-   * - ``large:dsg_tim``
-     - 6,738
-     - 0
-     - +16
-     - +17
-     - ``int_shift[2]`` to ``freq[4]``
-   * - ``large:dsg_agc``
-     - 1,280
-     - 0
-     - +241
-     - +212
-     - ``gain_shift[1]`` to ``gain_acc[0]``
-   * - ``large:dsg_acq``
-     - 23,193
-     - 0
-     - +73
-     - -128
-     - ``state[1]`` to ``ref_level[16]``
-   * - ``large:dsg_sbuf``
-     - 28,642
-     - 92
-     - +34
-     - +54
-     - ``cap_req[7]`` to ``u_sched.slot_state[2]``
    * - ``large:dsg_det+engines=2``
-     - 311,176
+     - 312,148
      - 0
-     - +3
-     - -111
-     - ``u_set.sums_q[371]`` to ``u_set.step_q[180]``
+     - +10
+     - -123
+     - ``u_set.sums_q[482]`` to ``u_set.step_q[234]``
    * - ``large:dsg_det_set``
      - 95,431
      - 0
      - +6
      - -83
      - ``sums_q[75]`` to ``step_q[36]``
-   * - ``large:dsg_ldpc``
-     - 230,431
-     - 93
-     - +2
-     - +246
-     - ``state[0]`` to ``chn_rd[1]``
-   * - ``large:dsg_fmt``
-     - 5,063
-     - 0
-     - +39
-     - +193
-     - ``u_chan.buf_head`` to ``u_chan.crc[12]``
-   * - ``large:dsg_wr``
-     - 44,253
-     - 0
-     - +0
-     - -100
-     - ``set[541]`` to ``u_frame.data_word[19]``
 
-No output of any run is reached from an input through logic alone
-(``ports_through.txt``). On ``d1477c5`` ``make pnr-synth`` failed on
-``dsg_sbuf``, which missed the estimate by 12 ps on the scheduler's path
-from the slot descriptors to the slot states (21,090 cells, -254 ps with
-ideal clocks). On ``719f616`` it met the estimate by 1 ps, with the result
-read into ``res_data`` as its worst path by the estimate and -152 ps with
-ideal clocks. On ``2f1031e``, with every read data port registered, it meets
-the estimate by 34 ps and the clock by 54 ps with ideal clocks. Its worst
-path by the estimate runs from the record queue into ``rec``, and its worst
-ideal-clock path still starts at the ``cap_req`` port with its full input
-budget. The ``make pnr-synth`` call of its three runs passed.
-``dsg_ldpc`` meets the estimate by 2 ps, on the path from its state to the
-``chn_rd`` read address. On ``20731b8`` the ``make pnr-synth`` call of the
-six runs of the changed units passed in 10 s. The large ``dsg_eq`` meets the
-estimate by 1 ps, on its path from ``dfe_sample`` into the products, and the
-worst ideal-clock path of the small ``dsg_eq`` now starts at the
-``set_load`` port.
-Most other negative ideal-clock figures
-start at a register (``dsg_det``'s statistics sums into the step registers,
-``dsg_acq``'s state into the gap levels, ``dsg_dfe``'s correction stage), and
-those of ``dsg_eq`` and ``dsg_wr`` start at an input port with its full
-budget (``dfe_sample``, ``set``). Every layout above meets.
+The rows of the other thirteen runs are those of ``make synth`` in the
+tables of the Results section.
 
 Servo unit
 ~~~~~~~~~~
 
-``dsg_srv`` was synthesized alone under the unit constraints on the RTL of
-commit ``20731b8``, with
-``make pnr-synth PNR_RUNS="large:dsg_srv small:dsg_srv"`` (7 s for both
-runs). It has not been laid out, because its RTL is still changing. It is
-in the sign-off runs as ``large:dsg_srv``. Slacks are in picoseconds at the
-slow corner.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Cells
-     - Registers
-     - Area (µm²)
-     - Estimate
-     - Ideal clocks
-     - Worst path with ideal clocks
-   * - ``large:dsg_srv``
-     - 27,460
-     - 6,712
-     - 4,682
-     - +156
-     - +70
-     - ``u_dft.table_sample[9]`` to ``u_dft.prod_i[31]``
-   * - ``small:dsg_srv``
-     - 19,350
-     - 5,021
-     - 3,349
-     - +128
-     - +22
-     - ``u_cordic.stage[447]`` to ``u_cordic.stage[554]``
-
-Both builds meet the estimate, place no macro and reach no output from an
-input through logic alone. At fewer than 40,000 cells in either build the
-unit can be laid out whole, without a reduced size or a split into parts.
+``large:dsg_srv`` is laid out whole (26,553 cells, no macros). Its zone set
+port carries the servo format with ``srv_weak``, and its gate input
+``srv_gate`` is timed like any other channel input. The small build's unit
+has no layout of its own (section How each unit is taken). It meets the
+estimate by 65 ps in synthesis, with its worst ideal-clock path inside the
+CORDIC stages (``u_cordic.stage[927]`` to ``u_cordic.stage[1035]``, +25 ps).
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-Both builds of ``dsg_top`` were synthesized on the RTL of commit ``2f1031e``
-with ``bash tools/synth.sh <build> dsg_top`` (the ``dsg_top`` step of
-``make synth``) on two threads, and their netlists were run in the simulator
-with the ASAP7 RVT cell models and the RAM macro models, without timing. This
-is the RTL of the last layouts of ``dsg_sbuf``, ``dsg_fmt`` and ``dsg_ldpc``.
-The wall times below are those of a shared machine.
+The netlists of ``dsg_top`` from the ``make synth`` call on commit
+``ad474f7`` (see Results) were run in the simulator with the ASAP7 RVT cell
+models and the RAM macro models, without timing. The wall times are those
+of a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -1518,55 +1367,50 @@ The wall times below are those of a shared machine.
    * - Step
      - Large build
      - Small build
-   * - Synthesis of ``dsg_top``
-     - 2,248,197 cells, 187 macros, +40 ps by the estimate, -111 ps
-       (``clk``) and +98 ps (``host_clk``) with ideal clocks, 510 s
-     - 1,315,947 cells, 158 macros, +10 ps by the estimate, -134 ps
-       (``clk``) and +45 ps (``host_clk``) with ideal clocks, 334 s
+   * - Netlist of ``dsg_top``
+     - 2,290,968 cells, 187 macros, +20 ps by the estimate
+     - 1,348,196 cells, 158 macros, -12 ps by the estimate
    * - ``make gate-x``
-     - passed
-     - passed
+     - passed, 17 s (``GATE_BUILD=large``)
+     - passed, 15 s
    * - ``make gate-top``
-     - passed, about 290 s (``GATE_BUILD=large``)
-     - passed, about 150 s
+     - failed on 2 checks, 216 s (``GATE_BUILD=large``)
+     - failed on 2 checks, 157 s
 
 ``make gate-x`` started every flop at X, held both resets for 16 clocks, and
 found ``fe_phase``, ``fe_gain``, ``fe_pole``, ``wd_valid``, ``wd_nrz``,
 ``wd_precomp``, ``s_axis_tready``, ``m_axis_tvalid``, ``pready``,
 ``pslverr`` and ``irq`` known in each of the 64 clocks that it checks after
-64 clocks out of reset, in both builds.
+64 clocks out of reset, in both builds. A further run of the large netlist
+with ``srv_valid`` added to ``GATE_OUTPUTS`` also passed.
 
-``make gate-top`` ran the ``top_loop`` vectors of each build through
-``tb_top`` on its netlist, before the servo wedge was added to its
-scenario. The checks at the ports, which see the netlist,
-passed over the 4,734 compared clocks of the large build and the 9,387 of
-the small build, and the record on the read stream, with its 1,023 data
-words, matched the model's in both. The probes of the capture beats and the
-loop controls read the RTL copy beside the netlist, and they matched the
-model too (lock after 176 bits in the large build and 112 in the small,
-framed by SM1). The netlist's outputs never differed from a known value of
-the RTL copy.
+``make gate-top`` ran one servo wedge and then one sector through ``tb_top``
+on each netlist. In both builds the netlist never differed from a known
+value of the RTL copy, and every check passed except two, both on the
+preamble amplitude of the wedge. The servo result gave ``amp`` 397,548
+(large) and 404,470 (small), where the model expects 397,394 and 403,939,
+and the amplitude register at 0x0A0 read the same values. The status,
+``sam_pos`` (64), track (1445), wedge (17), the four bursts and the
+result's clock matched the model. The sector then locked after 176 bits in
+the large build and 108 in the small, was framed by SM1, and its record
+with 1,023 data words matched the model's over 5,493 compared clocks
+(large) and 10,438 (small). Because the RTL copy gives the same amplitude
+as the netlist, the difference lies between the RTL and the model, not in
+synthesis. It agrees with the closed-loop model taking wedge clock 0 one
+clock after the unit's sample register, which is listed as a known issue of
+the top-level servo tests. That cause was not tested here.
 
 What was not run
 ----------------
 
 - No build of the whole design was laid out. The top netlists of both
-  builds were simulated on the RTL of commit ``2f1031e`` and never proved
+  builds were simulated on the RTL of commit ``ad474f7`` and never proved
   equal to their RTL as a whole.
 - ``dsg_det`` was laid out only at two engines and by its set, and
-  ``dsg_det_engine`` alone could not be placed. ``dsg_eq`` (both builds),
-  ``dsg_dfe``, ``dsg_agc``, ``dsg_tim`` and ``dsg_fmt`` were laid out on
-  ``20731b8``, ``dsg_sbuf`` and ``dsg_ldpc`` on ``2f1031e``, and
-  ``dsg_det+engines=2`` on ``719f616``. ``dsg_reset_bridge``, ``dsg_regs``,
-  ``dsg_wr`` and ``dsg_det_set`` were not laid out again after ``d1477c5``,
-  nor ``dsg_acq`` after ``9992780``. Each figure comes from the RTL named in
-  its row. The RTL of ``dsg_acq``, ``dsg_regs`` and ``dsg_wr`` has changed
-  since their runs, and their rows are still to be run again.
-- ``dsg_srv`` was synthesized alone in both builds, but not laid out or
-  proved.
+  ``dsg_det_engine`` alone could not be placed. The small build's
+  ``dsg_srv`` was synthesized but not laid out or proved.
 - Equivalence was proved unit by unit on the routed netlists, never on the
   top-level netlist. The proofs check neither clock-domain crossings nor
   glitches on clocks and resets. Gate-level simulation runs without timing.
-- ``make synth`` was not run as one call. Its rows were run a build or a few
-  units at a time, on two commits whose RTL is the same for each unit (see
-  Results).
+- ``make synth`` fails on the small ``dsg_top`` by 12 ps (see Results), and
+  that path has not been changed yet.
