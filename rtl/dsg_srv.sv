@@ -463,6 +463,30 @@ module dsg_srv
     end
   end
 
+  // Follow the symbol stage's view of the delayed gate
+  logic sym_cleared;
+  logic sym_phased;
+  logic sym_fallen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_cleared <= 1'b0;
+      sym_phased  <= 1'b0;
+      sym_fallen  <= 1'b0;
+    end else if (start_q) begin
+      sym_cleared <= 1'b1;
+      sym_phased  <= 1'b0;
+      sym_fallen  <= 1'b0;
+    end else begin
+      if (sym_start) begin
+        sym_phased <= 1'b1;
+      end
+      if ((sym_start || sym_phased) && !dly_gate) begin
+        sym_fallen <= 1'b1;
+      end
+    end
+  end
+
   // Assertions
   assert_one_result :
   assert property (@(posedge clk) disable iff (!rst_n) owed <= 2'd1);
@@ -506,6 +530,13 @@ module dsg_srv
   ) |-> (srv_idle == ((state == ST_IDLE) && !$past(
       srv_gate
   ))));
+
+  // Check that the delayed gate is low from a reset to the first clear and
+  // from its fall in the symbol path to the next clear. The symbol stage
+  // reads phased and fallen only with the gate high and relies on this.
+  assert_sym_gate_low :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !start_q && (!sym_cleared || sym_fallen) |-> !dly_gate);
 
   assert_gate_held_in_host_reset :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
