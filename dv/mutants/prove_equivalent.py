@@ -1,18 +1,21 @@
 #!/usr/bin/env python3
-"""Prove with eqy that the mutants under dv/mutants/eqy/ leave their unit unchanged.
+"""Prove that the mutants under dv/mutants/eqy/ and dv/mutants/sby/ leave their unit unchanged.
 
 Each <id>.eqy compares the original unit (gold, read from rtl/) with a copy
-that carries the mutant (gate, read from gate/rtl/). Both read other files
-from rtl/ and dv/ of the project. The copy is made here,
-from the mutant table, in a run folder under the build folder. Anything but a
-proof of every partition fails: a failed or undecided partition, a read error,
-a missing status or a time-out.
+that carries the mutant (gate, read from gate/rtl/) with eqy. Each <id>.sby
+is a SymbiYosys miter of the original and the copy, whose module is renamed
+with the suffix _mutant so that both can be read into one design. Both read
+other files from rtl/ and dv/ of the project. The copy is made here, from the
+mutant table, in a run folder under the build folder. Anything but a full
+proof fails: a failed or undecided partition or miter, a read error, a missing
+status or a time-out.
 """
 
 import argparse
 import concurrent.futures
 import os
 import pathlib
+import re
 import shutil
 import signal
 import subprocess
@@ -27,7 +30,10 @@ from run import apply, load_rows  # noqa: E402
 
 
 def prove(row, build, timeout, threads):
-    config = HERE / "eqy" / f"{row['id']}.eqy"
+    eqy_config = HERE / "eqy" / f"{row['id']}.eqy"
+    sby_config = HERE / "sby" / f"{row['id']}.sby"
+    if eqy_config.exists() and sby_config.exists():
+        return row, "ERROR", "both an eqy and an sby proof are given"
     run_dir = build / row["id"]
     if run_dir.exists():
         shutil.rmtree(run_dir)
@@ -41,10 +47,25 @@ def prove(row, build, timeout, threads):
     (run_dir / "rtl").symlink_to(ROOT / "rtl")
     (run_dir / "dv").symlink_to(ROOT / "dv")
 
+    # Rename the copy's module for a miter, which reads both copies at once
+    if sby_config.exists():
+        copy = gate / row["file"]
+        module = pathlib.Path(row["file"]).stem
+        text, count = re.subn(rf"^module {module}\b", f"module {module}_mutant",
+                              copy.read_text(), flags=re.M)
+        if count != 1:
+            return row, "ERROR", f"no single module {module} in the copy"
+        copy.write_text(text)
+        cmd = ["sby", "-f", "-d", "work", str(sby_config)]
+        tool = "sby"
+    else:
+        cmd = ["eqy", "-f", "-j", str(threads), "-d", "work", str(eqy_config)]
+        tool = "eqy"
+
     env = dict(os.environ, TMPDIR="/tmp")
-    log = run_dir / "eqy.log"
+    log = run_dir / f"{tool}.log"
     start = time.monotonic()
-    cmd = ["eqy", "-f", "-j", str(threads), "-d", "work", str(config)]
+    print(f"running {row['id']} with {tool}", flush=True)
     try:
         with open(log, "w") as out:
             proc = subprocess.Popen(cmd, cwd=run_dir, env=env, stdout=out,
@@ -52,19 +73,20 @@ def prove(row, build, timeout, threads):
             try:
                 proc.wait(timeout=timeout)
             except subprocess.TimeoutExpired:
-                # Stop the solvers that eqy started as well
+                # Stop the solvers that the tool started as well
                 os.killpg(proc.pid, signal.SIGTERM)
                 proc.wait()
                 return row, "TIMEOUT", f"no answer in {timeout} s"
     except FileNotFoundError:
-        return row, "ERROR", "eqy is not installed"
+        return row, "ERROR", f"{tool} is not installed"
     seconds = time.monotonic() - start
 
-    # Read the verdict from the marker eqy leaves, never from the return code alone
+    # Read the verdict from the marker the tool leaves, never from the return code alone
     marks = [m for m in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT")
              if (run_dir / "work" / m).exists()]
     verdict = marks[0] if len(marks) == 1 else "ERROR"
-    return row, verdict, f"{seconds:.0f} s, log {log.relative_to(ROOT) if log.is_relative_to(ROOT) else log}"
+    where = log.relative_to(ROOT) if log.is_relative_to(ROOT) else log
+    return row, verdict, f"{tool}, {seconds:.0f} s, log {where}"
 
 
 def main():
@@ -77,7 +99,8 @@ def main():
     args = parser.parse_args()
 
     rows = {r["id"]: r for r in load_rows()}
-    configs = sorted(p.stem for p in (HERE / "eqy").glob("*.eqy"))
+    configs = sorted({p.stem for p in (HERE / "eqy").glob("*.eqy")} |
+                     {p.stem for p in (HERE / "sby").glob("*.sby")})
     if args.ids is not None:
         configs = [c for c in configs if c in args.ids]
     unknown = [c for c in configs if c not in rows]
@@ -90,7 +113,7 @@ def main():
 
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
-    print(f"equivalence: {len(configs)} mutants, gold against a mutated copy", flush=True)
+    print(f"equivalence: {len(configs)} mutants, the original against a mutated copy", flush=True)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(prove, rows[c], build, args.timeout, args.threads) for c in configs]
@@ -99,7 +122,7 @@ def main():
             results.append((row, verdict))
             word = "PROVED" if verdict == "PASS" else "FAILED"
             print(f"{word:7s} {row['id']} {row['file']}:{row['line']} {row['operator']}: "
-                  f"eqy {verdict}, {why}", flush=True)
+                  f"{verdict}, {why}", flush=True)
     proved = sum(1 for _, v in results if v == "PASS")
     print(f"{proved} passed, {len(results) - proved} failed")
     return 0 if proved == len(results) else 1

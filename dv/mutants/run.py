@@ -24,6 +24,7 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVED = ROOT / "dv" / "mutants" / "waived.list"
 EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.list"
 EQY = ROOT / "dv" / "mutants" / "eqy"
+SBY = ROOT / "dv" / "mutants" / "sby"
 
 
 def load_rows():
@@ -159,7 +160,8 @@ def main():
     if args.prove:
         ids = None
         if args.tests is not None or args.ids is not None:
-            ids = [r["id"] for r in rows if (EQY / f"{r['id']}.eqy").exists()]
+            ids = [r["id"] for r in rows if (EQY / f"{r['id']}.eqy").exists()
+                   or (SBY / f"{r['id']}.sby").exists()]
         if ids == []:
             print("mutants: none of the selected rows has a proof", flush=True)
         else:
@@ -185,7 +187,7 @@ def main():
         if verdict == "survived":
             if row["id"] in equivalent:
                 verdict = "equivalent"
-                why = f"its test passed, proved by eqy: {equivalent[row['id']]}"
+                why = f"its test passed, proved equal: {equivalent[row['id']]}"
             report(row, verdict, why, secs)
         results[index] = (row, verdict)
     # A waiver covers a survivor only, so that a waived row that cannot run still fails
