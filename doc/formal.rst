@@ -147,6 +147,21 @@ sources.
      - smtbmc bitwuzla
      - cover, depth 60
      - PASS
+   * - The delayed gate of the symbol stage is low from a reset to the first
+       clear, and once low after the symbol path has started it stays low
+       until the next clear
+     - ``dsg_srv``
+     - ``srv_sym_gate_prove``
+     - abc pdr
+     - unbounded
+     - UNDECIDED
+   * - A fall of the delayed gate in the symbol path followed by a clear, and
+       a start of the symbol path with the delayed gate high, are reachable
+     - ``dsg_srv``
+     - ``srv_sym_gate_cover``
+     - smtbmc bitwuzla
+     - cover, depth 70
+     - PASS
 
 Iteration bound
 ---------------
@@ -282,6 +297,29 @@ gate stays high with no end event runs on. Reset within a wedge is not part
 of it, and nor are the result fields other than the status and the timing of
 the end events, which the unit tests compare with the model.
 
+Symbol gate
+-----------
+
+The harness ``srv_sym_gate_formal`` runs ``dsg_srv`` at the small build with
+the reset, the gate synchronizer and the free inputs of ``srv_order_formal``,
+and ``res_busy`` free in every clock. It restates ``assert_sym_gate_low`` of
+``dsg_srv`` with its own registers, which follow ``start_q``, ``sym_start``
+and ``dly_gate``. The two mutants of the Mutant table that this rule covers
+(M46 and M50) are proved equal under it.
+
+Here only the data is cut: the samples, the DFT sums, the CORDIC magnitude and
+angle, and the products, sums and threshold of ``dsg_srv_sym``. Every valid,
+window, tag and gate pipeline is the RTL. A cut at the module boundaries, as
+in ``srv_order_formal``, makes the rule fail, because a free SAM miss or burst
+result can end a wedge before its preamble result has left the CORDIC, which
+then starts the symbol path of the next wedge while the delay line still
+carries the earlier gates.
+
+The proof is not yet decided. ``abc pdr`` ran for more than 15 minutes without
+an answer, on this task and on two variants that also cut the NCO positions
+(``pre_pos``, and ``pre_pos`` with ``dly_pos``), so the rule rests on
+``assert_sym_gate_low`` in the servo simulations and on this task's cover.
+
 Concurrent assertions
 ---------------------
 
@@ -289,7 +327,8 @@ The properties of the units also stand as concurrent assertions at the end of
 each module, which the simulator checks wherever the unit is simulated:
 ``slot_iteration_bound``, ``global_iter_bound`` and ``victim_current`` in the
 buffer,
-``metric_no_overflow`` in the add-compare-select, ``assert_tap_no_wrap_up``,
+``metric_no_overflow`` in the add-compare-select, ``assert_sym_gate_low`` in
+the servo unit, ``assert_tap_no_wrap_up``,
 ``assert_tap_no_wrap_down`` and ``assert_constrained_held`` in the equalizer,
 ``set_changes_only_on_load`` and ``load_only_when_idle`` in the register
 file, and the checker ``dsg_srv_order_check`` with the servo unit, which
