@@ -1675,9 +1675,9 @@ a copy of the RTL under the build folder, never to the product, and runs the
 test that the row names under the simulator. The mutant is killed when that
 test fails by a check, an assertion or the testbench's cycle watchdog. A
 build error or a wall-clock time-out is not a kill. A mutant that survives
-must be proved equal to the original by eqy (``dv/mutants/prove_equivalent.py``
-and ``equivalent.list``) or waived in ``waived.list``, and the table allows
-two waivers in all.
+must be proved equal to the original by eqy or by a SymbiYosys miter
+(``dv/mutants/prove_equivalent.py`` and ``equivalent.list``) or waived in
+``waived.list``, and the table allows two waivers in all.
 
 ``make mutants`` runs the proofs first, five at a time within 2,400 s each,
 and then the rows, one per core at a time, each within 900 s. Run beside the
@@ -1699,8 +1699,13 @@ line takes the first operator of a fixed list that applies to it (``==`` to
 rows M32 to M42 were drawn with ``--files`` over the detector's statistics,
 set, update and engine, the loop tracker and the equalizer guard. M41 left
 the table before any run, because the shift operator turned ``>>>`` into
-text that does not compile, and M42 was drawn in its place. The rows M43 to M48 were drawn with ``--files`` over the
-servo unit's seven modules, whose test is ``srv``.
+text that does not compile, and M42 was drawn in its place. The rows M43 to
+M48 were drawn with ``--files`` over the servo unit's seven modules, whose
+test is ``srv``. M47 and M48 left the table when the SAM search was reduced to
+one alignment, which removed their lines, and M49 and M50 were drawn over
+``dsg_srv_sym`` in their place. The first draw for M50 turned a part-select
+into one past its vector, which the proof front end and the lint refuse, so
+it left the table before any committed run and M50 was drawn again.
 
 .. list-table::
    :header-rows: 1
@@ -1724,16 +1729,17 @@ servo unit's seven modules, whose test is ``srv``.
      - 0
      - 0
      - ``make mutants`` (its row step, ``dv/mutants/run.py``)
-   * - M43 to M48 (6 rows)
-     - 5
+   * - M43 to M50 (6 rows)
+     - 4
+     - 2 (M46, M50)
      - 0
-     - 1 (M46)
      - 0
-     - ``dv/mutants/run.py --ids M43 M44 M45 M46 M47 M48``
+     - ``dv/mutants/run.py --ids M43 M44 M45 M46 M49 M50`` and
+       ``dv/mutants/prove_equivalent.py --ids M46 M50``
    * - All 46 rows
-     - 37
-     - 7
-     - 2
+     - 36
+     - 9
+     - 1
      - 0
      -
 
@@ -1743,25 +1749,43 @@ reads and writes past the arrays, and M39 changes only the lint sink of the
 tracker's unused loop-control fields, so neither can change an output.
 
 The servo rows M44 (a gate drop started whether or not the gate fell), M45
-(the DFT's product stage held in reset), M47 and M48 (the SAM errors and the
-symbol sums) are killed by ``srv``. M43 sets the reset value of ``sam_valid``
+(the DFT's product stage held in reset) and M49 (the SAM candidate flag set by
+the clear) are killed by ``srv``. M43 sets the reset value of ``sam_valid``
 in ``dsg_srv_sym`` to 1. It is killed by ``srv`` through the assertion
 ``a_sam_valid_searched`` (the SAM flag is set only together with the
 search's decision), which fails in the first clock after the reset.
 
-M46 sets the reset value of ``phased`` in ``dsg_srv_sym`` to 1 and is waived
-(``dv/mutants/waived.list``). The clear at the start of every taken wedge sets
-``phased`` to 0 again before the symbol path can start. Until then the delayed
-gate is low, so ``phased`` only marks a gate as fallen, which the same clear
-undoes, and no output of ``dsg_srv`` changes. The usual eqy proof matches the
-registers of ``dsg_srv_sym`` and compares the two copies at that unit's own
-ports, where the changed register differs after every reset, so it cannot
-show this. A proof of the whole of ``dsg_srv`` from reset (both copies
-flattened, only the four outputs matched, eqy's sby strategy with ``abc
-pdr``) was stopped unfinished after 3 minutes on M46 and after 20 minutes on
-M43, with each copy holding about 7,300 register bits. On a copy whose
-``gate_q`` in ``dsg_srv`` leaves reset at 0 the same job reported FAIL in
-106 s, so the method can fail, but it is not part of ``make mutants``.
+M46 sets the reset value of ``phased`` in ``dsg_srv_sym`` to 1, and M50 never
+sets ``fallen``. Both survive ``srv`` and are proved equal to the original.
+The two registers are read only where the symbol path decides whether a clock
+is live, and that clock must also have the delayed gate high. The servo unit
+gives the stage a delayed gate that keeps this rule:
+
+* it is low from a reset to the first clear (``start_q``, the clock after a
+  taken rise);
+* once it is low in a clock in which the symbol path has started, it stays
+  low until the next clear.
+
+Under this rule the changed value of ``phased`` sets only ``fallen`` before
+the first clear, which undoes it, and ``fallen`` is never set while the gate
+is high, so neither mutant changes an output. eqy cannot show this, because
+it compares ``dsg_srv_sym`` at its own ports with a free gate and gives the
+unmatched registers a free initial value. ``dv/mutants/sby/M46.sby`` and
+``M50.sby`` therefore prove a miter, ``srv_sym_miter``, that holds the original
+and the mutated copy of ``dsg_srv_sym`` at the small build on shared inputs,
+resets both in the first clock and assumes the rule above. It asserts that
+every output of the two copies is equal, and it strengthens the induction
+with the equality of every other register of the two copies. The proof is
+k-induction with ``smtbmc yices`` at depth 4 and takes a few seconds for
+each mutant. Without the assumption the same miter fails on M50 in its third
+clock.
+
+The rule itself is the concurrent assertion ``assert_sym_gate_low`` at the
+end of ``dsg_srv``, which every simulation of the servo unit checks, and the
+formal task ``srv_sym_gate_prove`` (see the Formal proofs chapter, section
+Symbol gate) states it for the whole unit at the small build. That task is
+not yet decided, so the two proofs of equality hold only as far as the rule
+does.
 
 Coverage
 --------
