@@ -315,9 +315,9 @@ result can end a wedge before its preamble result has left the CORDIC, which
 then starts the symbol path of the next wedge while the delay line still
 carries the earlier gates.
 
-The proof is not yet decided. ``abc pdr`` ran for more than 15 minutes without
-an answer, on this task and on two variants that also cut the NCO positions
-(``pre_pos``, and ``pre_pos`` with ``dly_pos``), so the rule rests on
+The proof is not yet decided. ``abc pdr`` gave no answer in 25 minutes on
+this task, nor in 18 and 14 minutes on two variants that also cut the NCO
+positions (``pre_pos``, and ``pre_pos`` with ``dly_pos``), so the rule rests on
 ``assert_sym_gate_low`` in the servo simulations and on this task's cover.
 
 Concurrent assertions
