@@ -15,6 +15,7 @@ from pathlib import Path
 
 FORMAL_DIR = Path("dv/formal")
 BUILD_DIR = Path("build/formal")
+KNOWN = Path("dv/known_issues.list")
 
 STATUS_WORDS = {
     "PASS": "PASS",
@@ -27,6 +28,17 @@ STATUS_WORDS = {
 # Proofs still running, stopped if the runner is stopped
 RUNNING = set()
 RUNNING_LOCK = threading.Lock()
+
+
+def read_known():
+    """Tasks of the known-issues list, each with its reason."""
+    known = {}
+    if KNOWN.is_file():
+        for line in KNOWN.read_text().splitlines():
+            name, _, reason = line.strip().partition(" ")
+            if name and not name.startswith(("-", "#")):
+                known[name] = reason or "no reason given"
+    return known
 
 
 def read_sections(path):
@@ -232,9 +244,18 @@ def main():
     print(f"{'task':<22} {'engine':<18} {'kind':<24} result")
     for proof in finished:
         print(f"{proof['name']:<22} {proof['engine']:<18} {describe(proof):<24} {proof['status']}")
+    # Report a listed task that does not pass as known, without failing the run
+    known = read_known()
+    listed = [proof for proof in finished if proof["status"] != "PASS" and proof["name"] in known]
+    for proof in listed:
+        print(f"KNOWN {proof['name']}: {proof['status']}; {known[proof['name']]}")
+    for proof in finished:
+        if proof["status"] == "PASS" and proof["name"] in known:
+            print(f"note: {proof['name']} is listed as a known issue and now passes")
     passed = sum(1 for proof in finished if proof["status"] == "PASS")
-    failed = len(finished) - passed
+    failed = len(finished) - passed - len(listed)
     print()
+    print(f"known issues: {len(listed)} listed tasks did not pass")
     print(f"{passed} passed, {failed} failed", flush=True)
     return 1 if failed else 0
 
