@@ -828,7 +828,7 @@ module tb_regs;
     // Fields out of range, each in an otherwise valid word
     srv_write(A_SRV_PRE, 32'h100C_001F, 1'b1, {label, " pre_len 31"});
     srv_write(A_SRV_PRE, 32'h100C_0101, 1'b1, {label, " pre_len 257"});
-    srv_write(A_SRV_PRE, 32'h1009_0040, 1'b1, {label, " settle 9"});
+    srv_write(A_SRV_PRE, 32'h100B_0040, 1'b1, {label, " settle 11"});
     srv_write(A_SRV_PRE, 32'h040C_0040, 1'b1, {label, " dft_len 4"});
     srv_write(A_SRV_PRE, 32'h410C_0040, 1'b1, {label, " dft_len 65"});
     srv_write(A_SRV_PRE, 32'h0A0C_0040, 1'b1, {label, " dft_len 10"});
@@ -867,7 +867,7 @@ module tb_regs;
     for (int round = 0; round < 4; round++) begin
       word = 32'($urandom) & ~masks[0];
       word |= 32'($urandom_range(256, 32));
-      word |= 32'($urandom_range(63, 10)) << 16;
+      word |= 32'($urandom_range(63, 12)) << 16;
       word |= 32'(4 * $urandom_range(16, 2)) << 24;
       srv_word_shadow[0] = word & masks[0];
       word = 32'($urandom) & ~masks[1];
