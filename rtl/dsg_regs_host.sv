@@ -603,6 +603,8 @@ module dsg_regs_host
   ) u_srv (
       .host_clk  (host_clk),
       .host_rst_n(host_rst_n),
+      .psel      (psel),
+      .penable   (penable),
       .paddr     (paddr),
       .pwdata    (pwdata),
       .pstrb     (pstrb),

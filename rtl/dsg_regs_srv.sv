@@ -12,6 +12,10 @@ module dsg_regs_srv
 ) (
     input  logic                     host_clk,
     input  logic                     host_rst_n,
+    input  logic                     psel,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                     penable,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic    [APB_ADDR_W-1:0] paddr,
     input  logic    [          31:0] pwdata,
     input  logic    [           3:0] pstrb,
@@ -109,82 +113,165 @@ module dsg_regs_srv
   assign gain_word = {24'd0, fmt_q.gain};
   assign weak_word = {20'd0, fmt_q.weak_frac};
 
+  // Writable registers, one bit each
+  typedef struct packed {
+    logic pre;
+    logic sam;
+    logic fields;
+    logic burst;
+    logic phase;
+    logic gain;
+    logic weak_frac;
+    logic template_entry;
+    logic step_entry;
+  } reg_sel_t;
+
   // Decode the address
-  logic                   is_template;
-  logic                   is_step;
-  logic [TABLE_IDX_W-1:0] entry;
-  logic [           31:0] old_word;
-  logic [           31:0] new_word;
+  logic                       is_template;
+  logic                       is_step;
+  logic     [TABLE_IDX_W-1:0] entry;
+  reg_sel_t                   sel;
+  logic     [           31:0] stored_word;
+  logic                       result_mapped;
+  logic     [           31:0] result_word;
 
   assign is_template = (paddr[APB_ADDR_W-1-:PAGE_W] == PAGE_TEMPLATE) && (paddr[1:0] == 2'b00);
   assign is_step = (paddr[APB_ADDR_W-1-:PAGE_W] == PAGE_STEP) && (paddr[1:0] == 2'b00);
   assign entry = paddr[2+:TABLE_IDX_W];
 
   always_comb begin
-    mapped = 1'b1;
-    rdata  = '0;
+    sel = '0;
+    stored_word = '0;
     case (paddr)
-      ADDR_PRE: rdata = pre_word;
-      ADDR_SAM: rdata = sam_word;
-      ADDR_FIELDS: rdata = fields_word;
-      ADDR_BURST: rdata = burst_word;
-      ADDR_PHASE: rdata = phase_word;
-      ADDR_GAIN: rdata = gain_word;
-      ADDR_WEAK: rdata = weak_word;
-      ADDR_STATUS: begin
-        rdata[2:0]  = srv_result.status;
-        rdata[15:8] = srv_result.valid;
+      ADDR_PRE: begin
+        sel.pre = 1'b1;
+        stored_word = pre_word;
       end
-      ADDR_SAM_POS: rdata[SRV_BIT_W-1:0] = srv_result.sam_pos;
-      ADDR_TRACK: rdata[SRV_TRACK_MAX-1:0] = srv_result.track;
-      ADDR_WEDGE: rdata[SRV_WEDGE_MAX-1:0] = srv_result.wedge;
-      ADDR_BURST_A: rdata[SRV_MAG_W-1:0] = srv_result.burst[0];
-      ADDR_BURST_B: rdata[SRV_MAG_W-1:0] = srv_result.burst[1];
-      ADDR_BURST_C: rdata[SRV_MAG_W-1:0] = srv_result.burst[2];
-      ADDR_BURST_D: rdata[SRV_MAG_W-1:0] = srv_result.burst[3];
-      ADDR_AMP: rdata[SRV_MAG_W-1:0] = srv_result.amp;
-      ADDR_COUNT: rdata = result_count;
+      ADDR_SAM: begin
+        sel.sam = 1'b1;
+        stored_word = sam_word;
+      end
+      ADDR_FIELDS: begin
+        sel.fields  = 1'b1;
+        stored_word = fields_word;
+      end
+      ADDR_BURST: begin
+        sel.burst   = 1'b1;
+        stored_word = burst_word;
+      end
+      ADDR_PHASE: begin
+        sel.phase   = 1'b1;
+        stored_word = phase_word;
+      end
+      ADDR_GAIN: begin
+        sel.gain = 1'b1;
+        stored_word = gain_word;
+      end
+      ADDR_WEAK: begin
+        sel.weak_frac = 1'b1;
+        stored_word   = weak_word;
+      end
       default: begin
-        mapped = is_template || is_step;
         if (is_template) begin
-          rdata[SRV_TEMPLATE_W-1:0] = fmt_q.template_table[entry];
+          sel.template_entry = 1'b1;
+          stored_word[SRV_TEMPLATE_W-1:0] = fmt_q.template_table[entry];
         end else if (is_step) begin
-          rdata[SRV_STEP_W-1:0] = step_q[entry];
+          sel.step_entry = 1'b1;
+          stored_word[SRV_STEP_W-1:0] = step_q[entry];
         end
       end
     endcase
   end
 
-  // Check the written word's fields against their ranges
-  assign old_word = rdata;
-  assign new_word = merge_bytes(old_word, pwdata, pstrb);
-
   always_comb begin
-    refused = 1'b0;
+    result_mapped = 1'b1;
+    result_word   = '0;
     case (paddr)
-      ADDR_PRE: begin
-        refused = (new_word[8:0] < PRE_LEN_MIN) || (new_word[8:0] > PRE_LEN_MAX) ||
-            (new_word[21:16] < SETTLE_MIN) || (new_word[30:24] < DFT_LEN_MIN) ||
-            (new_word[30:24] > DFT_LEN_MAX) || (new_word[25:24] != 2'b00);
+      ADDR_STATUS: begin
+        result_word[2:0]  = srv_result.status;
+        result_word[15:8] = srv_result.valid;
       end
-      ADDR_SAM: begin
-        refused = (new_word[20:16] < SAM_LEN_MIN) || (new_word[20:16] > SAM_LEN_MAX) ||
-            !sam_allowed(new_word[20:16], new_word[27:24], new_word[29:28]);
-      end
-      ADDR_FIELDS: begin
-        refused = (new_word[4:0] < TRACK_BITS_MIN) || (new_word[4:0] > TRACK_BITS_MAX) ||
-            (new_word[11:8] > WEDGE_BITS_MAX);
-      end
-      ADDR_BURST: begin
-        refused = (new_word[6:0] < BURST_LEN_MIN) || (new_word[6:0] > BURST_LEN_MAX) ||
-            (new_word[18:16] < BURST_EDGE_MIN);
-      end
-      default: begin
-        refused = is_step && ((new_word[SRV_STEP_W-1:0] < SRV_STEP_MIN) ||
-            (new_word[SRV_STEP_W-1:0] > SRV_STEP_MAX));
-      end
+      ADDR_SAM_POS: result_word[SRV_BIT_W-1:0] = srv_result.sam_pos;
+      ADDR_TRACK: result_word[SRV_TRACK_MAX-1:0] = srv_result.track;
+      ADDR_WEDGE: result_word[SRV_WEDGE_MAX-1:0] = srv_result.wedge;
+      ADDR_BURST_A: result_word[SRV_MAG_W-1:0] = srv_result.burst[0];
+      ADDR_BURST_B: result_word[SRV_MAG_W-1:0] = srv_result.burst[1];
+      ADDR_BURST_C: result_word[SRV_MAG_W-1:0] = srv_result.burst[2];
+      ADDR_BURST_D: result_word[SRV_MAG_W-1:0] = srv_result.burst[3];
+      ADDR_AMP: result_word[SRV_MAG_W-1:0] = srv_result.amp;
+      ADDR_COUNT: result_word = result_count;
+      default: result_mapped = 1'b0;
     endcase
   end
+
+  assign mapped = result_mapped || (sel != '0);
+  assign rdata  = stored_word | result_word;
+
+  // Check the written word of every checked register
+  // Each register is checked from its own word, in parallel with the address decode,
+  // because the decode, the read multiplexer and the checks in series miss the clock.
+  // Only the checked fields of these words are read
+  // verilator lint_off UNUSEDSIGNAL
+  logic [31:0] pre_new;
+  logic [31:0] sam_new;
+  logic [31:0] fields_new;
+  logic [31:0] burst_new;
+  logic [31:0] step_new;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        pre_bad;
+  logic        sam_bad;
+  logic        fields_bad;
+  logic        burst_bad;
+  logic        step_bad;
+
+  assign pre_new = merge_bytes(pre_word, pwdata, pstrb);
+  assign sam_new = merge_bytes(sam_word, pwdata, pstrb);
+  assign fields_new = merge_bytes(fields_word, pwdata, pstrb);
+  assign burst_new = merge_bytes(burst_word, pwdata, pstrb);
+  assign step_new = merge_bytes(32'(step_q[entry]), pwdata, pstrb);
+
+  assign pre_bad = (pre_new[8:0] < PRE_LEN_MIN) || (pre_new[8:0] > PRE_LEN_MAX) ||
+      (pre_new[21:16] < SETTLE_MIN) || (pre_new[30:24] < DFT_LEN_MIN) ||
+      (pre_new[30:24] > DFT_LEN_MAX) || (pre_new[25:24] != 2'b00);
+  assign sam_bad = (sam_new[20:16] < SAM_LEN_MIN) || (sam_new[20:16] > SAM_LEN_MAX) || !sam_allowed(
+      sam_new[20:16], sam_new[27:24], sam_new[29:28]
+  );
+  assign fields_bad = (fields_new[4:0] < TRACK_BITS_MIN) || (fields_new[4:0] > TRACK_BITS_MAX) ||
+      (fields_new[11:8] > WEDGE_BITS_MAX);
+  assign burst_bad = (burst_new[6:0] < BURST_LEN_MIN) || (burst_new[6:0] > BURST_LEN_MAX) ||
+      (burst_new[18:16] < BURST_EDGE_MIN);
+  assign step_bad = (step_new[SRV_STEP_W-1:0] < SRV_STEP_MIN) ||
+      (step_new[SRV_STEP_W-1:0] > SRV_STEP_MAX);
+
+  assign refused = (sel.pre && pre_bad) || (sel.sam && sam_bad) || (sel.fields && fields_bad) ||
+      (sel.burst && burst_bad) || (sel.step_entry && step_bad);
+
+  // Hold the decode, the stored word and the refusal in every clock of a transfer
+  // The access phase then only merges the written bytes, because the address
+  // decode and the read multiplexer do not fit ahead of the write enables.
+  reg_sel_t                   sel_q;
+  logic     [TABLE_IDX_W-1:0] entry_q;
+  logic     [           31:0] word_q;
+  logic                       refused_q;
+
+  always_ff @(posedge host_clk or negedge host_rst_n) begin
+    if (!host_rst_n) begin
+      sel_q     <= '0;
+      entry_q   <= '0;
+      word_q    <= '0;
+      refused_q <= 1'b0;
+    end else if (psel) begin
+      sel_q     <= sel;
+      entry_q   <= entry;
+      word_q    <= stored_word;
+      refused_q <= refused;
+    end
+  end
+
+  // Merge the written bytes into the held word
+  logic [31:0] new_word;
+
+  assign new_word = merge_bytes(word_q, pwdata, pstrb);
 
   // Bits outside every field are not stored
   // verilator lint_off UNUSEDSIGNAL
@@ -195,7 +282,7 @@ module dsg_regs_srv
   // Write the format, the template and the steps
   logic write_ok;
 
-  assign write_ok = reg_write && !refused;
+  assign write_ok = reg_write && !refused_q;
 
   always_ff @(posedge host_clk or negedge host_rst_n) begin
     if (!host_rst_n) begin
@@ -221,38 +308,41 @@ module dsg_regs_srv
         step_q[z] <= SRV_STEP_RESET;
       end
     end else if (write_ok) begin
-      case (paddr)
-        ADDR_PRE: begin
-          fmt_q.pre_len <= new_word[8:0];
-          fmt_q.settle  <= new_word[21:16];
-          fmt_q.dft_len <= new_word[30:24];
-        end
-        ADDR_SAM: begin
-          fmt_q.sam        <= new_word[15:0];
-          fmt_q.sam_len    <= new_word[20:16];
-          fmt_q.sam_window <= new_word[27:24];
-          fmt_q.sam_tol    <= new_word[29:28];
-        end
-        ADDR_FIELDS: begin
-          fmt_q.track_bits <= new_word[4:0];
-          fmt_q.wedge_bits <= new_word[11:8];
-        end
-        ADDR_BURST: begin
-          fmt_q.burst_len  <= new_word[6:0];
-          fmt_q.burst_gap  <= new_word[12:8];
-          fmt_q.burst_edge <= new_word[18:16];
-        end
-        ADDR_PHASE: fmt_q.phase_ofs <= new_word[15:0];
-        ADDR_GAIN:  fmt_q.gain <= new_word[7:0];
-        ADDR_WEAK:  fmt_q.weak_frac <= new_word[SRV_WEAK_W-1:0];
-        default: begin
-          if (is_template) begin
-            fmt_q.template_table[entry] <= new_word[SRV_TEMPLATE_W-1:0];
-          end else if (is_step) begin
-            step_q[entry] <= new_word[SRV_STEP_W-1:0];
-          end
-        end
-      endcase
+      if (sel_q.pre) begin
+        fmt_q.pre_len <= new_word[8:0];
+        fmt_q.settle  <= new_word[21:16];
+        fmt_q.dft_len <= new_word[30:24];
+      end
+      if (sel_q.sam) begin
+        fmt_q.sam        <= new_word[15:0];
+        fmt_q.sam_len    <= new_word[20:16];
+        fmt_q.sam_window <= new_word[27:24];
+        fmt_q.sam_tol    <= new_word[29:28];
+      end
+      if (sel_q.fields) begin
+        fmt_q.track_bits <= new_word[4:0];
+        fmt_q.wedge_bits <= new_word[11:8];
+      end
+      if (sel_q.burst) begin
+        fmt_q.burst_len  <= new_word[6:0];
+        fmt_q.burst_gap  <= new_word[12:8];
+        fmt_q.burst_edge <= new_word[18:16];
+      end
+      if (sel_q.phase) begin
+        fmt_q.phase_ofs <= new_word[15:0];
+      end
+      if (sel_q.gain) begin
+        fmt_q.gain <= new_word[7:0];
+      end
+      if (sel_q.weak_frac) begin
+        fmt_q.weak_frac <= new_word[SRV_WEAK_W-1:0];
+      end
+      if (sel_q.template_entry) begin
+        fmt_q.template_table[entry_q] <= new_word[SRV_TEMPLATE_W-1:0];
+      end
+      if (sel_q.step_entry) begin
+        step_q[entry_q] <= new_word[SRV_STEP_W-1:0];
+      end
     end
   end
 
@@ -287,6 +377,26 @@ module dsg_regs_srv
 
   valid_one_clock :
   assert property (@(posedge host_clk) disable iff (!host_rst_n) srv_valid |=> !srv_valid);
+
+  // The held word and refusal match the transfer in every access clock but the
+  // first after a reset, and no write completes in that clock
+  logic psel_seen;
+
+  always_ff @(posedge host_clk or negedge host_rst_n) begin
+    if (!host_rst_n) begin
+      psel_seen <= 1'b0;
+    end else begin
+      psel_seen <= psel;
+    end
+  end
+
+  held_word_current :
+  assert property (@(posedge host_clk) disable iff (!host_rst_n)
+    psel && penable && psel_seen |-> (word_q == stored_word) && (sel_q == sel) &&
+    (entry_q == entry) && (refused_q == refused));
+
+  write_after_held :
+  assert property (@(posedge host_clk) disable iff (!host_rst_n) reg_write |-> psel_seen);
 
   sam_rule_kept :
   assert property (@(posedge host_clk) disable iff (!host_rst_n) sam_allowed(
