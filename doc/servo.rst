@@ -637,6 +637,42 @@ the preamble or random track numbers, damaged beyond ``srv_sam_tol`` at its
 own place, and read with ``srv_phase_ofs`` off by one and by two servo bits.
 If you load your own SAM, check it against the same cases.
 
+The defaults are ``srv_sam`` 0x0F31 (16 symbols, written 0000111100110001),
+``srv_sam_tol`` 1, ``srv_sam_window`` 8 and ``srv_weak`` 1024.
+``make servo-defaults`` chooses them and writes them to
+``dv/model/srv_defaults.py``. No SAM of 8 to 15 symbols keeps two or more
+errors at every wrong place with window 8 and tolerance 1, so the default is
+16 symbols long. The run estimates, from the symbol sums of the bit-exact
+model's noiseless wedge with Gaussian noise on each sum at 21 dB, the chance
+per wedge of each outcome below. Both builds give the same figures.
+
+.. list-table:: Chance per wedge at 21 dB (``make servo-defaults``)
+   :header-rows: 1
+
+   * - Case
+     - 4 samples per servo bit
+     - 16/3
+     - 8
+     - 16
+   * - SAM missed at its place
+     - 1.6e-7
+     - 1.5e-10
+     - 1.7e-17
+     - below 1e-30
+   * - Wrong place taken with an OK status: SAM as written, inverted, damaged
+       beyond ``srv_sam_tol``, or ``srv_phase_ofs`` off by one or two servo
+       bits
+     - below 1e-30
+     - below 1e-30
+     - below 1e-30
+     - below 1e-30
+   * - Wrong place taken with an OK status: inverted SAM read with
+       ``srv_phase_ofs`` one servo bit high
+     - 4.3e-8
+     - below 1e-30
+     - below 1e-30
+     - below 1e-30
+
 Track and wedge numbers
 ~~~~~~~~~~~~~~~~~~~~~~~
 
