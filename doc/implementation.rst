@@ -176,15 +176,13 @@ Results
 -------
 
 Both builds were synthesized by one ``make synth`` call on commit
-``ad474f7`` (the RTL of ``34829f8`` with the change to the detector
-statistics described under Critical paths), whole and unit by unit:
-``dsg_top`` and each of the thirteen units of each build, under the unit
-constraints of the Constraints section. The call took 22 minutes on two
-threads, one build after the other. Slacks are in picoseconds at the slow
-corner. The estimate is the figure that the target checks. The ideal-clock
-columns give the worst path of each clock as timed with ideal clocks and no
-buffering. Every array of more than 4,096 bits was placed in macros in every
-run.
+``e0d3934``, whole and unit by unit: ``dsg_top`` and each of the thirteen
+units of each build, under the unit constraints of the Constraints section.
+The call took 16 minutes on two threads, one build after the other. Slacks
+are in picoseconds at the slow corner. The estimate is the figure that the
+target checks. The ideal-clock columns give the worst path of each clock as
+timed with ideal clocks and no buffering. Every array of more than 4,096
+bits was placed in macros in every run.
 
 Large build:
 
@@ -200,13 +198,13 @@ Large build:
      - ``clk``, ideal
      - ``host_clk``, ideal
    * - ``dsg_top``
-     - 2,290,968
-     - 422,780
-     - 705,796
+     - 2,289,913
+     - 422,824
+     - 705,485
      - 187
-     - +20
-     - -155
-     - -267
+     - +26
+     - -131
+     - +11
    * - ``dsg_reset_bridge``
      - 32
      - 15
@@ -216,13 +214,13 @@ Large build:
      - +553
      - +565
    * - ``dsg_regs``
-     - 18,973
-     - 5,706
-     - 3,846
+     - 19,255
+     - 5,748
+     - 3,880
      - 2
-     - +28
-     - +481
-     - -45
+     - +2
+     - +505
+     - -28
    * - ``dsg_dfe``
      - 3,374
      - 493
@@ -326,13 +324,13 @@ Small build:
      - ``clk``, ideal
      - ``host_clk``, ideal
    * - ``dsg_top``
-     - 1,348,196
-     - 254,338
-     - 503,042
+     - 1,351,101
+     - 254,264
+     - 502,832
      - 158
-     - -12
-     - -201
-     - -298
+     - +21
+     - -167
+     - -40
    * - ``dsg_reset_bridge``
      - 32
      - 15
@@ -342,13 +340,13 @@ Small build:
      - +553
      - +565
    * - ``dsg_regs``
-     - 19,806
-     - 5,707
-     - 3,885
+     - 19,285
+     - 5,748
+     - 3,881
      - 2
-     - +4
-     - +498
-     - -42
+     - +64
+     - +505
+     - +18
    * - ``dsg_dfe``
      - 2,149
      - 350
@@ -438,30 +436,35 @@ Small build:
      - +25
      - -
 
-Every unit of both builds and the large ``dsg_top`` meet 450 MHz by the
-estimate. The small ``dsg_top`` misses it by 12 ps at ``host_clk``, so
-``make synth`` fails on the small build. Its latest path runs from the
-``paddr`` port, with its full input budget of 889 ps, through the address
-decode and the checks of a servo format write into the servo format register
-of ``dsg_regs`` (``u_regs.u_host.u_srv.fmt_q[252]``), -298 ps with ideal
-clocks. The same kind of path is the worst ``host_clk`` path of the large
-``dsg_top`` (``paddr[10]`` to ``u_srv.step_q[187]``, -267 ps with ideal
-clocks), which meets by the estimate. On the RTL of ``34829f8`` the small
-``dsg_top`` met by 4 ps, with its latest path in the detector statistics,
-although no host logic differs between the two commits. The margin on this
-path therefore moves by about 16 ps between runs of the whole top level, and
-the path is to be shortened in the RTL.
+Every run of both builds meets 450 MHz by the estimate, so ``make synth``
+passes on both builds. The netlist of every unit other than ``dsg_regs`` is
+identical to that of the ``make synth`` call on ``ad474f7``, in both builds.
+Since that commit the RTL changed only in the servo format registers of
+``dsg_regs`` and in an assertion of ``dsg_srv``, which synthesis does not
+read.
 
-The latest path of the large ``dsg_top`` by the estimate runs from an
-engine's level merge flag into its level sums (``sums_q[4432]``) and meets
-by 20 ps. On commit ``c99e936``, before the change to the statistics, the
-same path missed by 6 ps. With ideal clocks the worst ``clk`` path of
-``dsg_top`` runs inside ``dsg_eq`` in the large build (``u_eq.acc[63]`` to
-``u_eq.product[53]``, -155 ps) and inside ``dsg_dfe`` in the small build
-(``u_dfe.asym_coef[1]`` to ``u_dfe.dfe_sample[3]``, -201 ps). The negative
+A servo format write now takes its decode, its old word and its refusal
+from registers that are loaded in every clock with ``psel`` high. The path
+from the ``paddr`` port into the servo format registers, which on
+``ad474f7`` made the small ``dsg_top`` miss the estimate by 12 ps (-298 ps
+with ideal clocks), no longer appears among the worst paths or endpoints of
+either top. The worst ``host_clk`` path of ``dsg_top`` now
+runs from ``paddr`` into the copy word of the host registers
+(``u_regs.u_host.copy_word[3]``), +11 ps large and -40 ps small with ideal
+clocks, and such paths meet the estimate by 227 ps (large) and 317 ps
+(small). The ``dsg_regs`` unit alone meets the estimate by only 2 ps in the
+large build (64 ps small), from ``paddr`` with its full unit budget of
+889 ps into ``u_host.copy_active``.
+
+The latest path of both tops by the estimate runs from an engine's level
+merge flag into its level sums (``u_det.g_engine[7].u_engine.u_stats``),
++26 ps large and +21 ps small. With ideal clocks the worst ``clk`` path of
+``dsg_top`` runs inside ``dsg_eq`` in the large build (``u_eq.acc[192]`` to
+``u_eq.acc[204]``, -131 ps) and inside ``dsg_dfe`` in the small build
+(``u_dfe.asym_coef[7]`` to ``u_dfe.dfe_sample[24]``, -167 ps). The negative
 ideal-clock figures of the unit runs either start at an input port with
 its full budget (``set`` in the large ``dsg_wr``, ``dfe_sample`` in the
-large ``dsg_eq``, ``paddr`` and ``stat_valid`` in ``dsg_regs``) or run
+large ``dsg_eq``, ``stat_valid`` in the large ``dsg_regs``) or run
 between registers: the gap levels of ``dsg_acq`` (-91 ps large, -90 ps
 small) and the statistics sums into the step registers of ``dsg_det``
 (-66 ps large, -99 ps small). ``dsg_fmt`` and ``dsg_ldpc`` take the build
@@ -1091,18 +1094,23 @@ die at 45% utilization.
 Layout results
 ~~~~~~~~~~~~~~
 
-Every run below was laid out, read back and proved on the RTL of commit
-``ad474f7``, under the unit constraints of the Constraints section, in which
-the gate ports of the units are timed. Each run was synthesized by
-``make pnr-synth PNR_RUNS=<runs>``. The netlist of every unit that
-``make synth`` also synthesizes is the same file as that of the ``make synth``
-call on ``ad474f7``. ``large:dsg_det_set`` was synthesized and laid out on
-commit ``c99e936``, whose RTL differs from ``ad474f7`` only in the engine's
-statistics, which the set does not hold. Each run was then laid out with
+``large:dsg_regs`` was synthesized with ``make pnr-synth``, laid out with
+``make pnr PNR_CORES=2``, read back with ``make pnr-report`` and proved with
+``make equivalence`` on commit ``e0d3934``, each with
+``PNR_RUNS=large:dsg_regs``. Every other run stands on commit ``ad474f7``,
+because its netlist has not changed since. The netlist of every other unit
+that ``make synth`` synthesizes on ``e0d3934`` is identical to the one laid
+out, and ``make pnr-synth`` on ``e0d3934`` gave the same netlists for
+``large:dsg_det+engines=2`` and ``large:dsg_det_set`` as those laid out.
+``large:dsg_det_set`` was synthesized and laid out on commit ``c99e936``,
+whose RTL differs from ``ad474f7`` only in the engine's statistics, which
+the set does not hold. The runs on ``ad474f7`` were synthesized by
+``make pnr-synth PNR_RUNS=<runs>``, laid out with
 ``make pnr PNR_RUNS=<run> PNR_CORES=2``, read back with ``make pnr-report``
 and proved with ``make equivalence``, two runs at a time on a shared
-machine. Every run took the layout settings of ``syn/layout/config.mk``.
-Slacks are in picoseconds at 450 MHz. The insertion delay is the latest
+machine. Every run is under the unit constraints of the Constraints
+section, in which the gate ports of the units are timed, and took the layout
+settings of ``syn/layout/config.mk``. Slacks are in picoseconds at 450 MHz. The insertion delay is the latest
 arrival of the clock's rising edge at the run's reference pin, at WC and at
 BC, in picoseconds, given for each clock where a unit has two. The layout
 times are only a guide.
@@ -1127,13 +1135,13 @@ times are only a guide.
      - equivalent (1 s)
      - 39 s
    * - ``large:dsg_regs``
-     - +292.4
-     - +21.7
-     - +14.2
-     - clk 145/93; host_clk 138/80
+     - +188.5
+     - +24.1
+     - +16.5
+     - clk 144/88; host_clk 182/101
      - all routed, 0
-     - equivalent (5 s)
-     - 71 s
+     - equivalent (4 s)
+     - 59 s
    * - ``large:dsg_dfe``
      - +418.7
      - +11.1
@@ -1255,8 +1263,8 @@ worst paths, from the final report of each layout, are the following:
      - ``u_host_core.chain[1]`` to ``host_chan_reset``
      - ``u_host_core.chain[1]`` to ``host_chan_reset`` (BC)
    * - ``large:dsg_regs``
-     - ``u_chan.set[394]`` to ``set[394]``
-     - ``srv_res[110]`` to ``u_srv_xing.hold[110]`` (BC)
+     - ``stat_valid`` to ``u_host.error_count[31]``
+     - ``srv_res[182]`` to ``u_srv_xing.hold[182]`` (BC)
    * - ``large:dsg_dfe``
      - ``adc_sample[2]`` to ``port_clips[2]``
      - ``set[636]`` to ``asym_coef[3]`` (WC)
@@ -1301,22 +1309,26 @@ The gate ports are now timed, and they meet in every unit that has one. The
 worst hold path of ``dsg_wr`` runs from its ``read_gate`` port into the gate
 register of the framer (+15.3 ps at BC). ``dsg_agc`` again places its core
 at 25% utilization, and its pins fit with the wider zone set. Against the
-earlier layouts of the same units, setup slack at WC fell by 64 ps in
-``dsg_sbuf`` and by 131 ps in ``dsg_regs``, whose worst path is now a zone
-set bit to its port. It rose by 135 ps in ``dsg_acq`` and by 90 ps in the
-large ``dsg_eq``.
+layouts before ``ad474f7``, setup slack at WC fell by 64 ps in
+``dsg_sbuf`` and rose by 135 ps in ``dsg_acq`` and by 90 ps in the large
+``dsg_eq``. With the servo format registers of ``e0d3934``, ``dsg_regs``
+meets setup at WC by 188.5 ps, 103.9 ps less than on ``ad474f7``, and its
+worst path now runs from the ``stat_valid`` port with its full input budget
+into the error counter, where on ``ad474f7`` it ran from a zone set bit to
+its port.
 
 ``dsg_det+engines=2`` was also laid out on ``c99e936``, before the change to
 the statistics. It met with +379.9 ps setup at WC and +10.3 ps and +8.1 ps
 hold at WC and BC, its worst setup path then running from an engine's merge
 flag into its level sums, and it was proved equal to that RTL.
 
-Every ``make pnr-synth`` call failed at its end on the summary of its
-build, which also reads the ``dsg_top`` row. The large ``dsg_top`` row
-missed the estimate on ``c99e936`` or was still being written by a
-``make synth`` call that ran at the same time, and the small ``dsg_top``
-misses it on ``ad474f7`` (see Results). Every synthesis of a run finished, and every run meets the
-estimate:
+Every ``make pnr-synth`` call on ``ad474f7`` and earlier failed at its end
+on the summary of its build, which also reads the ``dsg_top`` row. The large
+``dsg_top`` row missed the estimate on ``c99e936`` or was still being written
+by a ``make synth`` call that ran at the same time, and the small
+``dsg_top`` missed it on ``ad474f7``. The calls on ``e0d3934`` passed,
+because both tops now meet the estimate (see Results). Every synthesis of a
+run finished, and every run meets the estimate:
 
 .. list-table::
    :header-rows: 1
@@ -1357,8 +1369,9 @@ Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
 The netlists of ``dsg_top`` from the ``make synth`` call on commit
-``ad474f7`` (see Results) were run in the simulator with the ASAP7 RVT cell
-models and the RAM macro models, without timing. The wall times are those
+``e0d3934`` (see Results) were run in the simulator with the ASAP7 RVT cell
+models and the RAM macro models, without timing. The large build's
+``make gate-top`` ran with no synthesis beside it. The wall times are those
 of a shared machine.
 
 .. list-table::
@@ -1368,43 +1381,38 @@ of a shared machine.
      - Large build
      - Small build
    * - Netlist of ``dsg_top``
-     - 2,290,968 cells, 187 macros, +20 ps by the estimate
-     - 1,348,196 cells, 158 macros, -12 ps by the estimate
+     - 2,289,913 cells, 187 macros, +26 ps by the estimate
+     - 1,351,101 cells, 158 macros, +21 ps by the estimate
    * - ``make gate-x``
-     - passed, 17 s (``GATE_BUILD=large``)
-     - passed, 15 s
+     - passed, 15 s (``GATE_BUILD=large``)
+     - passed, 7 s
    * - ``make gate-top``
-     - failed on 2 checks, 216 s (``GATE_BUILD=large``)
-     - failed on 2 checks, 157 s
+     - passed, 141 s (``GATE_BUILD=large``)
+     - passed, 130 s
 
 ``make gate-x`` started every flop at X, held both resets for 16 clocks, and
 found ``fe_phase``, ``fe_gain``, ``fe_pole``, ``wd_valid``, ``wd_nrz``,
 ``wd_precomp``, ``s_axis_tready``, ``m_axis_tvalid``, ``pready``,
 ``pslverr`` and ``irq`` known in each of the 64 clocks that it checks after
-64 clocks out of reset, in both builds. A further run of the large netlist
-with ``srv_valid`` added to ``GATE_OUTPUTS`` also passed.
+64 clocks out of reset, in both builds.
 
 ``make gate-top`` ran one servo wedge and then one sector through ``tb_top``
-on each netlist. In both builds the netlist never differed from a known
-value of the RTL copy, and every check passed except two, both on the
-preamble amplitude of the wedge. The servo result gave ``amp`` 397,548
-(large) and 404,470 (small), where the model expects 397,394 and 403,939,
-and the amplitude register at 0x0A0 read the same values. The status,
-``sam_pos`` (64), track (1445), wedge (17), the four bursts and the
-result's clock matched the model. The sector then locked after 176 bits in
-the large build and 108 in the small, was framed by SM1, and its record
-with 1,023 data words matched the model's over 5,493 compared clocks
-(large) and 10,438 (small). Because the RTL copy gives the same amplitude
-as the netlist, the difference lies between the RTL and the model, not in
-synthesis. It agrees with the closed-loop model taking wedge clock 0 one
-clock after the unit's sample register, which is listed as a known issue of
-the top-level servo tests. That cause was not tested here.
+on each netlist, and every check passed in both builds. The netlist never
+differed from a known value of the RTL copy. The servo result gave status 0,
+``sam_pos`` 64, track 1445, wedge 17, the four bursts and ``amp`` 397,548
+(large) and 404,470 (small), as the model expects, and the result registers
+read over APB4 matched them. The sector then locked after 176 bits in the
+large build and 108 in the small, was framed by SM1, and its record with
+1,023 data words matched the model's over 5,493 compared clocks (large) and
+10,438 (small). On ``ad474f7`` both runs had failed on the amplitude alone,
+with the same values from the netlist and the RTL copy, and the
+corrected closed-loop model now expects these values.
 
 What was not run
 ----------------
 
 - No build of the whole design was laid out. The top netlists of both
-  builds were simulated on the RTL of commit ``ad474f7`` and never proved
+  builds were simulated on the RTL of commit ``e0d3934`` and never proved
   equal to their RTL as a whole.
 - ``dsg_det`` was laid out only at two engines and by its set, and
   ``dsg_det_engine`` alone could not be placed. The small build's
@@ -1412,5 +1420,6 @@ What was not run
 - Equivalence was proved unit by unit on the routed netlists, never on the
   top-level netlist. The proofs check neither clock-domain crossings nor
   glitches on clocks and resets. Gate-level simulation runs without timing.
-- ``make synth`` fails on the small ``dsg_top`` by 12 ps (see Results), and
-  that path has not been changed yet.
+- Only ``large:dsg_regs`` was laid out again on ``e0d3934``. The other
+  runs stand on ``ad474f7`` (``large:dsg_det_set`` on ``c99e936``), whose
+  netlists are identical to those of ``e0d3934``.
