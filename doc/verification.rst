@@ -1680,9 +1680,12 @@ must be proved equal to the original by eqy or by a SymbiYosys miter
 ``waived.list``, and the table allows two waivers in all.
 
 ``make mutants`` runs the proofs first, five at a time within 2,400 s each,
-and then the rows, one per core at a time, each within 900 s. Run beside the
-rows, the longest proof (M28) had proved fewer than a quarter of its
-partitions after ten minutes, too slow for its limit. A row takes its test's vectors from the cache in
+and then the rows, one per core at a time, each within 900 s, because run
+beside the rows the longest proofs did not finish within their limit. The
+proofs of M22, M27 and M28 name the partitions that abc pdr proves faster
+than the default SAT attempt, and M28's splits the wide cells of
+``dsg_ldpc_wb`` before partitioning, which took it from about 2,000 s to
+180 s of processor time. A row takes its test's vectors from the cache in
 ``build/vectors`` that ``make test`` fills, as long as the writer's sources
 and every file and environment variable that it read are unchanged in the
 row's copy. Otherwise the row runs the writer again. A row whose vectors
