@@ -65,7 +65,9 @@ the tests that run the feature (see `dv/tests.list`).
   the best window near the first hit, SM2 searched where SM1 puts it or alone
   in its own window after a missed SM1, and the taps held until SM2 frames a
   sector whose SM1 was missed (`acq_sync`, `eq`; through `dsg_top` in
-  `top_sync_window`, `top_sync_window_short` and their small rows).
+  `top_sync_window`, `top_sync_window_short` and their small rows), and a
+  read at the shortest preamble at which every read locks, its SM1 damaged,
+  framed by SM2 and decoded (`top_sync_preamble_lock` and its small row).
 - Closed read front end against the NumPy model in every clock (`frontend`,
   `frontend_small`, `acquisition`).
 - Four-slot buffer with separate sample and LLR owners, twelve result entries,
@@ -133,18 +135,32 @@ the tests that run the feature (see `dv/tests.list`).
   the verification chapter).
 - Servo demodulator: NCO at 4 to 16 samples per servo bit, whole or not,
   preamble DFT and one shared CORDIC, a delay line of the DFT-to-phase
-  latency, Manchester symbols by template correlation at both alignments,
-  SAM search in its window, Gray-coded track and binary wedge numbers, four
-  burst magnitudes, and results to the host in registers, an interrupt and
-  the `srv_valid` port (`srv`, `srv_small`, `srv_random`, `srv_random_small`
-  bit for bit against the model; the proof `srv_order` of one result per
-  taken gate in gate order). Through `dsg_top` on both builds: wedges between
+  latency, Manchester symbols by template correlation at the one alignment
+  that the preamble's phase gives, weak symbols against a threshold from the
+  preamble's amplitude, the SAM searched only at whole tone periods from its
+  place, a format register that refuses a window, length and tolerance the
+  SAM cannot separate, Gray-coded track and binary wedge numbers, four burst
+  magnitudes, and results to the host in registers, an interrupt and the
+  `srv_valid` port (`srv`, `srv_small`, `srv_random`, `srv_random_small` bit
+  for bit against the model, with the servo gate held through each reset
+  and rising in the first clocks after it; `regs`, `regs_small` for the
+  refused combinations; the proof `srv_order` of one result per taken gate
+  in gate order). Through `dsg_top` on both builds: wedges between
   back-to-back sectors, the inner zone at 4 samples per servo bit with the
   shortest servo preamble, 16/3 samples per servo bit, the head stepped
   across a track, gate rules against the read and write gates, a gate
   dropped in the bursts and a zone swap after a wedge (`srv_top_sectors`,
   `srv_top_rates`, `srv_top_track`, `srv_top_cases`, `srv_top_swap`,
-  `srv_top_write`, each with a `_small` row).
+  `srv_top_write`), an inverted SAM, the gate at the window's ends and late,
+  the widest window and a wrong phase offset (`srv_top_sam`), the servo gate
+  through channel and host resets (`srv_top_resets`,
+  `srv_top_reset_gates`), read, write and servo gates in every clock around
+  a zone commit (`srv_top_commit`, `srv_top_commit_gates`,
+  `top_commit_write`), a wedge during a write sector (`srv_top_write_sector`)
+  and a pole step-back held through a wedge (`srv_top_asperity`), each with
+  a `_small` row.
+- Gates: every unit takes its read, write or servo gate one register after
+  the two-flop synchronizer, and nothing reads a synchronizer's first stage.
 
 ## Measured results
 
@@ -164,74 +180,82 @@ from the `dsg_top` step of `make synth`.
 | Failed sectors of the same 200, floating point | reference | 4 | `make detection` |
 | Failed sectors of the same 200, fixed point without prediction | none stated | 200 (earlier front end) | `make detection-noprediction` |
 | The same on two other sets of 200 sectors | no more than twice floating point | 4 against 3 (met), 3 against 5 (met) | `make detection DETECTION_SEED=193000`, `293000` |
-| Acquisition within 200 bits, PW50/T 2.5, 21 dB, +/-6 dB, 32 phases | every point | 32 of 32, worst lock 192 bits, each framed by SM1 (zone taps trained on another sector) | `make acquisition` |
+| Acquisition within 200 bits, PW50/T 2.5, 21 dB, +/-6 dB, 32 phases | every point | 32 of 32, lock at 168 to 192 bits, each framed by SM1 and equal to the model in every clock (zone taps trained on another sector) | `make acquisition` |
 | The same with the default zone's PR4 taps | not stated | 32 of 32 framed by SM1, one point locks at 216 bits | `make acquisition ACQUISITION_FLAGS=--pr4` |
 | Sync marks over 1,000 reads of each build, 16-bit marks, PW50/T 2.5, 21 dB (zone taps trained on another sector) | no read misses both marks or misplaces its data field, at most 10 miss SM1 | no read misses a mark or misplaces its data field, in either build | `make sync-reads` |
-| The same with the default zone's PR4 taps | not stated | large: 10 miss SM1, 1 misses both, none misplaced; small: 2 miss SM1, none misplaced | `make sync-reads` |
+| The same with the default zone's PR4 taps | not stated | large: 9 miss SM1, 1 misses both, none misplaced; small: 2 miss SM1, none misplaced | `make sync-reads` |
 | A read framed at a wrong place, windowed search, `sync_window` 12, worst `gap_len` from 32 to 1,024, 21 dB (model estimate over every window searched) | not stated | 3.6e-5 a read at `gap_len` 584; each mark missed at its place 1.6e-3 | `make sync-defaults` |
-| Servo wedges, 1,000 of each build in the model at 21 dB, 4, 16/3, 8 and 16 samples per servo bit, head spread across the track | SAM found in every wedge, wedge number exact, track exact within a quarter track of a centre line and one of the two nearest elsewhere | met in both builds; standard deviation of (A - B) / (A + B) on the centre line 0.025 (0.032 at 4 down to 0.016 at 16 samples per servo bit) | `make servo-wedges` |
+| Shortest `preamble_len` at which every read locks, 500 reads a length from 64 to 200 bits, PW50/T 2.5, 21 dB, random phase and +/-6 dB | not stated (the acquisition chapter's bound below which no read can lock on its preamble: 96 bits large, 48 small) | 144 bits large, 72 bits small; below 96 bits no large-build read was framed by either mark | `make lock-rate` |
+| Servo wedges, 1,000 of each build in the model at 21 dB, 4, 16/3, 8 and 16 samples per servo bit, head spread across the track, with 100 inverted and 100 damaged SAMs besides | SAM found in every wedge, wedge number exact, track exact within a quarter track of a centre line and one of the two nearest elsewhere; no wedge ends OK with a wrong track or wedge number | met in both builds; 0 of 1,200 wedges OK with a wrong track or wedge number, every inverted and damaged SAM missed; standard deviation of (A - B) / (A + B) on the centre line 0.022 (large) and 0.026 (small) | `make servo-wedges` |
+| A SAM taken at a wrong place with an OK status, per wedge at 21 dB, default SAM 0x0F31 of 16 symbols, tolerance 1, window 8, `srv_weak` 1024 (model estimate, both builds alike) | a stated figure | below 1e-30 at every rate for the SAM as written, inverted, damaged beyond the tolerance or read with `srv_phase_ofs` off by one or two servo bits, except an inverted SAM read with `srv_phase_ofs` one servo bit high, 4.3e-8 at 4 samples per servo bit; the SAM missed at its place 1.6e-7 at 4 samples per servo bit and below 1e-9 at the other rates | `make servo-defaults` |
 | Equalizer MSE over the Wiener optimum, PW50/T 2.0, 25 dB | within 0.5 dB | 0.23 dB large, 0.25 dB small (zone taps trained on another sector) | `make equalization` |
 | Tone guard on random data, 20 sectors per build, 21 dB | never holds | held in 0 of 92,440 data clocks (large) and 0 of 184,760 (small) | `make tone-guard` |
 | Line and branch coverage of the RTL, both builds | 90 % | 99.0 % of lines, 97.5 % of branch arms | `make coverage` after `make test` |
 | Cover points of the test plan, both builds | every point reached or excluded | 64 of 64 reached, none excluded | `make coverage` after `make test` |
-| Large build at 450 MHz, slow corner, synthesis estimate | met | +40 ps (-111 ps with ideal clocks), 2,248,197 cells, 187 RAM macros; every unit row met | `make synth` |
-| Small build at 450 MHz, slow corner, synthesis estimate | met | +10 ps (-134 ps with ideal clocks), 1,315,947 cells, 158 RAM macros; every unit row met | `make synth` |
-| Each sign-off run synthesized alone under the unit constraints, slow corner | not stated | 14 of 14 met by the estimate, the closest `dsg_wr` by 0 ps and `dsg_ldpc` by 2 ps (`dsg_sbuf` by 34 ps, where it had missed by 12 ps before its read data registers); no output is reached from an input through logic alone | `make pnr-synth` |
-| Layout of each unit at 450 MHz, WC and BC corners (table below) | routed, no DRC, no negative slack | 14 of the 14 runs met, every net routed with no router DRC in every run; `dsg_sbuf` met at its third attempt (+167.1 ps setup, +25.7 ps hold at BC), after missing by 37.1 ps of setup at `res_data` at the second and by 46.5 ps of setup and 29.1 ps of hold at the first | `make pnr-report` after `make pnr` |
-| The routed netlists against their RTL | proved equal | 14 of the 14 runs proved equal | `make equivalence` |
+| Mutant table, 46 rows of deliberate test bugs | each killed, proved equal, or at most two waived | 36 killed, 9 proved equal (M46 and M50 only under the servo symbol stage's gate rule, which no proof has decided), 1 waived (M09) | `make mutants` |
+| Large build at 450 MHz, slow corner, synthesis estimate | met | +26 ps (-131 ps with ideal clocks), 2,289,913 cells, 187 RAM macros; every unit row met, `dsg_srv` included | `make synth` |
+| Small build at 450 MHz, slow corner, synthesis estimate | met | +21 ps (-167 ps with ideal clocks), 1,351,101 cells, 158 RAM macros; every unit row met, `dsg_srv` included | `make synth` |
+| Each sign-off run synthesized alone under the unit constraints, slow corner | not stated | 15 of 15 met by the estimate, `dsg_regs` by only 2 ps; no output is reached from an input through logic alone | `make pnr-synth` |
+| Layout of each unit at 450 MHz, WC and BC corners (table below) | routed, no DRC, no negative slack | 15 of the 15 runs met at their first attempt on the release's netlists, every net routed with no router DRC in every run | `make pnr-report` after `make pnr` |
+| The routed netlists against their RTL | proved equal | 15 of the 15 runs proved equal | `make equivalence` |
 | `dsg_top` netlist of each build started from X | every control output known after reset | all 11 known in both builds | `make gate-x` |
-| `dsg_top` netlist of each build, one sector decoded | records equal to the model's | passed in both builds, with no output difference from the RTL | `make gate-top`, `make gate-top GATE_BUILD=large` |
+| `dsg_top` netlist of each build, one servo wedge and one sector | results and records equal to the model's | passed in both builds, with no output difference from the RTL | `make gate-top`, `make gate-top GATE_BUILD=large` |
 
 Each unit was laid out alone at 450 MHz from its own synthesis, under the
 unit constraints, at the slow (WC) and fast (BC) corners (`make pnr`, read
 back by `make pnr-report`), and its routed netlist was proved equal to its
-RTL (`make equivalence`). Every run is on the RTL of commit `d1477c5`, at
-its first attempt, except `dsg_acq`, laid out again on `9992780` after its
-sync search began to count marked samples as errors, `dsg_det+engines=2`,
-laid out again on `719f616` after the buffer began to register the
-detector's read data, and `dsg_sbuf` (third attempt), `dsg_fmt` and
-`dsg_ldpc`, laid out again on `2f1031e` after every read data port of the
-buffer began to leave from a register. The other rows were not run again on
-that RTL, and their units' RTL has not changed since their runs except for
-assertions in `dsg_wr` that synthesis does not read. Slacks and the clock's
-insertion delay at the reference pin of the port delays are in ps.
+RTL (`make equivalence`). `dsg_regs` was laid out on commit `e0d3934`, whose
+RTL is release 1.1's. Every other run was laid out on `ad474f7`
+(`dsg_det_set` on `c99e936`), and `make synth` and `make pnr-synth` on
+`e0d3934` give netlists identical to the ones laid out, because the RTL
+changed since in the servo registers' write decode and in assertions only.
+Slacks and the clock's insertion delay at the reference pin of the port
+delays are in ps.
 
 | Run | Setup, WC | Hold, WC | Hold, BC | Reference insertion, WC/BC | Nets, router DRC | Proof | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `large:dsg_reset_bridge` | +513.6 | +64.0 | +24.3 | clk 28/14; host_clk 29/15 | all routed, 0 | equivalent (2 s) | `d1477c5` |
-| `large:dsg_regs` | +423.7 | +17.1 | +16.1 | clk 105/67; host_clk 143/86 | all routed, 0 | equivalent (10 s) | `d1477c5` |
-| `large:dsg_dfe` | +414.3 | +12.3 | +14.4 | 91/51 | all routed, 0 | equivalent (19 s) | `d1477c5` |
-| `large:dsg_eq` | +65.5 | +20.8 | +16.0 | 177/107 | all routed, 0 | equivalent (58 s) | `d1477c5` |
-| `small:dsg_eq` | +203.4 | +19.0 | +17.7 | 126/78 | all routed, 0 | equivalent (47 s) | `d1477c5` |
-| `large:dsg_tim` | +242.8 | +14.4 | +12.2 | 89/56 | all routed, 0 | equivalent (91 s) | `d1477c5` |
-| `large:dsg_agc` | +483.2 | +18.0 | +17.6 | 68/36 | all routed, 0 | equivalent (6 s) | `d1477c5` |
-| `large:dsg_acq` | +283.6 | +21.3 | +16.7 | 143/90 | all routed, 0 | equivalent (73 s) | `9992780` |
-| `large:dsg_sbuf` | +167.1 | +36.7 | +25.7 | 910/538 | all routed, 0 | equivalent (11 s) | `2f1031e` |
-| `large:dsg_det+engines=2` | +379.9 | +10.3 | +8.1 | 350/210 | all routed, 0 | equivalent (192 s) | `719f616` |
-| `large:dsg_det_set` | +336.3 | +5.9 | +9.3 | 280/170 | all routed, 0 | equivalent (101 s) | `d1477c5` |
+| `large:dsg_reset_bridge` | +513.6 | +64.0 | +24.3 | clk 28/14; host_clk 29/15 | all routed, 0 | equivalent (1 s) | `ad474f7` |
+| `large:dsg_regs` | +188.5 | +24.1 | +16.5 | clk 144/88; host_clk 182/101 | all routed, 0 | equivalent (4 s) | `e0d3934` |
+| `large:dsg_dfe` | +418.7 | +11.1 | +14.2 | 90/50 | all routed, 0 | equivalent (3 s) | `ad474f7` |
+| `large:dsg_eq` | +157.6 | +22.1 | +15.8 | 165/104 | all routed, 0 | equivalent (26 s) | `ad474f7` |
+| `small:dsg_eq` | +185.7 | +14.0 | +12.3 | 125/80 | all routed, 0 | equivalent (17 s) | `ad474f7` |
+| `large:dsg_tim` | +200.8 | +26.9 | +19.2 | 91/56 | all routed, 0 | equivalent (13 s) | `ad474f7` |
+| `large:dsg_agc` | +415.7 | +11.3 | +14.8 | 68/36 | all routed, 0 | equivalent (1 s) | `ad474f7` |
+| `large:dsg_acq` | +418.1 | +20.3 | +15.3 | 137/85 | all routed, 0 | equivalent (8 s) | `ad474f7` |
+| `large:dsg_sbuf` | +103.1 | +14.9 | +11.5 | 905/537 | all routed, 0 | equivalent (21 s) | `ad474f7` |
+| `large:dsg_det+engines=2` | +360.5 | +16.5 | +11.6 | 395/234 | all routed, 0 | equivalent (103 s) | `ad474f7` |
+| `large:dsg_det_set` | +336.3 | +5.9 | +9.3 | 280/170 | all routed, 0 | equivalent (67 s) | `c99e936` |
 | `large:dsg_det_engine` | - | - | - | - | not placed | not run | - |
-| `large:dsg_ldpc` | +178.2 | +26.6 | +7.4 | 559/347 | all routed, 0 | equivalent (155 s) | `2f1031e` |
-| `large:dsg_fmt` | +272.7 | +25.5 | +19.6 | clk 89/55; host_clk 74/40 | all routed, 0 | equivalent (2 s) | `2f1031e` |
-| `large:dsg_wr` | +148.2 | +38.4 | +23.9 | clk 171/109; host_clk 87/54 | all routed, 0 | equivalent (28 s) | `d1477c5` |
+| `large:dsg_ldpc` | +178.2 | +26.6 | +7.4 | 559/347 | all routed, 0 | equivalent (137 s) | `ad474f7` |
+| `large:dsg_fmt` | +273.1 | +26.1 | +18.9 | clk 90/56; host_clk 42/28 | all routed, 0 | equivalent (3 s) | `ad474f7` |
+| `large:dsg_wr` | +153.0 | +21.1 | +15.3 | clk 178/115; host_clk 93/59 | all routed, 0 | equivalent (12 s) | `ad474f7` |
+| `large:dsg_srv` | +395.3 | +20.9 | +14.1 | 157/94 | all routed, 0 | equivalent (17 s) | `ad474f7` |
 
 Every net of every run is routed with no router DRC, and every run meets
-at both corners. `dsg_sbuf` missed setup and hold at `det_smp_data` and
-`det_ext_data` at its first attempt and setup at `res_data` at its second,
-each while that port left the unit through the read multiplexer. Every read
-data port of the buffer now leaves from a register. The implementation
-chapter, section Sign-off flow, gives the paths and the earlier figures.
-Both builds' `dsg_top` netlists, synthesized on the RTL of commit `2f1031e`,
-leave reset with every control output known (`make gate-x`) and pass
-`top_loop` and `top_loop_small`, each record equal to the model's
-(`make gate-top`). No build of the whole design has been laid out.
+at both corners at its first attempt. `dsg_det` is laid out at two engines
+and by its set, because the whole unit is past the size of one layout, and
+one engine alone (`dsg_det_engine`) cannot be placed because its port bits
+do not fit on the edge of its die. The read and write gate ports of the
+units are timed, because each comes from a register after the gate
+synchronizer. The implementation chapter, section Sign-off flow, gives the
+worst paths. Both builds' `dsg_top` netlists, synthesized on `e0d3934`,
+leave reset with every control output known (`make gate-x`) and run one
+servo wedge and one sector through `tb_top`, the wedge's result and the
+sector's record equal to the model's (`make gate-top`). No build of the
+whole design has been laid out.
 
-The `make throughput` rows were measured on the RTL of commit `2f1031e`,
-every figure met, with the sectors that end without a slot in the small
-build equal to the schedule model's. The `make tone-guard`
-row was measured on the model of commit `76cebd1`. The `make synth` rows
-come from the RTL of commit `2f1031e` (`dsg_top`, `dsg_sbuf`, `dsg_det`,
-`dsg_ldpc`, `dsg_fmt`) and of `76cebd1`, whose RTL is the same for the other
-units.
+The `make throughput` rows were measured again on commit `ab8e737`, whose
+RTL differs from release 1.1 only in the servo registers' write decode,
+every figure met and equal to the earlier run on `2f1031e`, with the
+sectors that end without a slot in the small build equal to the schedule
+model's. The `make synth` rows come from commit `e0d3934`. The
+`make acquisition`, `make sync-reads`, `make lock-rate`,
+`make servo-defaults` and `make servo-wedges` rows were measured on the
+models of this release's gate registers and SAM search. The
+`make tone-guard` row was measured on the model of commit `76cebd1`, and the
+`make detection` and `make equalization` rows on the models before the gate
+registers were added, which move the start of each read by one clock; they
+were not measured again.
 
 The detection figures compare the fixed-point and floating-point models of
 the same algorithm on sectors read through the Lorentzian channel and the
@@ -275,28 +299,50 @@ This is release 1.0 of Dashoguz-PRML. Its RTL is that of commit `2f1031e`.
   rows above, and the ten-minute aim of `make ci`: `.ci/run` took 36.5
   minutes on a fresh clone of commit `31abc63`, whose RTL is the release's. The block is laid out unit by unit, not whole.
 
-## Since release 1.0
+## Release 1.1
 
-The main branch has moved on from the release in three ways, and no release
-is stated for it yet.
+This is release 1.1 of Dashoguz-PRML. Its RTL is that of commit `e0d3934`.
+It adds to release 1.0 the servo demodulator and the windowed sync search.
 
+- Every feature of the specification is in the RTL and runs through
+  `dsg_top` in the tests named under Features, the servo demodulator
+  included. Nothing is tied off.
 - Each sync mark is searched only inside a window counted from the read
-  gate (zone fields `sync_window` and `lock_timeout`, acquisition chapter,
-  section Sync windows). `top_asperity_21db` and `top_sync_21db` now pass,
-  and `top_zone_swap_busy_21db` and its small row stay listed because their
-  writer stops on a later read of the scenario.
-- The servo demodulator `dsg_srv` is in the RTL of both builds and runs
-  through `dsg_top` (chapter `doc/servo.rst`).
-- The schedule model lets a cancelled decoder run finish only from the
-  decoder's first write-back write, 148 clocks before its end (`ldpc_cancel`),
-  and the detection figures were measured again on the current front end.
-
-The RTL of `dsg_acq`, `dsg_acq_sync`, `dsg_eq`, `dsg_dfe`, `dsg_agc`,
-`dsg_tim`, `dsg_wr`, `dsg_wr_frame`, `dsg_regs`, `dsg_regs_host`, `dsg_fmt`
-and `dsg_top` has changed since the synthesis, layout, equivalence and
-gate-level runs in the tables above, and the servo unit has been synthesized
-only by hand, outside `make synth`. Those runs, and the statement of a
-release with the servo demodulator, are still to come.
+  gate, every unit takes its gate one register after the two-flop
+  synchronizer, and the servo unit's gate registers leave every reset high,
+  so a servo gate high at a reset's end is taken only after it falls and
+  rises again. The servo address mark is searched at the one alignment that
+  the preamble's phase gives and only at whole tone periods from its place,
+  with weak symbols counted as errors, so an inverted or shifted SAM is
+  missed rather than taken with wrong fields (`srv_top_sam`,
+  `make servo-wedges`, `make servo-defaults`).
+- Every one of the fifteen sign-off runs meets 450 MHz at the slow and fast
+  corners with every net routed and no router DRC, at its first attempt,
+  and every routed netlist is proved equal to its RTL (`make pnr`,
+  `make pnr-report`, `make equivalence`, table above). `make synth` meets the
+  estimate in every row of both builds, and both `dsg_top` netlists leave
+  reset with every control output known and run a servo wedge and a sector
+  equal to the model (`make gate-x`, `make gate-top`).
+- No known issue is a data corruption or a hang. The three listed rows that
+  fail (`top_sync_window` and the two rows of `top_sync_window_short`) are
+  reads that miss both marks and end with `END_SYNC_TIMEOUT`, or a read at a
+  64-bit preamble that is framed by SM1 where the row asks for SM2, and the
+  RTL equals the model in every clock of each. The proof `srv_sym_gate_prove`
+  is undecided and listed, so the mutants M46 and M50 are proved equal only
+  under the rule it states, which an assertion checks in every servo
+  simulation. A SAM can still be taken at a wrong place with an OK status
+  with a chance of 4.3e-8 per wedge, and only when an inverted SAM is read
+  with `srv_phase_ofs` one servo bit high at 4 samples per servo bit (servo
+  chapter, section SAM search). The other entries of `dv/known_issues.list`
+  are thin margins, runs not made and weaknesses found by reasoning.
+- Every target is given in the table of measured results with its make
+  target, and every one is met. The aim of half an hour for `make ci` is
+  missed. On a fresh clone of commit `e0d3934` with an empty HOME, held to
+  two cores of an eight-core machine, `.ci/run` had passed `lint` and `elab`
+  and run 171 of the 262 steps of `make test` (101 minutes of processor
+  time) when it was stopped after 53 minutes, so a two-core machine needs
+  well over the hour for the whole of it. The block is laid out unit by
+  unit, not whole.
 
 ## Known issues
 
@@ -332,6 +378,6 @@ limit while the rows share the machine.
 `make equivalence`, `make gate-x`, `make gate-top`, `make detection`,
 `make detection-float`,
 `make detection-noprediction`, `make detection-training`, `make throughput`, `make acquisition`,
-`make sync-reads`, `make sync-defaults`, `make servo-wedges`, `make asperity-seeds` and `make equalization` run outside
+`make sync-reads`, `make sync-defaults`, `make lock-rate`, `make servo-wedges`, `make servo-defaults`, `make asperity-seeds` and `make equalization` run outside
 CI. The house tools
 behind these steps are described in `tools/README.rst`.
