@@ -339,9 +339,10 @@ It adds to release 1.0 the servo demodulator and the windowed sync search.
   target, and every one is met. The aim of half an hour for `make ci` is
   missed. On a fresh clone of commit `e0d3934` with an empty HOME, held to
   two cores of an eight-core machine, `.ci/run` had passed `lint` and `elab`
-  and run 171 of the 262 steps of `make test` (101 minutes of processor
-  time) when it was stopped after 53 minutes, so a two-core machine needs
-  well over the hour for the whole of it. The block is laid out unit by
+  and finished 171 of the 261 test runs of `make test` (101 minutes of
+  processor time in the runs, builds and vector writers so far) when it was
+  stopped after 53 minutes, so a two-core machine needs well over an hour
+  for the whole of it. The block is laid out unit by
   unit, not whole.
 
 ## Known issues
