@@ -962,7 +962,9 @@ def case_quick_gates(lanes):
     for name, first_wave, first_gate in (("quick_after_ok", {}, None),
                                          ("quick_after_miss", {"pre_bits": 80}, None),
                                          ("quick_after_drop", {}, 40)):
-        for delay in (-1, 0):
+        # The gate reaches the unit three clocks after the pin, so the rise four clocks
+        # before the first window with an idle clock lands in the unit's first idle clock
+        for delay in (-1, 0, -4):
             gap = None
             for trial_gap in range(2, 200):
                 case = Case(f"{name}_{delay + 1}", lanes, seed=31)
@@ -977,7 +979,8 @@ def case_quick_gates(lanes):
                     gap = trial_gap + delay
                     break
             expect(gap is not None, f"{name}: unit never idle")
-            case = Case(f"{name}_{delay + 1}", lanes, seed=31)
+            label = f"{name}_first" if delay == -4 else f"{name}_{delay + 1}"
+            case = Case(label, lanes, seed=31)
             case.wedge(track=70, wedge_no=7, gap=gap, gate_clocks=first_gate, **first_wave)
             second = case.clock
             case.wedge(track=71, wedge_no=8, start=-0.6)
