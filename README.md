@@ -190,8 +190,8 @@ from the `dsg_top` step of `make synth`.
 | A SAM taken at a wrong place with an OK status, per wedge at 21 dB, default SAM 0x0F31 of 16 symbols, tolerance 1, window 8, `srv_weak` 1024 (model estimate, both builds alike) | a stated figure | below 1e-30 at every rate for the SAM as written, inverted, damaged beyond the tolerance or read with `srv_phase_ofs` off by one or two servo bits, except an inverted SAM read with `srv_phase_ofs` one servo bit high, 4.3e-8 at 4 samples per servo bit; the SAM missed at its place 1.6e-7 at 4 samples per servo bit and below 1e-9 at the other rates | `make servo-defaults` |
 | Equalizer MSE over the Wiener optimum, PW50/T 2.0, 25 dB | within 0.5 dB | 0.23 dB large, 0.25 dB small (zone taps trained on another sector) | `make equalization` |
 | Tone guard on random data, 20 sectors per build, 21 dB | never holds | held in 0 of 92,440 data clocks (large) and 0 of 184,760 (small) | `make tone-guard` |
-| Line and branch coverage of the RTL, both builds | 90 % | 99.0 % of lines, 97.5 % of branch arms | `make coverage` after `make test` |
-| Cover points of the test plan, both builds | every point reached or excluded | 64 of 64 reached, none excluded | `make coverage` after `make test` |
+| Line and branch coverage of the RTL, both builds | 90 % | 99.3 % of lines, 97.8 % of branch arms | `make coverage` after `make test` |
+| Cover points of the test plan, both builds | every point reached or excluded | 84 of 84 reached, none excluded | `make coverage` after `make test` |
 | Mutant table, 46 rows of deliberate test bugs | each killed, proved equal, or at most two waived | 36 killed, 9 proved equal (M46 and M50 only under the servo symbol stage's gate rule, which no proof has decided), 1 waived (M09) | `make mutants` |
 | Large build at 450 MHz, slow corner, synthesis estimate | met | +26 ps (-131 ps with ideal clocks), 2,289,913 cells, 187 RAM macros; every unit row met, `dsg_srv` included | `make synth` |
 | Small build at 450 MHz, slow corner, synthesis estimate | met | +21 ps (-167 ps with ideal clocks), 1,351,101 cells, 158 RAM macros; every unit row met, `dsg_srv` included | `make synth` |
