@@ -31,6 +31,10 @@ CACHE_FORMAT = 1
 # Writers that read the row's name from their output path, and so never share vectors
 ROW_NAMED_WRITERS = ("dv/model/throughput_vectors.py",)
 SYSTEM_FOLDERS = ("/proc/", "/sys/", "/dev/")
+# Benches whose Verilator runs last about a second, where the C++ compiler's optimization
+# costs more time than it saves, so their models are compiled unoptimized
+QUICK_BENCHES = ("tb_regs", "tb_tim_agc", "tb_eq", "tb_sbuf", "tb_fmt", "tb_dfe", "tb_cdc",
+                 "tb_wr", "tb_ram_map", "tb_axis_loop")
 CHILD_EVENTS = ("subprocess.Popen", "os.exec", "os.posix_spawn", "os.spawn", "os.system",
                 "os.startfile")
 
@@ -56,6 +60,14 @@ def read_known():
 
 # Processor seconds of each finished command, by its log
 CPU_SECONDS = {}
+
+
+def usable_cores():
+    # Count the cores this process may run on, which taskset or a container can narrow
+    try:
+        return len(os.sched_getaffinity(0))
+    except (AttributeError, OSError):
+        return os.cpu_count() or 2
 
 
 def run(cmd, log, timeout, cwd=ROOT, env=None):
@@ -109,7 +121,8 @@ def verilator_build(build, top, filelist, seed, timeout, coverage):
             folder.mkdir(parents=True, exist_ok=True)
             log = folder / "build.log"
             env = dict(os.environ, VERILATOR_OBJ=str(folder / "obj"), VERILATOR_STEP="build",
-                       COVERAGE="1" if coverage else "0")
+                       COVERAGE="1" if coverage else "0",
+                       VERILATOR_OPT_FAST="-O0" if top in QUICK_BENCHES else "-O1")
             code, secs = run(["bash", str(SIMULATORS["verilator"]), str(folder), top, str(seed),
                               str(filelist)], log, timeout, env=env)
             print(f"BUILD {key:24s} {'verilator':10s} {secs:7.1f} s, "
@@ -375,7 +388,61 @@ def prepare_vectors(name, writer, vec, log, timeout, cache):
     return code, time.time() - start
 
 
-def run_one(name, row, sims, build, seed, timeout, coverage, cache):
+class SimCache:
+    """Compiled designs of the simulator, one folder for each bench with more than one run.
+
+    The first run of a bench compiles into a folder of its own and, when it passes, leaves it
+    as the bench's folder. Every later run gets a copy, because the simulator rewrites the
+    folder it is given. The bench's folder goes when its last run ends.
+    """
+
+    def __init__(self, build, runs):
+        self.root = build / "sim_cache"
+        self.runs = dict(runs)
+        self.left = dict(runs)
+        self.lock = threading.Lock()
+
+    def take(self, key, private):
+        if key is None or self.runs.get(key, 0) < 2:
+            return None
+        with self.lock:
+            shutil.rmtree(private, ignore_errors=True)
+            master = self.root / key
+            if master.is_dir():
+                shutil.copytree(master, private)
+            else:
+                private.mkdir(parents=True)
+        return private
+
+    def give_back(self, key, private, passed):
+        with self.lock:
+            self.left[key] -= 1
+            master = self.root / key
+            if passed and not master.is_dir():
+                self.root.mkdir(parents=True, exist_ok=True)
+                private.rename(master)
+            else:
+                shutil.rmtree(private, ignore_errors=True)
+            if self.left[key] <= 0:
+                shutil.rmtree(master, ignore_errors=True)
+
+
+def bench_key(row, name):
+    # Name a row's bench as top and file list, or None for a script or a random start
+    if not row or row[0] == "script":
+        return None
+    top, filelist = f"tb_{name}", f"tb_{name}.f"
+    for word in row[1:]:
+        if word.startswith("top="):
+            top = word[4:]
+        elif word.startswith("list="):
+            filelist = word[5:]
+        elif word.startswith("random="):
+            return None
+    return f"{top}__{pathlib.Path(filelist).stem}"
+
+
+def run_one(name, row, sims, build, seed, timeout, coverage, cache, sim_cache=None):
     results = []
     test_dir = build / name
     test_dir.mkdir(parents=True, exist_ok=True)
@@ -429,8 +496,13 @@ def run_one(name, row, sims, build, seed, timeout, coverage, cache):
         cmd = ["bash", str(SIMULATORS[sim]), str(test_dir / sim), top, str(seed),
                str(filelist)] + plusargs
         env = None
+        compiled = None
         if random_module and sim == "sim":
             env = dict(os.environ, RANDOM_STATE_MODULE=random_module)
+        elif sim == "sim" and sim_cache is not None:
+            compiled = sim_cache.take(bench_key(row, name), test_dir / "sim_cache")
+            if compiled is not None:
+                env = dict(os.environ, SIM_CACHE=str(compiled))
         if sim == "verilator":
             start = time.time()
             # Remove the coverage of an earlier run, so a run that ends early leaves none
@@ -446,6 +518,8 @@ def run_one(name, row, sims, build, seed, timeout, coverage, cache):
         ok, why = judge_sim(log)
         if code != 0:
             ok, why = False, f"exit {code}" + (f", {why}" if why else "")
+        if compiled is not None:
+            sim_cache.give_back(bench_key(row, name), compiled, ok)
         results.append((name, sim, ok, secs, why, log))
     return results
 
@@ -479,7 +553,7 @@ def main():
     parser.add_argument("--sim", choices=["both", "sim", "verilator"], default="both")
     parser.add_argument("--build", default=str(ROOT / "build" / "test"))
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=usable_cores())
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--coverage", action="store_true",
                         help="build Verilator with line and branch coverage, each run writing "
@@ -505,7 +579,7 @@ def main():
     sims = ["sim", "verilator"] if args.sim == "both" else [args.sim]
     # Share the cores between parallel Verilator builds
     if args.jobs > 1:
-        os.environ.setdefault("VERILATOR_JOBS", str(max(1, (os.cpu_count() or 2) // args.jobs + 1)))
+        os.environ.setdefault("VERILATOR_JOBS", str(max(1, usable_cores() // args.jobs + 1)))
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     cache = None if args.no_vector_cache else pathlib.Path(args.vector_cache).resolve()
@@ -514,9 +588,19 @@ def main():
           f"{args.jobs} jobs" + (", Verilator coverage on" if args.coverage else ""), flush=True)
     passed = failed = known_failed = 0
     report = []
+    # Keep the simulator's compiled design for every bench with more than one run
+    sim_cache = None
+    if "sim" in sims:
+        runs = {}
+        for n in tests:
+            key = bench_key(tests[n], n)
+            if key is not None:
+                runs[key] = runs.get(key, 0) + 1
+        shutil.rmtree(build / "sim_cache", ignore_errors=True)
+        sim_cache = SimCache(build, runs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, n, tests[n], sims, build, args.seed, args.timeout,
-                               args.coverage, cache)
+                               args.coverage, cache, sim_cache)
                    for n in sorted(tests, key=lambda n: -expected_weight(tests[n]))]
         for future in concurrent.futures.as_completed(futures):
             for name, sim, ok, secs, why, log in future.result():
@@ -537,6 +621,8 @@ def main():
                           f"log {rel}", flush=True)
                     report.append(log)
 
+    if sim_cache is not None:
+        shutil.rmtree(sim_cache.root, ignore_errors=True)
     for log in report:
         print(f"---- tail of {os.path.relpath(log, ROOT)}")
         lines = pathlib.Path(log).read_text(errors="replace").splitlines()
