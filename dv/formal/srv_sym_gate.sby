@@ -4,6 +4,8 @@
 # sums and threshold are cut and free in every clock. Every valid, window and
 # gate pipeline is kept, because a wedge that ended early on a free SAM miss
 # or burst would let the previous preamble start the symbol path too soon.
+# The proof is k-induction over the rule and the harness's own checks on the
+# gate bits, the window results in flight and the symbol stage.
 
 [tasks]
 prove
@@ -11,11 +13,12 @@ cover
 
 [options]
 prove: mode prove
+prove: depth 2
 cover: mode cover
 cover: depth 70
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]
