@@ -152,9 +152,9 @@ sources.
        until the next clear
      - ``dsg_srv``
      - ``srv_sym_gate_prove``
-     - abc pdr
-     - unbounded
-     - UNDECIDED
+     - smtbmc yices
+     - unbounded, k-induction
+     - PASS
    * - A fall of the delayed gate in the symbol path followed by a clear, and
        a start of the symbol path with the delayed gate high, are reachable
      - ``dsg_srv``
@@ -315,10 +315,37 @@ result can end a wedge before its preamble result has left the CORDIC, which
 then starts the symbol path of the next wedge while the delay line still
 carries the earlier gates.
 
-The proof is not yet decided. ``abc pdr`` gave no answer in 25 minutes on
-this task, nor in 18 and 14 minutes on two variants that also cut the NCO
-positions (``pre_pos``, and ``pre_pos`` with ``dly_pos``), so the rule rests on
-``assert_sym_gate_low`` in the servo simulations and on this task's cover.
+The rule alone is not inductive, and ``abc pdr`` gave no answer on it in 25
+minutes. The harness therefore adds checks of its own, each an assertion
+proved in the same run, that tie the unit's pipelines to the wedge state:
+
+* The harness's registers equal ``phased`` and ``fallen`` of
+  ``dsg_srv_sym``, and the stage's pipeline up to ``sam_found`` and
+  ``sam_missed`` is empty until the symbol path starts.
+* ``srv_hold`` equals the gate bit at the input of the delay line, and
+  ``pre_gate`` the bit of its first stage.
+* While ``lead`` is not zero, the first gate bit of the wedge is
+  ``SRV_DELAY + 1 - lead`` stages past the line's input, the bit ahead of it
+  is low, and the wedge's own bits fall at most once on their way to
+  ``dly_gate``. Every gate bit of the line is low once ``fell_q`` is set and
+  in every clock that the rule covers.
+* Every window result between the DFT's table stage and the CORDIC output
+  belongs to the running wedge, so it is never read in the next one. No end
+  event comes while a result is short of the CORDIC output, because a gate
+  drop counts out only once every burst window closed before the fall has
+  reached the CORDIC output, a SAM miss never follows a found SAM, and burst
+  D closes last.
+* The preamble result is the only one from its close to ``sym_start``, its
+  gate bit travels beside it in the line, and ``lead`` reaches zero no later
+  than ``sym_start``.
+
+With these checks the task is k-induction with ``smtbmc yices`` at depth 2.
+It passed in 4 s of processor time, and the cover task in 24 s, in one run of
+``python3 dv/formal/run_formal.py --only srv_sym_gate_prove
+srv_sym_gate_cover``. The proof is made at the small build with the reset in
+the first clock only. The large build's unit and a reset after the first
+clock are not part of it, and for those the rule rests on
+``assert_sym_gate_low`` in the servo simulations.
 
 Concurrent assertions
 ---------------------

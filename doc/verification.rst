@@ -1786,9 +1786,9 @@ clock.
 The rule itself is the concurrent assertion ``assert_sym_gate_low`` at the
 end of ``dsg_srv``, which every simulation of the servo unit checks, and the
 formal task ``srv_sym_gate_prove`` (see the Formal proofs chapter, section
-Symbol gate) states it for the whole unit at the small build. That task is
-not yet decided, so the two proofs of equality hold only as far as the rule
-does.
+Symbol gate) proves it unbounded for the whole unit at the small build. The
+miters are made at the small build too, so M46 and M50 are proved equal there.
+At the large build the rule is checked only by the servo simulations.
 
 Coverage
 --------

@@ -192,7 +192,7 @@ from the `dsg_top` step of `make synth`.
 | Tone guard on random data, 20 sectors per build, 21 dB | never holds | held in 0 of 92,440 data clocks (large) and 0 of 184,760 (small) | `make tone-guard` |
 | Line and branch coverage of the RTL, both builds | 90 % | 99.3 % of lines, 97.8 % of branch arms | `make coverage` after `make test` |
 | Cover points of the test plan, both builds | every point reached or excluded | 84 of 84 reached, none excluded | `make coverage` after `make test` |
-| Mutant table, 46 rows of deliberate test bugs | each killed, proved equal, or at most two waived | 36 killed, 9 proved equal (M46 and M50 only under the servo symbol stage's gate rule, which no proof has decided), 1 waived (M09) | `make mutants` |
+| Mutant table, 46 rows of deliberate test bugs | each killed, proved equal, or at most two waived | 36 killed, 9 proved equal (M46 and M50 under the servo symbol stage's gate rule, proved by `make formal` at the small build only), 1 waived (M09) | `make mutants` |
 | Large build at 450 MHz, slow corner, synthesis estimate | met | +26 ps (-131 ps with ideal clocks), 2,289,913 cells, 187 RAM macros; every unit row met, `dsg_srv` included | `make synth` |
 | Small build at 450 MHz, slow corner, synthesis estimate | met | +21 ps (-167 ps with ideal clocks), 1,351,101 cells, 158 RAM macros; every unit row met, `dsg_srv` included | `make synth` |
 | Each sign-off run synthesized alone under the unit constraints, slow corner | not stated | 15 of 15 met by the estimate, `dsg_regs` by only 2 ps; no output is reached from an input through logic alone | `make pnr-synth` |
@@ -327,13 +327,13 @@ It adds to release 1.0 the servo demodulator and the windowed sync search.
   fail (`top_sync_window` and the two rows of `top_sync_window_short`) are
   reads that miss both marks and end with `END_SYNC_TIMEOUT`, or a read at a
   64-bit preamble that is framed by SM1 where the row asks for SM2, and the
-  RTL equals the model in every clock of each. The proof `srv_sym_gate_prove`
-  is undecided and listed, so the mutants M46 and M50 are proved equal only
-  under the rule it states, which an assertion checks in every servo
-  simulation. A SAM can still be taken at a wrong place with an OK status
-  with a chance of 4.3e-8 per wedge, and only when an inverted SAM is read
-  with `srv_phase_ofs` one servo bit high at 4 samples per servo bit (servo
-  chapter, section SAM search). The other entries of `dv/known_issues.list`
+  RTL equals the model in every clock of each. The rule under which the
+  mutants M46 and M50 are proved equal is proved unbounded by
+  `srv_sym_gate_prove` at the small build, and at the large build only an
+  assertion checks it, in every servo simulation. A SAM can still be taken
+  at a wrong place with an OK status with a chance of 4.3e-8 per wedge, and
+  only when an inverted SAM is read with `srv_phase_ofs` one servo bit high
+  at 4 samples per servo bit (servo chapter, section SAM search). The other entries of `dv/known_issues.list`
   are thin margins, runs not made and weaknesses found by reasoning.
 - Every target is given in the table of measured results with its make
   target, and every one is met. The aim of half an hour for `make ci` is
