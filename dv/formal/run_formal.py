@@ -194,7 +194,7 @@ def describe(proof):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--only", nargs="+", metavar="NAME", help="run only these tasks")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--time-limit", type=int, default=600, metavar="SECONDS",
                         help="a task still running then is UNDECIDED")
     args = parser.parse_args()
