@@ -1675,17 +1675,32 @@ a copy of the RTL under the build folder, never to the product, and runs the
 test that the row names under the simulator. The mutant is killed when that
 test fails by a check, an assertion or the testbench's cycle watchdog. A
 build error or a wall-clock time-out is not a kill. A mutant that survives
-must be proved equal to the original by eqy or by a SymbiYosys miter
-(``dv/mutants/prove_equivalent.py`` and ``equivalent.list``) or waived in
+must be proved equal to the original by Yosys's equivalence passes, by eqy
+or by a SymbiYosys miter (``dv/mutants/prove_equivalent.py`` and
+``equivalent.list``) or waived in
 ``waived.list``, and the table allows two waivers in all.
 
 ``make mutants`` runs the proofs first, five at a time within 2,400 s each,
 and then the rows, one per core at a time, each within 900 s, because run
 beside the rows the longest proofs did not finish within their limit. The
-proofs of M22, M27 and M28 name the partitions that abc pdr proves faster
-than the default SAT attempt, and M28's splits the wide cells of
-``dsg_ldpc_wb`` before partitioning, which took it from about 2,000 s to
-180 s of processor time. A row takes its test's vectors from the cache in
+proofs of M22 and M28 name the partitions that abc pdr proves faster than
+the default SAT attempt, and M28's splits the wide cells of ``dsg_ldpc_wb``
+before partitioning, which took it from about 2,000 s to 180 s of processor
+time.
+
+M20, M27, M38 and M39 are proved first with Yosys's own equivalence passes
+(``equiv_make``, ``equiv_simple``, ``equiv_induct`` and ``equiv_status
+-assert``) on the gold and gate scripts of their eqy files. Both copies are
+flattened, and every black box is removed with its inputs made outputs, which
+are compared, and its outputs made inputs, which both copies share. On two
+cores eqy took 727 s for M27 and 497 s for M20 (wall-clock, with the nine
+proofs five at a time), and these passes took 36 s and 26 s (two at a
+time). Only a full proof counts. Any other end, the 180 s
+limit included, is no verdict, and eqy then runs as for the other rows. As a
+check that these passes do find a difference, they were run once on the
+killed rows M02, M06 and M18 with M27's reading and on M23 with M20's, and
+reported unproven matches in each. They were not used for M13, M22 and M28,
+whose arithmetic they did not prove within several minutes. A row takes its test's vectors from the cache in
 ``build/vectors`` that ``make test`` fills, as long as the writer's sources
 and every file and environment variable that it read are unchanged in the
 row's copy. Otherwise the row runs the writer again. A row whose vectors

@@ -9,6 +9,14 @@ other files from rtl/ and dv/ of the project. The copy is made here, from the
 mutant table, in a run folder under the build folder. Anything but a full
 proof fails: a failed or undecided partition or miter, a read error, a missing
 status or a time-out.
+
+The mutants of EQUIV_FIRST are tried first with Yosys's own equivalence
+passes on the .eqy file's gold and gate scripts, both flattened, with the
+inputs of every black box compared as outputs and their outputs shared as
+inputs. Those passes match the signals of both copies by name and prove
+every match by induction, which takes seconds for these units where eqy's
+partitions take minutes. Only a full proof counts. Any other end, a time-out
+included, is no verdict, and eqy then runs as for every other mutant.
 """
 
 import argparse
@@ -27,6 +35,61 @@ ROOT = HERE.parents[1]
 sys.path.insert(0, str(HERE))
 
 from run import apply, load_rows  # noqa: E402
+
+# Mutants whose equivalence Yosys's passes prove in seconds
+EQUIV_FIRST = ("M20", "M27", "M38", "M39")
+EQUIV_TIME = 180
+
+
+def eqy_sections(config):
+    # Read the command lines of each section of an eqy file
+    sections = {}
+    current = None
+    for line in config.read_text().splitlines():
+        line = line.strip()
+        if line.startswith("[") and line.endswith("]"):
+            current = line[1:-1]
+            sections[current] = []
+        elif current is not None and line and not line.startswith("#"):
+            sections[current].append(line)
+    return sections
+
+
+def equiv_script(config):
+    # Build the Yosys script that proves gold and gate equal by matched names
+    sections = eqy_sections(config)
+    lines = []
+    for side in ("gold", "gate"):
+        lines += sections[side]
+        lines += ["flatten", "expose -evert", f"rename -top {side}", f"design -stash {side}"]
+    lines += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
+              "equiv_make gold gate equiv", "hierarchy -top equiv", "async2sync",
+              "equiv_simple -seq 5", "equiv_induct", "equiv_status -assert"]
+    return "\n".join(lines) + "\n"
+
+
+def prove_by_equiv(config, run_dir, env):
+    """PASS when Yosys's passes prove every match, otherwise None and the reason."""
+    script = run_dir / "equiv.ys"
+    script.write_text(equiv_script(config))
+    log = run_dir / "equiv.log"
+    start = time.monotonic()
+    with open(log, "w") as out:
+        proc = subprocess.Popen(["yosys", "-q", "-l", str(log.with_suffix(".full.log")),
+                                 str(script)], cwd=run_dir, env=env, stdout=out,
+                                stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            code = proc.wait(timeout=EQUIV_TIME)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGTERM)
+            proc.wait()
+            return None, f"no answer from Yosys's passes in {EQUIV_TIME} s"
+    seconds = time.monotonic() - start
+    full = log.with_suffix(".full.log")
+    text = full.read_text(errors="replace") if full.exists() else ""
+    if code == 0 and "Equivalence successfully proven!" in text:
+        return "PASS", f"{seconds:.0f} s"
+    return None, f"Yosys's passes ended with exit {code} after {seconds:.0f} s"
 
 
 def prove(row, build, timeout, threads):
@@ -63,6 +126,17 @@ def prove(row, build, timeout, threads):
         tool = "eqy"
 
     env = dict(os.environ, TMPDIR="/tmp")
+
+    # Try Yosys's equivalence passes first where they are fast
+    tried = ""
+    if tool == "eqy" and row["id"] in EQUIV_FIRST:
+        print(f"running {row['id']} with Yosys's equivalence passes", flush=True)
+        verdict, why = prove_by_equiv(eqy_config, run_dir, env)
+        if verdict == "PASS":
+            where = run_dir / "equiv.full.log"
+            where = where.relative_to(ROOT) if where.is_relative_to(ROOT) else where
+            return row, "PASS", f"Yosys's equivalence passes, {why}, log {where}"
+        tried = f"{why}, then "
     log = run_dir / f"{tool}.log"
     start = time.monotonic()
     print(f"running {row['id']} with {tool}", flush=True)
@@ -86,7 +160,7 @@ def prove(row, build, timeout, threads):
              if (run_dir / "work" / m).exists()]
     verdict = marks[0] if len(marks) == 1 else "ERROR"
     where = log.relative_to(ROOT) if log.is_relative_to(ROOT) else log
-    return row, verdict, f"{tool}, {seconds:.0f} s, log {where}"
+    return row, verdict, f"{tried}{tool}, {seconds:.0f} s, log {where}"
 
 
 def main():
