@@ -393,7 +393,9 @@ class SimCache:
 
     The first run of a bench compiles into a folder of its own and, when it passes, leaves it
     as the bench's folder. Every later run gets a copy, because the simulator rewrites the
-    folder it is given. The bench's folder goes when its last run ends.
+    folder it is given. The simulator compiles only the code that a run reaches, so a later
+    passing run whose folder has grown leaves its folder in place of the bench's. The bench's
+    folder goes when its last run ends.
     """
 
     def __init__(self, build, runs):
@@ -418,13 +420,18 @@ class SimCache:
         with self.lock:
             self.left[key] -= 1
             master = self.root / key
-            if passed and not master.is_dir():
+            if passed and folder_size(private) > folder_size(master):
                 self.root.mkdir(parents=True, exist_ok=True)
+                shutil.rmtree(master, ignore_errors=True)
                 private.rename(master)
             else:
                 shutil.rmtree(private, ignore_errors=True)
             if self.left[key] <= 0:
                 shutil.rmtree(master, ignore_errors=True)
+
+
+def folder_size(folder):
+    return sum(p.stat().st_size for p in folder.rglob("*") if p.is_file()) if folder.is_dir() else -1
 
 
 def bench_key(row, name):
