@@ -15,6 +15,14 @@ measures line and branch coverage. You run one test, or all of them, with
 Vectors are written at run time into the test's own build folder, which the
 testbench receives as ``+vec=<dir>``. No vector file is committed.
 
+The runner builds each Verilator testbench once for all of its rows. It
+compiles the models of the benches whose runs last about a second
+(``QUICK_BENCHES`` in the runner) without C++ optimization, which halves
+their build time. For every bench with more than one row, the simulator's
+compiled design is kept after the first passing run, and each later run
+starts from a copy of it. The runner sizes its parallel work from the cores
+it may run on, so ``taskset`` or a container that narrows them is honoured.
+
 Reference model
 ---------------
 
