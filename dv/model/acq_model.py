@@ -1,5 +1,7 @@
 """Bit-exact per-clock model of dsg_tim, dsg_agc and dsg_acq."""
 
+import functools
+
 import numpy as np
 
 from model import eq_model
@@ -59,9 +61,13 @@ def wrap_signed(value, width):
 
 
 def preamble_levels(zone):
-    g = (zone["g0"], zone["g1"], zone["g2"])
-    return [eq_model.target_level(*g, bits) for bits in
-            ((0, 0, 1), (0, 1, 1), (1, 1, 0), (1, 0, 0))]
+    return list(target_preamble(zone["g0"], zone["g1"], zone["g2"]))
+
+
+@functools.lru_cache(maxsize=None)
+def target_preamble(g0, g1, g2):
+    return tuple(eq_model.target_level(g0, g1, g2, bits) for bits in
+                 ((0, 0, 1), (0, 1, 1), (1, 1, 0), (1, 0, 0)))
 
 
 def tap_vector(zone, taps):
@@ -72,8 +78,14 @@ def tap_vector(zone, taps):
 
 
 def phase_reference(zone, taps):
-    target = phi(zone["g0"] - zone["g1"] - zone["g2"], zone["g2"] - zone["g0"] - zone["g1"])
-    return (target - phi(*tap_vector(zone, taps))) % 128
+    return target_phase(zone["g0"], zone["g1"], zone["g2"], tuple(zone["tap_init"][:taps]), taps)
+
+
+# Keep each set's reference, which the timing loop asks for in every clock
+@functools.lru_cache(maxsize=None)
+def target_phase(g0, g1, g2, tap_init, taps):
+    target = phi(g0 - g1 - g2, g2 - g0 - g1)
+    return (target - phi(*tap_vector({"tap_init": tap_init}, taps))) % 128
 
 
 def toward(value, target):
@@ -108,16 +120,14 @@ class Correlator:
         new_corr = {"valid": valid, "tone": tone, "in_phase": i_sum, "quadrature": q_sum}
 
         # Window sums over the history
-        self.sums = (sum(h[0] for h in self.history), sum(h[1] for h in self.history),
-                     sum(h[2] for h in self.history), int(all(h[3] for h in self.history)))
+        in_phase, quadrature, magnitude, valid = zip(*self.history)
+        self.sums = (sum(in_phase), sum(quadrature), sum(magnitude), int(all(valid)))
 
-        # Partial sums of the port register
+        # Partial sums of the port register, lanes taken by their place in the 1100 period
         if self.port is not None:
             v, x = self.port
-            pi = sum(x[l] for l in range(self.lanes) if l % 4 == 0) - \
-                sum(x[l] for l in range(self.lanes) if l % 4 == 2)
-            pq = sum(x[l] for l in range(self.lanes) if l % 4 == 3) - \
-                sum(x[l] for l in range(self.lanes) if l % 4 == 1)
+            pi = sum(x[0::4]) - sum(x[2::4])
+            pq = sum(x[3::4]) - sum(x[1::4])
             pa = sum(abs(s) for s in x)
             self.history = self.history[1:] + [(pi, pq, pa, v)]
         self.port = (adc_valid, list(adc_sample))
@@ -343,30 +353,56 @@ PRBS = prbs7(127)
 
 
 def mark_expectation(zone, glb, which):
-    n = glb["sm_len"]
     pattern = glb["sm1"] if which == 1 else glb["sm2"]
-    b = [(pattern >> j) & 1 for j in range(n)]
     if which == 1:
-        b += [0, 0]
+        tail = (0, 0)
     else:
         gap = zone["gap_len"]
-        b += [PRBS[(gap - 1) % 127], PRBS[(gap - 2) % 127]]
-    g = (zone["g0"], zone["g1"], zone["g2"])
-    return [eq_model.target_level(*g, (b[j + 2], b[j + 1], b[j])) for j in range(n)]
+        tail = (PRBS[(gap - 1) % 127], PRBS[(gap - 2) % 127])
+    return list(mark_levels(glb["sm_len"], pattern, tail, zone["g0"], zone["g1"], zone["g2"]))
 
 
-def sync_errors(history, marked, lanes, exp, margin):
-    """Error count of the window ending at each lane of the newest clock in history.
+# Keep each mark's levels, which the sync search asks for in every clock
+@functools.lru_cache(maxsize=None)
+def mark_levels(n, pattern, tail, g0, g1, g2):
+    b = [(pattern >> j) & 1 for j in range(n)] + list(tail)
+    return tuple(eq_model.target_level(g0, g1, g2, (b[j + 2], b[j + 1], b[j])) for j in range(n))
+
+
+@functools.lru_cache(maxsize=None)
+def window_index(lanes, n):
+    """History index of sample j of the window ending at each lane, lane 0 first."""
+    return np.arange(lanes - 1, -1, -1)[:, None] + np.arange(n)
+
+
+def sync_errors(history, marked, lanes, exps, margin):
+    """Error counts of the windows ending at each lane of the newest clock in history, for
+    each mark's expected levels in exps (of one length).
 
     A sample marked as an erasure is an error whatever its value.
     """
-    n = len(exp)
-    counts = []
-    for o in range(lanes):
-        base = lanes - 1 - o
-        counts.append(sum(int(bool(marked[base + j]) or abs(history[base + j] - exp[j]) > margin)
-                          for j in range(n)))
-    return counts
+    index = window_index(lanes, len(exps[0]))
+    samples = np.array(history, dtype=np.int64)[index]
+    erased = np.array(marked, dtype=bool)[index]
+    wrong = erased | (np.abs(samples - np.array(exps, dtype=np.int64)[:, None, :]) > margin)
+    return wrong.sum(axis=2).tolist()
+
+
+class ClockErrors:
+    """sync_errors of one clock, counted when they are first looked at.
+
+    The counts of most clocks are never used, because a window is chosen only while the
+    sequencer searches and SM2's window only in its own decision clock.
+    """
+
+    def __init__(self, history, marked, lanes, exps, margin):
+        self.inputs = (history, marked, lanes, exps, margin)
+        self.counts = None
+
+    def __getitem__(self, mark_index):
+        if self.counts is None:
+            self.counts = sync_errors(*self.inputs)
+        return self.counts[mark_index]
 
 
 def best_window(first, counts, last=None):
@@ -466,13 +502,13 @@ class SyncSearch:
         # counts and the next clock's
         choice = None
         frame = self.windows
-        if (self.hits is not None and self.copy is not None and self.counts is not None
-                and frame is not None):
-            hit_clock, flag, hits = self.hits
+        if (self.hits is not None and self.hits[1] and self.copy is not None
+                and self.counts is not None and frame is not None):
+            hit_clock, _, hits = self.hits
             for which in (1, 2):
                 inside = [o for o in range(L) if hits[which - 1][o]
                           and frame.inside(which, hit_clock, o)]
-                if flag and inside:
+                if inside:
                     first = inside[0]
                     joined = self.copy[2][which - 1] + self.counts[2][which - 1]
                     last = frame.last_offset(which, hit_clock)
@@ -494,15 +530,17 @@ class SyncSearch:
                       "s2": None if best is None else best[0]}
             self.armed = None
 
-        # Pipeline: hits and copy of the counts, counts, errors, history
+        # Pipeline: hits and copy of the counts, counts, errors, history. Only the hits of a
+        # searched clock are ever looked at, so the others are left out.
         hits = None
         if self.counts is not None:
             clock, flag, counts = self.counts
-            hits = (clock, flag, [[int(c <= tol) for c in counts[k]] for k in range(2)])
+            hits = (clock, flag, [[int(c <= tol) for c in counts[k]] for k in range(2)]
+                    if flag else None)
         copy = self.counts
         counts = self.errors
         errors = (t - 1, self.history_flag,
-                  [sync_errors(self.history, self.marked, L, exp[k], margin) for k in range(2)])
+                  ClockErrors(self.history, self.marked, L, exp, margin))
         if eq_valid:
             self.history = list(reversed(eq_sample)) + self.history[:32]
             flags = [0] * L if eq_erasure is None else [int(bool(x)) for x in eq_erasure]
