@@ -1,5 +1,7 @@
 """Bit-exact per-clock model of dsg_dfe and dsg_eq."""
 
+import functools
+import operator
 from dataclasses import dataclass
 
 LARGE = {"lanes": 8, "taps": 10, "lms": "full"}
@@ -40,15 +42,19 @@ def zone_field(zone, name):
 
 
 def sat(value, width):
-    low = -(1 << (width - 1))
     high = (1 << (width - 1)) - 1
-    return min(max(value, low), high)
+    if value > high:
+        return high
+    if value < -high - 1:
+        return -high - 1
+    return value
 
 
 def sgn(value):
     return (value > 0) - (value < 0)
 
 
+@functools.lru_cache(maxsize=None)
 def slicer_levels(g0, g1, g2):
     """Non-negative levels S4..S7 and the thresholds t45, t56, t67."""
     p, q, r = sorted((abs(g0), abs(g1), abs(g2)), reverse=True)
@@ -306,6 +312,8 @@ class Eq:
         self.taps = cfg["taps"]
         self.sign_sign = cfg["lms"] == "sign_sign"
         self.center = (self.taps - 1) // 2
+        # The FIR input window is cut from the last two clocks of samples
+        assert self.taps <= 2 * self.lanes + 1, "FIR window longer than the sample history"
         self.fixed = {self.center - 1, self.center, self.center + 1}
         self.ctl = LoopControl()
         self.acc = [0] * self.taps
@@ -345,10 +353,8 @@ class Eq:
         return [a >> ACC_FRAC for a in self.acc]
 
     def outputs(self, ref_valid, ref_level):
-        err = []
-        for lane in range(self.lanes):
-            ref = ref_level[lane] if ref_valid[lane] else self.out_level[lane]
-            err.append(sat(self.out_sample[lane] - ref, 8))
+        err = [sat(sample - (ref if valid else level), 8) for sample, ref, valid, level
+               in zip(self.out_sample, ref_level, ref_valid, self.out_level)]
         return {"eq_valid": self.out_valid, "eq_erasure": list(self.out_erasure),
                 "eq_sample": list(self.out_sample), "eq_level": list(self.out_level),
                 "eq_err": err, "acc": list(self.acc)}
@@ -365,15 +371,13 @@ class Eq:
         # Stage m: products from this clock's taps
         h = self.taps_now()
         seq = self.history + list(dfe_sample)
-        windows = []
-        for lane in range(self.lanes):
-            k = 2 * self.lanes + lane
-            windows.append([seq[k - i] for i in range(self.taps)])
-        ys = [128 + sum(h[i] * w[i] for i in range(self.taps)) for w in windows]
+        first = 2 * self.lanes - self.taps + 1
+        windows = [seq[first + lane:2 * self.lanes + lane + 1][::-1] for lane in range(self.lanes)]
+        ys = [128 + sum(map(operator.mul, h, w)) for w in windows]
 
         # Widen the clip marks over the same input window
         flags = self.clip_history + [int(bool(e)) for e in dfe_erasure]
-        clips = [int(any(flags[2 * self.lanes + lane - i] for i in range(self.taps)))
+        clips = [int(any(flags[first + lane:2 * self.lanes + lane + 1]))
                  for lane in range(self.lanes)]
         stage0 = (ys, dfe_valid, clips, windows, (zone["g0"], zone["g1"], zone["g2"]))
         if dfe_valid:
@@ -408,12 +412,10 @@ class Eq:
         en = int(bool(out["eq_valid"] and ctl.gate and self.ctl.started and not ctl.hold
                       and not ctl.tap_hold and not glb["eq_freeze"] and not ta_active and not self.runaway
                       and not tone))
-        errs = []
-        for lane in range(self.lanes):
-            keep = (ref_valid[lane] or ctl.data_field) and not out["eq_erasure"][lane]
-            errs.append(out["eq_err"][lane] if keep else 0)
+        errs = [err if (valid or ctl.data_field) and not mark else 0
+                for err, valid, mark in zip(out["eq_err"], ref_valid, out["eq_erasure"])]
         mu = zone["eq_mu_trk"] if self.ctl.gear_count >= zone["eq_gear"] else zone["eq_mu_acq"]
-        lms0 = (errs, en, mu, [list(w) for w in self.out_window], t)
+        lms0 = (errs, en, mu, self.out_window, t)
         out["runaway"] = self.runaway
         out["tone"] = tone
         out["lms_enable"] = en
@@ -444,8 +446,7 @@ class Eq:
         stage2 = None
         if self.lms[1] is not None:
             products, en1, mu1, err_clock = self.lms[1]
-            stage2 = ([sum(p[i] for p in products) for i in range(self.taps)], en1, mu1,
-                      err_clock)
+            stage2 = ([sum(column) for column in zip(*products)], en1, mu1, err_clock)
         stage1 = None
         if self.lms[0] is not None:
             errs0, en0, mu0, windows0, err_clock = self.lms[0]
@@ -453,7 +454,8 @@ class Eq:
             for lane in range(self.lanes):
                 e = errs0[lane]
                 if self.sign_sign:
-                    products.append([sgn(e) * sgn(x) for x in windows0[lane]])
+                    sign = sgn(e)
+                    products.append([sign * sgn(x) for x in windows0[lane]])
                 else:
                     products.append([e * x for x in windows0[lane]])
             stage1 = (products, en0, mu0, err_clock)
