@@ -190,19 +190,29 @@ def _trellis(y, er, lam, lvl, tables, sm_tail, engines, fixed=True):
 
     s = np.arange(STATES)
     pred0 = (s & 7) << 1
-    pat0 = s << 1
-    pat1 = pat0 | 1
+    pred1 = pred0 | 1
     rows = np.arange(engines)[:, None]
     engine_index = np.arange(engines)
     llr = np.zeros(code.CODE_BITS, dtype=dtype)
     hard = np.zeros(code.CODE_BITS, dtype=np.int64)
 
+    # Branch patterns s << 1 and (s << 1) | 1 into each state s
+    bm_even = bm[:, :, 0::2]
+    bm_odd = bm[:, :, 1::2]
+
+    # Oldest entry of the best state in every step that emits
+    emit_first = 2 * WARMUP
+    best_h = np.zeros((max(steps - emit_first, 0), engines), dtype=hist_h.dtype)
+    best_r = np.zeros((max(steps - emit_first, 0), engines), dtype=hist_r.dtype)
+
+    # Steps in which every engine has reached codeword bit 0
+    every_live = (k >= 0).all(axis=0)
+
     # Keep each history as a ring: entry j sits at (head - j) mod 45
     head = 0
     for i in range(steps):
-        bmi = bm[:, i, :]
-        c0 = pm[:, pred0] + bmi[:, pat0]
-        c1 = pm[:, pred0 | 1] + bmi[:, pat1]
+        c0 = pm[:, pred0] + bm_even[:, i, :]
+        c1 = pm[:, pred1] + bm_odd[:, i, :]
         d = c1 < c0
         new_pm = np.where(d, c1, c0)
         if fixed:
@@ -221,11 +231,11 @@ def _trellis(y, er, lam, lvl, tables, sm_tail, engines, fixed=True):
         new_r[:, :, new_head] = delta
 
         # Leave engine 0 untouched before codeword bit 0
-        live = k[:, i] >= 0
-        if live.all():
+        if every_live[i]:
             pm, hist_h, hist_r, head = new_pm, hq, new_r, new_head
         else:
             # Only engine 0 idles here; roll its ring so the heads stay shared
+            live = k[:, i] >= 0
             keep_h = np.roll(hist_h, 1, axis=2)
             keep_r = np.roll(hist_r, 1, axis=2)
             pm = np.where(live[:, None], new_pm, pm)
@@ -233,19 +243,22 @@ def _trellis(y, er, lam, lvl, tables, sm_tail, engines, fixed=True):
             hist_r = np.where(live[:, None, None], new_r, keep_r)
             head = new_head
 
-        # Emit the oldest entry of the best state
-        if i >= 2 * WARMUP:
+        # Take the oldest entry of the best state
+        if i >= emit_first:
             oldest = (head + 1) % HISTORY
             best = np.argmin(pm, axis=1)
-            hb = hist_h[engine_index, best, oldest]
-            rel = hist_r[engine_index, best, oldest].astype(dtype)
-            b = k[:, i] - LATENCY
-            total = np.where(hb == 0, rel, -rel)
-            out = total - lam[b]
-            if fixed:
-                out = np.clip(out, -LLR_MAX, LLR_MAX)
-            llr[b] = out
-            hard[b] = hb
+            best_h[i - emit_first] = hist_h[engine_index, best, oldest]
+            best_r[i - emit_first] = hist_r[engine_index, best, oldest]
+
+    # Emit every step's entry, each engine at its own bits
+    b = (k[:, emit_first:] - LATENCY).T
+    rel = best_r.astype(dtype)
+    total = np.where(best_h == 0, rel, -rel)
+    out = total - lam[b]
+    if fixed:
+        out = np.clip(out, -LLR_MAX, LLR_MAX)
+    llr[b] = out
+    hard[b] = best_h
     return llr, hard
 
 
