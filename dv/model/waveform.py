@@ -1,5 +1,7 @@
 """Lorentzian read-back waveform at 128 phases per bit, as integers."""
 
+import functools
+
 import numpy as np
 
 OVERSAMPLE = 128
@@ -33,16 +35,27 @@ def noiseless(bits, pw50, freq_ppm=0.0):
     keep = where < length
     impulses = np.zeros(length)
     impulses[where[keep]] = steps[keep]
-    kernel = lorentzian(np.arange(-KERNEL_BITS * OVERSAMPLE, KERNEL_BITS * OVERSAMPLE + 1)
-                        / OVERSAMPLE, pw50)
     half = KERNEL_BITS * OVERSAMPLE
-    size = length + kernel.size - 1
+    size = length + 2 * half
     fft_size = 1 << int(np.ceil(np.log2(size)))
-    full = np.fft.irfft(np.fft.rfft(impulses, fft_size) * np.fft.rfft(kernel, fft_size), fft_size)
+    full = np.fft.irfft(np.fft.rfft(impulses, fft_size) * kernel_spectrum(pw50, fft_size),
+                        fft_size)
     signal = full[half:half + length]
     return signal[KERNEL_BITS * OVERSAMPLE:]
 
 
+# Keep the last two kernel spectra, because most sectors of a writer share one FFT size
+@functools.lru_cache(maxsize=2)
+def kernel_spectrum(pw50, fft_size):
+    """Spectrum of the Lorentzian kernel over +-KERNEL_BITS, zero-padded to fft_size."""
+    kernel = lorentzian(np.arange(-KERNEL_BITS * OVERSAMPLE, KERNEL_BITS * OVERSAMPLE + 1)
+                        / OVERSAMPLE, pw50)
+    spectrum = np.fft.rfft(kernel, fft_size)
+    spectrum.flags.writeable = False
+    return spectrum
+
+
+@functools.lru_cache(maxsize=None)
 def preamble_peak(pw50):
     """Peak of the 1100 pattern over all phases, for unit isolated-transition peak."""
     bits = np.array([1, 1, 0, 0] * 160, dtype=np.uint8)
