@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Vectors for servo wedges through dsg_top, between and within read sectors."""
 
+import copy
 import functools
 import math
 import pathlib
@@ -109,11 +110,14 @@ def sectors(cfg, out, seed):
     zone, glb = with_servo(zone_vectors.top_zone(lanes, TOP[1]), top_vectors.default_glb(),
                            fmt, RATE_TOP)
 
+    # Render each read once, and give each layout copies that the plan places
+    reads = [top_vectors.Read(cfg, zone, glb, TOP[0], seed + index, freq_ppm=TOP[1])
+             for index in range(SECTORS_PER_WEDGE + 1)]
+
     def layout(wedges):
         plan = srv_top.ServoPlan(cfg, zone, glb, TOP[0])
-        for index in range(SECTORS_PER_WEDGE + 1):
-            plan.read(top_vectors.Read(cfg, zone, glb, TOP[0], seed + index,
-                                       freq_ppm=TOP[1]))
+        for index, read in enumerate(reads):
+            plan.read(copy.copy(read))
             if wedges and index == SECTORS_PER_WEDGE - 1:
                 plan.wedge(srv_top.WedgePlay(cfg, fmt, RATE_TOP, seed + 50, track=TRACK,
                                              offset=0.2, wedge_no=17, ppm=100.0))

@@ -407,10 +407,15 @@ def build_hard(build, cfg, size, name="hard", needed=HARD_GLOBAL, full=False):
     """The hard sector among one-pass neighbours, with the first burst that needs exactly
     the given global iterations in the model."""
     bursts = HARD_BURSTS[build] if needed == HARD_GLOBAL else FEWER_BURSTS[needed]
+    easy = None
     for burst in bursts:
         case = Case(name, build, cfg, HARD_GLOBAL)
-        rng = np.random.default_rng(SEED)
-        pool = case.easy_pool(rng)
+
+        # Render the easy sectors once, because every burst tried plays the same ones
+        if easy is None:
+            rng = np.random.default_rng(SEED)
+            easy = [Sector(rng, case.zone, case.glb) for _ in range(EASY_WAVES)]
+        pool = [case.plan.waveform(sector) for sector in easy]
         hard = case.plan.waveform(Sector(np.random.default_rng(SEED + burst), case.zone,
                                          case.glb, burst=(HARD_BURST_START, burst),
                                          name="hard"))

@@ -7,7 +7,7 @@ import sys
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
-from model import (corner, regmap, reset_vectors, srv_model, srv_top,  # noqa: E402
+from model import (code, corner, regmap, reset_vectors, srv_model, srv_top,  # noqa: E402
                    top_vectors, write_model)
 
 SEED = 9700
@@ -116,7 +116,8 @@ def scenario(cfg, out, seed, delay):
     label = f"commit_write_{'m' if delay < 0 else 'p'}{abs(delay)}"
     glb = top_vectors.default_glb()
     old, new = zones(lanes)
-    words_first = top_vectors.Read(cfg, old, glb, OLD_INDEX, seed).host_words
+    # Draw the first sector's words as a read of that seed does, without its waveform
+    words_first = code.random_host_words(np.random.default_rng(seed))
     read = top_vectors.Read(cfg, new, glb, NEW_INDEX, seed + 1)
 
     # Check that the second sector tells the two sets apart
