@@ -202,7 +202,14 @@ gate-top:
 codegen:
 	$(PYTHON) rtl/dsg_code_gen.py --check
 
-ci: lint elab test coverage formal mutants
+# Run every check in turn and print the time of each
+CI_STAGES := lint elab test coverage formal mutants
+ci:
+	@for stage in $(CI_STAGES); do \
+	  start=$$(date +%s); \
+	  $(MAKE) --no-print-directory $$stage || exit 1; \
+	  echo "ci: $$stage took $$(( $$(date +%s) - start )) s"; \
+	done
 
 clean:
 	rm -rf build
