@@ -337,12 +337,12 @@ It adds to release 1.0 the servo demodulator and the windowed sync search.
   are thin margins, runs not made and weaknesses found by reasoning.
 - Every target is given in the table of measured results with its make
   target, and every one is met. The aim of half an hour for `make ci` is
-  missed. On a fresh clone of commit `e0d3934` with an empty HOME, held to
-  two cores of an eight-core machine, `.ci/run` had passed `lint` and `elab`
-  and finished 171 of the 261 test runs of `make test` (101 minutes of
-  processor time in the runs, builds and vector writers so far) when it was
-  stopped after 53 minutes, so a two-core machine needs well over an hour
-  for the whole of it. The block is laid out unit by
+  missed. On a fresh clone of commit `7628784` with an empty HOME, `JOBS=2`
+  and the runs held to two cores of an eight-core machine, `.ci/run` passed
+  in 66 minutes: `lint` and `elab` about 3, `make test` about 52 (255 runs
+  passed, 6 listed KNOWN), `coverage` under 1, `formal` about 2.5 and
+  `mutants` about 8. The commit after it adds only the printed stage times
+  of `make ci`; its own time on two cores was not measured. The block is laid out unit by
   unit, not whole.
 
 ## Known issues
