@@ -341,9 +341,9 @@ It adds to release 1.0 the servo demodulator and the windowed sync search.
   and the runs held to two cores of an eight-core machine, `.ci/run` passed
   in 66 minutes: `lint` and `elab` about 3, `make test` about 52 (255 runs
   passed, 6 listed KNOWN), `coverage` under 1, `formal` about 2.5 and
-  `mutants` about 8. The commit after it adds only the printed stage times
-  of `make ci`; its own time on two cores was not measured. The block is laid out unit by
-  unit, not whole.
+  `mutants` about 8. The commits after it add only the printed stage times
+  of `make ci` and this text; their own time on two cores was not measured.
+  The block is laid out unit by unit, not whole.
 
 ## Known issues
 
