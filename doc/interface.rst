@@ -21,6 +21,7 @@ the specification:
 
    equalizer
    acquisition
+   two_reader
    buffer
    detector
    decoder
@@ -63,6 +64,9 @@ values of it are shipped, and the file lists ``rtl/dsg_large.f`` and
    * - Result entries
      - 12
      - 6
+   * - Readers (``readers``)
+     - 2
+     - 1
    * - Top-zone rate at 450 MHz
      - 3.6 Gb/s
      - 1.8 Gb/s
@@ -195,8 +199,10 @@ clock after a reset is:
 Ports
 -----
 
-``LANES`` is the configuration's lane count. Lane 0 carries the earliest bit
-of each clock.
+``LANES`` is the configuration's lane count and ``READERS`` its reader count
+(2 in the large build, 1 in the small build). Lane 0 carries the earliest bit
+of each clock. With one reader, the reader-indexed ports have exactly the
+bits of the unindexed ports of a one-reader channel.
 
 .. list-table::
    :header-rows: 1
@@ -221,20 +227,21 @@ of each clock.
        is up
    * - ``adc_sample``
      - in
-     - LANES x 6
-     - signed ADC samples, lane 0 the earliest
+     - READERS x LANES x 6
+     - signed ADC samples of each reader, ``adc_sample[r][l]``, lane 0 the
+       earliest; both readers are sampled on one clock and one phase
    * - ``fe_phase``
      - out
      - 7
-     - sampling phase code in 1/128 of a bit
+     - sampling phase code in 1/128 of a bit, common to both readers
    * - ``fe_gain``
      - out
-     - 8
-     - front-end gain code
+     - READERS x 8
+     - front-end gain code of each reader, ``fe_gain[r]``
    * - ``fe_pole``
      - out
-     - 4
-     - highpass-pole code
+     - READERS x 4
+     - highpass-pole code of each reader, ``fe_pole[r]``
    * - ``read_gate``
      - in
      - 1
@@ -341,10 +348,10 @@ use exactly this one-clock delay.
        clock it takes the change from the previous code in -64 to +63 and
        accumulates it. The block never changes the code by 64 or more in one
        clock.
-   * - ``fe_gain``
+   * - ``fe_gain[r]``
      - Amplitude factor 2^((code - 128) / 32), so code 128 is 0 dB and one
        code is about 0.19 dB.
-   * - ``fe_pole``
+   * - ``fe_pole[r]``
      - Highpass corner, 0 the lowest. The zone's ``pole_code`` normally and
        its ``pole_ta`` during a thermal asperity, stepping back one code at
        a time after a re-trip and after the read gate falls.
@@ -600,6 +607,17 @@ ignored without an error. Bits that are not listed read as 0.
      - ``SRV_PRE`` to ``SRV_WEAK``
      - RW
      - servo format (see `Servo registers`_)
+   * - 0x05C
+     - ``READERS``
+     - RO
+     - [1:0] reader count of the configuration (2 large, 1 small)
+   * - 0x060
+     - ``LAST_READERS``
+     - RO, reset 0
+     - reader status of the sector of ``LAST_STATUS``: [7:0] tone amplitude
+       of reader 0, [15:8] tone amplitude of reader 1, [16] ``primary``,
+       [17] ``two_reader``, [18] ``fallback`` (see :doc:`two_reader`,
+       section Reader status). Bits [18:8] read 0 in a one-reader build
    * - 0x080 to 0x0A4
      - ``SRV_STATUS`` to ``SRV_COUNT``
      - RO, reset 0
@@ -612,6 +630,11 @@ ignored without an error. Bits that are not listed read as 0.
      - ``SRV_STEP[z]``
      - RW, reset 0x1000
      - [15:0] ``srv_step`` of zone z (0 to 31)
+   * - 0x400 + 32 z + 4 (w - 16)
+     - ``ZONE[z].W[w]``
+     - RW, not reset
+     - two-reader word w (16 to 23) of zone entry z (0 to 31); reads 0 and
+       ignores writes in a one-reader build
    * - 0x800 + 64 z + 4 w
      - ``ZONE[z].W[w]``
      - RW, not reset
@@ -623,7 +646,8 @@ small build.
 Zone entry
 ~~~~~~~~~~
 
-Each of the 32 entries holds 16 words. Every field maps to the field of the
+Each of the 32 entries holds 24 words, 16 at 0x800 and the eight two-reader
+words at 0x400. Every field maps to the field of the
 same name in ``dsg_zone_t``. Signed fields are two's complement. The table
 is a RAM that is not reset, so you must write an entry before you commit it.
 Bits outside the fields are not stored and read as 0.
@@ -681,6 +705,31 @@ Bits outside the fields are not stored and read as 0.
      - ``det_level[4]`` to ``det_level[7]``, placed as in word 13
    * - 15
      - ``precomp[k]`` at [4k+3:4k] for k = 0 to 7
+   * - 16
+     - ``comb_tap_pri[0]`` to ``comb_tap_pri[2]``, placed as in word 4,
+       [30] ``two_reader``, [31] ``primary``
+   * - 17
+     - ``comb_tap_pri[3]`` to ``comb_tap_pri[5]``, placed as in word 4
+   * - 18
+     - ``comb_tap_pri[6]`` to ``comb_tap_pri[8]``, placed as in word 4
+   * - 19
+     - [9:0] ``comb_tap_pri[9]``, [13:10] ``rd_delay``, [19:16]
+       ``sec_agc_shift``, [23:20] ``sec_ofs_shift``, [31:24]
+       ``sec_amp_target``
+   * - 20
+     - ``comb_tap_sec[0]`` to ``comb_tap_sec[2]``, placed as in word 4
+   * - 21
+     - ``comb_tap_sec[3]`` to ``comb_tap_sec[5]``, placed as in word 4
+   * - 22
+     - ``comb_tap_sec[6]`` to ``comb_tap_sec[8]``, placed as in word 4
+   * - 23
+     - [9:0] ``comb_tap_sec[9]``, [23:16] ``sec_gain_init``, [31:24]
+       ``sec_asym_a`` (signed)
+
+The two-reader fields (words 16 to 23) are described in the :doc:`two_reader`
+chapter. In the small build they read as 0 and the block reads every zone as
+a one-reader zone of reader 0. A zone whose words 16 to 23 are all 0 is a
+one-reader zone of reader 0, as every zone was before two-reader combining.
 
 The asperity fields (``ta_level``, ``ta_clip_count``, ``ta_release``,
 ``ta_hold``, ``pole_code``, ``pole_ta``, ``ta_retrip`` and ``ta_gap_step``)
@@ -972,7 +1021,8 @@ the large build.
    * - 0x080
      - ``SRV_STATUS``
      - [2:0] status, [8] amplitude valid, [9] SAM valid, [10] track valid,
-       [11] wedge valid, [15:12] bursts A to D valid (A in bit 12)
+       [11] wedge valid, [15:12] bursts A to D valid (A in bit 12), [16]
+       the reader the wedge was read from (the primary of the active set)
    * - 0x084
      - ``SRV_SAM_POS``
      - [11:0] SAM position in servo bits from the gate

@@ -15,6 +15,7 @@ package dsg_pkg;
     int unsigned engines;
     int unsigned slots;
     int unsigned results;
+    int unsigned readers;
   } dsg_cfg_t;
 
   localparam dsg_cfg_t DSG_LARGE = '{
@@ -23,7 +24,8 @@ package dsg_pkg;
       lms: LMS_FULL,
       engines: 16,
       slots: 4,
-      results: 12
+      results: 12,
+      readers: 2
   };
 
   localparam dsg_cfg_t DSG_SMALL = '{
@@ -32,7 +34,8 @@ package dsg_pkg;
       lms: LMS_SIGN_SIGN,
       engines: 8,
       slots: 3,
-      results: 6
+      results: 6,
+      readers: 1
   };
 
   // Build selected by the file list
@@ -47,6 +50,7 @@ package dsg_pkg;
   localparam int unsigned MAX_TAPS = 10;
   localparam int unsigned MAX_SLOTS = 4;
   localparam int unsigned MAX_RESULTS = 16;
+  localparam int unsigned MAX_READERS = 2;
 
   // Sample and loop widths
   localparam int unsigned ADC_W = 6;
@@ -63,6 +67,8 @@ package dsg_pkg;
   localparam int unsigned SHIFT_W = 4;
   localparam int unsigned GEAR_W = 16;
   localparam int unsigned DET_VAR_W = 12;
+  localparam int unsigned RD_DELAY_W = 4;
+  localparam int unsigned AMP_W = 8;
 
   // Code and sector geometry
   localparam int unsigned CIRC = 256;
@@ -98,6 +104,7 @@ package dsg_pkg;
   localparam int unsigned RES_ADDR_W = 7;
   localparam int unsigned ZONES = 32;
   localparam int unsigned ZONE_WORDS = 16;
+  localparam int unsigned ZONE_EXT_WORDS = 8;
   localparam int unsigned RECORDS = 16;
 
   // Host stream
@@ -158,6 +165,16 @@ package dsg_pkg;
     logic                           det_np_enable;
     logic                           det_level_adapt;
     logic [7:0][PRECOMP_W-1:0]      precomp;
+    logic                           two_reader;
+    logic                           primary;
+    logic [RD_DELAY_W-1:0]          rd_delay;
+    logic [MAX_TAPS-1:0][TAP_W-1:0] comb_tap_pri;
+    logic [MAX_TAPS-1:0][TAP_W-1:0] comb_tap_sec;
+    logic [GAIN_W-1:0]              sec_gain_init;
+    logic signed [7:0]              sec_asym_a;
+    logic [7:0]                     sec_amp_target;
+    logic [SHIFT_W-1:0]             sec_agc_shift;
+    logic [SHIFT_W-1:0]             sec_ofs_shift;
   } dsg_zone_t;
 
   // Global settings that travel with the zone set
@@ -180,6 +197,15 @@ package dsg_pkg;
     dsg_zone_t             zone;
     dsg_glb_t              glb;
   } dsg_set_t;
+
+  // Reader status of one sector
+  typedef struct packed {
+    logic             fallback;
+    logic             two_reader;
+    logic             primary;
+    logic [AMP_W-1:0] amp1;
+    logic [AMP_W-1:0] amp0;
+  } dsg_rd_info_t;
 
   // Loop control from the read sequencer
   typedef struct packed {
@@ -215,13 +241,15 @@ package dsg_pkg;
 
   // Capture requests from the read sequencer to the buffer
   typedef struct packed {
-    logic     open;
-    logic     first;
-    logic     beat;
-    logic     last;
-    logic     close;
-    dsg_end_e reason;
-    logic     sm2_framed;
+    logic         open;
+    logic         first;
+    logic         beat;
+    logic         last;
+    logic         close;
+    dsg_end_e     reason;
+    logic         sm2_framed;
+    dsg_rd_info_t rd_info;
+    logic         no_sums;
   } dsg_cap_req_t;
 
   typedef struct packed {
@@ -252,6 +280,7 @@ package dsg_pkg;
     logic [2:0]              ldpc_offset;
     logic [ITER_W-1:0]       global_iter;
     logic [3:0]              sm_tail;
+    logic                    no_sums;
   } dsg_desc_t;
 
   // Detector pass grant and completion
@@ -332,6 +361,7 @@ package dsg_pkg;
     logic [ZONE_IDX_W-1:0]  zone_id;
     logic [ITER_W-1:0]      global_iters;
     logic [ITER_W-1:0]      local_iters;
+    dsg_rd_info_t           rd_info;
   } dsg_rec_t;
 
   // Status word on the read stream, bit 31 first
@@ -359,6 +389,18 @@ package dsg_pkg;
     logic bad_last;
     logic refused;
   } dsg_wr_status_t;
+
+  // Extra start wait of a two-reader zone, ceil(rd_delay / lanes) clocks
+  localparam int unsigned WAIT_W = 3;
+
+  function automatic logic [WAIT_W-1:0] reader_wait(input dsg_zone_t zone, input dsg_cfg_t cfg);
+    int unsigned clocks;
+    clocks = (int'(zone.rd_delay) + cfg.lanes - 1) >> $clog2(cfg.lanes);
+    if (cfg.readers < 2 || !zone.two_reader) begin
+      clocks = 0;
+    end
+    return WAIT_W'(clocks);
+  endfunction
 
   // Level of three NRZ bits through the target (bit 2 is the newest)
   function automatic logic signed [EQ_W-1:0] target_level(

@@ -93,6 +93,7 @@ package dsg_srv_pkg;
 
   // Wedge result
   typedef struct packed {
+    logic                                 reader;
     dsg_srv_status_e                      status;
     dsg_srv_valid_t                       valid;
     logic [SRV_BIT_W-1:0]                 sam_pos;
