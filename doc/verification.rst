@@ -148,6 +148,59 @@ A waveform is written as one 32-bit two's-complement hex word a line, 128
 lines a bit, from index 0. The testbench loads it with ``$readmemh``. A random
 seed is fixed in every generator, so a rerun writes the same file.
 
+Two readers
+~~~~~~~~~~~
+
+For the two-reader rows the generator writes one waveform per reader, each
+in the format above, so that each reader's front end is one instance of the
+front-end model below. The slider flies over three tracks. The centre track
+holds the sector and the inner and outer tracks hold random bits. The primary
+reads the centre track plus a fraction of the outer track and the secondary
+reads the centre track plus a fraction of the inner track, both through the
+Lorentzian above at the same PW50/T. The secondary leads, so it sees the
+transition into bit k at t_k - (D + f), with D whole bits and a fraction f
+rounded to the 1/128-bit grid, and a zone with ``rd_delay`` = D re-aligns the
+two. Its first D + f bits therefore fall before its waveform starts, and its
+last bit is held to the end.
+
+.. list-table:: Parameters of the two-reader generator
+   :header-rows: 1
+   :widths: 28 18 54
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``neighbour``
+     - 0.1, 0.1
+     - Fraction of the outer track in the primary and of the inner track in
+       the secondary
+   * - ``lead``
+     - 0, 0.0
+     - Whole bits D and fraction f by which the secondary leads
+   * - ``snr_db``
+     - none
+     - SNR of each reader, defined on its own isolated peak
+   * - ``gain_ref``, ``gain_error_db``
+     - 128, 0 dB
+     - Each reader's scale, as for one reader (``gain_init`` and
+       ``sec_gain_init`` of the zone)
+   * - ``level``
+     - 1.0, 1.0
+     - Factor on a reader's signal but not its noise (0 for a silent reader)
+   * - ``asymmetry``, ``asperities``
+     - none
+     - Per reader, as for one reader
+   * - ``freq_ppm``
+     - 0
+     - Frequency offset, common to both readers
+
+The scale of each reader is set by the centre track alone, so the crosstalk
+adds to the preamble peak of 16 ADC steps. The seed is split into three
+streams, for the neighbour tracks and for the noise of each reader, so the
+noise of one reader does not change when the other's SNR is changed. The
+one-reader generator is unchanged, and every existing waveform is written
+exactly as before.
+
 Servo wedges
 ~~~~~~~~~~~~
 

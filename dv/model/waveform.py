@@ -17,11 +17,11 @@ def lorentzian(t, pw50):
     return 1.0 / (1.0 + (2.0 * t / pw50) ** 2)
 
 
-def noiseless(bits, pw50, freq_ppm=0.0):
+def noiseless(bits, pw50, freq_ppm=0.0, lead=0.0):
     """Response to NRZ bits (1 is +1) with unit isolated-transition peak.
 
-    The transition into bit k sits at t = k (1 + freq_ppm 1e-6) bits, rounded to
-    the 1/128-bit grid. The result has OVERSAMPLE samples per bit.
+    The transition into bit k sits at t = k (1 + freq_ppm 1e-6) - lead bits, rounded
+    to the 1/128-bit grid. The result has OVERSAMPLE samples per bit.
     """
     # Hold the first bit for a kernel length before the record
     nrz = 2.0 * np.asarray(bits, dtype=np.float64) - 1.0
@@ -32,7 +32,11 @@ def noiseless(bits, pw50, freq_ppm=0.0):
     scale = 1.0 + freq_ppm * 1e-6
     where = np.rint(np.arange(count) * scale * OVERSAMPLE).astype(np.int64)
     length = count * OVERSAMPLE
-    keep = where < length
+    if lead:
+        where = where - int(np.rint(lead * OVERSAMPLE))
+        keep = (where >= 0) & (where < length)
+    else:
+        keep = where < length
     impulses = np.zeros(length)
     impulses[where[keep]] = steps[keep]
     half = KERNEL_BITS * OVERSAMPLE
@@ -124,6 +128,56 @@ def make(bits, pw50, snr_db=None, gain_ref=128, gain_error_db=0.0, freq_ppm=0.0,
     for start_bit, ratio, rise_bits, decay_bits in asperities:
         wave += asperity(count, start_bit, ratio * 2.0 * peak, rise_bits, decay_bits)
     return np.rint(wave).astype(np.int64)
+
+
+def make_two_reader(bits, pw50, snr_db=(None, None), neighbour=(0.1, 0.1), lead=(0, 0.0),
+                    gain_ref=(128, 128), gain_error_db=(0.0, 0.0), level=(1.0, 1.0),
+                    freq_ppm=0.0, asperities=((), ()), asymmetry=(0.0, 0.0), seed=1):
+    """Integer waveforms of the primary and the secondary reader, in that order.
+
+    bits is the centre track. The inner and outer tracks are random bits of the
+    same length. The primary reads the centre track plus neighbour[0] of the
+    outer track, the secondary the centre track plus neighbour[1] of the inner
+    one. lead (whole bits, fraction) moves every transition of the secondary
+    that much earlier. Every other pair holds (primary, secondary) and means
+    what it means in make(). level scales a reader's signal, not its noise, so
+    level 0 gives a silent reader whose noise still follows its SNR.
+    """
+    seeds = np.random.SeedSequence(seed).spawn(3)
+    count = len(bits)
+
+    # Draw the neighbour tracks
+    tracks = np.random.default_rng(seeds[0]).integers(0, 2, size=(2, count), dtype=np.uint8)
+    inner, outer = tracks
+    shift = lead[0] + lead[1]
+    waves = []
+    for reader, neighbour_bits in enumerate((outer, inner)):
+        # Centre track plus crosstalk, at this reader's offset
+        offset = shift if reader else 0.0
+        peak = amplitude(pw50, gain_ref[reader], gain_error_db[reader])
+        signal = noiseless(bits, pw50, freq_ppm, offset)
+        if neighbour[reader]:
+            signal = signal + neighbour[reader] * noiseless(neighbour_bits, pw50, freq_ppm,
+                                                            offset)
+        wave = level[reader] * peak * signal
+        if asymmetry[reader]:
+            wave = wave + asymmetry[reader] * wave * wave / peak
+
+        # Own noise and asperities
+        if snr_db[reader] is not None:
+            rng = np.random.default_rng(seeds[1 + reader])
+            wave += bandlimited_noise(count, peak * 10.0 ** (-snr_db[reader] / 20.0), rng)
+        for start_bit, ratio, rise_bits, decay_bits in asperities[reader]:
+            wave += asperity(count, start_bit, ratio * 2.0 * peak, rise_bits, decay_bits)
+        waves.append(np.rint(wave).astype(np.int64))
+    return waves[0], waves[1]
+
+
+def by_reader(primary_wave, secondary_wave, primary):
+    """The two role waveforms in physical reader order."""
+    if primary:
+        return [secondary_wave, primary_wave]
+    return [primary_wave, secondary_wave]
 
 
 def write_hex(path, values, digits=8):
