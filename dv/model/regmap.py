@@ -13,9 +13,16 @@ SM2 = 0x018
 SM_LEN = 0x01C
 ZONE_BASE = 0x800
 ZONE_STRIDE = 64
+ZONE_WORDS = 16
+READERS = 0x05C
+LAST_READERS = 0x060
+ZONE_TWO_BASE = 0x400
+ZONE_TWO_STRIDE = 32
+ZONE_TWO_WORDS = 8
 
 ID_VALUE = 0x44534701
 BUILD_VALUE = {8: 0x001920A8, 4: 0x000CD184}
+READERS_VALUE = {8: 2, 4: 1}
 STATUS_VALID = 1 << 8
 STATUS_BUSY = 1 << 9
 POLL_LIMIT = 2000
@@ -29,7 +36,7 @@ def field(value, width, shift):
 
 
 def zone_words(zone):
-    """The 16 words of a zone entry."""
+    """The 16 words of a zone entry at 0x800 (words 0 to 15)."""
     taps = list(zone["tap_init"]) + [0] * (10 - len(zone["tap_init"]))
     levels = zone["det_level"]
     words = [
@@ -77,6 +84,58 @@ def zone_words(zone):
     return words
 
 
+def readers_of(lanes):
+    """Reader count of the build with this lane count."""
+    return READERS_VALUE[lanes]
+
+
+def zone_two_words(zone):
+    """The eight two-reader words (16 to 23) of a zone entry, 0 for fields the dict lacks."""
+    pri = list(zone.get("comb_tap_pri", [])) + [0] * (10 - len(zone.get("comb_tap_pri", [])))
+    sec = list(zone.get("comb_tap_sec", [])) + [0] * (10 - len(zone.get("comb_tap_sec", [])))
+
+    def three(taps, first):
+        return (field(taps[first], 10, 0) | field(taps[first + 1], 10, 10)
+                | field(taps[first + 2], 10, 20))
+
+    return [
+        three(pri, 0) | field(zone.get("two_reader", 0), 1, 30)
+        | field(zone.get("primary", 0), 1, 31),
+        three(pri, 3),
+        three(pri, 6),
+        field(pri[9], 10, 0) | field(zone.get("rd_delay", 0), 4, 10)
+        | field(zone.get("sec_agc_shift", 0), 4, 16) | field(zone.get("sec_ofs_shift", 0), 4, 20)
+        | field(zone.get("sec_amp_target", 0), 8, 24),
+        three(sec, 0),
+        three(sec, 3),
+        three(sec, 6),
+        field(sec[9], 10, 0) | field(zone.get("sec_gain_init", 0), 8, 16)
+        | field(zone.get("sec_asym_a", 0), 8, 24),
+    ]
+
+
+def zone_two_address(zone_index, word):
+    """Address of two-reader word (16 to 23) of a zone entry."""
+    return ZONE_TWO_BASE + ZONE_TWO_STRIDE * zone_index + 4 * (word - ZONE_WORDS)
+
+
+def zone_two_readback(zone, lanes):
+    """What the two-reader words read back, 0 in a one-reader build."""
+    if readers_of(lanes) < 2:
+        return [0] * ZONE_TWO_WORDS
+    return zone_two_words(zone)
+
+
+def last_readers_word(info, lanes):
+    """LAST_READERS of a reader status dict (amp0, amp1, primary, two_reader, fallback)."""
+    word = field(info.get("amp0", 0), 8, 0)
+    if readers_of(lanes) > 1:
+        word |= (field(info.get("amp1", 0), 8, 8) | field(info.get("primary", 0), 1, 16)
+                 | field(info.get("two_reader", 0), 1, 17)
+                 | field(info.get("fallback", 0), 1, 18))
+    return word
+
+
 def commit_zone(zone_index, zone, glb, lanes):
     """Check the identity, write the globals and the entry, commit, and wait for the set."""
     lines = [f"R {ID:03x} {ID_VALUE:08x} ffffffff",
@@ -90,6 +149,13 @@ def commit_zone(zone_index, zone, glb, lanes):
         lines.append(f"W {base + 4 * w:03x} {word:08x}")
     for w, word in enumerate(zone_words(zone)):
         lines.append(f"R {base + 4 * w:03x} {word:08x} ffffffff")
+
+    # Write the two-reader words too, because the table is not reset
+    two_words = zone_two_words(zone)
+    for w, word in enumerate(two_words):
+        lines.append(f"W {zone_two_address(zone_index, ZONE_WORDS + w):03x} {word:08x}")
+    for w, word in enumerate(zone_two_readback(zone, lanes)):
+        lines.append(f"R {zone_two_address(zone_index, ZONE_WORDS + w):03x} {word:08x} ffffffff")
     lines.append(f"W {ZONE_SEL:03x} {zone_index:08x}")
     status = STATUS_VALID | zone_index
     mask = STATUS_VALID | STATUS_BUSY | 0x1F
@@ -222,7 +288,8 @@ def srv_program(fmt, steps):
 def srv_result_words(res):
     """Expected values of the servo result registers, keyed by address."""
     words = {
-        SRV_STATUS: field(res["status"], 3, 0) | field(res["valid"], 8, 8),
+        SRV_STATUS: field(res["status"], 3, 0) | field(res["valid"], 8, 8)
+        | field(res.get("reader", 0), 1, 16),
         SRV_SAM_POS: field(res["sam_pos"], 12, 0),
         SRV_TRACK: field(res["track"], 24, 0),
         SRV_WEDGE: field(res["wedge"], 12, 0),

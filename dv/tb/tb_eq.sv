@@ -31,28 +31,32 @@ module tb_eq;
   end
 
   // Stimulus and results of both builds at the widest size
-  dsg_set_t                                 set_in      [BUILDS];
-  logic                                     set_load    [BUILDS];
-  dsg_loop_ctl_t                            loop_ctl    [BUILDS];
-  logic                                     ta_active   [BUILDS];
-  logic                                     ta_erase    [BUILDS];
-  logic                                     dfe_valid   [BUILDS];
-  logic          [MAX_LANES-1:0][SMP_W-1:0] dfe_sample  [BUILDS];
-  logic          [MAX_LANES-1:0]            dfe_erasure [BUILDS];
-  logic          [MAX_LANES-1:0]            ref_valid   [BUILDS];
-  logic          [MAX_LANES-1:0][ EQ_W-1:0] ref_level   [BUILDS];
-  logic                                     ref_preamble[BUILDS];
-  logic                                     read_gate   [BUILDS];
-  logic                                     eq_valid    [BUILDS];
-  logic          [MAX_LANES-1:0][ EQ_W-1:0] eq_sample   [BUILDS];
-  logic          [MAX_LANES-1:0][ EQ_W-1:0] eq_level    [BUILDS];
-  logic          [MAX_LANES-1:0][ERR_W-1:0] eq_err      [BUILDS];
-  logic          [MAX_LANES-1:0]            eq_erasure  [BUILDS];
-  logic          [ MAX_TAPS-1:0][ACC_W-1:0] acc         [BUILDS];
-  logic                                     tone        [BUILDS];
-  logic                                     runaway     [BUILDS];
-  int unsigned                              lanes_of    [BUILDS];
-  int unsigned                              taps_of     [BUILDS];
+  dsg_set_t                                 set_in        [BUILDS];
+  logic                                     set_load      [BUILDS];
+  dsg_loop_ctl_t                            loop_ctl      [BUILDS];
+  logic                                     ta_active     [BUILDS];
+  logic                                     ta_erase      [BUILDS];
+  logic                                     dfe_valid     [BUILDS];
+  logic          [MAX_LANES-1:0][SMP_W-1:0] dfe_sample    [BUILDS];
+  logic          [MAX_LANES-1:0]            dfe_erasure   [BUILDS];
+  logic          [MAX_LANES-1:0][SMP_W-1:0] sec_sample    [BUILDS];
+  logic          [MAX_LANES-1:0]            sec_erasure   [BUILDS];
+  logic                                     fallback_start[BUILDS];
+  logic                                     fallback      [BUILDS];
+  logic          [MAX_LANES-1:0]            ref_valid     [BUILDS];
+  logic          [MAX_LANES-1:0][ EQ_W-1:0] ref_level     [BUILDS];
+  logic                                     ref_preamble  [BUILDS];
+  logic                                     read_gate     [BUILDS];
+  logic                                     eq_valid      [BUILDS];
+  logic          [MAX_LANES-1:0][ EQ_W-1:0] eq_sample     [BUILDS];
+  logic          [MAX_LANES-1:0][ EQ_W-1:0] eq_level      [BUILDS];
+  logic          [MAX_LANES-1:0][ERR_W-1:0] eq_err        [BUILDS];
+  logic          [MAX_LANES-1:0]            eq_erasure    [BUILDS];
+  logic          [ MAX_TAPS-1:0][ACC_W-1:0] acc           [BUILDS];
+  logic                                     tone          [BUILDS];
+  logic                                     runaway       [BUILDS];
+  int unsigned                              lanes_of      [BUILDS];
+  int unsigned                              taps_of       [BUILDS];
 
   assign lanes_of[LARGE] = DSG_LARGE.lanes;
   assign lanes_of[SMALL] = DSG_SMALL.lanes;
@@ -62,51 +66,59 @@ module tb_eq;
   dsg_eq #(
       .CFG(DSG_LARGE)
   ) u_large (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .set         (set_in[LARGE]),
-      .set_load    (set_load[LARGE]),
-      .loop_ctl    (loop_ctl[LARGE]),
-      .ta_active   (ta_active[LARGE]),
-      .srv_hold    (1'b0),
-      .dfe_valid   (dfe_valid[LARGE]),
-      .dfe_sample  (dfe_sample[LARGE][DSG_LARGE.lanes-1:0]),
-      .dfe_erasure (dfe_erasure[LARGE][DSG_LARGE.lanes-1:0]),
-      .ta_erase    (ta_erase[LARGE]),
-      .read_gate   (read_gate[LARGE]),
-      .ref_valid   (ref_valid[LARGE][DSG_LARGE.lanes-1:0]),
-      .ref_level   (ref_level[LARGE][DSG_LARGE.lanes-1:0]),
-      .ref_preamble(ref_preamble[LARGE]),
-      .eq_valid    (eq_valid[LARGE]),
-      .eq_sample   (eq_sample[LARGE][DSG_LARGE.lanes-1:0]),
-      .eq_level    (eq_level[LARGE][DSG_LARGE.lanes-1:0]),
-      .eq_err      (eq_err[LARGE][DSG_LARGE.lanes-1:0]),
-      .eq_erasure  (eq_erasure[LARGE][DSG_LARGE.lanes-1:0])
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .set           (set_in[LARGE]),
+      .set_load      (set_load[LARGE]),
+      .loop_ctl      (loop_ctl[LARGE]),
+      .ta_active     (ta_active[LARGE]),
+      .srv_hold      (1'b0),
+      .dfe_valid     (dfe_valid[LARGE]),
+      .dfe_sample    (dfe_sample[LARGE][DSG_LARGE.lanes-1:0]),
+      .dfe_erasure   (dfe_erasure[LARGE][DSG_LARGE.lanes-1:0]),
+      .sec_sample    (sec_sample[LARGE][DSG_LARGE.lanes-1:0]),
+      .sec_erasure   (sec_erasure[LARGE][DSG_LARGE.lanes-1:0]),
+      .fallback_start(fallback_start[LARGE]),
+      .fallback      (fallback[LARGE]),
+      .ta_erase      (ta_erase[LARGE]),
+      .read_gate     (read_gate[LARGE]),
+      .ref_valid     (ref_valid[LARGE][DSG_LARGE.lanes-1:0]),
+      .ref_level     (ref_level[LARGE][DSG_LARGE.lanes-1:0]),
+      .ref_preamble  (ref_preamble[LARGE]),
+      .eq_valid      (eq_valid[LARGE]),
+      .eq_sample     (eq_sample[LARGE][DSG_LARGE.lanes-1:0]),
+      .eq_level      (eq_level[LARGE][DSG_LARGE.lanes-1:0]),
+      .eq_err        (eq_err[LARGE][DSG_LARGE.lanes-1:0]),
+      .eq_erasure    (eq_erasure[LARGE][DSG_LARGE.lanes-1:0])
   );
 
   dsg_eq #(
       .CFG(DSG_SMALL)
   ) u_small (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .set         (set_in[SMALL]),
-      .set_load    (set_load[SMALL]),
-      .loop_ctl    (loop_ctl[SMALL]),
-      .ta_active   (ta_active[SMALL]),
-      .srv_hold    (1'b0),
-      .dfe_valid   (dfe_valid[SMALL]),
-      .dfe_sample  (dfe_sample[SMALL][DSG_SMALL.lanes-1:0]),
-      .dfe_erasure (dfe_erasure[SMALL][DSG_SMALL.lanes-1:0]),
-      .ta_erase    (ta_erase[SMALL]),
-      .read_gate   (read_gate[SMALL]),
-      .ref_valid   (ref_valid[SMALL][DSG_SMALL.lanes-1:0]),
-      .ref_level   (ref_level[SMALL][DSG_SMALL.lanes-1:0]),
-      .ref_preamble(ref_preamble[SMALL]),
-      .eq_valid    (eq_valid[SMALL]),
-      .eq_sample   (eq_sample[SMALL][DSG_SMALL.lanes-1:0]),
-      .eq_level    (eq_level[SMALL][DSG_SMALL.lanes-1:0]),
-      .eq_err      (eq_err[SMALL][DSG_SMALL.lanes-1:0]),
-      .eq_erasure  (eq_erasure[SMALL][DSG_SMALL.lanes-1:0])
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .set           (set_in[SMALL]),
+      .set_load      (set_load[SMALL]),
+      .loop_ctl      (loop_ctl[SMALL]),
+      .ta_active     (ta_active[SMALL]),
+      .srv_hold      (1'b0),
+      .dfe_valid     (dfe_valid[SMALL]),
+      .dfe_sample    (dfe_sample[SMALL][DSG_SMALL.lanes-1:0]),
+      .dfe_erasure   (dfe_erasure[SMALL][DSG_SMALL.lanes-1:0]),
+      .sec_sample    (sec_sample[SMALL][DSG_SMALL.lanes-1:0]),
+      .sec_erasure   (sec_erasure[SMALL][DSG_SMALL.lanes-1:0]),
+      .fallback_start(fallback_start[SMALL]),
+      .fallback      (fallback[SMALL]),
+      .ta_erase      (ta_erase[SMALL]),
+      .read_gate     (read_gate[SMALL]),
+      .ref_valid     (ref_valid[SMALL][DSG_SMALL.lanes-1:0]),
+      .ref_level     (ref_level[SMALL][DSG_SMALL.lanes-1:0]),
+      .ref_preamble  (ref_preamble[SMALL]),
+      .eq_valid      (eq_valid[SMALL]),
+      .eq_sample     (eq_sample[SMALL][DSG_SMALL.lanes-1:0]),
+      .eq_level      (eq_level[SMALL][DSG_SMALL.lanes-1:0]),
+      .eq_err        (eq_err[SMALL][DSG_SMALL.lanes-1:0]),
+      .eq_erasure    (eq_erasure[SMALL][DSG_SMALL.lanes-1:0])
   );
 
   // Guard flags and tap accumulators seen from outside
@@ -140,6 +152,10 @@ module tb_eq;
     dfe_valid[b]   = 1'b0;
     dfe_sample[b]  = '0;
     dfe_erasure[b] = '0;
+    sec_sample[b]  = '0;
+    sec_erasure[b] = '0;
+    fallback_start[b] = 1'b0;
+    fallback[b]    = 1'b0;
     ref_valid[b]   = '0;
     ref_level[b]   = '0;
     ref_preamble[b] = 1'b0;
