@@ -4,8 +4,8 @@ import functools
 import operator
 from dataclasses import dataclass
 
-LARGE = {"lanes": 8, "taps": 10, "lms": "full"}
-SMALL = {"lanes": 4, "taps": 8, "lms": "sign_sign"}
+LARGE = {"lanes": 8, "taps": 10, "lms": "full", "readers": 2}
+SMALL = {"lanes": 4, "taps": 8, "lms": "sign_sign", "readers": 1}
 
 ACC_W = 24
 ACC_FRAC = 14
@@ -304,12 +304,24 @@ class Dfe:
         self.clock += 1
 
 
+def two_reader_zone(cfg, zone):
+    """True when the zone combines two readers in a build that has them."""
+    return cfg.get("readers", 1) > 1 and bool(zone.get("two_reader", 0))
+
+
 class Eq:
-    """dsg_eq: FIR, slicer, slicer error, delayed LMS, guards and carry-over."""
+    """dsg_eq: FIR, slicer, slicer error, delayed LMS, guards and carry-over.
+
+    A build with two readers (cfg["readers"] == 2) also keeps the secondary's
+    tap accumulators acc_sec and saved_sec, which are 0 and unused in a
+    one-reader zone, so a one-reader zone gives exactly the one-reader results.
+    """
 
     def __init__(self, cfg):
         self.lanes = cfg["lanes"]
         self.taps = cfg["taps"]
+        self.cfg = cfg
+        self.readers = cfg.get("readers", 1)
         self.sign_sign = cfg["lms"] == "sign_sign"
         self.center = (self.taps - 1) // 2
         # The FIR input window is cut from the last two clocks of samples
@@ -320,6 +332,10 @@ class Eq:
         self.saved = [0] * self.taps
         self.history = [0] * (2 * self.lanes)
         self.clip_history = [0] * (2 * self.lanes)
+        # Secondary taps and input history, 0 in a one-reader zone
+        self.acc_sec = [0] * self.taps
+        self.saved_sec = [0] * self.taps
+        self.sec_history = [0] * (2 * self.lanes)
         # ta_erase of the last three clocks, and the spans of the last two valid outputs
         self.erase_history = [0] * (TA_WINDOW - 1)
         self.spans = [0, 0]
@@ -329,7 +345,7 @@ class Eq:
         self.out_erasure = [0] * self.lanes
         self.out_sample = [0] * self.lanes
         self.out_level = [0] * self.lanes
-        self.out_window = [[0] * self.taps for _ in range(self.lanes)]
+        self.out_window = ([[0] * self.taps for _ in range(self.lanes)], None)
         # LMS pipeline
         self.lms = [None, None, None, None]
         self.events = []
@@ -355,18 +371,57 @@ class Eq:
     def outputs(self, ref_valid, ref_level):
         err = [sat(sample - (ref if valid else level), 8) for sample, ref, valid, level
                in zip(self.out_sample, ref_level, ref_valid, self.out_level)]
-        return {"eq_valid": self.out_valid, "eq_erasure": list(self.out_erasure),
-                "eq_sample": list(self.out_sample), "eq_level": list(self.out_level),
-                "eq_err": err, "acc": list(self.acc)}
+        out = {"eq_valid": self.out_valid, "eq_erasure": list(self.out_erasure),
+               "eq_sample": list(self.out_sample), "eq_level": list(self.out_level),
+               "eq_err": err, "acc": list(self.acc)}
+        if self.readers > 1:
+            out["acc_sec"] = list(self.acc_sec)
+        return out
 
     def step(self, zone, glb, set_load, ctl, ta_active, dfe_valid, dfe_sample,
-             dfe_erasure, ref_valid, ref_level, ta_erase=0, srv_hold=0):
-        """Advance one clock with the inputs of this clock; return this clock's outputs."""
+             dfe_erasure, ref_valid, ref_level, ta_erase=0, srv_hold=0, sec_sample=None,
+             sec_erasure=None, fallback_start=0, fallback=0):
+        """Advance one clock with the inputs of this clock; return this clock's outputs.
+
+        Every argument is the value of the dsg_eq port of the same name in this clock:
+
+        - zone, glb: the active set's zone and global dicts. Two-reader fields
+          (two_reader, comb_tap_pri, comb_tap_sec) are read only when the build
+          has two readers; a zone without them is a one-reader zone.
+        - dfe_sample, dfe_erasure: the primary path's dsg_dfe outputs.
+        - sec_sample, sec_erasure: the delay line's outputs, the secondary's
+          corrected samples D bits late (None reads as 0). The unit zeroes them
+          itself in a one-reader zone and while fallback is high, so pass them
+          as the delay line gives them.
+        - fallback_start: the pulse of the start clock s of a fallback.
+        - fallback: the fallback register (high from s+1 until the end of a
+          clock with the gate low or set_load).
+
+        The returned dict holds the registered outputs of this clock (eq_valid,
+        eq_erasure, eq_sample, eq_level, eq_err), the primary taps acc, in a
+        two-reader build the secondary taps acc_sec, and runaway, tone and
+        lms_enable. A one-reader build, or sec_sample None with no fallback
+        flags, gives exactly the one-reader results.
+        """
         t = self.clock
         out = self.outputs(ref_valid, ref_level)
-        gate_fall_revert = self.ctl.fall(ctl) and self.runaway
-        if set_load or ctl.restore or gate_fall_revert:
+        combine = two_reader_zone(self.cfg, zone)
+        sec_live = combine and not fallback
+        gate_fall = self.ctl.fall(ctl)
+        gate_fall_revert = gate_fall and self.runaway
+        fallback_revert = self.readers > 1 and gate_fall and bool(fallback)
+        fallback_start = self.readers > 1 and bool(fallback_start)
+        if set_load or ctl.restore or gate_fall_revert or fallback_start or fallback_revert:
             self.events.append(t)
+
+        # Secondary input, zero in a one-reader zone and during a fallback
+        if sec_live and sec_sample is not None:
+            xs = list(sec_sample)
+            xs_marks = [int(bool(e)) for e in sec_erasure] if sec_erasure is not None \
+                else [0] * self.lanes
+        else:
+            xs = [0] * self.lanes
+            xs_marks = [0] * self.lanes
 
         # Stage m: products from this clock's taps
         h = self.taps_now()
@@ -374,15 +429,26 @@ class Eq:
         first = 2 * self.lanes - self.taps + 1
         windows = [seq[first + lane:2 * self.lanes + lane + 1][::-1] for lane in range(self.lanes)]
         ys = [128 + sum(map(operator.mul, h, w)) for w in windows]
+        sec_windows = None
+        if self.readers > 1:
+            sec_seq = self.sec_history + xs
+            if any(sec_seq):
+                sec_windows = [sec_seq[first + lane:2 * self.lanes + lane + 1][::-1]
+                               for lane in range(self.lanes)]
+                h_sec = [a >> ACC_FRAC for a in self.acc_sec]
+                ys = [y + sum(map(operator.mul, h_sec, w)) for y, w in zip(ys, sec_windows)]
 
-        # Widen the clip marks over the same input window
-        flags = self.clip_history + [int(bool(e)) for e in dfe_erasure]
+        # Widen the clip marks of both readers over the same input window
+        flags = self.clip_history + [int(bool(e or m)) for e, m in zip(dfe_erasure, xs_marks)]
         clips = [int(any(flags[first + lane:2 * self.lanes + lane + 1]))
                  for lane in range(self.lanes)]
-        stage0 = (ys, dfe_valid, clips, windows, (zone["g0"], zone["g1"], zone["g2"]))
+        stage0 = (ys, dfe_valid, clips, (windows, sec_windows),
+                  (zone["g0"], zone["g1"], zone["g2"]))
         if dfe_valid:
             self.history = seq[self.lanes:]
             self.clip_history = flags[self.lanes:]
+            if self.readers > 1:
+                self.sec_history = (self.sec_history + xs)[self.lanes:]
 
         # Span of the output's own clock from ta_erase of its clocks m to m+3
         erase = self.erase_history + [int(bool(ta_erase))]
@@ -415,41 +481,59 @@ class Eq:
         errs = [err if (valid or ctl.data_field) and not mark else 0
                 for err, valid, mark in zip(out["eq_err"], ref_valid, out["eq_erasure"])]
         mu = zone["eq_mu_trk"] if self.ctl.gear_count >= zone["eq_gear"] else zone["eq_mu_acq"]
-        lms0 = (errs, en, mu, self.out_window, t)
+        lms0 = (errs, en, mu, self.out_window, t, sec_live)
         out["runaway"] = self.runaway
         out["tone"] = tone
         out["lms_enable"] = en
 
         # Stage t+4: apply the update registered in clock t+3
         new_acc = list(self.acc)
+        new_acc_sec = list(self.acc_sec)
         apply = self.lms[3]
         if apply is not None:
-            u, leak, en4, err_clock = apply
+            u, leak, en4, err_clock, sec4 = apply
             live = not any(err_clock <= e <= t for e in self.events)
             if en4 and live:
                 for i in range(self.taps):
                     if i not in self.fixed:
                         new_acc[i] = sat(self.acc[i] - u[i] - leak[i], ACC_W)
 
+                # Every secondary tap adapts and leaks, none is constrained
+                if sec4 is not None:
+                    u_sec, leak_sec = sec4
+                    new_acc_sec = [sat(a - du - dl, ACC_W)
+                                   for a, du, dl in zip(self.acc_sec, u_sec, leak_sec)]
+
         # Stage t+3: gradient, step and leak
         stage3 = None
         if self.lms[2] is not None:
-            sums, en2, mu2, err_clock = self.lms[2]
+            sums, en2, mu2, err_clock, sec2 = self.lms[2]
             u = [(g << 10) >> mu2 for g in sums]
             if zone["eq_leak"] == 0:
                 leak = [0] * self.taps
             else:
                 leak = [a >> (zone["eq_leak"] + 8) for a in self.acc]
-            stage3 = (u, leak, en2, err_clock)
+            sec3 = None
+            if sec2 is not None:
+                u_sec = [(g << 10) >> mu2 for g in sec2]
+                if zone["eq_leak"] == 0:
+                    leak_sec = [0] * self.taps
+                else:
+                    leak_sec = [a >> (zone["eq_leak"] + 8) for a in self.acc_sec]
+                sec3 = (u_sec, leak_sec)
+            stage3 = (u, leak, en2, err_clock, sec3)
 
         # Stage t+2 and t+1: lane sums and products
         stage2 = None
         if self.lms[1] is not None:
-            products, en1, mu1, err_clock = self.lms[1]
-            stage2 = ([sum(column) for column in zip(*products)], en1, mu1, err_clock)
+            products, en1, mu1, err_clock, sec1 = self.lms[1]
+            sec_sums = None
+            if sec1 is not None:
+                sec_sums = [sum(column) for column in zip(*sec1)]
+            stage2 = ([sum(column) for column in zip(*products)], en1, mu1, err_clock, sec_sums)
         stage1 = None
         if self.lms[0] is not None:
-            errs0, en0, mu0, windows0, err_clock = self.lms[0]
+            errs0, en0, mu0, (windows0, sec_windows0), err_clock, sec_live0 = self.lms[0]
             products = []
             for lane in range(self.lanes):
                 e = errs0[lane]
@@ -458,22 +542,52 @@ class Eq:
                     products.append([sign * sgn(x) for x in windows0[lane]])
                 else:
                     products.append([e * x for x in windows0[lane]])
-            stage1 = (products, en0, mu0, err_clock)
+
+            # Secondary products only while its update can be live
+            sec_products = None
+            if self.readers > 1 and sec_live0:
+                if sec_windows0 is None:
+                    sec_windows0 = [[0] * self.taps for _ in range(self.lanes)]
+                sec_products = []
+                for lane in range(self.lanes):
+                    e = errs0[lane]
+                    if self.sign_sign:
+                        sign = sgn(e)
+                        sec_products.append([sign * sgn(x) for x in sec_windows0[lane]])
+                    else:
+                        sec_products.append([e * x for x in sec_windows0[lane]])
+            stage1 = (products, en0, mu0, err_clock, sec_products)
         self.lms = [lms0, stage1, stage2, stage3]
 
         # Carry-over of the taps, held through a servo wedge
         if srv_hold and not set_load:
             pass
         elif set_load:
-            init = [zone["tap_init"][i] << ACC_FRAC for i in range(self.taps)]
+            if combine:
+                init = [zone["comb_tap_pri"][i] << ACC_FRAC for i in range(self.taps)]
+                init_sec = [zone["comb_tap_sec"][i] << ACC_FRAC for i in range(self.taps)]
+            else:
+                init = [zone["tap_init"][i] << ACC_FRAC for i in range(self.taps)]
+                init_sec = [0] * self.taps
             self.acc = list(init)
             self.saved = list(init)
+            self.acc_sec = list(init_sec)
+            self.saved_sec = list(init_sec)
         elif ctl.restore or gate_fall_revert:
             self.acc = list(self.saved)
+            self.acc_sec = list(self.saved_sec)
+        elif fallback_start:
+            self.acc = [zone["tap_init"][i] << ACC_FRAC for i in range(self.taps)]
+            self.acc_sec = [0] * self.taps
+        elif fallback_revert:
+            self.acc = list(self.saved)
+            self.acc_sec = list(self.saved_sec)
         else:
             if self.ctl.rise(ctl):
                 self.saved = list(self.acc)
+                self.saved_sec = list(self.acc_sec)
             self.acc = new_acc
+            self.acc_sec = new_acc_sec
 
         # Runaway guard
         if self.run_n_q is not None:
