@@ -150,7 +150,8 @@ primary's constrained taps (C and C +- 1) neither adapt nor leak, as in a
 one-reader zone. The secondary has no constrained tap, because its taps must
 form the fractional delay that D leaves, so every secondary tap adapts and
 leaks. A secondary update is live only in a two-reader zone and when no
-fallback is in force (below), besides the one-reader rules. The sign-sign
+fallback is in force (below), besides the one-reader rules. Both conditions
+are taken in the error clock, with the enable. The sign-sign
 product of the small build would apply to both readers alike, but the small
 build has one reader.
 
@@ -178,7 +179,9 @@ both sets, with these loads:
      - ``acc_s = saved_s``
 
 The set load, restore and runaway rows keep their priority above these. A
-fallback start also ends every update in flight, as a set load does. Between
+fallback start and the restore at a gate fall with ``fallback`` set also end
+every update in flight, as a set load does, so no update of the fallback
+sector reaches the restored taps. Between
 commits the taps carry over from sector to sector, so a two-reader read
 starts from the combination's taps or from those that the zone's last
 two-reader sector ended with.
@@ -296,7 +299,8 @@ fallback masks the secondary, holds every loop of both readers and marks
 erasures, because the taps were trained for the combination and one reader
 under an asperity corrupts the combined output. The secondary's marks pass
 the delay line and are joined with the primary's before the equalizer widens
-them over the FIR span as before. Each reader's pole returns after its gate
+them over the FIR span as before. The join is an OR per lane, since lane l of
+both inputs carries the same bit. Each reader's pole returns after its gate
 falls as before. A servo wedge reads the primary's corrected samples and
 holds the loops of both readers, and its result names the reader it was read
 from.
