@@ -4,7 +4,7 @@
 // verilator lint_off SYNCASYNCNET
 module dsg_agc
   import dsg_pkg::*;
-  import dsg_acq_table_pkg::*;
+  import dsg_agc_pkg::*;
 #(
     parameter dsg_cfg_t CFG = DSG_LARGE
 ) (
@@ -24,35 +24,12 @@ module dsg_agc
 );
 
   localparam int unsigned LANES = CFG.lanes;
-  localparam int unsigned CORR_W = 16;
-  localparam int unsigned MAG_W = 18;
-  localparam int unsigned LOG_W = 12;
   localparam int unsigned LANE_ERR_W = ERR_W + 1;
   localparam int unsigned ESUM_W = 12;
   localparam int unsigned FRAC_W = 12;
   localparam int unsigned ACC_W = GAIN_W + FRAC_W;
   localparam int unsigned DELTA_W = 24;
-  localparam int unsigned STEP_W = 14;
   localparam int unsigned SETTLE = 10;
-  localparam int unsigned LOG_REF = 1025;
-
-  // Leading-one logarithm, 128 steps per octave
-  function automatic logic [LOG_W-1:0] log_code(input logic [CORR_W-1:0] x);
-    logic [3:0] lead;
-    // verilator lint_off UNUSEDSIGNAL
-    logic [CORR_W+5:0] scaled;
-    // verilator lint_on UNUSEDSIGNAL
-    lead = '0;
-    for (int b = 0; b < CORR_W; b++) begin
-      if (x[b]) lead = 4'(b);
-    end
-    scaled = {x, 6'b000000} >> lead;
-    return LOG_W'({lead, 7'b0000000}) + LOG_W'(ACQ_LOG[scaled[5:0]]);
-  endfunction
-
-  function automatic logic [CORR_W-1:0] magnitude(input logic signed [CORR_W-1:0] x);
-    return x[CORR_W-1] ? CORR_W'(-x) : CORR_W'(x);
-  endfunction
 
   // Loop control copies
   logic              gate_q;
@@ -61,7 +38,10 @@ module dsg_agc
   logic              gate_rise;
   logic              flush;
 
+  logic [GEAR_W-1:0] settle_count;
+
   assign flush = set_load || loop_ctl.restore;
+  assign settle_count = GEAR_W'(SETTLE) + GEAR_W'(reader_wait(set.zone, CFG));
 
   dsg_loop_track u_track (
       .clk       (clk),
@@ -74,20 +54,13 @@ module dsg_agc
   );
 
   // Gain step, magnitude legs
-  logic [CORR_W-1:0] leg_max;
-  logic [CORR_W-1:0] leg_min;
+  legs_t legs;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      leg_max <= '0;
-      leg_min <= '0;
+      legs <= '0;
     end else begin
-      logic [CORR_W-1:0] abs_i;
-      logic [CORR_W-1:0] abs_q;
-      abs_i = magnitude(corr.in_phase);
-      abs_q = magnitude(corr.quadrature);
-      leg_max <= (abs_i >= abs_q) ? abs_i : abs_q;
-      leg_min <= (abs_i >= abs_q) ? abs_q : abs_i;
+      legs <= tone_legs(corr.in_phase, corr.quadrature);
     end
   end
 
@@ -98,16 +71,14 @@ module dsg_agc
     if (!rst_n) begin
       tone_mag <= '0;
     end else begin
-      logic [MAG_W-1:0] blend;
-      blend = MAG_W'(leg_max) - MAG_W'(leg_max >> 3) + MAG_W'(leg_min >> 1);
-      tone_mag <= (blend > MAG_W'(leg_max)) ? blend : MAG_W'(leg_max);
+      tone_mag <= tone_magnitude(legs);
     end
   end
 
   // Gain step, logarithm
-  logic signed [STEP_W-1:0] gain_step;
-  logic                     start_q;
-  logic                     start_qq;
+  logic signed [GSTEP_W-1:0] gain_step;
+  logic                      start_q;
+  logic                      start_qq;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -115,15 +86,9 @@ module dsg_agc
       start_q   <= 1'b0;
       start_qq  <= 1'b0;
     end else begin
-      logic [CORR_W-1:0] mag_clip;
-      mag_clip = (tone_mag > MAG_W'(2 ** CORR_W - 1)) ? '1 : CORR_W'(tone_mag);
-      if (tone_mag == '0) begin
-        gain_step <= '0;
-      end else begin
-        gain_step <= STEP_W'((int'(LOG_REF) - int'(log_code(mag_clip)) + 2) >>> 2);
-      end
-      start_q  <= loop_ctl.start;
-      start_qq <= start_q;
+      gain_step <= tone_gain_step(tone_mag);
+      start_q   <= loop_ctl.start;
+      start_qq  <= start_q;
     end
   end
 
@@ -138,7 +103,7 @@ module dsg_agc
       err_en1  <= 1'b0;
       err_trk1 <= 1'b0;
     end else begin
-      err_en1 <= eq_valid && loop_ctl.gate && started && (gear_count >= GEAR_W'(SETTLE))
+      err_en1 <= eq_valid && loop_ctl.gate && started && (gear_count >= settle_count)
                  && !loop_ctl.hold && !ta_active && !flush;
       err_trk1 <= gear_count >= set.zone.agc_gear;
       for (int l = 0; l < LANES; l++) begin

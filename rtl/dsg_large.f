@@ -4,6 +4,7 @@ dsg_pkg.sv
 dsg_code_pkg.sv
 dsg_det_pkg.sv
 dsg_acq_table_pkg.sv
+dsg_agc_pkg.sv
 dsg_ram_1rw.sv
 dsg_ram_1r1w.sv
 dsg_sync.sv
@@ -21,6 +22,7 @@ dsg_dfe.sv
 dsg_eq_guard.sv
 dsg_eq_erase.sv
 dsg_eq.sv
+dsg_tone_corr.sv
 dsg_tim.sv
 dsg_agc.sv
 dsg_acq_sync.sv

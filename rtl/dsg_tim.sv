@@ -5,6 +5,10 @@
 module dsg_tim
   import dsg_pkg::*;
   import dsg_acq_table_pkg::*;
+  import dsg_agc_pkg::CORR_W;
+  import dsg_agc_pkg::LOG_W;
+  import dsg_agc_pkg::log_code;
+  import dsg_agc_pkg::magnitude;
 #(
     parameter dsg_cfg_t CFG = DSG_LARGE
 ) (
@@ -15,23 +19,16 @@ module dsg_tim
     input  dsg_loop_ctl_t                            loop_ctl,
     input  logic                                     ta_active,
     input  logic                                     srv_hold,
-    input  logic                                     adc_valid,
-    input  logic          [CFG.lanes-1:0][ADC_W-1:0] adc_sample,
+    input  dsg_corr_t                                corr,
     input  logic                                     eq_valid,
     input  logic          [CFG.lanes-1:0][ EQ_W-1:0] eq_sample,
     input  logic          [CFG.lanes-1:0][ EQ_W-1:0] eq_level,
     input  logic          [CFG.lanes-1:0][ERR_W-1:0] eq_err,
     input  logic          [CFG.lanes-1:0]            eq_erasure,
-    output dsg_corr_t                                corr,
     output logic          [  PHASE_W-1:0]            fe_phase
 );
 
   localparam int unsigned LANES = CFG.lanes;
-  localparam int unsigned WINDOW = 32 / LANES;
-  localparam int unsigned PART_W = 10;
-  localparam int unsigned SUM_W = 14;
-  localparam int unsigned CORR_W = 16;
-  localparam int unsigned LOG_W = 12;
   localparam int unsigned REF_W = 9;
   localparam int unsigned PROD_W = EQ_W + REF_W;
   localparam int unsigned TED_W = 20;
@@ -40,26 +37,7 @@ module dsg_tim
   localparam int unsigned DELTA_W = 30;
   localparam int unsigned FIR_SUM_W = TAP_W + 3;
   localparam int unsigned SETTLE = 10;
-  localparam int unsigned TONE_FLOOR = 64;
   localparam int MAX_MOVE = 63 * (2 ** FRAC_W);
-
-  // Leading-one logarithm, 128 steps per octave
-  function automatic logic [LOG_W-1:0] log_code(input logic [CORR_W-1:0] x);
-    logic [3:0] lead;
-    // verilator lint_off UNUSEDSIGNAL
-    logic [CORR_W+5:0] scaled;
-    // verilator lint_on UNUSEDSIGNAL
-    lead = '0;
-    for (int b = 0; b < CORR_W; b++) begin
-      if (x[b]) lead = 4'(b);
-    end
-    scaled = {x, 6'b000000} >> lead;
-    return LOG_W'({lead, 7'b0000000}) + LOG_W'(ACQ_LOG[scaled[5:0]]);
-  endfunction
-
-  function automatic logic [CORR_W-1:0] magnitude(input logic signed [CORR_W-1:0] x);
-    return x[CORR_W-1] ? CORR_W'(-x) : CORR_W'(x);
-  endfunction
 
   // Quadrant fold of a vector into the logarithms of its two legs
   typedef struct packed {
@@ -104,7 +82,10 @@ module dsg_tim
   logic              gate_rise;
   logic              flush;
 
+  logic [GEAR_W-1:0] settle_count;
+
   assign flush = set_load || loop_ctl.restore;
+  assign settle_count = GEAR_W'(SETTLE) + GEAR_W'(reader_wait(set.zone, CFG));
 
   dsg_loop_track u_track (
       .clk       (clk),
@@ -115,126 +96,6 @@ module dsg_tim
       .started   (started),
       .gear_count(gear_count)
   );
-
-  // Correlator port register
-  logic [LANES-1:0][ADC_W-1:0] port_sample;
-  logic                        port_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      port_sample <= '0;
-      port_valid  <= 1'b0;
-    end else begin
-      port_sample <= adc_sample;
-      port_valid  <= adc_valid;
-    end
-  end
-
-  // Partial sums of one clock
-  logic signed [PART_W-1:0] part_in_phase;
-  logic signed [PART_W-1:0] part_quadrature;
-  logic        [PART_W-1:0] part_abs;
-
-  always_comb begin
-    part_in_phase   = '0;
-    part_quadrature = '0;
-    part_abs        = '0;
-    for (int l = 0; l < LANES; l++) begin
-      logic signed [PART_W-1:0] x;
-      x = PART_W'($signed(port_sample[l]));
-      case (l % 4)
-        0: part_in_phase = part_in_phase + x;
-        1: part_quadrature = part_quadrature - x;
-        2: part_in_phase = part_in_phase - x;
-        default: part_quadrature = part_quadrature + x;
-      endcase
-      part_abs = part_abs + (x < 0 ? PART_W'(-x) : PART_W'(x));
-    end
-  end
-
-  // Window history
-  logic signed [WINDOW-1:0][PART_W-1:0] hist_in_phase;
-  logic signed [WINDOW-1:0][PART_W-1:0] hist_quadrature;
-  logic        [WINDOW-1:0][PART_W-1:0] hist_abs;
-  logic        [WINDOW-1:0]             hist_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hist_in_phase   <= '0;
-      hist_quadrature <= '0;
-      hist_abs        <= '0;
-      hist_valid      <= '0;
-    end else begin
-      hist_in_phase[0]   <= part_in_phase;
-      hist_quadrature[0] <= part_quadrature;
-      hist_abs[0]        <= part_abs;
-      hist_valid[0]      <= port_valid;
-      for (int w = 1; w < WINDOW; w++) begin
-        hist_in_phase[w]   <= hist_in_phase[w-1];
-        hist_quadrature[w] <= hist_quadrature[w-1];
-        hist_abs[w]        <= hist_abs[w-1];
-        hist_valid[w]      <= hist_valid[w-1];
-      end
-    end
-  end
-
-  // Window sums
-  logic signed [SUM_W-1:0] win_in_phase;
-  logic signed [SUM_W-1:0] win_quadrature;
-  logic        [SUM_W-1:0] win_abs;
-  logic        [SUM_W-1:0] win_abs3;
-  logic                    win_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      win_in_phase   <= '0;
-      win_quadrature <= '0;
-      win_abs        <= '0;
-      win_abs3       <= '0;
-      win_valid      <= 1'b0;
-    end else begin
-      logic signed [SUM_W-1:0] sum_i;
-      logic signed [SUM_W-1:0] sum_q;
-      logic        [SUM_W-1:0] sum_a;
-      logic        [SUM_W-1:0] sum_a3;
-      sum_i  = '0;
-      sum_q  = '0;
-      sum_a  = '0;
-      sum_a3 = '0;
-      for (int w = 0; w < WINDOW; w++) begin
-        sum_i  = sum_i + SUM_W'($signed(hist_in_phase[w]));
-        sum_q  = sum_q + SUM_W'($signed(hist_quadrature[w]));
-        sum_a  = sum_a + SUM_W'(hist_abs[w]);
-        sum_a3 = sum_a3 + SUM_W'(hist_abs[w]) + SUM_W'({hist_abs[w], 1'b0});
-      end
-      win_in_phase   <= sum_i;
-      win_quadrature <= sum_q;
-      win_abs        <= sum_a;
-      win_abs3       <= sum_a3;
-      win_valid      <= &hist_valid;
-    end
-  end
-
-  // Tone test and result register
-  logic [SUM_W+3:0] tone_energy;
-
-  assign tone_energy = ((SUM_W + 4)'(magnitude(
-      CORR_W'(win_in_phase)
-  )) + (SUM_W + 4)'(magnitude(
-      CORR_W'(win_quadrature)
-  ))) << 2;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      corr <= '0;
-    end else begin
-      corr.valid <= win_valid;
-      corr.tone       <= win_valid && (win_abs >= SUM_W'(TONE_FLOOR))
-                         && (tone_energy >= (SUM_W + 4)'(win_abs3));
-      corr.in_phase <= CORR_W'(win_in_phase);
-      corr.quadrature <= CORR_W'(win_quadrature);
-    end
-  end
 
   // Phase step, zone vectors
   logic signed [TGT_W+2:0] target_x;
@@ -351,7 +212,7 @@ module dsg_tim
       ted_en1   <= 1'b0;
       ted_trk1  <= 1'b0;
     end else begin
-      ted_en1 <= eq_valid && loop_ctl.gate && started && (gear_count >= GEAR_W'(SETTLE))
+      ted_en1 <= eq_valid && loop_ctl.gate && started && (gear_count >= settle_count)
                  && !loop_ctl.hold && !ta_active && !flush;
       if (eq_valid) begin
         prev_y    <= ted_y[LANES-1];
@@ -572,7 +433,7 @@ module dsg_tim
   // Inputs and bits that this unit does not read
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
-  assign unused_inputs = ^{set, loop_ctl, eq_level, gate_q};
+  assign unused_inputs = ^{set, loop_ctl, corr, eq_level, gate_q};
   // verilator lint_on UNUSEDSIGNAL
 
 `ifndef SYNTHESIS
@@ -617,10 +478,6 @@ module dsg_tim
       freq
   ))
   else $error("timing loop moved in a servo wedge");
-
-  a_tone_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) corr.tone |-> corr.valid)
-  else $error("tone without a valid window");
 
   a_freq_sat :
   assert property (@(posedge clk) disable iff (!rst_n)

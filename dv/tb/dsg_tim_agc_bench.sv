@@ -36,6 +36,16 @@ module dsg_tim_agc_bench
   logic          [PHASE_W-1:0]            fe_phase;
   logic          [ GAIN_W-1:0]            fe_gain;
 
+  dsg_tone_corr #(
+      .CFG(CFG)
+  ) u_corr (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .adc_valid (adc_valid),
+      .adc_sample(adc_sample),
+      .corr      (corr)
+  );
+
   dsg_tim #(
       .CFG(CFG)
   ) u_tim (
@@ -46,14 +56,12 @@ module dsg_tim_agc_bench
       .loop_ctl  (loop_ctl),
       .ta_active (ta_active),
       .srv_hold  (1'b0),
-      .adc_valid (adc_valid),
-      .adc_sample(adc_sample),
+      .corr      (corr),
       .eq_valid  (eq_valid),
       .eq_sample (eq_sample),
       .eq_level  (eq_level),
       .eq_err    (eq_err),
       .eq_erasure(eq_erasure),
-      .corr      (corr),
       .fe_phase  (fe_phase)
   );
 
