@@ -140,6 +140,26 @@ module tb_eq;
     end
   end
 
+  // Secondary tap accumulators of the large build, for the two-reader vectors only
+  logic [MAX_TAPS-1:0][ACC_W-1:0] acc_sec;
+  bit sec_visible;
+`ifdef TB_EQ_SECONDARY
+`ifndef TB_EQ_SECONDARY_ACC
+  `define TB_EQ_SECONDARY_ACC u_large.acc_s
+`endif
+  assign sec_visible = 1'b1;
+  for (genvar i = 0; i < MAX_TAPS; i++) begin : g_acc_sec
+    if (i < DSG_LARGE.taps) begin : g_tap
+      assign acc_sec[i] = `TB_EQ_SECONDARY_ACC[i];
+    end else begin : g_none
+      assign acc_sec[i] = '0;
+    end
+  end
+`else
+  assign sec_visible = 1'b0;
+  assign acc_sec = '0;
+`endif
+
   int errors;
   string vec_dir;
 
@@ -333,7 +353,7 @@ module tb_eq;
   endfunction
 
   // Read one stimulus line and drive only its known levels, or none at the end
-  task automatic read_ahead(input int fd, input int unsigned lanes, input int b);
+  task automatic read_ahead(input int fd, input int unsigned lanes, input int b, input bit two);
     int value;
     ref_valid[b] = '0;
     ref_level[b] = '0;
@@ -347,10 +367,17 @@ module tb_eq;
     for (int lane = 0; lane < int'(lanes); lane++) begin
       ref_level[b][lane] = EQ_W'(read_int(fd, "ref_level"));
     end
+
+    // Skip the fallback flags and the secondary input
+    if (two) begin
+      for (int field = 0; field < 2 + 2 * int'(lanes); field++) begin
+        void'(read_int(fd, "two-reader field"));
+      end
+    end
   endtask
 
   // Replay model vectors on one build
-  task automatic run_vectors(input int b, input string name);
+  task automatic run_vectors(input int b, input string name, input bit two = 1'b0);
     int unsigned lanes;
     int unsigned taps;
     int sets_fd;
@@ -362,7 +389,7 @@ module tb_eq;
     int code;
     lanes = lanes_of[b];
     taps = taps_of[b];
-    sets_fd = $fopen({vec_dir, "/sets.txt"}, "r");
+    sets_fd = $fopen({vec_dir, two ? "/sets_two.txt" : "/sets.txt"}, "r");
     stim_fd = $fopen({vec_dir, "/stim_", name, ".txt"}, "r");
     ahead_fd = $fopen({vec_dir, "/stim_", name, ".txt"}, "r");
     exp_fd = $fopen({vec_dir, "/exp_", name, ".txt"}, "r");
@@ -398,6 +425,17 @@ module tb_eq;
       for (int i = 0; i < int'(MAX_TAPS); i++) begin
         set_value.zone.tap_init[i] = TAP_W'(read_int(sets_fd, "tap_init"));
       end
+      if (two) begin
+        set_value.zone.two_reader = 1'(read_int(sets_fd, "two_reader"));
+        set_value.zone.primary = 1'(read_int(sets_fd, "primary"));
+        set_value.zone.rd_delay = RD_DELAY_W'(read_int(sets_fd, "rd_delay"));
+        for (int i = 0; i < int'(MAX_TAPS); i++) begin
+          set_value.zone.comb_tap_pri[i] = TAP_W'(read_int(sets_fd, "comb_tap_pri"));
+        end
+        for (int i = 0; i < int'(MAX_TAPS); i++) begin
+          set_value.zone.comb_tap_sec[i] = TAP_W'(read_int(sets_fd, "comb_tap_sec"));
+        end
+      end
       sets.push_back(set_value);
     end
     $fclose(sets_fd);
@@ -409,7 +447,7 @@ module tb_eq;
     line = 0;
 
     // Drive the known levels one clock ahead of their output, from the next line
-    read_ahead(ahead_fd, lanes, b);
+    read_ahead(ahead_fd, lanes, b, two);
     while (1) begin
       int value;
       code = $fscanf(stim_fd, "%d", value);
@@ -440,7 +478,17 @@ module tb_eq;
       for (int lane = 0; lane < int'(lanes); lane++) begin
         void'(read_int(stim_fd, "ref_level"));
       end
-      read_ahead(ahead_fd, lanes, b);
+      if (two) begin
+        fallback_start[b] = 1'(read_int(stim_fd, "fallback_start"));
+        fallback[b] = 1'(read_int(stim_fd, "fallback"));
+        for (int lane = 0; lane < int'(lanes); lane++) begin
+          sec_erasure[b][lane] = 1'(read_int(stim_fd, "sec_erasure"));
+        end
+        for (int lane = 0; lane < int'(lanes); lane++) begin
+          sec_sample[b][lane] = SMP_W'(read_int(stim_fd, "sec_sample"));
+        end
+      end
+      read_ahead(ahead_fd, lanes, b, two);
       #1;
 
       // Compare this clock's results
@@ -540,6 +588,26 @@ module tb_eq;
                  ));
           end
         end
+
+        // Secondary taps of the two-reader vectors
+        if (two) begin
+          for (int i = 0; i < int'(taps); i++) begin
+            int expected;
+            expected = read_int(exp_fd, "acc_sec");
+            if (int'($signed(acc_sec[i])) != expected) begin
+              fail($sformatf(
+                   "%s line %0d acc_sec %0d got %0d expected %0d",
+                   name,
+                   line,
+                   i,
+                   $signed(
+                       acc_sec[i]
+                   ),
+                   expected
+                   ));
+            end
+          end
+        end
       end
       line++;
       if (line % 1000 == 0) begin
@@ -559,16 +627,8 @@ module tb_eq;
     idle(b);
   endtask
 
-  initial begin
-    errors = 0;
-    clocks = 0;
-    for (int b = 0; b < int'(BUILDS); b++) begin
-      idle(b);
-      set_in[b] = '0;
-    end
-    apply_reset();
-
-    // Directed checks on both builds
+  // Directed checks and model vectors of the one-reader channel on both builds
+  task automatic run_one_reader();
     for (int b = 0; b < int'(BUILDS); b++) begin
       check_identity(b, 8, 16, 8);
       check_identity(b, 6, 16, 10);
@@ -578,14 +638,37 @@ module tb_eq;
       check_identity(b, -32, 31, 0);
       check_latency(b);
     end
-
-    // Model vectors on both builds
     if (!$value$plusargs("vec=%s", vec_dir)) begin
       $display("tb_eq: no +vec=<dir> given");
       errors++;
     end else begin
       run_vectors(LARGE, "large");
       run_vectors(SMALL, "small");
+    end
+  endtask
+
+  initial begin
+    errors = 0;
+    clocks = 0;
+    for (int b = 0; b < int'(BUILDS); b++) begin
+      idle(b);
+      set_in[b] = '0;
+    end
+    apply_reset();
+
+    // Two-reader vectors alone on the large build, or the one-reader checks on both builds
+    if ($test$plusargs("two_reader")) begin
+      if (!sec_visible) begin
+        $display("tb_eq: the two-reader vectors need the secondary taps (TB_EQ_SECONDARY)");
+        errors++;
+      end else if (!$value$plusargs("vec=%s", vec_dir)) begin
+        $display("tb_eq: no +vec=<dir> given");
+        errors++;
+      end else begin
+        run_vectors(LARGE, "two", 1'b1);
+      end
+    end else begin
+      run_one_reader();
     end
 
     if (errors == 0) begin
