@@ -9,11 +9,11 @@ module dsg_top
     input logic clk,
     input logic rst_n,
 
-    input  logic                            adc_valid,
-    input  logic [CFG.lanes-1:0][ADC_W-1:0] adc_sample,
-    output logic [  PHASE_W-1:0]            fe_phase,
-    output logic [   GAIN_W-1:0]            fe_gain,
-    output logic [   POLE_W-1:0]            fe_pole,
+    input  logic                                             adc_valid,
+    input  logic [CFG.readers-1:0][CFG.lanes-1:0][ADC_W-1:0] adc_sample,
+    output logic [    PHASE_W-1:0]                           fe_phase,
+    output logic [CFG.readers-1:0][   GAIN_W-1:0]            fe_gain,
+    output logic [CFG.readers-1:0][   POLE_W-1:0]            fe_pole,
 
     input logic read_gate,
     input logic write_gate,
@@ -57,27 +57,27 @@ module dsg_top
 
   // The testbench reads these internal signals, which the netlist no longer names,
   // so they are taken from the RTL shadow that runs beside it
-  dsg_cap_req_t                                 cap_req;
-  dsg_loop_ctl_t                                loop_ctl;
-  logic            [  LANES-1:0][       EQ_W:0] cap_sample;
+  dsg_cap_req_t                                     cap_req;
+  dsg_loop_ctl_t                                    loop_ctl;
+  logic            [      LANES-1:0][       EQ_W:0] cap_sample;
 
-  logic            [PHASE_W-1:0]                rtl_fe_phase;
-  logic            [ GAIN_W-1:0]                rtl_fe_gain;
-  logic            [ POLE_W-1:0]                rtl_fe_pole;
-  logic                                         rtl_wd_valid;
-  logic            [  LANES-1:0]                rtl_wd_nrz;
-  logic            [  LANES-1:0][PRECOMP_W-1:0] rtl_wd_precomp;
-  logic                                         rtl_pready;
-  logic            [       31:0]                rtl_prdata;
-  logic                                         rtl_pslverr;
-  logic                                         rtl_m_axis_tvalid;
-  logic            [ AXIS_W-1:0]                rtl_m_axis_tdata;
-  logic                                         rtl_m_axis_tlast;
-  logic                                         rtl_s_axis_tready;
-  logic                                         rtl_irq;
-  logic                                         rtl_srv_valid;
-  dsg_srv_result_t                              rtl_srv_result;
-  int                                           differences = 0;
+  logic            [    PHASE_W-1:0]                rtl_fe_phase;
+  logic            [CFG.readers-1:0][   GAIN_W-1:0] rtl_fe_gain;
+  logic            [CFG.readers-1:0][   POLE_W-1:0] rtl_fe_pole;
+  logic                                             rtl_wd_valid;
+  logic            [      LANES-1:0]                rtl_wd_nrz;
+  logic            [      LANES-1:0][PRECOMP_W-1:0] rtl_wd_precomp;
+  logic                                             rtl_pready;
+  logic            [           31:0]                rtl_prdata;
+  logic                                             rtl_pslverr;
+  logic                                             rtl_m_axis_tvalid;
+  logic            [     AXIS_W-1:0]                rtl_m_axis_tdata;
+  logic                                             rtl_m_axis_tlast;
+  logic                                             rtl_s_axis_tready;
+  logic                                             rtl_irq;
+  logic                                             rtl_srv_valid;
+  dsg_srv_result_t                                  rtl_srv_result;
+  int                                               differences = 0;
 
   // Netlist under test
   dsg_top_gates u_gates (

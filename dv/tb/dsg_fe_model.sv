@@ -4,7 +4,8 @@ module dsg_fe_model
   import dsg_pkg::*;
 #(
     parameter int unsigned LANES      = 8,
-    parameter int unsigned WAVE_WORDS = 1 << 24
+    parameter int unsigned WAVE_WORDS = 1 << 24,
+    parameter int unsigned NOISE_SEED = 32'h1234_5678
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -62,11 +63,14 @@ module dsg_fe_model
       64132
   };
 
-  int                   wave       [WAVE_WORDS];
+  int                   wave        [WAVE_WORDS];
   int                   wave_words;
   longint               phase;
   logic   [PHASE_W-1:0] previous;
   longint               base;
+  int                   loads;
+  int                   noise_amp;
+  logic   [       31:0] noise_state;
 
   // Load the waveform, one word a line in two's-complement hex
   function automatic void load(input string path, input int words);
@@ -74,6 +78,7 @@ module dsg_fe_model
       $fatal(1, "fe_model: waveform of %0d words exceeds %0d", words, WAVE_WORDS);
     $readmemh(path, wave, 0, words - 1);
     wave_words = words;
+    loads++;
     $display("fe_model: loaded %0d waveform words from %s", words, path);
   endfunction
 
@@ -87,6 +92,24 @@ module dsg_fe_model
   function automatic longint gain_factor(input logic [GAIN_W-1:0] code);
     return longint'(GAIN_MANTISSA[code[4:0]]) <<< code[7:5];
   endfunction
+
+  // Draw uniform noise in -amp..amp from a xorshift register, the same in every simulator
+  function automatic longint noise(input int amp);
+    logic [31:0] state;
+    state = noise_state;
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    noise_state = state;
+    return longint'(state) % longint'(2 * amp + 1) - longint'(amp);
+  endfunction
+
+  initial begin
+    loads = 0;
+    noise_amp = 0;
+    wave_words = 0;
+    noise_state = NOISE_SEED;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     longint phase_now;
@@ -134,6 +157,7 @@ module dsg_fe_model
           base_now = base_now + (y <<< fe_pole);
           v = y * gain_factor(fe_gain);
           q = (v + (longint'(1) <<< (GAIN_SHIFT - 1))) >>> GAIN_SHIFT;
+          if (noise_amp > 0) q = q + noise(noise_amp);
           if (q < ADC_MIN) q = ADC_MIN;
           if (q > ADC_MAX) q = ADC_MAX;
           adc_sample[lane] <= q[ADC_W-1:0];

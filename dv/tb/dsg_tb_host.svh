@@ -86,7 +86,81 @@ task automatic apb_read(input logic [APB_ADDR_W-1:0] addr, output logic [31:0] d
   penable <= 1'b0;
 endtask
 
-// Run the register script: W addr data, R addr value mask, P addr value mask limit
+// Zone entries as the register scripts wrote them. Words 16 to 23 start unknown, because the
+// table is not reset.
+localparam int HOST_ZONES = 32;
+localparam int HOST_ZONE_WORDS = 24;
+logic [31:0] zone_entry[HOST_ZONES][HOST_ZONE_WORDS];
+bit zone_entry_known[HOST_ZONES][HOST_ZONE_WORDS];
+int selected_zone = -1;
+logic [31:0] selected_entry[HOST_ZONE_WORDS];
+bit reader_words_cleared = 1'b0;
+
+// Keep the shadow of one register write
+function automatic void note_write(input logic [31:0] addr, input logic [31:0] data);
+  int zone;
+  int word;
+  if (addr >= 32'h800 && addr < 32'h1000) begin
+    zone = int'((addr - 32'h800) >> 6);
+    word = int'(addr[5:2]);
+  end else if (addr >= 32'h400 && addr < 32'h800) begin
+    zone = int'((addr - 32'h400) >> 5);
+    word = 16 + int'(addr[4:2]);
+    // A one-reader build ignores the two-reader words
+    if (DSG_BUILD.readers < 2) data = '0;
+  end else begin
+    // Keep the entry that a ZONE_SEL write commits
+    if (addr == 32'h00C) begin
+      selected_zone  = int'(data[4:0]);
+      selected_entry = zone_entry[selected_zone];
+    end
+    return;
+  end
+  zone_entry[zone][word] = data;
+  zone_entry_known[zone][word] = 1'b1;
+endfunction
+
+// Address of two-reader word w (16 to 23) of a zone entry
+function automatic logic [31:0] reader_word_addr(input int zone, input int word);
+  return 32'h400 + 32'(32 * zone) + 32'(4 * (word - 16));
+endfunction
+
+// Write 0 to every two-reader word of every entry, once a simulation
+task automatic clear_reader_words();
+  if (DSG_BUILD.readers > 1) begin
+    for (int zone = 0; zone < HOST_ZONES; zone++) begin
+      for (int word = 16; word < HOST_ZONE_WORDS; word++) begin
+        apb_write(reader_word_addr(zone, word) [APB_ADDR_W-1:0], '0);
+        note_write(reader_word_addr(zone, word), '0);
+      end
+    end
+    $display("%s: two-reader words of every zone entry cleared", TB_NAME);
+  end else begin
+    for (int zone = 0; zone < HOST_ZONES; zone++) begin
+      for (int word = 16; word < HOST_ZONE_WORDS; word++)
+      note_write(reader_word_addr(zone, word), '0);
+    end
+  end
+  reader_words_cleared = 1'b1;
+endtask
+
+// Give an entry that a script wrote with 16 words the two-reader words 0
+task automatic default_reader_words(input int zone);
+  bit stale;
+  stale = 1'b0;
+  for (int word = 16; word < HOST_ZONE_WORDS; word++) begin
+    if (!zone_entry_known[zone][word] || zone_entry[zone][word] != 0) stale = 1'b1;
+  end
+  if (!stale) return;
+  for (int word = 16; word < HOST_ZONE_WORDS; word++) begin
+    apb_write(reader_word_addr(zone, word) [APB_ADDR_W-1:0], '0);
+    note_write(reader_word_addr(zone, word), '0);
+  end
+  $display("%s: two-reader words of zone %0d written 0 after its 16 words", TB_NAME, zone);
+endtask
+
+// Run the register script: W addr data, R addr value mask, P addr value mask limit. An entry
+// whose 16 words the script writes without its two-reader words gets those written 0.
 task automatic run_apb_script(input string path);
   int fd;
   int count;
@@ -97,36 +171,69 @@ task automatic run_apb_script(input string path);
   logic [31:0] data;
   int limit;
   int lines;
+  string ops[$];
+  logic [31:0] addrs[$];
+  logic [31:0] values[$];
+  logic [31:0] masks[$];
+  int limits[$];
+  bit gives[HOST_ZONES];
+  if (!reader_words_cleared) clear_reader_words();
+
+  // Read the whole script first, to see which entries get their two-reader words
   fd = $fopen(path, "r");
   if (fd == 0) fail({"cannot open ", path});
-  lines = 0;
+  foreach (gives[z]) gives[z] = 1'b0;
   forever begin
     count = $fscanf(fd, "%s", op);
     if (count != 1) break;
-    lines++;
+    mask  = '0;
+    limit = 0;
     if (op == "W") begin
       if ($fscanf(fd, "%h %h", addr, value) != 2) fail("bad W line in the register script");
-      apb_write(addr[APB_ADDR_W-1:0], value);
+      if (addr >= 32'h400 && addr < 32'h800) gives[int'((addr-32'h400)>>5)] = 1'b1;
     end else if (op == "R") begin
       if ($fscanf(fd, "%h %h %h", addr, value, mask) != 3) fail("bad R line");
+    end else if (op == "P") begin
+      if ($fscanf(fd, "%h %h %h %d", addr, value, mask, limit) != 4) fail("bad P line");
+    end else begin
+      fail({"unknown register script operation ", op});
+    end
+    ops.push_back(op);
+    addrs.push_back(addr);
+    values.push_back(value);
+    masks.push_back(mask);
+    limits.push_back(limit);
+  end
+  $fclose(fd);
+
+  lines = 0;
+  foreach (ops[i]) begin
+    lines++;
+    addr  = addrs[i];
+    value = values[i];
+    mask  = masks[i];
+    limit = limits[i];
+    if (ops[i] == "W") begin
+      apb_write(addr[APB_ADDR_W-1:0], value);
+      note_write(addr, value);
+      if (addr >= 32'h800 && addr < 32'h1000 && addr[5:2] == 4'd15 &&
+          !gives[int'((addr-32'h800)>>6)])
+        default_reader_words(int'((addr - 32'h800) >> 6));
+    end else if (ops[i] == "R") begin
       apb_read(addr[APB_ADDR_W-1:0], data);
       if (((data ^ value) & mask) != 0) begin
         $display("%s: register %03h reads %08h, expected %08h under %08h", TB_NAME, addr, data,
                  value, mask);
         errors++;
       end
-    end else if (op == "P") begin
-      if ($fscanf(fd, "%h %h %h %d", addr, value, mask, limit) != 4) fail("bad P line");
+    end else begin
       do begin
         apb_read(addr[APB_ADDR_W-1:0], data);
         limit--;
         if (limit < 0) fail($sformatf("register %03h never reached %08h", addr, value));
       end while (((data ^ value) & mask) != 0);
-    end else begin
-      fail({"unknown register script operation ", op});
     end
   end
-  $fclose(fd);
   $display("%s: ran %0d register operations from %s", TB_NAME, lines, path);
 endtask
 

@@ -23,16 +23,16 @@ module dsg_top_harness
     input logic write_gate,
     input logic servo_gate,
 
-    // Front-end models
-    input  logic [FE_MODELS-1:0]            fe_start,
-    input  int                              phase_offset,
-    output logic [  PHASE_W-1:0]            fe_phase,
-    output logic [   GAIN_W-1:0]            fe_gain,
-    output logic [   POLE_W-1:0]            fe_pole,
-    output logic                            fe_playing,
-    output int                              fe_word,
-    output logic                            adc_valid,
-    output logic [CFG.lanes-1:0][ADC_W-1:0] adc_sample,
+    // Front-end models, one per reader
+    input  logic [  FE_MODELS-1:0]                           fe_start,
+    input  int                                               phase_offset,
+    output logic [    PHASE_W-1:0]                           fe_phase,
+    output logic [CFG.readers-1:0][   GAIN_W-1:0]            fe_gain,
+    output logic [CFG.readers-1:0][   POLE_W-1:0]            fe_pole,
+    output logic                                             fe_playing,
+    output int                                               fe_word,
+    output logic                                             adc_valid,
+    output logic [CFG.readers-1:0][CFG.lanes-1:0][ADC_W-1:0] adc_sample,
 
     // Write driver
     output logic                                wd_valid,
@@ -85,11 +85,17 @@ module dsg_top_harness
     output dsg_srv_result_t srv_result
 );
 
-  logic [FE_MODELS-1:0]                           fe_valid;
-  logic [FE_MODELS-1:0][CFG.lanes-1:0][ADC_W-1:0] fe_sample;
-  logic [FE_MODELS-1:0]                           fe_model_playing;
-  int                                             fe_model_word    [FE_MODELS];
-  int                                             selected;
+  localparam int unsigned READERS = CFG.readers;
+
+  // Shift of the second reader's copy of a one-reader waveform: five clocks and a fraction
+  localparam int FOLLOW_SHIFT = 5 * 128 * CFG.lanes + 77;
+  localparam int FOLLOW_NOISE = 2;
+
+  logic [FE_MODELS-1:0]                                        fe_valid;
+  logic [FE_MODELS-1:0][READERS-1:0][CFG.lanes-1:0][ADC_W-1:0] fe_sample;
+  logic [FE_MODELS-1:0]                                        fe_model_playing;
+  int                                                          fe_model_word    [FE_MODELS];
+  int                                                          selected;
 
   dsg_top #(
       .CFG(CFG)
@@ -133,7 +139,7 @@ module dsg_top_harness
   );
 
   // Keep every front-end model at its default depth, because a smaller depth cut the waveform at
-  // 2^22 words in the simulator
+  // 2^22 words in the simulator. Reader 0's model keeps the name u_fe.
   for (genvar k = 0; k < FE_MODELS; k++) begin : g_fe
     dsg_fe_model #(
         .LANES(CFG.lanes)
@@ -143,13 +149,74 @@ module dsg_top_harness
         .start       (fe_start[k]),
         .phase_offset(phase_offset),
         .fe_phase    (fe_phase),
-        .fe_gain     (fe_gain),
-        .fe_pole     (fe_pole),
+        .fe_gain     (fe_gain[0]),
+        .fe_pole     (fe_pole[0]),
         .adc_valid   (fe_valid[k]),
-        .adc_sample  (fe_sample[k]),
+        .adc_sample  (fe_sample[k][0]),
         .playing     (fe_model_playing[k]),
         .word        (fe_model_word[k])
     );
+
+    // The second reader plays its own waveform when one is loaded for the play, and otherwise
+    // reader 0's waveform a few clocks ahead with noise, so that a one-reader read sees a live
+    // bus there. The block exists in both builds, so that a testbench names it in both.
+    if (1) begin : g_second
+      int                              second_offset;
+      int                              second_noise;
+      int                              loads_seen;
+      int                              copied_loads;
+      logic                            follow;
+      logic [CFG.lanes-1:0][ADC_W-1:0] sample;
+
+      initial begin
+        second_offset = 0;
+        second_noise  = 0;
+        loads_seen    = 0;
+        copied_loads  = 0;
+        follow        = 1'b1;
+      end
+
+      dsg_fe_model #(
+          .LANES     (CFG.lanes),
+          .WAVE_WORDS((READERS > 1) ? (1 << 24) : 2),
+          .NOISE_SEED(32'h2468_ace1 + k)
+      ) u_fe (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .start       (fe_start[k]),
+          .phase_offset(follow ? phase_offset + FOLLOW_SHIFT : second_offset),
+          .fe_phase    (fe_phase),
+          .fe_gain     (fe_gain[READERS-1]),
+          .fe_pole     (fe_pole[READERS-1]),
+          .adc_valid   (),
+          .adc_sample  (sample),
+          .playing     (),
+          .word        ()
+      );
+
+      // Decide at the start request, half a clock before the models take it
+      /* verilator lint_off BLKSEQ */
+      always @(posedge fe_start[k]) begin
+        if (u_fe.loads != loads_seen) begin
+          loads_seen     = u_fe.loads;
+          follow         = 1'b0;
+          u_fe.noise_amp = second_noise;
+        end else begin
+          follow         = 1'b1;
+          u_fe.noise_amp = FOLLOW_NOISE;
+          if (READERS > 1 && g_fe[k].u_fe.loads != copied_loads) begin
+            for (int i = 0; i < g_fe[k].u_fe.wave_words; i++) u_fe.wave[i] = g_fe[k].u_fe.wave[i];
+            u_fe.wave_words = g_fe[k].u_fe.wave_words;
+            copied_loads    = g_fe[k].u_fe.loads;
+          end
+        end
+      end
+      /* verilator lint_on BLKSEQ */
+    end
+
+    if (READERS > 1) begin : g_bus
+      assign fe_sample[k][1] = g_second.sample;
+    end
   end
 
   // Follow the model that was started last

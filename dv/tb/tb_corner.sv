@@ -914,6 +914,7 @@ module tb_corner;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (20) @(posedge host_clk);
+    clear_reader_words();
     repeat (FILL_CLOCKS) @(posedge clk);
 
     run_steps();

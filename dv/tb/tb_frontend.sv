@@ -102,6 +102,7 @@ module tb_frontend;
       .set_load   (set_load),
       .loop_ctl   (loop_ctl),
       .srv_hold   (1'b0),
+      .fallback   (1'b0),
       .adc_valid  (adc_valid),
       .adc_sample (adc_sample),
       .eq_valid   (eq_valid),
@@ -118,26 +119,40 @@ module tb_frontend;
   dsg_eq #(
       .CFG(CFG)
   ) u_eq (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .set         (active_set),
-      .set_load    (set_load),
-      .loop_ctl    (loop_ctl),
-      .ta_active   (ta_active),
-      .srv_hold    (1'b0),
-      .dfe_valid   (dfe_valid),
-      .dfe_sample  (dfe_sample),
-      .dfe_erasure (dfe_erasure),
-      .ta_erase    (ta_erase),
-      .read_gate   (eq_read_gate),
-      .ref_valid   (ref_valid),
-      .ref_level   (ref_level),
-      .ref_preamble(ref_preamble),
-      .eq_valid    (eq_valid),
-      .eq_sample   (eq_sample),
-      .eq_level    (eq_level),
-      .eq_err      (eq_err),
-      .eq_erasure  (eq_erasure)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .set           (active_set),
+      .set_load      (set_load),
+      .loop_ctl      (loop_ctl),
+      .ta_active     (ta_active),
+      .srv_hold      (1'b0),
+      .dfe_valid     (dfe_valid),
+      .dfe_sample    (dfe_sample),
+      .dfe_erasure   (dfe_erasure),
+      .sec_sample    ('0),
+      .sec_erasure   ('0),
+      .fallback_start(1'b0),
+      .fallback      (1'b0),
+      .ta_erase      (ta_erase),
+      .read_gate     (eq_read_gate),
+      .ref_valid     (ref_valid),
+      .ref_level     (ref_level),
+      .ref_preamble  (ref_preamble),
+      .eq_valid      (eq_valid),
+      .eq_sample     (eq_sample),
+      .eq_level      (eq_level),
+      .eq_err        (eq_err),
+      .eq_erasure    (eq_erasure)
+  );
+
+  dsg_tone_corr #(
+      .CFG(CFG)
+  ) u_corr (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .adc_valid (adc_valid),
+      .adc_sample(adc_sample),
+      .corr      (corr)
   );
 
   dsg_tim #(
@@ -150,14 +165,12 @@ module tb_frontend;
       .loop_ctl  (loop_ctl),
       .ta_active (ta_active),
       .srv_hold  (1'b0),
-      .adc_valid (adc_valid),
-      .adc_sample(adc_sample),
+      .corr      (corr),
       .eq_valid  (eq_valid),
       .eq_sample (eq_sample),
       .eq_level  (eq_level),
       .eq_err    (eq_err),
       .eq_erasure(eq_erasure),
-      .corr      (corr),
       .fe_phase  (fe_phase)
   );
 
@@ -190,6 +203,8 @@ module tb_frontend;
       .zone_busy   (1'b0),
       .srv_hold    (1'b0),
       .corr        (corr),
+      .rd_info     ('0),
+      .fallback    (1'b0),
       .eq_valid    (eq_valid),
       .eq_sample   (eq_sample),
       .eq_level    (eq_level),

@@ -46,7 +46,7 @@ module tb_loopback;
 
   // Front end and gates
   logic [PHASE_W-1:0] fe_phase;
-  logic [GAIN_W-1:0] fe_gain;
+  logic [CFG.readers-1:0][GAIN_W-1:0] fe_gain;
   logic read_gate;
   logic write_gate;
   logic servo_gate;
@@ -499,7 +499,7 @@ module tb_loopback;
             s,
             cycle,
             fe_phase,
-            fe_gain,
+            fe_gain[0],
             sink_records
         );
     end
@@ -559,6 +559,7 @@ module tb_loopback;
     repeat (20) @(posedge host_clk);
 
     // Program the zone and let the set become active
+    clear_reader_words();
     run_apb_script({vec, "/apb_", BUILD, ".txt"});
     repeat (64) @(posedge clk);
 

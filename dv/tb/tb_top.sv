@@ -14,6 +14,8 @@ module tb_top;
   localparam string TB_NAME = "tb_top";
   localparam string BUILD = (LANES == 8) ? "large" : "small";
   localparam int LOOP_FIELDS = 16;
+  localparam int unsigned READERS = CFG.readers;
+  localparam int MAX_EXTRA = 4;
   localparam int unsigned RESULT_W = $bits(dsg_srv_result_t);
   // Host clocks from a result's send to srv_valid, and channel clocks of slack
   localparam int SRV_HOST_CLOCKS = 5;
@@ -29,8 +31,8 @@ module tb_top;
 
   // Front end and gates
   logic [PHASE_W-1:0] fe_phase;
-  logic [GAIN_W-1:0] fe_gain;
-  logic [POLE_W-1:0] fe_pole;
+  logic [READERS-1:0][GAIN_W-1:0] fe_gain;
+  logic [READERS-1:0][POLE_W-1:0] fe_pole;
   logic read_gate;
   logic write_gate;
   logic servo_gate;
@@ -102,6 +104,13 @@ module tb_top;
   string play_wave[$];
   int play_words[$];
   int play_offset[$];
+  int second_clock[$];
+  string second_wave[$];
+  int second_words[$];
+  int second_offset[$];
+  int second_noise[$];
+  int extra_fields;
+  int second_checked;
   int window_rise[$];
   int window_fall[$];
   int script_clock[$];
@@ -267,6 +276,12 @@ module tb_top;
     play_wave.delete();
     play_words.delete();
     play_offset.delete();
+    second_clock.delete();
+    second_wave.delete();
+    second_words.delete();
+    second_offset.delete();
+    second_noise.delete();
+    extra_fields = 0;
     window_rise.delete();
     window_fall.delete();
     script_clock.delete();
@@ -313,6 +328,18 @@ module tb_top;
         play_wave.push_back({dir, "/", file});
         play_words.push_back(words);
         play_offset.push_back(offset);
+      end else if (op == "Q") begin
+        if ($fscanf(fd, "%d %s %d %d %d", clock, file, words, offset, hold) != 5)
+          fail("bad Q line in the plan");
+        if (READERS < 2) fail("a second reader's play in a one-reader build");
+        second_clock.push_back(clock);
+        second_wave.push_back({dir, "/", file});
+        second_words.push_back(words);
+        second_offset.push_back(offset);
+        second_noise.push_back(hold);
+      end else if (op == "L") begin
+        if ($fscanf(fd, "%d", extra_fields) != 1 || extra_fields > MAX_EXTRA)
+          fail("bad L line in the plan");
       end else if (op == "G") begin
         if ($fscanf(fd, "%d %d", rise, fall) != 2) fail("bad G line in the plan");
         window_rise.push_back(rise);
@@ -363,6 +390,12 @@ module tb_top;
              play_clock.size(), window_rise.size(), script_clock.size(), earliest_seq.size());
     $display("tb_top: %0d servo gates, %0d servo register checks and %0d resets",
              servo_rise.size(), check_clock.size(), reset_clock.size());
+    if (second_clock.size() != 0 || extra_fields != 0)
+      $display(
+          "tb_top: %0d plays of the second reader, %0d reader fields a clock",
+          second_clock.size(),
+          extra_fields
+      );
     if (write_rise.size() != 0)
       $display(
           "tb_top: %0d write sectors of %0d bits in all, %0d host words",
@@ -501,6 +534,14 @@ module tb_top;
         start = 1'b1;
       end
     end
+    foreach (second_clock[i]) begin
+      if (second_clock[i] == t) begin
+        if (!start) fail($sformatf("second reader's play %0d in clock %0d without a play", i, t));
+        u_harness.g_fe[0].g_second.u_fe.load(second_wave[i], second_words[i]);
+        u_harness.g_fe[0].g_second.second_offset = second_offset[i];
+        u_harness.g_fe[0].g_second.second_noise  = second_noise[i];
+      end
+    end
     fe_start <= start;
     gate = 1'b0;
     foreach (window_rise[i]) if (window_rise[i] <= t && t < window_fall[i]) gate = 1'b1;
@@ -599,8 +640,42 @@ module tb_top;
         "restore",
         "ref_valid"
     };
-    return (i < LOOP_FIELDS) ? names[i] : $sformatf("lane %0d", i - LOOP_FIELDS);
+    string extra[MAX_EXTRA] = '{"second fe_gain", "second fe_pole", "no_sums", "rd_info"};
+    if (i < LOOP_FIELDS) return names[i];
+    if (i < LOOP_FIELDS + LANES) return $sformatf("lane %0d", i - LOOP_FIELDS);
+    return extra[i-LOOP_FIELDS-LANES];
   endfunction
+
+  // Physical reader of the primary role in the zone last selected
+  function automatic int primary_reader();
+    if (READERS < 2) return 0;
+    return int'(selected_entry[16][31]);
+  endfunction
+
+  // In a one-reader zone the secondary's codes are the zone's sec_gain_init and pole_code
+  task automatic check_second_codes(input int t);
+    int second;
+    int gain;
+    int pole;
+    if (READERS < 2 || selected_zone < 0 || selected_entry[16][30]) return;
+    second = 1 - primary_reader();
+    gain   = int'(selected_entry[23][23:16]);
+    pole   = int'(selected_entry[12][19:16]);
+    second_checked++;
+    if (int'(fe_gain[second]) != gain || int'(fe_pole[second]) != pole) begin
+      errors++;
+      if (errors <= 10)
+        $display(
+            "tb_top: clock %0d: reader %0d codes gain %0d pole %0d, one-reader zone gives %0d %0d",
+            t,
+            second,
+            fe_gain[second],
+            fe_pole[second],
+            gain,
+            pole
+        );
+    end
+  endtask
 
   // Count the erasure flags that a beat writes into the slot, and report them per sector
   task automatic count_erasures();
@@ -628,15 +703,19 @@ module tb_top;
   // Compare one clock against the loop model
   task automatic compare_clock(input int t, input logic masked, input logic quiet);
     int count;
-    int expected[LOOP_FIELDS+LANES];
-    int got[LOOP_FIELDS+LANES];
+    int expected[LOOP_FIELDS+LANES+MAX_EXTRA];
+    int got[LOOP_FIELDS+LANES+MAX_EXTRA];
     int bad;
-    count = 0;
-    for (int i = 0; i < LOOP_FIELDS + LANES; i++) count += $fscanf(loop_fd, "%d", expected[i]);
-    if (count != LOOP_FIELDS + LANES) fail($sformatf("loop file ends at clock %0d", t));
+    int fields;
+    int primary;
+    fields  = LOOP_FIELDS + LANES + extra_fields;
+    primary = primary_reader();
+    count   = 0;
+    for (int i = 0; i < fields; i++) count += $fscanf(loop_fd, "%d", expected[i]);
+    if (count != fields) fail($sformatf("loop file ends at clock %0d", t));
     got[0] = int'(fe_phase);
-    got[1] = int'(fe_gain);
-    got[2] = int'(fe_pole);
+    got[1] = int'(fe_gain[primary]);
+    got[2] = int'(fe_pole[primary]);
     got[3] = int'(u_harness.u_dut.cap_req.open);
     got[4] = int'(u_harness.u_dut.cap_req.beat);
     got[5] = int'(u_harness.u_dut.cap_req.first);
@@ -656,10 +735,28 @@ module tb_top;
       got[LOOP_FIELDS+l] = u_harness.u_dut.cap_req.beat ? int'(u_harness.u_dut.cap_sample[l])
           : expected[LOOP_FIELDS+l];
     end
+
+    // Take the second reader's codes and the sector's reader status when the plan asks
+    for (int i = 0; i < extra_fields; i++) begin
+      automatic int index = LOOP_FIELDS + LANES + i;
+      case (i)
+        0: got[index] = masked ? expected[index] : int'(fe_gain[READERS-1-primary]);
+        1: got[index] = masked ? expected[index] : int'(fe_pole[READERS-1-primary]);
+        2:
+        got[index] = u_harness.u_dut.cap_req.close ? int'(u_harness.u_dut.cap_req.no_sums)
+            : expected[index];
+        default:
+        got[index] = u_harness.u_dut.cap_req.close ? int'(u_harness.u_dut.cap_req.rd_info)
+            : expected[index];
+      endcase
+    end
+    if (extra_fields == 0 && !masked && !quiet && !script_busy && !check_busy)
+      check_second_codes(t);
+
     // Skip every field from a reset until the set is loaded again
-    if (quiet) for (int i = 0; i < LOOP_FIELDS + LANES; i++) got[i] = expected[i];
+    if (quiet) for (int i = 0; i < fields; i++) got[i] = expected[i];
     bad = 0;
-    for (int i = 0; i < LOOP_FIELDS + LANES; i++) if (got[i] != expected[i]) bad = 1;
+    for (int i = 0; i < fields; i++) if (got[i] != expected[i]) bad = 1;
     if (!quiet && u_harness.u_dut.cap_req.beat) begin
       count_erasures();
       beats_seen++;
@@ -669,7 +766,7 @@ module tb_top;
       errors++;
       if (errors <= 10) begin
         $display("tb_top: mismatch at clock %0d (got/expected)", t);
-        for (int i = 0; i < LOOP_FIELDS + LANES; i++) begin
+        for (int i = 0; i < fields; i++) begin
           if (got[i] != expected[i])
             $display("tb_top:   %s: %0d/%0d", field_name(i), got[i], expected[i]);
         end
@@ -812,6 +909,8 @@ module tb_top;
     repeat (20) @(posedge host_clk);
 
     // Program the zone and let the set become active
+    if (!reader_words_cleared) clear_reader_words();
+    second_checked = 0;
     run_apb_script({dir, "/apb_", BUILD, ".txt"});
     repeat (64) @(posedge clk);
 
@@ -851,6 +950,12 @@ module tb_top;
     if (check_busy) fail("a servo check outlived the scenario");
     $display("tb_top: scenario %0d (%s): compared %0d clocks, %0d beats, %0d mismatches so far",
              index, name, compared, beats_seen, errors);
+    if (READERS > 1 && extra_fields == 0)
+      $display(
+          "tb_top: scenario %0d: second reader's codes checked in %0d one-reader clocks",
+          index,
+          second_checked
+      );
     if (model_failures != 0) begin
       $display("tb_top: scenario %0d: %0d checks failed in the model, see the vector log", index,
                model_failures);
