@@ -333,6 +333,48 @@ control registers depend on the exact clock of that load, and they are idle
 until the read gate, so the testbench may commit the zone at any earlier
 time.
 
+Two readers
+~~~~~~~~~~~
+
+Given one waveform per physical reader, the model runs the large build's
+read path of the :doc:`two_reader` chapter. Each reader has a front-end model
+(the common phase code, its own gain and pole codes), a ``dsg_dfe`` in the
+role that the active set gives it and a tone correlator. The secondary's
+corrected samples pass the delay line into the equalizer, and the secondary
+gain loop, the fallback, the joined asperity flags and the reader status are
+modelled per clock. Both front ends start in one clock at one phase offset
+and share ``adc_valid``, so play ends for both at the end of the shorter
+waveform, and a reader without a waveform reads 0. In a one-reader zone the
+primary's path gives exactly the one-reader model's outputs, whatever the
+secondary's waveform is. ``rd_model.py`` holds the units that exist only with
+two readers.
+
+.. list-table:: Two-reader entry points of the closed-loop model
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Call
+     - Use
+   * - ``frontend.run(cfg, zone, glb, [wave0, wave1], ...)``
+     - one sector, the arguments otherwise as for one reader
+   * - ``frontend.run_plan(cfg, zone, glb, clocks, plays, ...)``
+     - several reads, each play being (clock, [wave0, wave1], offset)
+   * - ``frontend.sector_readers(records)``
+     - per sector record, its reader status and ``no_sums``
+
+A list of waveforms selects the two-reader model. Its per-clock records hold
+every field of the one-reader records, with ``fe_gain`` and ``fe_pole``
+taken from reader 0, and add ``fe_gain_rd`` and ``fe_pole_rd`` (one code per
+reader), ``adc_sample_rd``, ``corr_rd``, ``sec_sample`` and ``sec_erasure``
+(the delay line's output), ``fallback_start``, ``fallback`` and ``rd_info``.
+A servo result also names its ``reader``. The status dict has the keys
+``amp0``, ``amp1``, ``primary``, ``two_reader`` and ``fallback`` that the
+register map model turns into ``LAST_READERS``.
+
+The model has no secondary port of its own for the servo unit, and the
+secondary's gain code holds through a wedge instead of taking ``srv_gain``,
+because the servo demodulator never reads the secondary.
+
 Front-end testbench
 -------------------
 

@@ -97,9 +97,10 @@ def toward(value, target):
     return (value + delta) % (1 << PHASE_ACC_W)
 
 
-def loop_enable(ctl, control, eq_valid, ta_active):
+def loop_enable(ctl, control, eq_valid, ta_active, wait=0):
     return int(bool(eq_valid and ctl.gate and control.started
-                    and control.gear_count >= EN_DELAY and not ctl.hold and not ta_active))
+                    and control.gear_count >= EN_DELAY + wait and not ctl.hold
+                    and not ta_active))
 
 
 class Correlator:
@@ -161,7 +162,8 @@ class Tim:
         return {"corr": dict(self.correlator.corr),
                 "fe_phase": self.phase_acc >> PHASE_FRAC}
 
-    def step(self, zone, set_load, ctl, ta_active, adc_valid, adc_sample, eq, srv_hold=0):
+    def step(self, zone, set_load, ctl, ta_active, adc_valid, adc_sample, eq, srv_hold=0,
+             wait=0):
         t = self.clock
         if set_load or ctl.restore:
             self.events.append(t)
@@ -227,7 +229,7 @@ class Tim:
                 marked = marks[lane] or marks[lane - 1]
                 products.append(0 if marked else ys[lane] * rs[lane - 1] - ys[lane - 1] * rs[lane])
             stage1 = (products, en, gear, err_clock)
-        en = loop_enable(ctl, self.ctl, eq["eq_valid"], ta_active)
+        en = loop_enable(ctl, self.ctl, eq["eq_valid"], ta_active, wait)
         gear = int(self.ctl.gear_count >= zone["tim_gear"])
         stage0 = None
         if eq["eq_valid"]:
@@ -279,7 +281,7 @@ class Agc:
             return {"fe_gain": self.srv_gain_q}
         return {"fe_gain": self.gain_acc >> PHASE_FRAC}
 
-    def step(self, zone, set_load, ctl, ta_active, corr, eq, srv_hold=0, srv_gain=0):
+    def step(self, zone, set_load, ctl, ta_active, corr, eq, srv_hold=0, srv_gain=0, wait=0):
         t = self.clock
         self.srv_gain_q = srv_gain if srv_hold else None
         if set_load or ctl.restore:
@@ -318,7 +320,8 @@ class Agc:
         errs = []
         for level, err, mark in zip(eq["eq_level"], eq["eq_err"], eq["eq_erasure"]):
             errs.append(0 if mark else err if level > 0 else (-err if level < 0 else 0))
-        en = loop_enable(ctl, self.ctl, eq["eq_valid"], ta_active)
+        en = loop_enable(ctl, self.ctl, eq["eq_valid"], ta_active, wait)
+        self.en = en
         gear = int(self.ctl.gear_count >= zone["agc_gear"])
         self.err_q = (errs, en, gear, t)
         self.esum_q = new_esum
@@ -675,7 +678,8 @@ class Acq:
         """The idle register: IDLE with the read gate register low."""
         return int(self.state == IDLE and not self.gate_reg)
 
-    def step(self, zone, glb, read_gate, write_gate, zone_busy, set_valid, corr, eq, srv_hold=0):
+    def step(self, zone, glb, read_gate, write_gate, zone_busy, set_valid, corr, eq, srv_hold=0,
+             wait=0):
         """End of clock t. read_gate and write_gate are the synchronized gates, which the
         sequencer takes through its gate registers, so it acts on the gates of the clock
         before."""
@@ -799,7 +803,7 @@ class Acq:
 
         # Lock check on eq clock t
         hit, q_lock = 0, 0
-        if s == SETTLE and self.start_clock is not None and t - self.start_clock >= EN_DELAY:
+        if s == SETTLE and self.start_clock is not None and t - self.start_clock >= EN_DELAY + wait:
             err_ok = all(abs(e) <= zone["eq_err_thresh"] for e in eq["eq_err"])
             matches = [all(eq["eq_level"][l] == levels[(l + q) % 4] for l in range(L))
                        for q in range(4)]
