@@ -3,7 +3,8 @@
 module dsg_dfe
   import dsg_pkg::*;
 #(
-    parameter dsg_cfg_t CFG = DSG_LARGE
+    parameter dsg_cfg_t    CFG    = DSG_LARGE,
+    parameter int unsigned READER = 0
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,
@@ -11,6 +12,7 @@ module dsg_dfe
     input  logic                                     set_load,
     input  dsg_loop_ctl_t                            loop_ctl,
     input  logic                                     srv_hold,
+    input  logic                                     fallback,
     input  logic                                     adc_valid,
     input  logic          [CFG.lanes-1:0][ADC_W-1:0] adc_sample,
     input  logic                                     eq_valid,
@@ -68,6 +70,17 @@ module dsg_dfe
   localparam logic signed [OFFSET_W-1:0] OFFSET_MAX = {1'b0, {(OFFSET_W - 1) {1'b1}}};
   localparam logic signed [OFFSET_W-1:0] OFFSET_MIN = {1'b1, {(OFFSET_W - 1) {1'b0}}};
 
+  // Role from the active set
+  localparam int unsigned SEC_DELAY = 4;
+
+  logic secondary;
+  logic mute;
+  logic sec_hold;
+
+  assign secondary = (CFG.readers > 1) && (READER != 32'(set.zone.primary));
+  assign mute = secondary && !set.zone.two_reader;
+  assign sec_hold = secondary && (fallback || !set.zone.two_reader);
+
   // Loop control copies
   logic               gate_q;
   logic               started;
@@ -76,10 +89,21 @@ module dsg_dfe
   logic               flush;
   logic               adapt;
   logic [SHIFT_W-1:0] shift_now;
+  logic               waited;
 
-  assign flush = set_load || loop_ctl.restore;
-  assign adapt = eq_valid && loop_ctl.gate && started && !loop_ctl.hold;
-  assign shift_now = (gear_count >= set.zone.eq_gear) ? set.zone.dfe_trk : set.zone.dfe_acq;
+  assign flush  = set_load || loop_ctl.restore;
+  assign waited = (gear_count >= GEAR_W'(reader_wait(set.zone, CFG)));
+  assign adapt  = eq_valid && loop_ctl.gate && started && waited && !loop_ctl.hold && !sec_hold;
+
+  always_comb begin
+    if (secondary) begin
+      shift_now = set.zone.sec_ofs_shift;
+    end else if (gear_count >= set.zone.eq_gear) begin
+      shift_now = set.zone.dfe_trk;
+    end else begin
+      shift_now = set.zone.dfe_acq;
+    end
+  end
 
   dsg_loop_track u_track (
       .clk       (clk),
@@ -144,7 +168,7 @@ module dsg_dfe
     if (!rst_n) begin
       asym_coef <= '0;
     end else begin
-      asym_coef <= set.zone.asym_a;
+      asym_coef <= secondary ? set.zone.sec_asym_a : set.zone.asym_a;
     end
   end
 
@@ -218,7 +242,7 @@ module dsg_dfe
   logic                               ta_detect;
   logic                               ta_quiet;
 
-  assign ta_run = set.glb.ta_enable && loop_ctl.gate;
+  assign ta_run = set.glb.ta_enable && loop_ctl.gate && !mute;
   assign ta_window_sum = TA_WINDOW_W'(port_sum) + ta_part_sum;
   assign ta_window_clips = TA_WINDOW_CLIP_W'(port_clips) + ta_part_clips;
   assign ta_magnitude = ta_window_sum[TA_WINDOW_W-1] ? TA_LIMIT_W'(-ta_window_sum) : TA_LIMIT_W'(ta_window_sum);
@@ -311,7 +335,9 @@ module dsg_dfe
     retrip_count_next = '0;
     step_flag_next    = 1'b0;
     return_flag_next  = 1'b0;
-    if (ta_active_next) begin
+    if (mute) begin
+      pole_next = set.zone.pole_code;
+    end else if (ta_active_next) begin
       pole_next       = set.zone.pole_ta;
       step_count_next = '1;
       step_flag_next  = step_flag || (!ta_active && (retrip_count != '0));
@@ -360,7 +386,47 @@ module dsg_dfe
       dfe_valid  <= port_valid;
       dfe_sample <= corrected_sample;
       for (int lane = 0; lane < LANES; lane++) begin
-        dfe_erasure[lane] <= set.glb.ta_enable && clipped[lane];
+        dfe_erasure[lane] <= set.glb.ta_enable && clipped[lane] && !mute;
+      end
+    end
+  end
+
+  // Lane errors, the slicer error or the secondary's own samples
+  logic [LANES-1:0][ERR_W-1:0] lane_err;
+  logic [LANES-1:0]            lane_mark;
+
+  if (CFG.readers > 1) begin : g_own
+    // Delay the own samples by the equalizer latency, so that they line up with eq_valid
+    // and loop_ctl as the slicer error does
+    logic [SEC_DELAY-1:0][LANES-1:0][SMP_W-1:0] own_sample;
+    logic [SEC_DELAY-1:0][LANES-1:0]            own_erasure;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        own_sample  <= '0;
+        own_erasure <= '0;
+      end else begin
+        own_sample  <= {own_sample[SEC_DELAY-2:0], dfe_sample};
+        own_erasure <= {own_erasure[SEC_DELAY-2:0], dfe_erasure};
+      end
+    end
+
+    always_comb begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (secondary) begin
+          lane_mark[lane] = own_erasure[SEC_DELAY-1][lane];
+          lane_err[lane]  = lane_mark[lane] ? '0 : own_sample[SEC_DELAY-1][lane];
+        end else begin
+          lane_mark[lane] = eq_erasure[lane];
+          lane_err[lane]  = lane_mark[lane] ? '0 : eq_err[lane];
+        end
+      end
+    end
+  end else begin : g_slicer
+    always_comb begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_mark[lane] = eq_erasure[lane];
+        lane_err[lane]  = lane_mark[lane] ? '0 : eq_err[lane];
       end
     end
   end
@@ -378,9 +444,7 @@ module dsg_dfe
     end else begin
       err_live  <= adapt && !flush;
       err_shift <= shift_now;
-      for (int lane = 0; lane < LANES; lane++) begin
-        err_q[lane] <= eq_erasure[lane] ? '0 : eq_err[lane];
-      end
+      err_q     <= lane_err;
     end
   end
 
@@ -526,7 +590,7 @@ module dsg_dfe
       ta_quiet_q   <= ta_quiet;
       ta_held_q    <= ta_held;
       gate_rise_q  <= gate_rise;
-      err_marked   <= eq_erasure;
+      err_marked   <= lane_mark;
     end
   end
 
@@ -594,6 +658,18 @@ module dsg_dfe
   ) && $stable(
       return_flag
   ));
+
+  assert_secondary_muted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (mute && !srv_hold) |=> !ta_active && !ta_erase && (dfe_erasure == '0) &&
+      (fe_pole == pole_code_q));
+
+  assert_secondary_held :
+  assert property (@(posedge clk) disable iff (!rst_n) sec_hold |=> !err_live);
+
+  assert_primary_role :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((CFG.readers < 2) || (READER == 32'(set.zone.primary))) |-> !secondary);
 
   assert_pole_steps_one_code :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -33,6 +33,7 @@ module tb_dfe;
   // Stimulus and results of both builds at the widest size
   dsg_set_t                                 set_in     [BUILDS];
   logic                                     set_load   [BUILDS];
+  logic                                     fallback   [BUILDS];
   dsg_loop_ctl_t                            loop_ctl   [BUILDS];
   logic                                     adc_valid  [BUILDS];
   logic          [MAX_LANES-1:0][ADC_W-1:0] adc_sample [BUILDS];
@@ -65,6 +66,7 @@ module tb_dfe;
       .set_load   (set_load[LARGE]),
       .loop_ctl   (loop_ctl[LARGE]),
       .srv_hold   (1'b0),
+      .fallback   (fallback[LARGE]),
       .adc_valid  (adc_valid[LARGE]),
       .adc_sample (adc_sample[LARGE][DSG_LARGE.lanes-1:0]),
       .eq_valid   (eq_valid[LARGE]),
@@ -87,6 +89,7 @@ module tb_dfe;
       .set_load   (set_load[SMALL]),
       .loop_ctl   (loop_ctl[SMALL]),
       .srv_hold   (1'b0),
+      .fallback   (fallback[SMALL]),
       .adc_valid  (adc_valid[SMALL]),
       .adc_sample (adc_sample[SMALL][DSG_SMALL.lanes-1:0]),
       .eq_valid   (eq_valid[SMALL]),
@@ -111,6 +114,7 @@ module tb_dfe;
 
   task automatic idle(input int b);
     set_load[b]   = 1'b0;
+    fallback[b]   = 1'b0;
     loop_ctl[b]   = '0;
     adc_valid[b]  = 1'b0;
     adc_sample[b] = '0;
@@ -646,6 +650,321 @@ module tb_dfe;
     idle(b);
   endtask
 
+  // Role of reader 0 in a zone, and the start wait, from the two-reader chapter
+  function automatic bit secondary_role(input int b, input dsg_zone_t zone);
+    int readers;
+    readers = (b == LARGE) ? int'(DSG_LARGE.readers) : int'(DSG_SMALL.readers);
+    return (readers > 1) && (zone.primary != 1'b0);
+  endfunction
+
+  function automatic int start_wait(input int b, input dsg_zone_t zone);
+    int readers;
+    int lanes;
+    readers = (b == LARGE) ? int'(DSG_LARGE.readers) : int'(DSG_SMALL.readers);
+    lanes   = int'(lanes_of[b]);
+    if (readers < 2 || !zone.two_reader) return 0;
+    return (int'(zone.rd_delay) + lanes - 1) / lanes;
+  endfunction
+
+  function automatic int saturate(input int value, input int low, input int high);
+    return (value < low) ? low : (value > high) ? high : value;
+  endfunction
+
+  // Run one sector with reader 0 in the role that the zone gives it, against a per-clock
+  // model of the sample path and the offset loop of that role
+  task automatic check_role(input int b, input bit primary, input bit two_reader,
+                            input int rd_delay, input int dc, input bit asperity,
+                            input int fallback_from, input int fallback_to);
+    localparam int CLOCKS = 1400;
+    localparam int START = 20;
+    localparam int GATE_FALL = CLOCKS - 30;
+    localparam int RESTORE = CLOCKS - 20;
+    localparam int POLE_CODE = 4;
+    int unsigned lanes;
+    int lane_log2;
+    bit second;
+    bit mute;
+    int wait_clocks;
+    int first_move;
+    int held_offset;
+    int sample_sum;
+    int sample_count;
+    int settled_offset;
+    dsg_zone_t zone;
+
+    // Model registers, as they are in the current clock
+    int m_port_x[MAX_LANES];
+    int m_port_clip[MAX_LANES];
+    int m_coef;
+    int m_offset_q;
+    int m_sample[MAX_LANES];
+    int m_erasure[MAX_LANES];
+    int m_own[4][MAX_LANES];
+    int m_own_erasure[4][MAX_LANES];
+    bit m_gate_q;
+    bit m_started;
+    int m_gear;
+    bit m_err_live;
+    int m_err_sum;
+    int m_err_shift;
+    bit m_group_live;
+    int m_group_sum;
+    int m_group_shift;
+    bit m_step_live;
+    longint m_step;
+    longint m_acc;
+    longint m_saved;
+
+    lanes = lanes_of[b];
+    lane_log2 = $clog2(lanes);
+    idle(b);
+    set_in[b] = '0;
+    set_in[b].valid = 1'b1;
+    set_in[b].zone.asym_a = 8'sd37;
+    set_in[b].zone.sec_asym_a = -8'sd21;
+    set_in[b].zone.dfe_acq = SHIFT_W'(3);
+    set_in[b].zone.dfe_trk = SHIFT_W'(5);
+    set_in[b].zone.eq_gear = GEAR_W'(200);
+    set_in[b].zone.sec_ofs_shift = SHIFT_W'(4);
+    set_in[b].zone.pole_code = POLE_W'(POLE_CODE);
+    set_in[b].zone.pole_ta = POLE_W'(11);
+    set_in[b].zone.ta_level = 8'd12;
+    set_in[b].zone.ta_clip_count = 8'(lanes);
+    set_in[b].zone.ta_release = 8'd8;
+    set_in[b].zone.ta_hold = 6'd2;
+    set_in[b].zone.two_reader = two_reader;
+    set_in[b].zone.primary = primary;
+    set_in[b].zone.rd_delay = RD_DELAY_W'(rd_delay);
+    set_in[b].glb.ta_enable = asperity;
+    zone = set_in[b].zone;
+    second = secondary_role(b, zone);
+    mute = second && !two_reader;
+    wait_clocks = start_wait(b, zone);
+    $display(
+        "tb_dfe: role check, %0d lanes, primary %0d, two_reader %0d, rd_delay %0d: %s role, wait %0d, DC %0d, fallback %0d to %0d",
+        lanes, primary, two_reader, rd_delay, second ? "secondary" : "primary", wait_clocks, dc,
+        fallback_from, fallback_to);
+
+    // The model starts from the registers after a set load
+    set_load[b] = 1'b1;
+    next_clock();
+    set_load[b] = 1'b0;
+    repeat (8) next_clock();
+    for (int lane = 0; lane < MAX_LANES; lane++) begin
+      m_port_x[lane] = 0;
+      m_port_clip[lane] = 0;
+      m_sample[lane] = int'($signed(dfe_sample[b][lane]));
+      m_erasure[lane] = 0;
+      for (int k = 0; k < 4; k++) begin
+        m_own[k][lane] = m_sample[lane];
+        m_own_erasure[k][lane] = 0;
+      end
+    end
+    m_coef = second ? -21 : 37;
+    m_acc = 0;
+    m_saved = 0;
+    m_offset_q = -8;
+    m_gate_q = 0;
+    m_started = 0;
+    m_gear = 0;
+    m_err_live = 0;
+    m_group_live = 0;
+    m_step_live = 0;
+    m_err_sum = 0;
+    m_group_sum = 0;
+    m_step = 0;
+    m_err_shift = 0;
+    m_group_shift = 0;
+    first_move = -1;
+    held_offset = 0;
+    sample_sum = 0;
+    sample_count = 0;
+    settled_offset = 0;
+
+    for (int clock = 0; clock < CLOCKS; clock++) begin
+      bit gate;
+      bit start;
+      bit hold;
+      bit restore;
+      bit gate_rise;
+      bit en;
+      int lane_err[MAX_LANES];
+      int shift;
+      int asperity_offset;
+      int err_total;
+      int next_sample[MAX_LANES];
+      int next_erasure[MAX_LANES];
+      longint wide;
+      longint acc_before;
+
+      // Inputs of this clock
+      gate = (clock >= 10) && (clock < GATE_FALL);
+      start = (clock == START);
+      hold = (clock > START + 12) && ($urandom_range(99) < 3);
+      restore = (clock == RESTORE);
+      loop_ctl[b] = '0;
+      loop_ctl[b].gate = gate;
+      loop_ctl[b].start = start;
+      loop_ctl[b].hold = hold;
+      loop_ctl[b].restore = restore;
+      fallback[b] = (clock >= fallback_from) && (clock < fallback_to);
+      asperity_offset = (asperity && clock >= 300 && clock < 340) ? 30 : 0;
+      adc_valid[b] = 1'b1;
+      for (int lane = 0; lane < int'(lanes); lane++) begin
+        int value;
+        // Every lane high around the start, so that the first update has a known sign
+        if (clock >= START - 10 && clock <= START + 12) begin
+          value = 8 + dc;
+        end else begin
+          value = ($urandom_range(1) ? 8 : -8) + dc + int'($urandom_range(2)) - 1;
+        end
+        value += asperity_offset;
+        adc_sample[b][lane] = ADC_W'(saturate(value, -32, 31));
+      end
+      eq_valid[b] = (clock <= START + 12) || ($urandom_range(9) != 0);
+      for (int lane = 0; lane < int'(lanes); lane++) begin
+        eq_err[b][lane] = ERR_W'(int'($urandom_range(60)) - 30);
+        eq_erasure[b][lane] = ($urandom_range(19) == 0);
+      end
+      #1;
+
+      // Outputs of this clock
+      if (int'($signed(offset_acc[b])) != int'(m_acc)) begin
+        fail($sformatf(
+             "offset_acc in clock %0d is %0d, expected %0d", clock, $signed(offset_acc[b]), m_acc));
+      end
+      for (int lane = 0; lane < int'(lanes); lane++) begin
+        if (int'($signed(dfe_sample[b][lane])) != m_sample[lane]) begin
+          fail($sformatf(
+               "dfe_sample lane %0d in clock %0d is %0d, expected %0d",
+               lane,
+               clock,
+               $signed(
+                   dfe_sample[b][lane]
+               ),
+               m_sample[lane]
+               ));
+        end
+        if (int'(dfe_erasure[b][lane]) != m_erasure[lane]) begin
+          fail($sformatf(
+               "dfe_erasure lane %0d in clock %0d is %0d, expected %0d",
+               lane,
+               clock,
+               dfe_erasure[b][lane],
+               m_erasure[lane]
+               ));
+        end
+      end
+      if (mute || !asperity) begin
+        if (ta_active[b] !== 1'b0 || ta_erase[b] !== 1'b0) begin
+          fail($sformatf("asperity outputs raised in clock %0d", clock));
+        end
+        if (fe_pole[b] !== POLE_W'(POLE_CODE)) begin
+          fail($sformatf("fe_pole in clock %0d is %0d, expected the pole code", clock, fe_pole[b]));
+        end
+      end
+      if (first_move < 0 && m_acc != 0) first_move = clock;
+      if (clock == GATE_FALL) settled_offset = int'(m_acc >>> 16);
+      if (clock == fallback_from + 5) held_offset = int'(m_acc);
+      if (second && clock == fallback_to && fallback_to > fallback_from &&
+          m_acc != longint'(held_offset)) begin
+        fail("offset moved while the fallback was in force");
+      end
+      if (clock >= GATE_FALL - 300 && clock < GATE_FALL) begin
+        for (int lane = 0; lane < int'(lanes); lane++) sample_sum += m_sample[lane];
+        sample_count += int'(lanes);
+      end
+
+      // Loop control copies
+      gate_rise = gate && !m_gate_q;
+      en = eq_valid[b] && gate && m_started && (m_gear >= wait_clocks) && !hold &&
+          !(second && (fallback[b] || !two_reader));
+      shift = second ? 4 : ((m_gear >= 200) ? 5 : 3);
+      for (int lane = 0; lane < int'(lanes); lane++) begin
+        if (second) begin
+          lane_err[lane] = m_own_erasure[3][lane] ? 0 : m_own[3][lane];
+        end else begin
+          lane_err[lane] = eq_erasure[b][lane] ? 0 : int'($signed(eq_err[b][lane]));
+        end
+      end
+
+      // Offset accumulator and its saved copy
+      acc_before = m_acc;
+      if (set_load[b]) begin
+        m_saved = 0;
+      end else if (gate_rise) begin
+        m_saved = m_acc;
+      end
+      if (restore) begin
+        m_acc = m_saved;
+      end else if (m_step_live) begin
+        wide = m_acc + m_step;
+        m_acc = (wide > 64'sd8388607) ? 64'sd8388607 : (wide < -64'sd8388608) ? -64'sd8388608 : wide;
+      end
+
+      // Loop pipeline
+      m_step_live = m_group_live && !restore;
+      m_step = (longint'(m_group_sum) <<< 16) >>> (m_group_shift + lane_log2);
+      m_group_live = m_err_live && !restore;
+      m_group_sum = m_err_sum;
+      m_group_shift = m_err_shift;
+      err_total = 0;
+      for (int lane = 0; lane < int'(lanes); lane++) err_total += lane_err[lane];
+      m_err_live  = en && !restore;
+      m_err_sum   = err_total;
+      m_err_shift = shift;
+
+      // Sample path
+      for (int lane = 0; lane < int'(lanes); lane++) begin
+        int x;
+        int corrected;
+        x = m_port_x[lane];
+        corrected = 32 * x - ((m_coef * x * x) >>> 7) - m_offset_q;
+        next_sample[lane] = saturate(corrected >>> 4, -128, 127);
+        next_erasure[lane] = asperity && !mute && m_port_clip[lane];
+      end
+      for (int lane = 0; lane < int'(lanes); lane++) begin
+        for (int k = 3; k > 0; k--) begin
+          m_own[k][lane] = m_own[k-1][lane];
+          m_own_erasure[k][lane] = m_own_erasure[k-1][lane];
+        end
+        m_own[0][lane] = m_sample[lane];
+        m_own_erasure[0][lane] = m_erasure[lane];
+        m_sample[lane] = next_sample[lane];
+        m_erasure[lane] = next_erasure[lane];
+        m_port_x[lane] = int'($signed(adc_sample[b][lane]));
+        m_port_clip[lane] = (m_port_x[lane] == 31 || m_port_x[lane] == -32);
+      end
+      m_offset_q = int'(acc_before >>> 12) - 8;
+      m_coef = second ? -21 : 37;
+      m_started = gate && (m_started || start);
+      m_gear = start ? 1 : ((m_gear < 65535) ? m_gear + 1 : m_gear);
+      m_gate_q = gate;
+      next_clock();
+    end
+
+    // Outcome of the sector
+    $display("tb_dfe: first offset move in clock %0d, offset %0d half steps, mean sample %0d/%0d",
+             first_move, settled_offset, sample_sum, sample_count);
+    if (mute) begin
+      if (first_move >= 0) fail("the held secondary moved its offset");
+    end else if (second && fallback_from <= START && fallback_to > START) begin
+      if (first_move >= 0 && first_move < fallback_to) fail("offset moved under the fallback");
+    end else if (second) begin
+      // With eq_valid high and no hold after the start, the first update is the error of
+      // the first started clock that has waited, and shows four clocks later
+      int expected_move;
+      expected_move = START + ((wait_clocks > 1) ? wait_clocks : 1) + 4;
+      if (first_move != expected_move) begin
+        fail($sformatf("first offset move in clock %0d, expected %0d", first_move, expected_move));
+      end
+      if (dc != 0 && (sample_sum > sample_count || sample_sum < -sample_count)) begin
+        fail($sformatf("mean sample %0d/%0d did not settle to 0", sample_sum, sample_count));
+      end
+    end
+    idle(b);
+  endtask
+
   // Raise the gate in the first clock after a reset
   // The rise detector must see it, as it would any later rise.
   task automatic check_gate_after_reset(input int b);
@@ -691,6 +1010,15 @@ module tb_dfe;
       check_asperity(b, 1'b0, 8, 2, 3, 1);
       check_gate_after_reset(b);
     end
+
+    // Reader roles of the two-reader chapter
+    check_role(LARGE, 1'b1, 1'b0, 9, 5, 1'b1, 0, 0);
+    check_role(LARGE, 1'b1, 1'b1, 0, 5, 1'b0, 0, 0);
+    check_role(LARGE, 1'b1, 1'b1, 13, -4, 1'b0, 500, 700);
+    check_role(LARGE, 1'b1, 1'b1, 3, 3, 1'b0, 15, 1300);
+    check_role(LARGE, 1'b0, 1'b1, 9, 2, 1'b0, 500, 700);
+    check_role(LARGE, 1'b0, 1'b0, 15, 2, 1'b0, 0, 0);
+    check_role(SMALL, 1'b1, 1'b1, 15, 2, 1'b0, 500, 700);
 
     if (errors == 0) begin
       $display("TEST PASSED");
