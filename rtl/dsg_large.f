@@ -25,6 +25,7 @@ dsg_eq.sv
 dsg_tone_corr.sv
 dsg_tim.sv
 dsg_agc.sv
+dsg_agc_sec.sv
 dsg_acq_sync.sv
 dsg_acq.sv
 dsg_sbuf_recq.sv
