@@ -18,6 +18,8 @@ module dsg_acq
     input  logic                                     zone_busy,
     input  logic                                     srv_hold,
     input  dsg_corr_t                                corr,
+    input  dsg_rd_info_t                             rd_info,
+    input  logic                                     fallback,
     input  logic                                     eq_valid,
     input  logic          [CFG.lanes-1:0][ EQ_W-1:0] eq_sample,
     input  logic          [CFG.lanes-1:0][ EQ_W-1:0] eq_level,
@@ -108,6 +110,7 @@ module dsg_acq
   logic [INDEX_W-1:0]           known_end;
   logic [INDEX_W-1:0]           sm2_last;
   logic [ TONE_W-1:0]           tone_limit;
+  logic [ GEAR_W-1:0]           settle_limit;
 
   assign target_g0     = set.zone.target_g0;
   assign target_g1     = set.zone.target_g1;
@@ -119,11 +122,12 @@ module dsg_acq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pre_level  <= '0;
-      bit_level  <= '0;
-      known_end  <= '0;
-      sm2_last   <= '0;
+      pre_level <= '0;
+      bit_level <= '0;
+      known_end <= '0;
+      sm2_last <= '0;
       tone_limit <= '0;
+      settle_limit <= '0;
     end else begin
       for (int b = 0; b < 8; b++) begin
         bit_level[b] <= level_of(3'(b));
@@ -135,6 +139,7 @@ module dsg_acq
       known_end    <= INDEX_W'(gap_len) + INDEX_W'(mark_len);
       sm2_last     <= INDEX_W'(gap_len) + INDEX_W'(mark_len) - 1'b1;
       tone_limit   <= TONE_W'(preamble_len >> LANE_W) + TONE_W'(TONE_SLACK);
+      settle_limit <= GEAR_W'(SETTLE) + GEAR_W'(reader_wait(set.zone, CFG));
     end
   end
 
@@ -190,7 +195,7 @@ module dsg_acq
           if (eq_level[l] != pre_level[(l+q)%4]) match[q] = 1'b0;
         end
       end
-      lock_hit <= eq_valid && (state == ST_SETTLE) && (step_count >= GEAR_W'(SETTLE)) && err_ok
+      lock_hit <= eq_valid && (state == ST_SETTLE) && (step_count >= settle_limit) && err_ok
                   && (match != '0);
       lock_rot <= match[0] ? 2'd0 : match[1] ? 2'd1 : match[2] ? 2'd2 : 2'd3;
     end
@@ -446,6 +451,19 @@ module dsg_acq
     endcase
     if (state_next == ST_OPEN) begin
       req_next.open = 1'b1;
+    end
+
+    // Send the reader status with the sector's beats and its close
+    if (req_next.close || req_next.beat) begin
+      req_next.rd_info = rd_info;
+      req_next.no_sums = fallback;
+    end
+
+    // Report no tone for a sector that ends before its start
+    if (state inside {ST_ANSWER, ST_TONE}) begin
+      req_next.rd_info.amp0     = '0;
+      req_next.rd_info.amp1     = '0;
+      req_next.rd_info.fallback = 1'b0;
     end
   end
 
@@ -757,6 +775,16 @@ module dsg_acq
   a_servo_loops_idle :
   assert property (@(posedge clk) disable iff (!rst_n) srv_hold |-> !loop_ctl.gate)
   else $error("loops running in a servo wedge");
+
+  a_status_with_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(cap_req.close || cap_req.beat) |-> (cap_req.rd_info == '0) && !cap_req.no_sums)
+  else $error("reader status outside a close or a beat");
+
+  a_no_sums_in_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cap_req.beat |-> (cap_req.no_sums == cap_req.rd_info.fallback))
+  else $error("fallback flags differ in a data field");
 
   a_restore_with_close :
   assert property (@(posedge clk) disable iff (!rst_n) loop_ctl.restore |-> cap_req.close)

@@ -38,7 +38,7 @@ module dsg_acq_sync
   localparam int unsigned BOUND_W = EQ_W + 1;
   localparam int unsigned INDEX_W = 13;
   localparam int unsigned PRBS_W = 8;
-  localparam int unsigned WAIT_W = INDEX_W - LANE_W;
+  localparam int unsigned WINDOW_WAIT_W = INDEX_W - LANE_W;
   localparam int unsigned SPAN = 2 * LANES;
   localparam int unsigned CHOICES = 5;
   // The SM2 countdown runs from clock m+6 to clock c2+3, three clocks fewer
@@ -423,10 +423,10 @@ module dsg_acq_sync
   end
 
   // SM2 window after a taken SM1
-  logic [INDEX_W-1:0] window_end;
-  logic               armed;
-  logic [ WAIT_W-1:0] window_wait;
-  logic [ LANE_W-1:0] window_lane;
+  logic [      INDEX_W-1:0] window_end;
+  logic                     armed;
+  logic [WINDOW_WAIT_W-1:0] window_wait;
+  logic [       LANE_W-1:0] window_lane;
 
   assign window_end = window_base + INDEX_W'(found_pos);
 

@@ -152,7 +152,7 @@ module dsg_agc_sec
       logic signed [ASUM_W-1:0] sum;
       sum = '0;
       for (int l = 0; l < LANES; l++) begin
-        sum = sum + ASUM_W'(amp_err[l]);
+        sum = sum + ASUM_W'($signed(amp_err[l]));
       end
       amp_sum   <= sum;
       amp_en2   <= amp_en1 && !flush;

@@ -27,6 +27,8 @@ dsg_tone_corr.sv
 dsg_tim.sv
 dsg_agc.sv
 dsg_agc_sec.sv
+dsg_rd_delay.sv
+dsg_rd_ctl.sv
 dsg_acq_sync.sv
 dsg_acq.sv
 dsg_sbuf_recq.sv

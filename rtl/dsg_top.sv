@@ -11,11 +11,11 @@ module dsg_top
     input logic rst_n,
 
     // Analog front end
-    input  logic                            adc_valid,
-    input  logic [CFG.lanes-1:0][ADC_W-1:0] adc_sample,
-    output logic [  PHASE_W-1:0]            fe_phase,
-    output logic [   GAIN_W-1:0]            fe_gain,
-    output logic [   POLE_W-1:0]            fe_pole,
+    input  logic                                             adc_valid,
+    input  logic [CFG.readers-1:0][CFG.lanes-1:0][ADC_W-1:0] adc_sample,
+    output logic [    PHASE_W-1:0]                           fe_phase,
+    output logic [CFG.readers-1:0][   GAIN_W-1:0]            fe_gain,
+    output logic [CFG.readers-1:0][   POLE_W-1:0]            fe_pole,
 
     // Gates
     input logic read_gate,
@@ -64,6 +64,7 @@ module dsg_top
 );
 
   localparam int unsigned LANES = CFG.lanes;
+  localparam int unsigned READERS = CFG.readers;
 
   // Resets and crossing state
   logic chan_rst_n;
@@ -132,6 +133,7 @@ module dsg_top
   dsg_wr_status_t wr_status;
   logic           stat_valid;
   dsg_status_t    stat;
+  dsg_rd_info_t   stat_rd_info;
 
   dsg_regs #(
       .CFG(CFG)
@@ -153,6 +155,7 @@ module dsg_top
       .irq            (irq),
       .stat_valid     (stat_valid),
       .stat           (stat),
+      .stat_rd_info   (stat_rd_info),
       .clk            (clk),
       .rst_n          (chan_rst_n),
       .chan_xing_rst_n(chan_xing_rst_n),
@@ -170,68 +173,194 @@ module dsg_top
       .srv_result     (srv_result)
   );
 
-  // Front end
-  dsg_loop_ctl_t                        loop_ctl;
-  logic                                 ta_active;
-  logic                                 ta_erase;
-  logic                                 dfe_valid;
-  logic          [LANES-1:0][SMP_W-1:0] dfe_sample;
-  logic          [LANES-1:0]            dfe_erasure;
-  logic                                 eq_valid;
-  logic          [LANES-1:0][ EQ_W-1:0] eq_sample;
-  logic          [LANES-1:0][ EQ_W-1:0] eq_level;
-  logic          [LANES-1:0][ERR_W-1:0] eq_err;
-  logic          [LANES-1:0]            eq_erasure;
-  logic          [LANES-1:0]            ref_valid;
-  logic          [LANES-1:0][ EQ_W-1:0] ref_level;
-  logic                                 ref_preamble;
-  dsg_corr_t                            corr;
+  // Front end of each reader
+  dsg_loop_ctl_t                                     loop_ctl;
+  logic          [READERS-1:0]                       rd_dfe_valid;
+  logic          [READERS-1:0][LANES-1:0][SMP_W-1:0] rd_dfe_sample;
+  logic          [READERS-1:0][LANES-1:0]            rd_dfe_erasure;
+  logic          [READERS-1:0]                       ta_active_rd;
+  logic          [READERS-1:0]                       ta_erase_rd;
+  dsg_corr_t     [READERS-1:0]                       rd_corr;
+  logic                                              fallback_start;
+  logic                                              fallback;
+  logic                                              eq_valid;
+  logic          [  LANES-1:0][ EQ_W-1:0]            eq_sample;
+  logic          [  LANES-1:0][ EQ_W-1:0]            eq_level;
+  logic          [  LANES-1:0][ERR_W-1:0]            eq_err;
+  logic          [  LANES-1:0]                       eq_erasure;
 
-  dsg_dfe #(
+  for (genvar reader = 0; reader < READERS; reader++) begin : g_reader
+    dsg_tone_corr #(
+        .CFG(CFG)
+    ) u_tone_corr (
+        .clk       (clk),
+        .rst_n     (chan_rst_n),
+        .adc_valid (adc_valid),
+        .adc_sample(adc_sample[reader]),
+        .corr      (rd_corr[reader])
+    );
+
+    dsg_dfe #(
+        .CFG   (CFG),
+        .READER(reader)
+    ) u_dfe (
+        .clk        (clk),
+        .rst_n      (chan_rst_n),
+        .set        (active_set),
+        .set_load   (set_load),
+        .loop_ctl   (loop_ctl),
+        .srv_hold   (srv_hold),
+        .fallback   (fallback),
+        .adc_valid  (adc_valid),
+        .adc_sample (adc_sample[reader]),
+        .eq_valid   (eq_valid),
+        .eq_err     (eq_err),
+        .eq_erasure (eq_erasure),
+        .dfe_valid  (rd_dfe_valid[reader]),
+        .dfe_sample (rd_dfe_sample[reader]),
+        .dfe_erasure(rd_dfe_erasure[reader]),
+        .fe_pole    (fe_pole[reader]),
+        .ta_active  (ta_active_rd[reader]),
+        .ta_erase   (ta_erase_rd[reader])
+    );
+  end
+
+  // Roles, fallback and reader status
+  logic         ta_active;
+  logic         ta_erase;
+  dsg_rd_info_t rd_info;
+
+  dsg_rd_ctl #(
       .CFG(CFG)
-  ) u_dfe (
-      .clk        (clk),
-      .rst_n      (chan_rst_n),
-      .set        (active_set),
-      .set_load   (set_load),
-      .loop_ctl   (loop_ctl),
-      .srv_hold   (srv_hold),
-      .adc_valid  (adc_valid),
-      .adc_sample (adc_sample),
-      .eq_valid   (eq_valid),
-      .eq_err     (eq_err),
-      .eq_erasure (eq_erasure),
-      .dfe_valid  (dfe_valid),
-      .dfe_sample (dfe_sample),
-      .dfe_erasure(dfe_erasure),
-      .fe_pole    (fe_pole),
-      .ta_active  (ta_active),
-      .ta_erase   (ta_erase)
+  ) u_rd_ctl (
+      .clk           (clk),
+      .rst_n         (chan_rst_n),
+      .set           (active_set),
+      .set_load      (set_load),
+      .loop_ctl      (loop_ctl),
+      .corr          (rd_corr),
+      .ta_active_rd  (ta_active_rd),
+      .ta_erase_rd   (ta_erase_rd),
+      .fallback_start(fallback_start),
+      .fallback      (fallback),
+      .ta_active     (ta_active),
+      .ta_erase      (ta_erase),
+      .rd_info       (rd_info)
   );
+
+  // Role selection after the front ends
+  logic                              primary;
+  dsg_corr_t                         corr;
+  logic                              dfe_valid;
+  logic      [ LANES-1:0][SMP_W-1:0] dfe_sample;
+  logic      [ LANES-1:0]            dfe_erasure;
+  logic      [ LANES-1:0][SMP_W-1:0] sec_sample;
+  logic      [ LANES-1:0]            sec_erasure;
+  logic      [GAIN_W-1:0]            gain;
+
+  if (READERS > 1) begin : g_roles
+    logic                         secondary;
+    logic                         combine;
+    logic [ LANES-1:0][SMP_W-1:0] delay_sample;
+    logic [ LANES-1:0]            delay_erasure;
+    logic [GAIN_W-1:0]            sec_gain;
+
+    assign primary     = active_set.zone.primary;
+    assign secondary   = !primary;
+    assign corr        = rd_corr[primary];
+    assign dfe_valid   = rd_dfe_valid[primary];
+    assign dfe_sample  = rd_dfe_sample[primary];
+    assign dfe_erasure = rd_dfe_erasure[primary];
+
+    // Give each reader the gain code of its role
+    always_comb begin
+      for (int reader = 0; reader < READERS; reader++) begin
+        fe_gain[reader] = (1'(reader) == primary) ? gain : sec_gain;
+      end
+    end
+
+    // Secondary gain on its own undelayed samples
+    dsg_agc_sec #(
+        .CFG(CFG)
+    ) u_agc_sec (
+        .clk           (clk),
+        .rst_n         (chan_rst_n),
+        .set           (active_set),
+        .set_load      (set_load),
+        .loop_ctl      (loop_ctl),
+        .ta_active     (ta_active),
+        .srv_hold      (srv_hold),
+        .corr          (rd_corr[secondary]),
+        .fallback_start(fallback_start),
+        .fallback      (fallback),
+        .dfe_valid     (rd_dfe_valid[secondary]),
+        .sec_sample    (rd_dfe_sample[secondary]),
+        .sec_erasure   (rd_dfe_erasure[secondary]),
+        .eq_valid      (eq_valid),
+        .sec_gain      (sec_gain)
+    );
+
+    // Align the secondary's samples with the primary's
+    dsg_rd_delay #(
+        .CFG(CFG)
+    ) u_rd_delay (
+        .clk        (clk),
+        .rst_n      (chan_rst_n),
+        .set        (active_set),
+        .valid      (rd_dfe_valid[secondary]),
+        .sample_in  (rd_dfe_sample[secondary]),
+        .erasure_in (rd_dfe_erasure[secondary]),
+        .sample_out (delay_sample),
+        .erasure_out(delay_erasure)
+    );
+
+    // Keep the secondary out of the sum unless it is combined
+    assign combine     = active_set.zone.two_reader && !fallback;
+    assign sec_sample  = combine ? delay_sample : '0;
+    assign sec_erasure = combine ? delay_erasure : '0;
+  end else begin : g_one_reader
+    assign primary     = 1'b0;
+    assign corr        = rd_corr[0];
+    assign dfe_valid   = rd_dfe_valid[0];
+    assign dfe_sample  = rd_dfe_sample[0];
+    assign dfe_erasure = rd_dfe_erasure[0];
+    assign fe_gain[0]  = gain;
+    assign sec_sample  = '0;
+    assign sec_erasure = '0;
+  end
+
+  // Equalizer and primary loops
+  logic [LANES-1:0]           ref_valid;
+  logic [LANES-1:0][EQ_W-1:0] ref_level;
+  logic                       ref_preamble;
 
   dsg_eq #(
       .CFG(CFG)
   ) u_eq (
-      .clk         (clk),
-      .rst_n       (chan_rst_n),
-      .set         (active_set),
-      .set_load    (set_load),
-      .loop_ctl    (loop_ctl),
-      .ta_active   (ta_active),
-      .srv_hold    (srv_hold),
-      .dfe_valid   (dfe_valid),
-      .dfe_sample  (dfe_sample),
-      .dfe_erasure (dfe_erasure),
-      .ta_erase    (ta_erase),
-      .read_gate   (eq_read_gate),
-      .ref_valid   (ref_valid),
-      .ref_level   (ref_level),
-      .ref_preamble(ref_preamble),
-      .eq_valid    (eq_valid),
-      .eq_sample   (eq_sample),
-      .eq_level    (eq_level),
-      .eq_err      (eq_err),
-      .eq_erasure  (eq_erasure)
+      .clk           (clk),
+      .rst_n         (chan_rst_n),
+      .set           (active_set),
+      .set_load      (set_load),
+      .loop_ctl      (loop_ctl),
+      .fallback_start(fallback_start),
+      .fallback      (fallback),
+      .ta_active     (ta_active),
+      .srv_hold      (srv_hold),
+      .dfe_valid     (dfe_valid),
+      .dfe_sample    (dfe_sample),
+      .dfe_erasure   (dfe_erasure),
+      .sec_sample    (sec_sample),
+      .sec_erasure   (sec_erasure),
+      .ta_erase      (ta_erase),
+      .read_gate     (eq_read_gate),
+      .ref_valid     (ref_valid),
+      .ref_level     (ref_level),
+      .ref_preamble  (ref_preamble),
+      .eq_valid      (eq_valid),
+      .eq_sample     (eq_sample),
+      .eq_level      (eq_level),
+      .eq_err        (eq_err),
+      .eq_erasure    (eq_erasure)
   );
 
   dsg_tim #(
@@ -244,14 +373,12 @@ module dsg_top
       .loop_ctl  (loop_ctl),
       .ta_active (ta_active),
       .srv_hold  (srv_hold),
-      .adc_valid (adc_valid),
-      .adc_sample(adc_sample),
+      .corr      (corr),
       .eq_valid  (eq_valid),
       .eq_sample (eq_sample),
       .eq_level  (eq_level),
       .eq_err    (eq_err),
       .eq_erasure(eq_erasure),
-      .corr      (corr),
       .fe_phase  (fe_phase)
   );
 
@@ -270,7 +397,7 @@ module dsg_top
       .eq_level  (eq_level),
       .eq_err    (eq_err),
       .eq_erasure(eq_erasure),
-      .fe_gain   (fe_gain)
+      .fe_gain   (gain)
   );
 
   // Read sequencer and framing
@@ -289,6 +416,8 @@ module dsg_top
       .zone_busy   (zone_busy),
       .srv_hold    (srv_hold),
       .corr        (corr),
+      .rd_info     (rd_info),
+      .fallback    (fallback),
       .eq_valid    (eq_valid),
       .eq_sample   (eq_sample),
       .eq_level    (eq_level),
@@ -412,7 +541,8 @@ module dsg_top
       .m_axis_tdata   (m_axis_tdata),
       .m_axis_tlast   (m_axis_tlast),
       .stat_valid     (stat_valid),
-      .stat           (stat)
+      .stat           (stat),
+      .stat_rd_info   (stat_rd_info)
   );
 
   // Write path
@@ -457,6 +587,7 @@ module dsg_top
       .wr_idle      (write_idle),
       .dfe_sample   (dfe_sample),
       .dfe_valid    (dfe_valid),
+      .reader       (primary),
       .srv_hold     (srv_hold),
       .srv_idle     (servo_idle),
       .res_send     (srv_res_send),
@@ -506,6 +637,20 @@ module dsg_top
 
   servo_idle_after_gate :
   assert property (@(posedge clk) disable iff (!chan_rst_n) servo_idle |-> !$past(servo_gate_sync));
+
+  // Roles move only with a set load
+  role_with_set_load :
+  assert property (@(posedge clk) disable iff (!chan_rst_n) !set_load |-> $stable(primary));
+
+  primary_gain_on_primary :
+  assert property (@(posedge clk) disable iff (!chan_rst_n) fe_gain[primary] == gain);
+
+  primary_samples_to_servo :
+  assert property (@(posedge clk) disable iff (!chan_rst_n) dfe_sample == rd_dfe_sample[primary]);
+
+  secondary_out_of_sum :
+  assert property (@(posedge clk) disable iff (!chan_rst_n)
+    (!active_set.zone.two_reader || fallback) |-> (sec_sample == '0) && (sec_erasure == '0));
 
   equalizer_gate_matches :
   assert property (@(posedge clk) disable iff (!chan_rst_n) eq_read_gate == u_acq.read_gate_reg);

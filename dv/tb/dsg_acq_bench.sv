@@ -66,6 +66,8 @@ module dsg_acq_bench
       .zone_busy   (zone_busy),
       .srv_hold    (1'b0),
       .corr        (corr),
+      .rd_info     ('0),
+      .fallback    (1'b0),
       .eq_valid    (eq_valid),
       .eq_sample   (eq_sample),
       .eq_level    (eq_level),

@@ -35,6 +35,13 @@ module dsg_tim_agc_bench
   dsg_corr_t                              corr;
   logic          [PHASE_W-1:0]            fe_phase;
   logic          [ GAIN_W-1:0]            fe_gain;
+  dsg_corr_t                              sec_corr;
+  logic                                   fallback_start;
+  logic                                   fallback;
+  logic                                   sec_valid;
+  logic          [      L-1:0][SMP_W-1:0] sec_sample;
+  logic          [      L-1:0]            sec_erasure;
+  logic          [ GAIN_W-1:0]            sec_gain;
 
   dsg_tone_corr #(
       .CFG(CFG)
@@ -83,6 +90,26 @@ module dsg_tim_agc_bench
       .fe_gain   (fe_gain)
   );
 
+  dsg_agc_sec #(
+      .CFG(CFG)
+  ) u_agc_sec (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .set           (set),
+      .set_load      (set_load),
+      .loop_ctl      (loop_ctl),
+      .ta_active     (ta_active),
+      .srv_hold      (1'b0),
+      .corr          (sec_corr),
+      .fallback_start(fallback_start),
+      .fallback      (fallback),
+      .dfe_valid     (sec_valid),
+      .sec_sample    (sec_sample),
+      .sec_erasure   (sec_erasure),
+      .eq_valid      (eq_valid),
+      .sec_gain      (sec_gain)
+  );
+
   // Tables of the acquisition chapter, from real arithmetic
   int log_table [ 64];
   int atan_table[256];
@@ -119,6 +146,12 @@ module dsg_tim_agc_bench
     if (k > 255) k = 255;
     if (log_code(v) < log_code(u)) return atan_table[k];
     return (128 - atan_table[k]) % 128;
+  endfunction
+
+  // Extra start wait of a two-reader zone, in whole clocks
+  function automatic int start_wait(dsg_zone_t zone);
+    if (CFG.readers < 2 || !zone.two_reader) return 0;
+    return (int'(zone.rd_delay) + L - 1) / L;
   endfunction
 
   function automatic int clamp(int v, int lo, int hi);
@@ -196,6 +229,21 @@ module dsg_tim_agc_bench
   bit m_gtrk2;
   int m_gain;
   int m_saved_gain;
+  int s_mx;
+  int s_mn;
+  int s_mag;
+  int s_gstep;
+  bit s_stp_q;
+  bit s_stp_qq;
+  int s_own           [4] [L];
+  bit s_own_mark      [4] [L];
+  int s_amp_err       [L];
+  bit s_en1;
+  int s_asum;
+  bit s_en2;
+  int s_shift;
+  int s_gain;
+  int s_saved_gain;
 
   // Coverage of the rules under test
   int saw_gain_top;
@@ -206,6 +254,10 @@ module dsg_tim_agc_bench
   int saw_restore;
   int saw_set_load;
   int saw_step;
+  int saw_wait;
+  int saw_sec_update;
+  int saw_sec_step;
+  int saw_sec_skip;
   int checked;
 
   task automatic model_reset();
@@ -262,6 +314,24 @@ module dsg_tim_agc_bench
     m_gtrk2 = 0;
     m_gain = 0;
     m_saved_gain = 0;
+    s_mx = 0;
+    s_mn = 0;
+    s_mag = 0;
+    s_gstep = 0;
+    s_stp_q = 0;
+    s_stp_qq = 0;
+    s_en1 = 0;
+    s_asum = 0;
+    s_en2 = 0;
+    s_shift = 0;
+    s_gain = 0;
+    s_saved_gain = 0;
+    for (int k = 0; k < 4; k++) begin
+      for (int l = 0; l < L; l++) begin
+        s_own[k][l] = 0;
+        s_own_mark[k][l] = 0;
+      end
+    end
     for (int l = 0; l < L; l++) begin
       m_port_x[l] = 0;
       m_ted_y[l] = 0;
@@ -269,6 +339,7 @@ module dsg_tim_agc_bench
       m_ted_m[l] = 0;
       m_prod[l] = 0;
       m_lane_err[l] = 0;
+      s_amp_err[l] = 0;
     end
     for (int w = 0; w < W; w++) begin
       m_hist_i[w] = 0;
@@ -308,6 +379,8 @@ module dsg_tim_agc_bench
       int phase_diff;
       int t_x;
       int t_y;
+      bit two;
+      int asum;
 
       // Outputs of this clock
       checked++;
@@ -332,6 +405,10 @@ module dsg_tim_agc_bench
         errors++;
         if (errors < 10) $display("%s: FAIL fe_gain %0d, model %0d", NAME, fe_gain, m_gain >> 12);
       end
+      if (int'(sec_gain) != (s_gain >> 12)) begin
+        errors++;
+        if (errors < 10) $display("%s: FAIL sec_gain %0d, model %0d", NAME, sec_gain, s_gain >> 12);
+      end
       if (fe_gain == 8'd255) saw_gain_top++;
       if (fe_gain == 8'd0) saw_gain_bottom++;
 
@@ -339,8 +416,14 @@ module dsg_tim_agc_bench
       flush = set_load || loop_ctl.restore;
       gate_rise = loop_ctl.gate && !m_gate_q;
       run = loop_ctl.gate && m_started;
-      en = eq_valid && loop_ctl.gate && m_started && (m_gear >= SETTLE) && !loop_ctl.hold
-           && !ta_active;
+      en = eq_valid && loop_ctl.gate && m_started && (m_gear >= SETTLE + start_wait(set.zone)) &&
+          !loop_ctl.hold && !ta_active;
+      if (eq_valid && loop_ctl.gate && m_started && !loop_ctl.hold && !ta_active
+          && m_gear >= SETTLE && m_gear < SETTLE + start_wait(
+              set.zone
+          ))
+        saw_wait++;
+      two = (CFG.readers > 1) && set.zone.two_reader;
 
       // Phase step of this clock
       phase_diff = sext(m_phi_ref - m_phi_meas, 7);
@@ -394,6 +477,53 @@ module dsg_tim_agc_bench
         if (gate_rise) m_saved_gain = m_gain;
         m_gain = clamp(gsum, 0, (1 << 20) - 1);
       end
+
+      // Secondary gain accumulator
+      if (set_load) begin
+        s_gain = int'(set.zone.sec_gain_init) * 4096;
+        s_saved_gain = s_gain;
+      end else if (loop_ctl.restore) begin
+        s_gain = s_saved_gain;
+      end else begin
+        gsum = s_gain - (s_en2 ? ((s_asum * 256) >>> s_shift) : 0) +
+            (s_stp_qq ? s_gstep * 4096 : 0);
+        if (gate_rise) s_saved_gain = s_gain;
+        if (s_en2) saw_sec_update++;
+        if (s_stp_qq) saw_sec_step++;
+        s_gain = clamp(gsum, 0, (1 << 20) - 1);
+      end
+
+      // Secondary amplitude pipeline on the samples of four clocks before
+      s_en2 = s_en1 && !flush;
+      s_shift = int'(set.zone.sec_agc_shift);
+      asum = 0;
+      for (int l = 0; l < L; l++) asum += s_amp_err[l];
+      s_asum = asum;
+      s_en1  = en && two && !fallback && !flush;
+      for (int l = 0; l < L; l++) begin
+        int size;
+        size = (s_own[3][l] < 0) ? -s_own[3][l] : s_own[3][l];
+        s_amp_err[l] = s_own_mark[3][l] ? 0 : size - int'(set.zone.sec_amp_target);
+        for (int k = 3; k > 0; k--) begin
+          s_own[k][l] = s_own[k-1][l];
+          s_own_mark[k][l] = s_own_mark[k-1][l];
+        end
+        s_own[0][l] = $signed(sec_sample[l]);
+        s_own_mark[0][l] = sec_erasure[l];
+      end
+
+      // Secondary step pipeline
+      s_gstep = (s_mag == 0) ? 0 : (1025 - log_code((s_mag > 65535) ? 65535 : s_mag) + 2) >>> 2;
+      s_mag = (s_mx - (s_mx >> 3) + (s_mn >> 1) > s_mx) ? s_mx - (s_mx >> 3) + (s_mn >> 1) : s_mx;
+      ax = ($signed(sec_corr.in_phase) < 0) ? -$signed(sec_corr.in_phase) :
+          $signed(sec_corr.in_phase);
+      ay = ($signed(sec_corr.quadrature) < 0) ? -$signed(sec_corr.quadrature) :
+          $signed(sec_corr.quadrature);
+      s_mx = (ax >= ay) ? ax : ay;
+      s_mn = (ax >= ay) ? ay : ax;
+      s_stp_qq = s_stp_q;
+      s_stp_q = loop_ctl.start && two && !fallback_start;
+      if (loop_ctl.start && two && fallback_start) saw_sec_skip++;
 
       // Gain error pipeline
       m_gen2  = m_gen1 && !flush;
@@ -560,6 +690,9 @@ module dsg_tim_agc_bench
   // Apply a new zone set only with set_load, as the register block does
   dsg_set_t next_set;
 
+  // eq_valid of the next four clocks, which the secondary's dfe_valid leads
+  bit       valid_ahead[4];
+
   task automatic drive_clock(bit gate, bit start, bit restore, bit load);
     @(posedge clk);
     loop_ctl.gate <= gate;
@@ -571,6 +704,10 @@ module dsg_tim_agc_bench
     ta_active <= gate && (pick(0, 99) < 3);
     set_load <= load;
     if (load) set <= next_set;
+
+    // Fallback register of the reader control, set after a fallback start
+    fallback <= loop_ctl.gate && !set_load && (fallback || fallback_start);
+    fallback_start <= start && (pick(0, 99) < 25);
     adc_valid <= pick(0, 99) < 98;
     for (int l = 0; l < L; l++) begin
       real x;
@@ -579,7 +716,22 @@ module dsg_tim_agc_bench
       adc_sample[l] <= ADC_W'(clamp(round_real(x), -32, 31));
     end
     tone_index += L;
-    eq_valid <= pick(0, 99) < 97;
+    eq_valid <= valid_ahead[0];
+    for (int k = 0; k < 3; k++) valid_ahead[k] = valid_ahead[k+1];
+    valid_ahead[3] = pick(0, 99) < 97;
+    sec_valid <= valid_ahead[3];
+
+    // Secondary corrected samples and correlator
+    for (int l = 0; l < L; l++) begin
+      int size;
+      size = int'(next_set.zone.sec_amp_target) + pick(-20, 20);
+      sec_sample[l]  <= SMP_W'(clamp(pick(0, 1) ? size : -size, -128, 127));
+      sec_erasure[l] <= pick(0, 99) < 5;
+    end
+    sec_corr.valid <= pick(0, 9) != 0;
+    sec_corr.tone <= pick(0, 9) != 0;
+    sec_corr.in_phase <= 16'(pick(0, 9) == 0 ? 0 : pick(-3000, 3000));
+    sec_corr.quadrature <= 16'(pick(0, 9) == 0 ? 0 : pick(-3000, 3000));
     for (int l = 0; l < L; l++) begin
       int level;
       int y;
@@ -613,6 +765,11 @@ module dsg_tim_agc_bench
     for (int n = 0; n < MAX_TAPS; n++) begin
       next_set.zone.tap_init[n] = TAP_W'(pick(-200, 200));
     end
+    next_set.zone.two_reader = pick(0, 1) == 1;
+    next_set.zone.rd_delay = RD_DELAY_W'(pick(0, 15));
+    next_set.zone.sec_gain_init = GAIN_W'(pick(0, 255));
+    next_set.zone.sec_amp_target = 8'(pick(10, 90));
+    next_set.zone.sec_agc_shift = SHIFT_W'(wide_gains ? pick(0, 3) : pick(4, 10));
   endtask
 
   // Step accuracy against the ideal tone, checked from the codes alone
@@ -709,6 +866,13 @@ module dsg_tim_agc_bench
     adc_valid = 1'b0;
     adc_sample = '0;
     eq_valid = 1'b0;
+    valid_ahead = '{default: 1'b0};
+    sec_valid = 1'b0;
+    sec_sample = '0;
+    sec_erasure = '0;
+    sec_corr = '0;
+    fallback_start = 1'b0;
+    fallback = 1'b0;
     eq_sample = '0;
     eq_erasure = '0;
     eq_level = '0;
@@ -763,6 +927,14 @@ module dsg_tim_agc_bench
         NAME, checked, saw_step, saw_clamp, saw_acq_update, saw_trk_update);
     $display("%s: gain at 255 in %0d clocks, at 0 in %0d, %0d restores, %0d set loads", NAME,
              saw_gain_top, saw_gain_bottom, saw_restore, saw_set_load);
+    $display(
+        "%s: %0d clocks held by the two-reader wait, %0d secondary updates, %0d steps, %0d skipped",
+        NAME, saw_wait, saw_sec_update, saw_sec_step, saw_sec_skip);
+    if (CFG.readers > 1 && (saw_wait == 0 || saw_sec_update == 0 || saw_sec_step == 0
+        || saw_sec_skip == 0)) begin
+      errors++;
+      $display("%s: FAIL the random run missed a two-reader rule", NAME);
+    end
     if (saw_gain_top == 0 || saw_gain_bottom == 0 || saw_clamp == 0 || saw_trk_update == 0
         || saw_acq_update == 0 || saw_restore == 0 || saw_set_load == 0) begin
       errors++;

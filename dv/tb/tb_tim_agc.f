@@ -6,5 +6,6 @@
 ../../rtl/dsg_tone_corr.sv
 ../../rtl/dsg_tim.sv
 ../../rtl/dsg_agc.sv
+../../rtl/dsg_agc_sec.sv
 dsg_tim_agc_bench.sv
 tb_tim_agc.sv
