@@ -31,6 +31,8 @@ module tb_regs;
   localparam logic [11:0] A_SRV_PHASE = 12'h050;
   localparam logic [11:0] A_SRV_GAIN = 12'h054;
   localparam logic [11:0] A_SRV_WEAK = 12'h058;
+  localparam logic [11:0] A_READERS = 12'h05C;
+  localparam logic [11:0] A_LAST_READERS = 12'h060;
   localparam logic [11:0] A_SRV_STATUS = 12'h080;
   localparam logic [11:0] A_SRV_SAM_POS = 12'h084;
   localparam logic [11:0] A_SRV_TRACK = 12'h088;
@@ -65,6 +67,20 @@ module tb_regs;
       -127
   };
   localparam logic [11:0] A_TABLE = 12'h800;
+  localparam logic [11:0] A_TWO_TABLE = 12'h400;
+
+  // Two-reader words 16 to 23 of a zone entry and their stored bits
+  localparam int unsigned TWO_WORDS = 8;
+  localparam logic [31:0] TWO_MASKS[TWO_WORDS] = '{
+      32'hFFFF_FFFF,
+      32'h3FFF_FFFF,
+      32'h3FFF_FFFF,
+      32'hFFFF_3FFF,
+      32'h3FFF_FFFF,
+      32'h3FFF_FFFF,
+      32'h3FFF_FFFF,
+      32'hFFFF_03FF
+  };
 
   // Zone entry fields as {word, lowest bit, width}
   localparam int unsigned FIELDS = 70;
@@ -192,6 +208,7 @@ module tb_regs;
   logic                                          irq;
   logic                                          stat_valid = 1'b0;
   dsg_status_t                                   stat = '0;
+  dsg_rd_info_t                                  stat_rd_info = '0;
   logic                                          chan_idle = 1'b1;
   dsg_set_t                                      set;
   logic                                          set_load;
@@ -237,6 +254,7 @@ module tb_regs;
       .irq            (irq),
       .stat_valid     (stat_valid),
       .stat           (stat),
+      .stat_rd_info   (stat_rd_info),
       .clk            (clk),
       .rst_n          (chan_rst_n),
       .chan_xing_rst_n(chan_xing_rst_n),
@@ -256,6 +274,7 @@ module tb_regs;
 
   // Shadow of the zone table and the global registers
   logic [31:0] table_shadow[ZONES][ZONE_WORDS];
+  logic [31:0] two_shadow[ZONES][TWO_WORDS];
   logic [31:0] word_masks[ZONE_WORDS];
   logic [2:0] ctrl_shadow;
   logic [31:0] sm1_shadow;
@@ -329,6 +348,61 @@ module tb_regs;
       z.precomp[k]   = 4'(field_bits(w[15], 4 * k, 4));
     end
     return z;
+  endfunction
+
+  // What a two-reader word reads back, 0 in a one-reader build
+  function automatic logic [31:0] two_readback(input int zone, input int word);
+    return (CFG.readers > 1) ? two_shadow[zone][word] : 32'd0;
+  endfunction
+
+  // Expected two-reader fields of a zone set from its words 16 to 23
+  function automatic dsg_zone_t expect_two(input int zone);
+    dsg_zone_t z;
+    logic [31:0] w[TWO_WORDS];
+    z = '0;
+    for (int k = 0; k < int'(TWO_WORDS); k++) w[k] = two_readback(zone, k);
+    for (int t = 0; t < 9; t++) begin
+      z.comb_tap_pri[t] = TAP_W'(field_bits(w[t/3], 10 * (t % 3), 10));
+      z.comb_tap_sec[t] = TAP_W'(field_bits(w[4+t/3], 10 * (t % 3), 10));
+    end
+    z.comb_tap_pri[9] = TAP_W'(field_bits(w[3], 0, 10));
+    z.comb_tap_sec[9] = TAP_W'(field_bits(w[7], 0, 10));
+    z.two_reader = 1'(field_bits(w[0], 30, 1));
+    z.primary = 1'(field_bits(w[0], 31, 1));
+    z.rd_delay = RD_DELAY_W'(field_bits(w[3], 10, 4));
+    z.sec_agc_shift = SHIFT_W'(field_bits(w[3], 16, 4));
+    z.sec_ofs_shift = SHIFT_W'(field_bits(w[3], 20, 4));
+    z.sec_amp_target = 8'(field_bits(w[3], 24, 8));
+    z.sec_gain_init = GAIN_W'(field_bits(w[7], 16, 8));
+    z.sec_asym_a = 8'(field_bits(w[7], 24, 8));
+    return z;
+  endfunction
+
+  // Expected zone set of a whole entry, its sixteen words and the zone's two-reader words
+  function automatic dsg_zone_t expect_entry(input logic [31:0] w[ZONE_WORDS], input int zone);
+    dsg_zone_t z;
+    dsg_zone_t two;
+    z = expect_zone(w);
+    two = expect_two(zone);
+    z.two_reader = two.two_reader;
+    z.primary = two.primary;
+    z.rd_delay = two.rd_delay;
+    z.comb_tap_pri = two.comb_tap_pri;
+    z.comb_tap_sec = two.comb_tap_sec;
+    z.sec_gain_init = two.sec_gain_init;
+    z.sec_asym_a = two.sec_asym_a;
+    z.sec_amp_target = two.sec_amp_target;
+    z.sec_agc_shift = two.sec_agc_shift;
+    z.sec_ofs_shift = two.sec_ofs_shift;
+    return z;
+  endfunction
+
+  // Expected LAST_READERS of a reader status, bits [18:8] 0 with one reader
+  function automatic logic [31:0] readers_word(input dsg_rd_info_t info);
+    logic [31:0] word;
+    word = 32'(info);
+    if (CFG.readers < 2) word[18:8] = '0;
+    return word;
   endfunction
 
   // Servo register words as written, and their fields
@@ -441,6 +515,16 @@ module tb_regs;
         set.zone.det_level_adapt !== z.det_level_adapt)
       fail($sformatf("%s: detector fields differ", label));
     if (set.zone.precomp !== z.precomp) fail($sformatf("%s: precomp differs", label));
+    z = expect_two(int'(zone));
+    if (set.zone.comb_tap_pri !== z.comb_tap_pri || set.zone.comb_tap_sec !== z.comb_tap_sec)
+      fail($sformatf("%s: combination taps differ", label));
+    if (set.zone.two_reader !== z.two_reader || set.zone.primary !== z.primary ||
+        set.zone.rd_delay !== z.rd_delay)
+      fail($sformatf("%s: reader mode fields differ", label));
+    if (set.zone.sec_agc_shift !== z.sec_agc_shift || set.zone.sec_ofs_shift !== z.sec_ofs_shift ||
+        set.zone.sec_amp_target !== z.sec_amp_target || set.zone.sec_gain_init !== z.sec_gain_init ||
+        set.zone.sec_asym_a !== z.sec_asym_a)
+      fail($sformatf("%s: secondary fields differ", label));
   endtask
 
   // APB master
@@ -514,9 +598,27 @@ module tb_regs;
     table_shadow[zone][word] = merged & word_masks[word];
   endtask
 
+  function automatic logic [11:0] two_addr(input int zone, input int word);
+    return A_TWO_TABLE + 12'(32 * zone + 4 * word);
+  endfunction
+
+  task automatic two_write(input int zone, input int word, input logic [31:0] data,
+                           input logic [3:0] strb = 4'hF);
+    logic [31:0] merged;
+    apb_write(two_addr(zone, word), data, strb);
+    merged = two_shadow[zone][word];
+    for (int b = 0; b < 4; b++) begin
+      if (strb[b]) merged[8*b+:8] = data[8*b+:8];
+    end
+    two_shadow[zone][word] = merged & TWO_MASKS[word];
+  endtask
+
   task automatic fill_zone(input int zone);
     for (int w = 0; w < ZONE_WORDS; w++) begin
       table_write(zone, w, $urandom);
+    end
+    for (int w = 0; w < int'(TWO_WORDS); w++) begin
+      two_write(zone, w, $urandom);
     end
   endtask
 
@@ -606,17 +708,20 @@ module tb_regs;
   int unsigned    wr_sent = 0;
   int unsigned    wr_errors_sent = 0;
   dsg_status_t    stat_last_sent;
+  dsg_rd_info_t   rd_info_last_sent = '0;
   dsg_wr_status_t wr_last_sent;
 
   always @(posedge host_clk) begin
     stat_valid <= 1'b0;
     if (traffic_on && $urandom_range(15) == 0) begin
-      stat_valid <= 1'b1;
-      stat       <= dsg_status_t'($urandom);
+      stat_valid   <= 1'b1;
+      stat         <= dsg_status_t'($urandom);
+      stat_rd_info <= dsg_rd_info_t'($urandom);
     end
     if (stat_valid) begin
       stat_sent <= stat_sent + 1;
       stat_last_sent <= stat;
+      rd_info_last_sent <= stat_rd_info;
       if (stat.error) stat_errors_sent <= stat_errors_sent + 1;
     end
   end
@@ -675,6 +780,8 @@ module tb_regs;
     expect_read(A_OVERRUN_COUNT, 0, label);
     expect_read(A_WR_STATUS, 0, label);
     expect_read(A_WR_COUNT, 0, label);
+    expect_read(A_READERS, 32'(CFG.readers), label);
+    expect_read(A_LAST_READERS, 0, label);
     ctrl_shadow = '0;
     sm1_shadow = '0;
     sm2_shadow = '0;
@@ -718,6 +825,10 @@ module tb_regs;
     apb_write(A_RECORD_COUNT, 32'hFFFF_FFFF);
     apb_write(A_WR_STATUS, 32'hFFFF_FFFF);
     apb_write(A_ZONE_STATUS, 32'hFFFF_FFFF);
+    apb_write(A_READERS, 32'hFFFF_FFFF);
+    apb_write(A_LAST_READERS, 32'hFFFF_FFFF);
+    expect_read(A_READERS, 32'(CFG.readers), label);
+    expect_read(A_LAST_READERS, 0, label);
     expect_read(A_LAST_STATUS, 0, label);
     expect_read(A_RECORD_COUNT, 0, label);
     expect_read(A_WR_STATUS, 0, label);
@@ -776,7 +887,7 @@ module tb_regs;
     sm_len_shadow = 6'd24;
 
     // Unmapped addresses answer PSLVERR and change nothing
-    unmapped = '{12'h05C, 12'h0A8, 12'h7FC, 12'h400, 12'h015, 12'h102, 12'h801, 12'hFFE};
+    unmapped = '{12'h064, 12'h0A8, 12'h3FC, 12'h402, 12'h015, 12'h102, 12'h801, 12'hFFE};
     foreach (unmapped[i]) begin
       apb(1'b0, unmapped[i], '0, 4'h0);
       if (!last_err) fail($sformatf("%s: read of %h without PSLVERR", label, unmapped[i]));
@@ -924,6 +1035,7 @@ module tb_regs;
       noise = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
       result = dsg_srv_pkg::dsg_srv_result_t'(noise[$bits(result)-1:0]);
       result.status = dsg_srv_pkg::dsg_srv_status_e'(k % 4);
+      if (CFG.readers < 2) result.reader = 1'b0;
 
       // Send on the channel side once the crossing is free
       @(posedge clk);
@@ -952,7 +1064,8 @@ module tb_regs;
       if (srv_result !== result) fail($sformatf("%s: servo result changed", label));
 
       // Registers
-      expect_read(A_SRV_STATUS, {16'd0, result.valid, 5'd0, 3'(result.status)}, label);
+      expect_read(A_SRV_STATUS, {15'd0, result.reader, result.valid, 5'd0, 3'(result.status)},
+                  label);
       expect_read(A_SRV_SAM_POS, 32'(result.sam_pos), label);
       expect_read(A_SRV_TRACK, 32'(result.track), label);
       expect_read(A_SRV_WEDGE, 32'(result.wedge), label);
@@ -982,12 +1095,30 @@ module tb_regs;
       table_write($urandom_range(ZONES - 1), $urandom_range(ZONE_WORDS - 1), $urandom,
                   4'($urandom));
     end
+    for (int trial = 0; trial < 16; trial++) begin
+      two_write($urandom_range(ZONES - 1), $urandom_range(TWO_WORDS - 1), $urandom, 4'($urandom));
+    end
     for (int z = 0; z < ZONES; z++) begin
       for (int w = 0; w < ZONE_WORDS; w++) begin
         apb_read(table_addr(z, w), data);
         if (data !== table_shadow[z][w]) begin
           fail($sformatf(
                "%s: zone %0d word %0d reads %h, expected %h", label, z, w, data, table_shadow[z][w]
+               ));
+        end
+      end
+      for (int w = 0; w < int'(TWO_WORDS); w++) begin
+        apb_read(two_addr(z, w), data);
+        if (data !== two_readback(z, w)) begin
+          fail($sformatf(
+               "%s: zone %0d word %0d reads %h, expected %h",
+               label,
+               z,
+               16 + w,
+               data,
+               two_readback(
+                   z, w
+               )
                ));
         end
       end
@@ -1096,6 +1227,7 @@ module tb_regs;
       expect_read(A_OVERRUN_COUNT, overruns_sent - overrun_base, {label, " overruns"});
       expect_read(A_WR_COUNT, wr_before + (wr_sent - wr_base), {label, " write sectors"});
       expect_read(A_LAST_STATUS, stat_last_sent, {label, " last status"});
+      expect_read(A_LAST_READERS, readers_word(rd_info_last_sent), {label, " last readers"});
       expect_read(A_WR_STATUS, 32'(wr_last_sent), {label, " write status"});
       apb_read(A_INT_STATUS, irq_check);
       if (irq_check[0] !== 1'b1 || irq_check[1] !== (stat_errors_sent != error_base) ||
@@ -1209,7 +1341,7 @@ module tb_regs;
     if (set.epoch !== EPOCH_W'(epoch_before + 1'b1)) begin
       fail($sformatf("%s: resent epoch %0d after %0d", label, set.epoch, epoch_before));
     end
-    if (expect_zone(old_words) == set.zone) begin
+    if (expect_entry(old_words, zone) == set.zone) begin
       compare_set({label, " resent old"}, 5'(zone), old_words, expect_glb());
     end else begin
       compare_set({label, " resent new"}, 5'(zone), new_words, expect_glb());
@@ -1295,6 +1427,12 @@ module tb_regs;
     for (int w = 0; w < ZONE_WORDS; w++) begin
       apb_read(table_addr(zone, w), data);
       if (data !== table_shadow[zone][w]) fail($sformatf("%s: table word %0d lost", label, w));
+    end
+    for (int w = 0; w < int'(TWO_WORDS); w++) begin
+      apb_read(two_addr(zone, w), data);
+      if (data !== two_readback(zone, w)) begin
+        fail($sformatf("%s: table word %0d lost", label, 16 + w));
+      end
     end
     strict_epoch = 1'b0;
     commit(5'(zone));
@@ -1406,6 +1544,9 @@ module tb_regs;
     for (int z = 0; z < ZONES; z++) begin
       for (int w = 0; w < ZONE_WORDS; w++) begin
         table_shadow[z][w] = 'x;
+      end
+      for (int w = 0; w < int'(TWO_WORDS); w++) begin
+        two_shadow[z][w] = 'x;
       end
     end
     load_servo_cases();
