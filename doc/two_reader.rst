@@ -247,6 +247,11 @@ steps). The pipeline is that of the gain loop (registered in m, ``asum`` in
 m+1, the accumulator in m+2, the code in m+3), and carry-over follows it with
 ``sec_gain_init * 2^12`` loaded on ``set_load``.
 
+Both conditions are taken with the enable, ``upd`` in clock m and ``stp`` in
+clock s, and both are 0 in a one-reader zone. A servo wedge holds
+``sec_gain_acc``, and the secondary's gain code keeps its value during the
+wedge, because only the primary's front end takes the servo gain.
+
 Secondary offset
 ~~~~~~~~~~~~~~~~
 
@@ -258,7 +263,9 @@ corrected samples, ``e_l = sec_erasure_l ? 0 : sec_sample_l``, where
 gears. A positive mean therefore raises its offset and lowers its samples,
 with a time constant of about 2^``sec_ofs_shift`` clocks. Its enable is that
 of the primary's offset loop with the wait above, and it holds while a
-fallback is in force.
+fallback is in force. The fallback and the zone mode are taken in clock t
+with the enable. In a one-reader zone the secondary's asperity detector is
+held idle, so its pole code stays at ``pole_code`` and it takes no pole steps.
 
 Fallback to one reader
 ----------------------
