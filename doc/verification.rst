@@ -375,6 +375,15 @@ The model has no secondary port of its own for the servo unit, and the
 secondary's gain code holds through a wedge instead of taking ``srv_gain``,
 because the servo demodulator never reads the secondary.
 
+``check_rd_loop.py`` checks the model without the RTL. A one-reader zone
+with either reader as the primary must match the one-reader model clock for
+clock while the other reader plays a noisy shifted copy. Two-reader reads at
+25 dB with leads of 3, 8.375, 5 (reader 1 primary) and 15.25 bits must lock
+within 200 bits of the first preamble bit, find SM1 and decode. A silent
+secondary, a railing one and one that clips with a tone must fall back in the
+start clock, decode, report ``fallback`` and ``no_sums``, and leave the
+secondary's taps at 0 until the gate falls and at ``comb_tap_sec`` after it.
+
 Front-end testbench
 -------------------
 
