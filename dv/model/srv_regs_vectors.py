@@ -6,6 +6,9 @@ Writes srv_regs.txt, one line a step:
 
   reset <address> <value>       reset value of a servo format register
   write <address> <data> <refused> <label>
+  two_mask <word> <mask>        stored bits of two-reader zone word 16 + word
+  readers <lanes> <value>       READERS of the build with this lane count
+  last_readers <lanes> <info> <value>   LAST_READERS of a packed reader status
 
 All numbers are hexadecimal. A write line gives the whole word and whether the register
 refuses it (PSLVERR, register unchanged). The SRV_SAM writes walk the rule of SRV_SAM at
@@ -15,6 +18,7 @@ window and tolerance the shortest length and the one below.
 """
 
 import pathlib
+import random
 import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
@@ -98,6 +102,24 @@ def main():
     # Leave SRV_SAM and SRV_WEAK at their reset values
     for address in (regmap.SRV_SAM, regmap.SRV_WEAK):
         lines.append(f"write {address:03x} {reset[address]:08x} 0 back_to_reset")
+
+    # Two-reader words with every field at all ones, and the reader registers of both builds
+    full = {"two_reader": 1, "primary": 1, "rd_delay": 15, "sec_agc_shift": 15,
+            "sec_ofs_shift": 15, "sec_amp_target": 255, "sec_gain_init": 255, "sec_asym_a": -1,
+            "comb_tap_pri": [-1] * 10, "comb_tap_sec": [-1] * 10}
+    for w, mask in enumerate(regmap.zone_two_words(full)):
+        lines.append(f"two_mask {w} {mask:08x}")
+    rng = random.Random(16)
+    for lanes, readers in sorted(regmap.READERS_VALUE.items()):
+        lines.append(f"readers {lanes} {readers}")
+        for _ in range(8):
+            info = {"amp0": rng.randrange(256), "amp1": rng.randrange(256),
+                    "primary": rng.randrange(2), "two_reader": rng.randrange(2),
+                    "fallback": rng.randrange(2)}
+            packed = (info["amp0"] | info["amp1"] << 8 | info["primary"] << 16
+                      | info["two_reader"] << 17 | info["fallback"] << 18)
+            lines.append(f"last_readers {lanes} {packed:08x} "
+                         f"{regmap.last_readers_word(info, lanes):08x}")
     (out / "srv_regs.txt").write_text("\n".join(lines) + "\n")
     print(f"srv_regs_vectors: {len(lines)} lines, {refused} refused SRV_SAM writes; wrote "
           f"{out / 'srv_regs.txt'}", flush=True)

@@ -1473,7 +1473,9 @@ module tb_regs;
     logic [31:0] value;
     int refuse;
     int resets;
+    int model_checks;
     resets = 0;
+    model_checks = 0;
     if (!$value$plusargs("vec=%s", vec)) begin
       fail("no +vec=<dir> given");
       return;
@@ -1505,6 +1507,44 @@ module tb_regs;
         rule_refuse[srv_rules] = refuse != 0;
         rule_label[srv_rules]  = name;
         srv_rules++;
+      end else if (kind == "two_mask") begin
+        int word;
+        found = $fscanf(fd, "%d %h", word, value);
+        if (found != 2 || word < 0 || word >= int'(TWO_WORDS)) begin
+          fail("bad two_mask line in srv_regs.txt");
+          break;
+        end
+        if (value !== TWO_MASKS[word]) begin
+          fail($sformatf(
+               "register map packs word %0d into %h, the zone entry table gives %h",
+               16 + word,
+               value,
+               TWO_MASKS[word]
+               ));
+        end
+        model_checks++;
+      end else if (kind == "readers" || kind == "last_readers") begin
+        int lanes;
+        logic [31:0] info;
+        info = '0;
+        found = (kind == "readers") ? $fscanf(fd, "%d %h", lanes, value) + 1 :
+            $fscanf(fd, "%d %h %h", lanes, info, value);
+        if (found != 3) begin
+          fail({"bad ", kind, " line in srv_regs.txt"});
+          break;
+        end
+        if (lanes == int'(CFG.lanes)) begin
+          logic [31:0] expected;
+          expected = (kind == "readers") ? 32'(CFG.readers) :
+              readers_word(dsg_rd_info_t'(info[$bits(dsg_rd_info_t)-1:0]));
+          if (value !== expected) begin
+            fail(
+                $sformatf(
+                "register map gives %s %h for %h, the bench expects %h", kind, value, info, expected
+                ));
+          end
+          model_checks++;
+        end
       end else begin
         fail({"bad line in srv_regs.txt: ", kind});
         break;
@@ -1512,6 +1552,9 @@ module tb_regs;
     end
     $fclose(fd);
     if (resets != int'(SRV_FORMAT_REGS)) fail($sformatf("%0d servo reset values read", resets));
+    if (model_checks != int'(TWO_WORDS) + 9) begin
+      fail($sformatf("%0d two-reader register cases read", model_checks));
+    end
     $display("tb_regs: %0d servo reset values and %0d servo register cases read", resets,
              srv_rules);
   endtask
