@@ -393,14 +393,17 @@ package dsg_pkg;
   // Extra start wait of a two-reader zone, ceil(rd_delay / lanes) clocks
   localparam int unsigned WAIT_W = 3;
 
+  // The function reads three fields of its arguments
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic [WAIT_W-1:0] reader_wait(input dsg_zone_t zone, input dsg_cfg_t cfg);
-    int unsigned clocks;
-    clocks = (int'(zone.rd_delay) + cfg.lanes - 1) >> $clog2(cfg.lanes);
+    logic [RD_DELAY_W:0] clocks;
+    clocks = ({1'b0, zone.rd_delay} + (RD_DELAY_W + 1)'(cfg.lanes - 1)) >> $clog2(cfg.lanes);
     if (cfg.readers < 2 || !zone.two_reader) begin
-      clocks = 0;
+      clocks = '0;
     end
     return WAIT_W'(clocks);
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // Level of three NRZ bits through the target (bit 2 is the newest)
   function automatic logic signed [EQ_W-1:0] target_level(
