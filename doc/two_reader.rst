@@ -136,7 +136,11 @@ secondary input. The 2 T products of a lane are summed in a carry-save tree
 with one final adder, which keeps the FIR's stage table unchanged (products in
 clock m, the first sum in m+1, y_k in m+2, the slicer in m+3 and the outputs
 in m+4). Saturation, slicer, slicer error, freezes, guards and latencies are
-those of the :doc:`equalizer` chapter.
+those of the :doc:`equalizer` chapter. The large build sums a one-reader zone
+in the same tree, with the secondary's products at zero, and the small build
+keeps the groups of four of that chapter. The equalizer acts on
+``fallback_start`` and ``fallback`` only in a two-reader zone, so a one-reader
+zone reads as before whatever these inputs carry.
 
 Every tap of both readers adapts with the combined error:
 

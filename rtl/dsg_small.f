@@ -22,6 +22,8 @@ dsg_loop_track.sv
 dsg_dfe.sv
 dsg_eq_guard.sv
 dsg_eq_erase.sv
+dsg_eq_fir.sv
+dsg_eq_lms.sv
 dsg_eq.sv
 dsg_tone_corr.sv
 dsg_tim.sv
