@@ -10,7 +10,8 @@ COVERAGE    ?= 1
 SV_FILES    := $(sort $(wildcard rtl/*.sv rtl/asap7/*.sv dv/tb/*.sv dv/tb/*.svh dv/formal/*.sv))
 
 .PHONY: all lint test coverage elab formal mutants ci clean codegen detection detection-float \
-        detection-noprediction detection-training acquisition equalization tone-guard asperity-seeds \
+        detection-noprediction detection-training detection-two-reader acquisition \
+        acquisition-two-reader equalization equalization-two-reader tone-guard asperity-seeds \
         synth pnr throughput pnr-synth pnr-report equivalence gate-x gate-top sync-reads sync-defaults servo-defaults servo-wedges
 
 all: lint elab test
@@ -76,11 +77,23 @@ detection-noprediction:
 detection-training:
 	$(PYTHON) dv/model/det_training.py --base-seed $(DETECTION_SEED) --jobs $(DETECTION_JOBS)
 
+# Compare both readers combined with each reader alone over the same 200 sectors of the
+# three-track channel, in fixed and floating point (outside CI)
+detection-two-reader:
+	$(DETECTION) --two-reader
+
 # Sweep acquisition over phase and gain error (outside CI); ACQUISITION_FLAGS=--pr4 keeps the
 # default zone's PR4 taps
 ACQUISITION_FLAGS ?=
 acquisition:
 	$(PYTHON) dv/model/acq_sweep.py build/acquisition $(ACQUISITION_FLAGS)
+
+# Sweep acquisition with both readers combined over rd_delay 0, 8 and 15, 32 phases and every
+# pair of -6 and +6 dB gain errors, in the closed-loop model (outside CI)
+ACQUISITION_JOBS ?= 3
+acquisition-two-reader:
+	$(PYTHON) dv/model/acq_sweep.py build/acquisition_two_reader --two-reader \
+	  --jobs $(ACQUISITION_JOBS)
 
 # Count the reads that miss SM1, miss both marks or place the data field wrongly, 1,000 of
 # each build in the model at 21 dB (outside CI)
@@ -122,6 +135,11 @@ throughput:
 # Measure converged equalizer MSE against the Wiener optimum
 equalization:
 	$(PYTHON) dv/model/eq_target.py build/eq_target
+
+# Measure converged MSE of both readers combined against the two-input Wiener optimum, in
+# the closed-loop model (outside CI)
+equalization-two-reader:
+	$(PYTHON) dv/model/eq_target.py --two-reader
 
 # Measure the tone guard's hold fraction on 20 random sectors of each build at
 # 21 dB (outside CI)

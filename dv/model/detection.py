@@ -27,6 +27,7 @@ if os.environ.get("DSG_DET_MODEL_ROOT"):
     spec.loader.exec_module(module)
     model.det_model = module
 from model import code, det_channel, det_float, det_model, ldpc_float, ldpc_model  # noqa: E402
+from model import det_two_reader  # noqa: E402
 
 ROOT = HERE.parent
 
@@ -65,6 +66,13 @@ MODELS = {
 # Front-end model sources whose text keys the capture cache
 CHANNEL_SOURCES = ("code.py", "waveform.py", "fe_model.py", "eq_model.py", "acq_model.py",
                    "frontend.py", "top_vectors.py", "det_channel.py")
+
+# Streams of the two-reader comparison and the models run on each
+STREAMS = {
+    "two": ("both readers combined", ("fixed", "float")),
+    "reader0": ("primary alone", ("fixed",)),
+    "reader1": ("secondary alone", ("fixed",)),
+}
 
 
 def descriptor(zone, sm_tail, global_iter, prediction=True):
@@ -164,6 +172,179 @@ def finish(job):
             "bit_errors": int(np.count_nonzero(info != written))}
 
 
+# Two readers
+
+
+def capture_streams(job):
+    """Read one sector on every stream of the two-reader comparison, from the cache when there."""
+    index, base_seed, pw50, snr, jitter, cache, streams, combination = job
+    path = cache / f"sector{index:04d}.pkl" if cache else None
+    if path and path.exists():
+        with open(path, "rb") as handle:
+            found = pickle.load(handle)
+        if all(stream in found for stream in streams):
+            return index, found
+    seed = base_seed + 7 * index
+    found = {}
+    for stream in streams:
+        if stream == "two":
+            sector = det_two_reader.capture_combined(seed, pw50, snr, jitter, combination,
+                                                     preamble_len=PREAMBLE, marks=MARKS,
+                                                     sync_tol=SYNC_TOL)
+        else:
+            sector = det_two_reader.capture_alone(seed, pw50, snr, jitter, int(stream[-1]),
+                                                  preamble_len=PREAMBLE, marks=MARKS,
+                                                  sync_tol=SYNC_TOL)
+        found[stream] = {name: sector[name]
+                         for name in ("words", "samples", "erasures", "sm_tail", "zone")}
+    if path:
+        temporary = path.with_suffix(".tmp")
+        with open(temporary, "wb") as handle:
+            pickle.dump(found, handle)
+        temporary.replace(path)
+    return index, found
+
+
+def two_reader_main(args):
+    """Fail counts of both readers combined against each reader alone, over the same sectors."""
+    streams = [stream for stream in args.streams.split(",") if stream]
+    for stream in streams:
+        if stream not in STREAMS:
+            print(f"detection: unknown stream {stream}")
+            return 1
+    runs = [(stream, kind) for stream in streams for kind in STREAMS[stream][1]]
+    print(f"detection: two readers, {args.sectors} sectors, PW50/T {args.pw50}, SNR {args.snr} dB "
+          f"per reader, jitter {args.jitter} T RMS, crosstalk {det_two_reader.NEIGHBOUR} of one "
+          f"neighbour per reader, secondary ahead by {sum(det_two_reader.LEAD)} bits, "
+          f"{args.warmup} training sectors ahead, seeds from {args.base_seed}", flush=True)
+    print("detection: runs " + ", ".join(f"{STREAMS[stream][0]} in {MODELS[kind]}"
+                                         for stream, kind in runs), flush=True)
+    # Combination of the zone from a training sector ahead of the first seed
+    combination = det_two_reader.training(args.base_seed - 1, args.pw50, args.snr, args.jitter,
+                                          preamble_len=PREAMBLE, marks=MARKS,
+                                          sync_tol=SYNC_TOL)
+    print(f"detection: comb_tap_pri {combination[0]}, comb_tap_sec {combination[1]}, "
+          f"sec_amp_target {combination[2]}, rd_delay {det_two_reader.LEAD[0]}", flush=True)
+    cache = None
+    if args.cache:
+        digest = hashlib.sha256(channel_key(args).encode())
+        digest.update(repr(combination).encode())
+        for name in ("det_two_reader.py", "two_reader_wiener.py"):
+            digest.update((HERE / "model" / name).read_bytes())
+        cache = pathlib.Path(args.cache) / f"two_reader_{digest.hexdigest()[:16]}"
+        cache.mkdir(parents=True, exist_ok=True)
+        print(f"detection: capture cache {cache}", flush=True)
+
+    start = time.time()
+    sets = {run: detector_set(run[1]) for run in runs}
+    for dset in sets.values():
+        dset.reset()
+    results = {run: {} for run in runs}
+    missed = collections.Counter()
+    replaced = 0
+    pending = []
+    workers = max(args.jobs - 1, 1)
+    seeds = SEED_LIMIT * (args.warmup + args.sectors)
+    number = -args.warmup - 1
+    with multiprocessing.Pool(workers) as pool:
+        ahead = collections.deque()
+        next_seed = 0
+        while number + 1 < args.sectors:
+            while len(ahead) < workers + 2 and next_seed < seeds:
+                job = (next_seed, args.base_seed, args.pw50, args.snr, args.jitter, cache,
+                       streams, combination)
+                ahead.append(pool.apply_async(capture_streams, (job,)))
+                next_seed += 1
+            if not ahead:
+                break
+            index, found = ahead.popleft().get()
+
+            # Replace a seed that any stream's front end did not capture, so every run sees
+            # the same sectors
+            lost = [stream for stream in streams if found[stream]["samples"].size == 0]
+            if lost:
+                missed.update(lost)
+                replaced += 1
+                print(f"detection: seed {index} was not captured by the front end of "
+                      f"{', '.join(STREAMS[stream][0] for stream in lost)}, taking the next",
+                      flush=True)
+                continue
+            number += 1
+            slot = number % SLOTS
+
+            # First passes in sector order on every running set
+            for run in runs:
+                stream, kind = run
+                sector = found[stream]
+                desc = descriptor(sector["zone"], sector["sm_tail"], 0)
+                llrs, applied = sets[run].run_pass(sector["samples"], sector["erasures"],
+                                                   np.zeros(code.CODE_BITS), desc, slot)
+                if not applied:
+                    print(f"detection: {STREAMS[stream][0]}, {MODELS[kind]}: sector {number} "
+                          "has sums_applied 0")
+                    print("TEST FAILED")
+                    return 1
+                if number < 0:
+                    continue
+                dset = pickle.loads(pickle.dumps(sets[run]))
+                pending.append((run, pool.apply_async(finish, ((kind, number, sector, llrs, dset,
+                                                                slot),))))
+
+            done = [(run, p) for run, p in pending if p.ready()]
+            pending = [(run, p) for run, p in pending if not p.ready()]
+            for run, p in done:
+                r = p.get()
+                results[run][r["index"]] = r
+            if number >= 0 and (number + 1) % 10 == 0:
+                print(f"detection: {number + 1} sectors captured, {time.time() - start:.0f} s, "
+                      + ", ".join(f"{stream} {kind} "
+                                  f"{sum(not r['ok'] for r in results[(stream, kind)].values())} "
+                                  f"failed of {len(results[(stream, kind)])}"
+                                  for stream, kind in runs), flush=True)
+        for run, p in pending:
+            r = p.get()
+            results[run][r["index"]] = r
+    elapsed = time.time() - start
+
+    # Report each run
+    failures = {}
+    for run in runs:
+        rows = results[run]
+        failed = sorted(i for i, r in rows.items() if not r["ok"])
+        failures[run] = len(failed)
+        iterations = np.mean([r["global_iters"] for r in rows.values()]) if rows else 0.0
+        print(f"detection: {STREAMS[run[0]][0]}, {MODELS[run[1]]}: {len(failed)} of {len(rows)} "
+              f"sectors failed, mean global iterations {iterations:.2f}, failed sectors {failed}")
+    print(f"detection: {replaced} seeds replaced, not captured by "
+          + (", ".join(f"{STREAMS[s][0]} {n}" for s, n in missed.items()) or "none"))
+    print(f"detection: run time {elapsed:.0f} s with {args.jobs} processes")
+
+    # Decide against both requirements
+    if number + 1 < args.sectors or any(len(results[run]) != args.sectors for run in runs):
+        print(f"detection: only {number + 1} of {args.sectors} sectors were captured in {seeds} "
+              "seeds, so the comparison is not decided")
+        print("TEST FAILED")
+        return 1
+    if set(runs) != {(stream, kind) for stream in STREAMS for kind in STREAMS[stream][1]}:
+        print("detection: not every run of the comparison was made, so no verdict")
+        print("TEST FAILED")
+        return 1
+    better = min(failures[("reader0", "fixed")], failures[("reader1", "fixed")])
+    combined = failures[("two", "fixed")]
+    floating = failures[("two", "float")]
+    against_one = 2 * combined <= better
+    against_float = combined <= 2 * floating
+    print(f"detection: requirement: at most {better / 2:g} failed sectors with both readers "
+          f"(half the better reader alone, {better}), measured {combined}, target "
+          f"{'met' if against_one else 'missed'}")
+    print(f"detection: requirement: at most {2 * floating} failed sectors in fixed point (twice "
+          f"the floating-point {floating}), measured {combined}, target "
+          f"{'met' if against_float else 'missed'}")
+    verdict = against_one and against_float
+    print("TEST PASSED" if verdict else "TEST FAILED")
+    return 0 if verdict else 1
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--models", default="fixed,float",
@@ -179,7 +360,13 @@ def main():
                         help="seed of the first sector; the sectors of another base are another set")
     parser.add_argument("--cache", default=str(ROOT / "build" / "detection"),
                         help="folder for captured sectors, or an empty string for none")
+    parser.add_argument("--two-reader", action="store_true",
+                        help="compare both readers combined with each reader alone")
+    parser.add_argument("--streams", default="two,reader0,reader1",
+                        help="with --two-reader, the comma-separated streams to run")
     args = parser.parse_args()
+    if args.two_reader:
+        return two_reader_main(args)
     kinds = [kind for kind in args.models.split(",") if kind]
     for kind in kinds:
         if kind not in MODELS:

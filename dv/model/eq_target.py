@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Equalization target: converged output MSE against the Wiener optimum of the same tap count."""
 
+import argparse
 import pathlib
 import subprocess
 import sys
@@ -10,6 +11,7 @@ import scipy.linalg
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 from model import acq_model, code, eq_model, frontend, top_vectors  # noqa: E402
+from model import two_reader_sector, two_reader_wiener  # noqa: E402
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 
@@ -123,8 +125,74 @@ def run_rtl(vec, build):
     return code == 0 and "TEST PASSED" in text
 
 
+def two_reader_training(cfg, pw50, snr_db, lead, rd_delay, seed=TRAINING_SEED,
+                        preamble_len=200):
+    """Combination taps and sec_amp_target of a two-reader zone from its training sector.
+
+    The primary's one-reader taps come from the sector read in a one-reader
+    zone, and the combination from the same sector read by both readers.
+    """
+    alone = two_reader_sector.Sector(cfg, seed, pw50=pw50, snr_db=snr_db, lead=lead,
+                                     preamble_len=preamble_len)
+    one = training_taps(cfg, alone)
+    amp = two_reader_sector.magnitude(alone)
+    pri, sec = two_reader_sector.training(cfg, seed, pw50, snr_db, lead, rd_delay, one, amp,
+                                          preamble_len)
+    return pri, sec, amp, one
+
+
+def two_reader_main():
+    """Converged MSE of both readers combined against the two-input Wiener optimum."""
+    cfg = eq_model.LARGE
+    lead = two_reader_wiener.LEAD
+    rd_delay = lead[0]
+    taps = cfg["taps"]
+    print(f"eq_target: two readers, large build, PW50/T {PW50}, SNR {SNR_DB} dB per reader, "
+          f"crosstalk {two_reader_wiener.NEIGHBOUR} of one neighbour per reader, secondary ahead "
+          f"by {lead[0] + lead[1]} bits, rd_delay {rd_delay}, limit {LIMIT_DB} dB", flush=True)
+
+    # Optimum on the generator's waveforms without the ADC and loops
+    for phase in (0.0, 0.25, 0.5, 0.75):
+        two, two_delay, one, one_delay, _ = two_reader_wiener.float_optimum(
+            PW50, SNR_DB, taps, delay=rd_delay, lead=lead, phase=phase, seed=SEED)
+        print(f"eq_target: float channel, phase {phase:.2f} bit: Wiener MSE {two:.3f} with both "
+              f"readers (decision delay {two_delay}), {one:.3f} with the primary alone "
+              f"(decision delay {one_delay}), {10 * np.log10(one / two):+.2f} dB", flush=True)
+
+    # Zone taps from the training sector
+    pri, sec, amp, one = two_reader_training(cfg, PW50, SNR_DB, lead, rd_delay)
+    print(f"eq_target: one-reader taps of the primary {one[:taps]}", flush=True)
+    print(f"eq_target: comb_tap_pri {pri[:taps]}, comb_tap_sec {sec[:taps]}, "
+          f"sec_amp_target {amp}", flush=True)
+
+    # Converged error of the measured sector
+    s = two_reader_sector.Sector(cfg, SEED, pw50=PW50, snr_db=SNR_DB, lead=lead)
+    s.combine(rd_delay, pri, sec, amp)
+    events = s.run()
+    print(f"eq_target: model events {events}", flush=True)
+    rows, desired, errors = two_reader_sector.data_samples(cfg, s)
+    half = len(desired) // 2
+    _, wiener = two_reader_wiener.solve(rows[half:], desired[half:])
+    _, alone = two_reader_wiener.solve(rows[half:, :taps], desired[half:])
+    converged = float(np.mean(errors[half:] ** 2))
+    gap_db = 10 * np.log10(converged / wiener)
+    print(f"eq_target: two readers: MSE {converged:.3f}, two-input Wiener {wiener:.3f} "
+          f"({taps} taps per reader), {gap_db:+.2f} dB; primary alone Wiener {alone:.3f}",
+          flush=True)
+    met = gap_db <= LIMIT_DB
+    print(f"eq_target: two readers: {'meets' if met else 'misses'} the target")
+    return 0 if met else 1
+
+
 def main():
-    vec = pathlib.Path(sys.argv[1] if len(sys.argv) > 1 else "build/eq_target").resolve()
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("build", nargs="?", default="build/eq_target")
+    parser.add_argument("--two-reader", action="store_true",
+                        help="measure both readers combined on the large build, model only")
+    args = parser.parse_args()
+    if args.two_reader:
+        sys.exit(two_reader_main())
+    vec = pathlib.Path(args.build).resolve()
     vec.mkdir(parents=True, exist_ok=True)
     print(f"eq_target: PW50/T {PW50}, SNR {SNR_DB} dB, limit {LIMIT_DB} dB over the Wiener MSE")
     failed = False
