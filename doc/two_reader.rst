@@ -326,6 +326,13 @@ where M is the magnitude estimate of the section Gain step formed from that
 reader's ``corr`` in the start clock, so a tone of A ADC steps peak reads
 about 8 A. A sector that never started reads 0 in both amplitudes.
 
+The read sequencer holds the reader status and the fallback flag on
+``cap_req`` (``rd_info`` and ``no_sums``) from the start until the sector
+ends. The buffer takes them with the first beat and again with the last beat
+into the sector's descriptor and record, and a record that ends with a
+``close`` takes them from that close. A packet that the formatter completes
+with filler after a channel reset reports 0.
+
 Commits
 -------
 
@@ -333,3 +340,33 @@ Every zone commit, of another zone or of the selected entry rewritten,
 reloads the front end of both readers and marks the next sector for the
 detector's reload. A retry with other reader fields or recalibrated taps
 therefore starts from them.
+
+Unit test
+---------
+
+The unit test ``eq_two_reader`` runs the large build of the equalizer's
+testbench from vectors that ``dv/model/eq_two_reader_vectors.py`` writes, with
+the model entry point ``Eq.step`` of ``dv/model/eq_model.py``, which takes the
+delayed secondary input and the fallback flags beside the one-reader inputs.
+The files follow the formats of the :doc:`equalizer` chapter, section Test
+vectors, with fields appended to each line. A line of ``sets_two.txt`` ends
+with
+
+::
+
+   two_reader primary rd_delay comb_tap_pri[0..9] comb_tap_sec[0..9]
+
+a line of ``stim_two.txt`` with
+
+::
+
+   fallback_start fallback sec_erasure[0..L-1] sec_sample[0..L-1]
+
+and a line of ``exp_two.txt`` with ``acc_s[0..T-1]``. The testbench compares
+the secondary accumulators in every clock, like the primary's. The secondary
+input is driven with its own data in every clock, including the clocks of a
+one-reader zone and of a fallback, where it must not reach the output. The
+writer fails unless every free tap of both readers reaches both rails, every
+secondary tap moves, leakage runs on two readers, a fallback start and a
+restore occur, and the results of the one-reader zone do not change when its
+secondary input is zeroed.
