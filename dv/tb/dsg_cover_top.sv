@@ -2,7 +2,9 @@
 
 module dsg_cover_top
   import dsg_pkg::*;
-(
+#(
+    parameter dsg_cfg_t CFG = DSG_BUILD
+) (
     input logic          clk,
     input logic          rst_n,
     input logic          host_clk,
@@ -26,7 +28,13 @@ module dsg_cover_top
     input dsg_loop_ctl_t loop_ctl,
     input dsg_cap_req_t  cap_req,
     input dsg_cap_rsp_t  cap_rsp,
-    input dsg_det_req_t  det_req
+    input dsg_det_req_t  det_req,
+
+    // Reader roles and fallback
+    input dsg_corr_t [CFG.readers-1:0] rd_corr,
+    input logic      [CFG.readers-1:0] ta_active_rd,
+    input logic                        fallback_start,
+    input logic                        fallback
 );
 
   // Resets and traffic seen from the channel clock
@@ -220,9 +228,66 @@ module dsg_cover_top
   cover property (@(posedge clk) chan_rst_n && marked_pass && first_valid &&
                   det_req.desc.seq != first_seq);
 
+  // Reads of both modes, fallback causes, delays, primary swaps and secondary asperities
+  if (CFG.readers > 1) begin : g_readers
+    logic primary;
+    logic second;
+    logic two_start;
+    logic last_valid;
+    logic last_primary;
+
+    assign primary   = active_set.zone.primary;
+    assign second    = !active_set.zone.primary;
+    assign two_start = loop_ctl.start && active_set.zone.two_reader;
+
+    // Remember the primary of the last two-reader start
+    always_ff @(posedge clk or negedge chan_rst_n) begin
+      if (!chan_rst_n) begin
+        last_valid   <= 1'b0;
+        last_primary <= 1'b0;
+      end else if (two_start) begin
+        last_valid   <= 1'b1;
+        last_primary <= primary;
+      end
+    end
+
+    one_reader_start :
+    cover property (@(posedge clk) chan_rst_n && loop_ctl.start && !active_set.zone.two_reader);
+    one_reader_start_reader1 :
+    cover property (@(posedge clk) chan_rst_n && loop_ctl.start &&
+                    !active_set.zone.two_reader && primary);
+    two_reader_start :
+    cover property (@(posedge clk) chan_rst_n && two_start && !fallback_start);
+    fallback_no_tone :
+    cover property (@(posedge clk) chan_rst_n && fallback_start && !rd_corr[second].tone);
+    fallback_asperity_with_tone :
+    cover property (@(posedge clk) chan_rst_n && fallback_start && rd_corr[second].tone &&
+                    ta_active_rd[second]);
+    fallback_asperity_before_start :
+    cover property (@(posedge clk) chan_rst_n && fallback_start && rd_corr[second].tone &&
+                    !ta_active_rd[second]);
+    two_reader_delay_0 :
+    cover property (@(posedge clk) chan_rst_n && two_start && !fallback_start &&
+                    active_set.zone.rd_delay == '0);
+    two_reader_delay_15 :
+    cover property (@(posedge clk) chan_rst_n && two_start && !fallback_start &&
+                    active_set.zone.rd_delay == RD_DELAY_W'(15));
+    two_reader_primary_swap :
+    cover property (@(posedge clk) chan_rst_n && two_start && last_valid &&
+                    primary != last_primary);
+    asperity_secondary_alone :
+    cover property (@(posedge clk) chan_rst_n && loop_ctl.gate && active_set.zone.two_reader &&
+                    !fallback && ta_active_rd[second] && !ta_active_rd[primary]);
+    asperity_both_readers :
+    cover property (@(posedge clk) chan_rst_n && loop_ctl.gate && active_set.zone.two_reader &&
+                    !fallback && ta_active_rd[second] && ta_active_rd[primary]);
+  end
+
 endmodule
 
-bind dsg_top dsg_cover_top u_cover_top (
+bind dsg_top dsg_cover_top #(
+    .CFG(CFG)
+) u_cover_top (
     .clk            (clk),
     .rst_n          (rst_n),
     .host_clk       (host_clk),
@@ -246,5 +311,9 @@ bind dsg_top dsg_cover_top u_cover_top (
     .loop_ctl       (loop_ctl),
     .cap_req        (cap_req),
     .cap_rsp        (cap_rsp),
-    .det_req        (det_req)
+    .det_req        (det_req),
+    .rd_corr        (u_rd_ctl.corr),
+    .ta_active_rd   (u_rd_ctl.ta_active_rd),
+    .fallback_start (u_rd_ctl.fallback_start),
+    .fallback       (u_rd_ctl.fallback)
 );

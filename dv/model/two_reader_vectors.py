@@ -1,0 +1,360 @@
+#!/usr/bin/env python3
+"""Vectors for the two-reader top-level tests of the large build."""
+
+import argparse
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
+from model import code, eq_model, frontend, regmap, top_vectors  # noqa: E402
+from model import waveform  # noqa: E402
+
+SEED = 9400
+SNR_DB = 21.0
+NEIGHBOUR = 0.1
+ZONE_INDEX = top_vectors.ZONE_INDEX
+OTHER_INDEX = 5
+SEC_AGC_SHIFT = 8
+SEC_OFS_SHIFT = 9
+AMP_TARGET = 21
+
+# Reader fields of the loop file after the lanes: the secondary's gain and pole codes, and
+# no_sums and the reader status at a sector's close or last beat
+EXTRA_FIELDS = 4
+
+# Detector of the 21 dB operating point, as in the one-reader sector at 21 dB
+DETECTOR = {
+    "det_var_init": 336,
+    "det_mu_coef": 3,
+    "det_mu_level": 5,
+    "det_mu_var": 11,
+    "det_llr_scale": 8,
+    "det_np_enable": 1,
+    "det_level_adapt": 1,
+}
+
+
+def two_zone(cfg, rd_delay, lead, primary=0, amp_target=AMP_TARGET):
+    """The default zone at 21 dB with the two-reader words set.
+
+    The combination taps are the two-input Wiener taps of a training sector read
+    at this delay and lead.
+    """
+    zone = top_vectors.default_zone(cfg["lanes"])
+    zone.update(DETECTOR)
+    pri, sec = training(cfg, zone, SEED + 100 + rd_delay, rd_delay, lead, amp_target)
+    print(f"two_reader_vectors: rd_delay {rd_delay}, lead {lead}: combination taps {pri} and "
+          f"{sec}", flush=True)
+    zone.update(two_reader=1, primary=primary, rd_delay=rd_delay, comb_tap_pri=pri,
+                comb_tap_sec=sec, sec_gain_init=zone["gain_init"], sec_asym_a=0,
+                sec_agc_shift=SEC_AGC_SHIFT, sec_ofs_shift=SEC_OFS_SHIFT,
+                sec_amp_target=amp_target)
+    return zone
+
+
+def one_zone(zone, primary=0):
+    """The same zone read in one-reader mode from the given reader."""
+    one = dict(zone)
+    one.update(two_reader=0, primary=primary)
+    return one
+
+
+def training(cfg, zone, seed, rd_delay, lead, amp_target):
+    """Combination taps from a training sector read with the primary's one-reader taps.
+
+    The secondary's taps are 0 in the training read, so its decided levels are
+    those of the one-reader channel. The least-squares taps map both readers'
+    data-field windows onto those levels, at the output lag that fits best, and
+    are rounded to whole codes of 1/256.
+    """
+    taps = cfg["taps"]
+    trial = dict(zone, two_reader=1, primary=0, rd_delay=rd_delay,
+                 comb_tap_pri=list(zone["tap_init"]), comb_tap_sec=[0] * 10,
+                 sec_gain_init=zone["gain_init"], sec_asym_a=0, sec_agc_shift=SEC_AGC_SHIFT,
+                 sec_ofs_shift=SEC_OFS_SHIFT, sec_amp_target=amp_target)
+    glb = top_vectors.default_glb()
+    plan = top_vectors.Plan(cfg, trial, glb, ZONE_INDEX)
+    plan.read(TwoRead(cfg, trial, glb, ZONE_INDEX, seed, lead=lead))
+    plan.run()
+
+    # Both readers' inputs and the decided levels of every data-field clock, as streams
+    xp, xs, levels, outputs = [], [], [], []
+    for r in plan.records:
+        if r["dfe_valid"]:
+            xp += list(r["dfe_sample"])
+            xs += list(r["sec_sample"])
+        eq = r["eq"]
+        if eq["eq_valid"] and r["ctl"].data_field:
+            levels += list(eq["eq_level"])
+            outputs.append(len(xp))
+    xp = np.array(xp, dtype=float)
+    xs = np.array(xs, dtype=float)
+    lanes = cfg["lanes"]
+    best = None
+    for lag in range(4 * lanes, 8 * lanes):
+        ends = np.concatenate([np.arange(o - lanes, o) for o in outputs]) - lag
+        keep = ends >= taps
+        rows = np.hstack([np.stack([xp[ends[keep] - i] for i in range(taps)], axis=1),
+                          np.stack([xs[ends[keep] - i] for i in range(taps)], axis=1)])
+        target = np.array(levels, dtype=float)[keep]
+        h = np.linalg.lstsq(rows, target, rcond=None)[0]
+        mse = float(np.mean((rows @ h - target) ** 2))
+        if best is None or mse < best[0]:
+            best = (mse, lag, h)
+    h = best[2]
+    pri = [int(round(256 * v)) for v in h[:taps]] + [0] * (10 - taps)
+    sec = [int(round(256 * v)) for v in h[taps:]] + [0] * (10 - taps)
+    print(f"two_reader_vectors: training at lag {best[1]}, mean square error {best[0]:.2f}",
+          flush=True)
+    return pri, sec
+
+
+class TwoRead:
+    """One sector read by both readers behind its own lead-in, as top_vectors.Read.
+
+    lead (whole bits, fraction) is how far the secondary reads ahead of the
+    primary, and level scales each role's signal (0 for a silent reader).
+    The waveforms are held in physical reader order.
+    """
+
+    def __init__(self, cfg, zone, glb, zone_index, seed, lead=(0, 0.0), snr_db=SNR_DB,
+                 level=(1.0, 1.0), asperities=((), ()), phase=0, lead_clocks=48):
+        self.cfg, self.zone, self.glb, self.zone_index = cfg, zone, glb, zone_index
+        lanes = cfg["lanes"]
+        rng = np.random.default_rng(seed)
+        self.host_words = code.random_host_words(rng)
+        sector = code.sector_bits(self.host_words, zone, glb).astype(np.uint8)
+        self.sm1_at = zone["preamble_len"]
+        self.start_bit = 16
+        self.lead_bits = self.start_bit + lanes * lead_clocks
+        lead_in = rng.integers(0, 2, self.lead_bits)
+        tail = rng.integers(0, 2, top_vectors.TAIL_CLOCKS * lanes)
+        bits = np.concatenate([lead_in, sector, tail])
+        self.sector_bits = sector.size
+        shifted = tuple(tuple((self.lead_bits + start, ratio, rise, decay)
+                              for start, ratio, rise, decay in role) for role in asperities)
+        gain = zone["gain_init"]
+        primary, secondary = waveform.make_two_reader(
+            bits, 2.5, snr_db=(snr_db, snr_db), neighbour=(NEIGHBOUR, NEIGHBOUR), lead=lead,
+            gain_ref=(gain, gain), level=level, asperities=shifted, seed=seed)
+        self.wave = list(waveform.by_reader(primary, secondary, zone.get("primary", 0)))
+        self.phase_offset = 128 * self.start_bit + phase
+        self.preamble_offset = lead_clocks + 1
+        self.gate_offset = (self.preamble_offset + (sector.size + lanes - 1) // lanes
+                            + top_vectors.GATE_HOLD)
+        self.play_clocks = (bits.size - self.start_bit) // lanes
+
+
+def reader_word(info):
+    """dsg_rd_info_t of a reader status dict, as the testbench reads it."""
+    return (int(info.get("amp0", 0)) | int(info.get("amp1", 0)) << 8
+            | int(info.get("primary", 0)) << 16 | int(info.get("two_reader", 0)) << 17
+            | int(info.get("fallback", 0)) << 18)
+
+
+def write_loop(path, model_records):
+    """The loop file with the primary's codes in fields 1 and 2 and the reader fields last."""
+    ends = {e["clock"]: e for e in frontend.sector_readers(model_records)}
+    with open(path, "w") as handle:
+        for r in model_records:
+            c = r["cap"]
+            k = r["ctl"]
+            first, _ = r["rd_mode"]
+            second = 1 - first
+            ref_mask = sum(v << lane for lane, v in enumerate(r["ref_valid"]))
+            fields = [r["fe_phase"], r["fe_gain_rd"][first], r["fe_pole_rd"][first], c["open"],
+                      c["beat"], c["first"], c["last"], c["close"], c["reason"],
+                      c["sm2_framed"], k.locked, k.gate, k.start, k.data_field, k.restore,
+                      ref_mask]
+            fields += [v & 0xFF for v in c["cap_sample"]]
+            end = ends.get(r["clock"], {"no_sums": 0, "rd_info": {}})
+            fields += [r["fe_gain_rd"][second], r["fe_pole_rd"][second], int(end["no_sums"]),
+                       reader_word(end["rd_info"])]
+            handle.write(" ".join(str(int(v)) for v in fields) + "\n")
+
+
+def entry_script(zone_index, zone):
+    """All 24 words of an entry."""
+    base = regmap.ZONE_BASE + regmap.ZONE_STRIDE * zone_index
+    lines = [f"W {base + 4 * w:03x} {word:08x}" for w, word in enumerate(regmap.zone_words(zone))]
+    lines += [f"W {regmap.zone_two_address(zone_index, regmap.ZONE_WORDS + w):03x} {word:08x}"
+              for w, word in enumerate(regmap.zone_two_words(zone))]
+    return lines
+
+
+def write_two_scenario(out, plan, name, decoded=None):
+    """Run a plan of two-reader reads and write its scenario folder for the large build."""
+    build = "large"
+    folder = out / name
+    folder.mkdir(parents=True, exist_ok=True)
+    plan.run()
+    outcomes, expected = top_vectors.sector_outcomes(plan)
+    for index, outcome in enumerate(outcomes):
+        print(f"two_reader_vectors: {name}: read {index}: {outcome}", flush=True)
+        if decoded is not None and index in decoded and not outcome.get("decoded"):
+            raise SystemExit(f"two_reader_vectors: {name}: read {index} does not decode in the "
+                             f"model, so the scenario cannot test the design")
+    for e in frontend.sector_readers(plan.records):
+        print(f"two_reader_vectors: {name}: sector end in clock {e['clock']}: {e['rd_info']}",
+              flush=True)
+
+    # Waveforms of both readers, the gates and the commits
+    lines = [f"L {EXTRA_FIELDS}"]
+    for index, read in enumerate(plan.reads):
+        names = []
+        for reader, wave in enumerate(read.wave):
+            names.append(f"wave_{build}_{index}_{reader}.hex")
+            waveform.write_hex(folder / names[-1], wave)
+        lines.append(f"P {read.play_clock} {names[0]} {read.wave[0].size} {read.phase_offset}")
+        lines.append(f"Q {read.play_clock} {names[1]} {read.wave[1].size} {read.phase_offset} 0")
+        lines.append(f"G {read.gate_rise} {read.gate_fall}")
+    for index, (start, end, zone, glb, zone_index, epoch) in enumerate(plan.commits):
+        script = f"commit_{build}_{index}.txt"
+        status = regmap.STATUS_VALID | zone_index | (epoch << 12)
+        mask = regmap.STATUS_VALID | regmap.STATUS_BUSY | 0x1F | (0xF << 12)
+        (folder / script).write_text(
+            f"W {regmap.ZONE_SEL:03x} {zone_index:08x}\n"
+            f"P {regmap.ZONE_STATUS:03x} {status:08x} {mask:08x} {regmap.POLL_LIMIT}\n")
+        lines.append(f"A {start} {end} {script}")
+    (folder / f"plan_{build}.txt").write_text("\n".join(lines) + "\n")
+
+    write_loop(folder / f"loop_{build}.txt", plan.records)
+    expected.write(folder / f"records_{build}.txt")
+
+    # Write every other entry whole, then the first zone through its commit
+    script = []
+    for zone_index, zone in plan.extra_entries:
+        script += entry_script(zone_index, zone)
+    script += regmap.commit_zone(plan.zone_index, plan.zone, plan.glb, plan.cfg["lanes"])
+    (folder / f"apb_{build}.txt").write_text("\n".join(script) + "\n")
+    first = plan.reads[0]
+    with open(folder / f"meta_{build}.txt", "w") as handle:
+        handle.write(f"{first.wave[0].size} {first.phase_offset} {plan.clocks} "
+                     f"{first.gate_rise} {first.gate_fall} 400000 1 {first.gate_rise}\n")
+    return outcomes
+
+
+def back_to_back(out, cfg):
+    """Two two-reader sectors at 21 dB per reader, one after the other."""
+    glb = top_vectors.default_glb()
+    zone = two_zone(cfg, 3, (3, 0.25))
+    plan = top_vectors.Plan(cfg, zone, glb, ZONE_INDEX)
+    for index in range(2):
+        plan.read(TwoRead(cfg, zone, glb, ZONE_INDEX, SEED + index, lead=(3, 0.25)))
+    write_two_scenario(out, plan, "back_to_back", decoded={0, 1})
+    return "back_to_back"
+
+
+def delays(out, cfg):
+    """One two-reader sector each at rd_delay 0, 7 and 15, each with a fraction of a bit."""
+    names = []
+    glb = top_vectors.default_glb()
+    for delay, fraction in ((0, 0.3), (7, 0.45), (15, 0.6)):
+        zone = two_zone(cfg, delay, (delay, fraction))
+        plan = top_vectors.Plan(cfg, zone, glb, ZONE_INDEX)
+        plan.read(TwoRead(cfg, zone, glb, ZONE_INDEX, SEED + 10 + delay, lead=(delay, fraction)))
+        name = f"delay_{delay}"
+        write_two_scenario(out, plan, name, decoded={0})
+        names.append(name)
+    return names
+
+
+def mode_swaps(out, cfg):
+    """Reads that alternate between a one-reader and a two-reader zone, back to back."""
+    glb = top_vectors.default_glb()
+    two = two_zone(cfg, 5, (5, 0.2))
+    one = one_zone(two)
+    plan = top_vectors.Plan(cfg, two, glb, ZONE_INDEX)
+    plan.read(TwoRead(cfg, two, glb, ZONE_INDEX, SEED + 30, lead=(5, 0.2)))
+    plan.commit(one, glb, OTHER_INDEX, 1)
+    plan.read(TwoRead(cfg, one, glb, OTHER_INDEX, SEED + 31, lead=(5, 0.2)))
+    plan.commit(two, glb, ZONE_INDEX, 2)
+    plan.read(TwoRead(cfg, two, glb, ZONE_INDEX, SEED + 32, lead=(5, 0.2)))
+    write_two_scenario(out, plan, "mode_swaps", decoded={0, 1, 2})
+    return "mode_swaps"
+
+
+# Asperity detector of the one-reader asperity tests
+ASPERITY = {"ta_level": 16, "ta_clip_count": 8, "ta_release": 8, "ta_hold": 16, "ta_retrip": 1,
+            "ta_gap_step": 1}
+BUMP = (4.0, 20, 200)
+RAIL = (-200, 3.0, 1, 100000)
+
+
+def fallback_causes(plan, name, expected):
+    """Stop unless the model falls back in exactly the reads that expected names."""
+    ends = frontend.sector_readers(plan.records)
+    got = [int(e["rd_info"]["fallback"]) for e in ends]
+    want = [int(i in expected) for i in range(len(plan.reads))]
+    if got != want:
+        raise SystemExit(f"two_reader_vectors: {name}: fallback in the model {got}, "
+                         f"the scenario needs {want}")
+
+
+def fallbacks(out, cfg):
+    """Fallback with the secondary silent, railing and clipping with a tone, each followed by a
+    two-reader sector that starts from the kept taps."""
+    glb = top_vectors.default_glb()
+    glb["ta_enable"] = 1
+    zone = two_zone(cfg, 3, (3, 0.25))
+    zone.update(ASPERITY, det_np_enable=0, det_level_adapt=0)
+    plan = top_vectors.Plan(cfg, zone, glb, ZONE_INDEX)
+    cases = (dict(level=(1.0, 0.0)), dict(asperities=((), (RAIL,))), dict(level=(1.0, 3.0)))
+    for index, case in enumerate(cases):
+        plan.read(TwoRead(cfg, zone, glb, ZONE_INDEX, SEED + 40 + 2 * index, lead=(3, 0.25),
+                          **case))
+        plan.read(TwoRead(cfg, zone, glb, ZONE_INDEX, SEED + 41 + 2 * index, lead=(3, 0.25)))
+    write_two_scenario(out, plan, "fallbacks")
+    fallback_causes(plan, "fallbacks", {0, 2, 4})
+    return "fallbacks"
+
+
+def asperities(out, cfg):
+    """Asperities in a two-reader zone: on the secondary alone, on both readers, and on both
+    readers over SM1."""
+    glb = top_vectors.default_glb()
+    glb["ta_enable"] = 1
+    zone = two_zone(cfg, 3, (3, 0.25))
+    zone.update(ASPERITY)
+    data_at = zone["preamble_len"] + 2 * glb["sm_len"] + zone["gap_len"]
+    sm1_at = zone["preamble_len"]
+    plan = top_vectors.Plan(cfg, zone, glb, ZONE_INDEX)
+    bump = (data_at + 4000,) + BUMP
+    sm1 = (sm1_at - 8,) + BUMP
+    for index, case in enumerate((((), (bump,)), ((bump,), (bump,)), ((sm1,), (sm1,)))):
+        plan.read(TwoRead(cfg, zone, glb, ZONE_INDEX, SEED + 60 + index, lead=(3, 0.25),
+                          asperities=case))
+    write_two_scenario(out, plan, "asperities")
+    fallback_causes(plan, "asperities", set())
+    return "asperities"
+
+
+SCENARIOS = {"back_to_back": back_to_back, "delays": delays, "mode_swaps": mode_swaps,
+             "fallbacks": fallbacks, "asperities": asperities}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("out")
+    parser.add_argument("--only", nargs="*", default=None)
+    args = parser.parse_args()
+    out = pathlib.Path(args.out).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    cfg = eq_model.LARGE
+    every = []
+    for name, writer in SCENARIOS.items():
+        if args.only is not None and name not in args.only:
+            continue
+        print(f"two_reader_vectors: running scenario {name} in the closed-loop model", flush=True)
+        names = writer(out, cfg)
+        names = [names] if isinstance(names, str) else names
+        (out / f"{name}_large.txt").write_text("\n".join(names) + "\n")
+        every += names
+    top_vectors.write_list(out, "large", every)
+    print(f"two_reader_vectors: wrote {out}")
+
+
+if __name__ == "__main__":
+    main()
