@@ -1527,8 +1527,11 @@ module tb_regs;
         int lanes;
         logic [31:0] info;
         info = '0;
-        found = (kind == "readers") ? $fscanf(fd, "%d %h", lanes, value) + 1 :
-            $fscanf(fd, "%d %h %h", lanes, info, value);
+        if (kind == "readers") begin
+          found = $fscanf(fd, "%d %h", lanes, value) + 1;
+        end else begin
+          found = $fscanf(fd, "%d %h %h", lanes, info, value);
+        end
         if (found != 3) begin
           fail({"bad ", kind, " line in srv_regs.txt"});
           break;
