@@ -119,6 +119,19 @@ def zone_two_address(zone_index, word):
     return ZONE_TWO_BASE + ZONE_TWO_STRIDE * zone_index + 4 * (word - ZONE_WORDS)
 
 
+def zone_entry_writes(zone_index, zone):
+    """(address, word) of all 24 words of a zone entry, words 0 to 15 first.
+
+    The table is not reset, so a writer that programs an entry for a later
+    commit should write the two-reader words as well, 0 for a one-reader zone.
+    """
+    base = ZONE_BASE + ZONE_STRIDE * zone_index
+    writes = [(base + 4 * w, word) for w, word in enumerate(zone_words(zone))]
+    writes += [(zone_two_address(zone_index, ZONE_WORDS + w), word)
+               for w, word in enumerate(zone_two_words(zone))]
+    return writes
+
+
 def zone_two_readback(zone, lanes):
     """What the two-reader words read back, 0 in a one-reader build."""
     if readers_of(lanes) < 2:
