@@ -2,13 +2,14 @@
 """Vectors for the two-reader top-level tests of the large build."""
 
 import argparse
+import multiprocessing
 import pathlib
 import sys
 
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
-from model import code, eq_model, frontend, regmap, top_vectors  # noqa: E402
+from model import code, corner_vectors, eq_model, frontend, regmap, top_vectors  # noqa: E402
 from model import waveform  # noqa: E402
 
 SEED = 9400
@@ -120,13 +121,17 @@ class TwoRead:
     """
 
     def __init__(self, cfg, zone, glb, zone_index, seed, lead=(0, 0.0), snr_db=SNR_DB,
-                 level=(1.0, 1.0), asperities=((), ()), phase=0, lead_clocks=48):
+                 level=(1.0, 1.0), asperities=((), ()), phase=0, lead_clocks=48,
+                 data_bits=None):
         self.cfg, self.zone, self.glb, self.zone_index = cfg, zone, glb, zone_index
         lanes = cfg["lanes"]
         rng = np.random.default_rng(seed)
         self.host_words = code.random_host_words(rng)
         sector = code.sector_bits(self.host_words, zone, glb).astype(np.uint8)
         self.sm1_at = zone["preamble_len"]
+        data_at = self.sm1_at + 2 * glb["sm_len"] + zone["gap_len"]
+        if data_bits is not None:
+            sector[data_at:data_at + len(data_bits)] = data_bits
         self.start_bit = 16
         self.lead_bits = self.start_bit + lanes * lead_clocks
         lead_in = rng.integers(0, 2, self.lead_bits)
@@ -145,6 +150,20 @@ class TwoRead:
         self.gate_offset = (self.preamble_offset + (sector.size + lanes - 1) // lanes
                             + top_vectors.GATE_HOLD)
         self.play_clocks = (bits.size - self.start_bit) // lanes
+
+
+class TwoPlan(top_vectors.Plan):
+    """top_vectors.Plan with commits that rewrite the selected entry in place."""
+
+    def __init__(self, cfg, zone, glb, zone_index):
+        super().__init__(cfg, zone, glb, zone_index)
+        self.rewritten = set()
+
+    def rewrite(self, zone, glb, zone_index, epoch):
+        """Write all 24 words of an entry and commit it, the model loading it mid-window."""
+        self.commit(zone, glb, zone_index, epoch)
+        self.extra_entries.pop()
+        self.rewritten.add(len(self.commits) - 1)
 
 
 def reader_word(info):
@@ -214,8 +233,10 @@ def write_two_scenario(out, plan, name, decoded=None):
         script = f"commit_{build}_{index}.txt"
         status = regmap.STATUS_VALID | zone_index | (epoch << 12)
         mask = regmap.STATUS_VALID | regmap.STATUS_BUSY | 0x1F | (0xF << 12)
+        words = entry_script(zone_index, zone) if index in getattr(plan, "rewritten", ()) else []
         (folder / script).write_text(
-            f"W {regmap.ZONE_SEL:03x} {zone_index:08x}\n"
+            "".join(line + "\n" for line in words)
+            + f"W {regmap.ZONE_SEL:03x} {zone_index:08x}\n"
             f"P {regmap.ZONE_STATUS:03x} {status:08x} {mask:08x} {regmap.POLL_LIMIT}\n")
         lines.append(f"A {start} {end} {script}")
     (folder / f"plan_{build}.txt").write_text("\n".join(lines) + "\n")
@@ -331,28 +352,81 @@ def asperities(out, cfg):
     return "asperities"
 
 
-SCENARIOS = {"back_to_back": back_to_back, "delays": delays, "mode_swaps": mode_swaps,
+def primary_swaps(out, cfg):
+    """Commits that swap the primary between two entries, the readers four and a quarter bits
+    apart, with a two-reader read on each side."""
+    glb = top_vectors.default_glb()
+    lead = (4, 0.25)
+    first = two_zone(cfg, 4, lead)
+    second = dict(first, primary=1)
+    plan = TwoPlan(cfg, first, glb, ZONE_INDEX)
+    plan.read(TwoRead(cfg, first, glb, ZONE_INDEX, SEED + 70, lead=lead))
+    plan.commit(second, glb, OTHER_INDEX, 1)
+    plan.read(TwoRead(cfg, second, glb, OTHER_INDEX, SEED + 71, lead=lead))
+    plan.commit(first, glb, ZONE_INDEX, 2)
+    plan.read(TwoRead(cfg, first, glb, ZONE_INDEX, SEED + 72, lead=lead))
+    write_two_scenario(out, plan, "primary_swaps", decoded={0, 1, 2})
+    return "primary_swaps"
+
+
+def rewrites(out, cfg):
+    """A two-reader entry rewritten in place to one-reader mode on the other reader, and back."""
+    glb = top_vectors.default_glb()
+    lead = (2, 0.5)
+    two = two_zone(cfg, 2, lead)
+    one = one_zone(two, primary=1)
+    plan = TwoPlan(cfg, two, glb, ZONE_INDEX)
+    plan.read(TwoRead(cfg, two, glb, ZONE_INDEX, SEED + 80, lead=lead))
+    plan.rewrite(one, glb, ZONE_INDEX, 1)
+    plan.read(TwoRead(cfg, one, glb, ZONE_INDEX, SEED + 81, lead=lead))
+    plan.rewrite(two, glb, ZONE_INDEX, 2)
+    plan.read(TwoRead(cfg, two, glb, ZONE_INDEX, SEED + 82, lead=lead))
+    write_two_scenario(out, plan, "rewrites", decoded={0, 2})
+    return "rewrites"
+
+
+def tones(out, cfg):
+    """The 0.125, 0.375 and 0.25 tones over three quarters of the data field in a two-reader
+    zone, then a random sector."""
+    glb = top_vectors.default_glb()
+    zone = two_zone(cfg, 3, (3, 0.25))
+    zone.update(tone_window=corner_vectors.TONE_WINDOW, eq_mu_acq=corner_vectors.TONE_MU,
+                eq_mu_trk=corner_vectors.TONE_MU)
+    plan = top_vectors.Plan(cfg, zone, glb, ZONE_INDEX)
+    field = corner_vectors.tone_field(corner_vectors.TONE_21DB_BITS)
+    plan.read(TwoRead(cfg, zone, glb, ZONE_INDEX, SEED + 90, lead=(3, 0.25), data_bits=field))
+    plan.read(TwoRead(cfg, zone, glb, ZONE_INDEX, SEED + 91, lead=(3, 0.25)))
+    write_two_scenario(out, plan, "tones", decoded={1})
+    return "tones"
+
+
+SCENARIOS = {"back_to_back": back_to_back, "primary_swaps": primary_swaps, "rewrites": rewrites,
+             "tones": tones, "delays": delays, "mode_swaps": mode_swaps,
              "fallbacks": fallbacks, "asperities": asperities}
+
+
+def write_one(job):
+    """Run one scenario's writer and list its folders; for a worker process."""
+    out, name = job
+    print(f"two_reader_vectors: running scenario {name} in the closed-loop model", flush=True)
+    names = SCENARIOS[name](out, eq_model.LARGE)
+    names = [names] if isinstance(names, str) else names
+    (out / f"{name}_large.txt").write_text("\n".join(names) + "\n")
+    return names
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("out")
     parser.add_argument("--only", nargs="*", default=None)
+    parser.add_argument("--jobs", type=int, default=3)
     args = parser.parse_args()
     out = pathlib.Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
-    cfg = eq_model.LARGE
-    every = []
-    for name, writer in SCENARIOS.items():
-        if args.only is not None and name not in args.only:
-            continue
-        print(f"two_reader_vectors: running scenario {name} in the closed-loop model", flush=True)
-        names = writer(out, cfg)
-        names = [names] if isinstance(names, str) else names
-        (out / f"{name}_large.txt").write_text("\n".join(names) + "\n")
-        every += names
-    top_vectors.write_list(out, "large", every)
+    chosen = [name for name in SCENARIOS if args.only is None or name in args.only]
+    with multiprocessing.Pool(args.jobs) as pool:
+        lists = pool.map(write_one, [(out, name) for name in chosen], chunksize=1)
+    top_vectors.write_list(out, "large", [n for names in lists for n in names])
     print(f"two_reader_vectors: wrote {out}")
 
 

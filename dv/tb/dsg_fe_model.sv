@@ -63,14 +63,14 @@ module dsg_fe_model
       64132
   };
 
-  int                   wave        [WAVE_WORDS];
+  int                   wave                     [WAVE_WORDS];
   int                   wave_words;
   longint               phase;
   logic   [PHASE_W-1:0] previous;
   longint               base;
-  int                   loads;
-  int                   noise_amp;
-  logic   [       31:0] noise_state;
+  int                   loads = 0;
+  int                   noise_amp = 0;
+  logic   [       31:0] noise_state = NOISE_SEED;
 
   // Load the waveform, one word a line in two's-complement hex
   function automatic void load(input string path, input int words);
@@ -103,13 +103,6 @@ module dsg_fe_model
     noise_state = state;
     return longint'(state) % longint'(2 * amp + 1) - longint'(amp);
   endfunction
-
-  initial begin
-    loads = 0;
-    noise_amp = 0;
-    wave_words = 0;
-    noise_state = NOISE_SEED;
-  end
 
   always @(posedge clk or negedge rst_n) begin
     longint phase_now;

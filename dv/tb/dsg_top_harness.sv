@@ -161,20 +161,12 @@ module dsg_top_harness
     // reader 0's waveform a few clocks ahead with noise, so that a one-reader read sees a live
     // bus there. The block exists in both builds, so that a testbench names it in both.
     if (1) begin : g_second
-      int                              second_offset;
-      int                              second_noise;
-      int                              loads_seen;
-      int                              copied_loads;
-      logic                            follow;
+      int                              second_offset = 0;
+      int                              second_noise = 0;
+      int                              loads_seen = 0;
+      int                              copied_loads = 0;
+      logic                            follow = 1'b1;
       logic [CFG.lanes-1:0][ADC_W-1:0] sample;
-
-      initial begin
-        second_offset = 0;
-        second_noise  = 0;
-        loads_seen    = 0;
-        copied_loads  = 0;
-        follow        = 1'b1;
-      end
 
       dsg_fe_model #(
           .LANES     (CFG.lanes),
