@@ -93,18 +93,21 @@ module dsg_eq
 
   // Gather the FIR inputs of every reader
   logic  [READERS-1:0][LANES-1:0][SMP_W-1:0] reader_sample;
+  logic  [READERS-1:0]                       reader_on;
   logic  [  LANES-1:0]                       joined_erasure;
   taps_t [READERS-1:0]                       tap;
 
   assign reader_sample[0] = dfe_sample;
 
   if (READERS > 1) begin : g_secondary_input
-    assign reader_sample[1] = combining ? sec_sample : '0;
+    assign reader_sample[1] = sec_sample;
+    assign reader_on        = {combining, 1'b1};
     assign joined_erasure   = dfe_erasure | (combining ? sec_erasure : '0);
   end else begin : g_primary_input
+    assign reader_on      = 1'b1;
     assign joined_erasure = dfe_erasure;
 
-    assign acc_s = '0;
+    assign acc_s          = '0;
 
     logic unused_secondary;
     assign unused_secondary = ^{fallback_start, fallback, combining, acc_s, sec_sample, sec_erasure};
@@ -124,6 +127,7 @@ module dsg_eq
       .set         (set),
       .dfe_valid   (dfe_valid),
       .sample      (reader_sample),
+      .reader_on   (reader_on),
       .tap         (tap),
       .window      (window),
       .fir_valid   (fir_valid),

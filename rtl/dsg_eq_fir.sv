@@ -10,6 +10,7 @@ module dsg_eq_fir
     input  dsg_set_t                                                      set,
     input  logic                                                          dfe_valid,
     input  logic     [CFG.readers-1:0][         CFG.lanes-1:0][SMP_W-1:0] sample,
+    input  logic     [CFG.readers-1:0]                                    reader_on,
     input  logic     [CFG.readers-1:0][          CFG.taps-1:0][TAP_W-1:0] tap,
     output logic     [CFG.readers-1:0][CFG.lanes+CFG.taps-2:0][SMP_W-1:0] window,
     output logic                                                          fir_valid,
@@ -21,6 +22,7 @@ module dsg_eq_fir
   localparam int unsigned LANES = CFG.lanes;
   localparam int unsigned TAPS = CFG.taps;
   localparam int unsigned HISTORY = TAPS - 1;
+  localparam int unsigned WINDOW = LANES + HISTORY;
   localparam int unsigned TAP_GROUPS = (TAPS + 3) / 4;
 
   // FIR widths
@@ -62,14 +64,17 @@ module dsg_eq_fir
 
   // Build the input windows
   sample_t [READERS-1:0][HISTORY-1:0] history;
+  sample_t [READERS-1:0][ WINDOW-1:0] reader_window;
 
   always_comb begin
     for (int r = 0; r < READERS; r++) begin
       for (int j = 0; j < HISTORY; j++) begin
         window[r][j] = history[r][j];
+        reader_window[r][j] = history[r][j];
       end
       for (int lane = 0; lane < LANES; lane++) begin
-        window[r][HISTORY+lane] = sample[r][lane];
+        window[r][HISTORY+lane] = reader_on[r] ? sample[r][lane] : '0;
+        reader_window[r][HISTORY+lane] = sample[r][lane];
       end
     end
   end
@@ -115,6 +120,9 @@ module dsg_eq_fir
   end
 
   // Multiply
+  // A silenced reader's products are cleared at their register rather than
+  // its samples ahead of the multipliers, to keep the reader mode off the
+  // multiply path. Its history still takes zeros, as the window does.
   logic                                        fir_valid_1;
   product_t [READERS-1:0][LANES-1:0][TAPS-1:0] product;
 
@@ -130,7 +138,7 @@ module dsg_eq_fir
             logic signed [PRODUCT_W-1:0] sum;
             logic signed [PRODUCT_W-1:0] once;
             sum  = '0;
-            once = PRODUCT_W'($signed(window[r][HISTORY+lane-i]));
+            once = PRODUCT_W'(reader_window[r][HISTORY+lane-i]);
             for (int d = 0; d < DIGITS; d++) begin
               logic signed [PRODUCT_W-1:0] row;
               row = digit_one[r][i][d] ? once : (digit_two[r][i][d] ? (once <<< 1) : '0);
@@ -139,7 +147,11 @@ module dsg_eq_fir
               end
               sum = sum + (row <<< (2 * d));
             end
-            product[r][lane][i] <= sum;
+            if (lane >= i && !reader_on[r]) begin
+              product[r][lane][i] <= '0;
+            end else begin
+              product[r][lane][i] <= sum;
+            end
           end
         end
       end
