@@ -29,6 +29,8 @@
 #define DSG_SRV_PHASE        0x050u
 #define DSG_SRV_GAIN         0x054u
 #define DSG_SRV_WEAK         0x058u
+#define DSG_READERS          0x05Cu
+#define DSG_LAST_READERS     0x060u
 #define DSG_SRV_STATUS       0x080u
 #define DSG_SRV_SAM_POS      0x084u
 #define DSG_SRV_TRACK        0x088u
@@ -41,6 +43,7 @@
 #define DSG_SRV_COUNT        0x0A4u
 #define DSG_SRV_TEMPLATE     0x100u
 #define DSG_SRV_STEP         0x180u
+#define DSG_ZONE_TWO_TABLE   0x400u
 #define DSG_ZONE_TABLE       0x800u
 
 #define DSG_ID_VALUE         0x44534701u
@@ -72,6 +75,7 @@
 /* ZONE_SEL and ZONE_STATUS */
 #define DSG_ZONES                  32u
 #define DSG_ZONE_WORDS             16u
+#define DSG_ZONE_TWO_WORDS         8u
 #define DSG_ZONE_SEL_MASK          0x1Fu
 #define DSG_ZONE_STATUS_ZONE_MASK  0x1Fu
 #define DSG_ZONE_STATUS_VALID      (1u << 8)
@@ -134,8 +138,22 @@
 #define DSG_END_ABORTED            7u
 #define DSG_END_SERVO              8u
 
-/* Address of word w of zone entry z */
-#define DSG_ZONE_WORD(z, w) (DSG_ZONE_TABLE + 64u * (uint32_t)(z) + 4u * (uint32_t)(w))
+/* READERS, reader count of the build */
+#define DSG_READERS_MASK           0x3u
+
+/* LAST_READERS, reader status of the sector of LAST_STATUS */
+#define DSG_RD_AMP0_SHIFT          0
+#define DSG_RD_AMP1_SHIFT          8
+#define DSG_RD_AMP_WIDTH           8
+#define DSG_RD_PRIMARY             (1u << 16)
+#define DSG_RD_TWO_READER          (1u << 17)
+#define DSG_RD_FALLBACK            (1u << 18)
+
+/* Address of word w of zone entry z, words 16 to 23 at 0x400 */
+#define DSG_ZONE_WORD(z, w) \
+  ((uint32_t)(w) < DSG_ZONE_WORDS \
+       ? (DSG_ZONE_TABLE + 64u * (uint32_t)(z) + 4u * (uint32_t)(w)) \
+       : (DSG_ZONE_TWO_TABLE + 32u * (uint32_t)(z) + 4u * ((uint32_t)(w) - DSG_ZONE_WORDS)))
 
 /* Zone word 0 */
 #define DSG_Z0_TARGET_G0_SHIFT     0
@@ -228,6 +246,26 @@
 #define DSG_PRECOMP_SHIFT(k)       (4u * (uint32_t)(k))
 #define DSG_PRECOMP_WIDTH          4
 
+/* Zone word 16, combination taps 0 to 2 of the primary placed as in word 4 */
+#define DSG_Z16_TWO_READER         (1u << 30)
+#define DSG_Z16_PRIMARY            (1u << 31)
+
+/* Zone words 16 to 19 and 20 to 23, combination tap t of the primary and the secondary */
+#define DSG_COMB_PRI_WORD(t)       (16u + (uint32_t)(t) / 3u)
+#define DSG_COMB_SEC_WORD(t)       (20u + (uint32_t)(t) / 3u)
+#define DSG_COMB_SHIFT(t)          DSG_TAP_SHIFT(t)
+
+/* Zone word 19 */
+#define DSG_Z19_RD_DELAY_SHIFT       10
+#define DSG_Z19_RD_DELAY_WIDTH       4
+#define DSG_Z19_SEC_AGC_SHIFT_SHIFT  16
+#define DSG_Z19_SEC_OFS_SHIFT_SHIFT  20
+#define DSG_Z19_SEC_AMP_TARGET_SHIFT 24
+
+/* Zone word 23 */
+#define DSG_Z23_SEC_GAIN_INIT_SHIFT  16
+#define DSG_Z23_SEC_ASYM_A_SHIFT     24
+
 /* SRV_PRE */
 #define DSG_SRV_PRE_LEN_SHIFT      0
 #define DSG_SRV_PRE_LEN_WIDTH      9
@@ -301,6 +339,7 @@
 #define DSG_SRV_VALID_TRACK        (1u << 10)
 #define DSG_SRV_VALID_WEDGE        (1u << 11)
 #define DSG_SRV_VALID_BURST(k)     (1u << (12u + (uint32_t)(k)))
+#define DSG_SRV_READER             (1u << 16)
 
 /* Servo status codes */
 #define DSG_SRV_OK                 0u

@@ -728,8 +728,10 @@ Bits outside the fields are not stored and read as 0.
 
 The two-reader fields (words 16 to 23) are described in the :doc:`two_reader`
 chapter. In the small build they read as 0 and the block reads every zone as
-a one-reader zone of reader 0. A zone whose words 16 to 23 are all 0 is a
-one-reader zone of reader 0, as every zone was before two-reader combining.
+a one-reader zone of reader 0. An access to them still takes the table's wait
+state there, so the access timing of the map is the same in both builds. A
+zone whose words 16 to 23 are all 0 is a one-reader zone of reader 0, as every
+zone was before two-reader combining.
 
 The asperity fields (``ta_level``, ``ta_clip_count``, ``ta_release``,
 ``ta_hold``, ``pole_code``, ``pole_ta``, ``ta_retrip`` and ``ta_gap_step``)

@@ -84,7 +84,8 @@ module dsg_det_set
     end
   end
 
-  assign gather = first_q & (desc_q.det_np_enable | desc_q.det_level_adapt);
+  // A fallback sector was read by one reader of a two-reader zone, so its sums are not gathered
+  assign gather = first_q & (desc_q.det_np_enable | desc_q.det_level_adapt) & ~desc_q.no_sums;
 
   // Seed the running set from the zone
   always_comb begin

@@ -2,37 +2,37 @@
 
 // Assertions are disabled by the resets, which lint reads as a synchronous use
 // verilator lint_off SYNCASYNCNET
-// The formatter is the same in every build
-// verilator lint_off UNUSEDPARAM
 module dsg_fmt
   import dsg_pkg::*;
 #(
     parameter dsg_cfg_t CFG = DSG_LARGE
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         chan_xing_rst_n,
-    input  logic                         rec_valid,
-    input  dsg_rec_t                     rec,
-    output logic                         rec_ready,
-    output logic                         rec_release,
-    output dsg_res_rd_t                  res_rd,
-    input  logic        [RES_WORD_W-1:0] res_data,
-    input  logic                         host_clk,
-    input  logic                         host_rst_n,
-    input  logic                         host_xing_rst_n,
-    input  logic                         host_chan_reset,
-    output logic                         m_axis_tvalid,
-    input  logic                         m_axis_tready,
-    output logic        [    AXIS_W-1:0] m_axis_tdata,
-    output logic                         m_axis_tlast,
-    output logic                         stat_valid,
-    output dsg_status_t                  stat
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          chan_xing_rst_n,
+    input  logic                          rec_valid,
+    input  dsg_rec_t                      rec,
+    output logic                          rec_ready,
+    output logic                          rec_release,
+    output dsg_res_rd_t                   res_rd,
+    input  logic         [RES_WORD_W-1:0] res_data,
+    input  logic                          host_clk,
+    input  logic                          host_rst_n,
+    input  logic                          host_xing_rst_n,
+    input  logic                          host_chan_reset,
+    output logic                          m_axis_tvalid,
+    input  logic                          m_axis_tready,
+    output logic         [    AXIS_W-1:0] m_axis_tdata,
+    output logic                          m_axis_tlast,
+    output logic                          stat_valid,
+    output dsg_status_t                   stat,
+    output dsg_rd_info_t                  stat_rd_info
 );
   // verilator lint_on SYNCASYNCNET
-  // verilator lint_on UNUSEDPARAM
 
-  localparam int unsigned FIFO_W = AXIS_W + 1;
+  // Carry only the first reader's amplitude in a one-reader build, the rest reads 0
+  localparam int unsigned INFO_W = (CFG.readers > 1) ? $bits(dsg_rd_info_t) : AMP_W;
+  localparam int unsigned FIFO_W = AXIS_W + 1 + INFO_W;
   localparam int unsigned FIFO_DEPTH = 16;
   localparam int unsigned CREDIT_W = 5;
 
@@ -54,7 +54,8 @@ module dsg_fmt
   logic [FIFO_W-1:0] wr_data;
 
   dsg_fmt_chan #(
-      .FIFO_W(FIFO_W)
+      .FIFO_W(FIFO_W),
+      .INFO_W(INFO_W)
   ) u_chan (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -95,6 +96,7 @@ module dsg_fmt
 
   dsg_fmt_host #(
       .FIFO_W  (FIFO_W),
+      .INFO_W  (INFO_W),
       .CREDIT_W(CREDIT_W)
   ) u_host (
       .host_clk       (host_clk),
@@ -109,6 +111,7 @@ module dsg_fmt
       .m_axis_tlast   (m_axis_tlast),
       .stat_valid     (stat_valid),
       .stat           (stat),
+      .stat_rd_info   (stat_rd_info),
       .credit_rst_n   (host_xing_rst_n),
       .credit_gray    (credit_gray)
   );

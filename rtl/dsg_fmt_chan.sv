@@ -3,7 +3,8 @@
 module dsg_fmt_chan
   import dsg_pkg::*;
 #(
-    parameter int unsigned FIFO_W = AXIS_W + 1
+    parameter int unsigned INFO_W = $bits(dsg_rd_info_t),
+    parameter int unsigned FIFO_W = AXIS_W + 1 + INFO_W
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -110,10 +111,10 @@ module dsg_fmt_chan
     fifo_data = '0;
     if (state == FMT_DATA && have_word && !crc_word_now) begin
       fifo_valid = xing_ready;
-      fifo_data  = {1'b0, plain};
+      fifo_data  = {INFO_W'(0), 1'b0, plain};
     end else if (state == FMT_STATUS) begin
       fifo_valid = xing_ready;
-      fifo_data  = {1'b1, status};
+      fifo_data  = {INFO_W'(cur.rd_info), 1'b1, status};
     end
   end
 

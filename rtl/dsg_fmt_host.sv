@@ -3,23 +3,25 @@
 module dsg_fmt_host
   import dsg_pkg::*;
 #(
-    parameter int unsigned FIFO_W   = AXIS_W + 1,
+    parameter int unsigned INFO_W   = $bits(dsg_rd_info_t),
+    parameter int unsigned FIFO_W   = AXIS_W + 1 + INFO_W,
     parameter int unsigned CREDIT_W = 5
 ) (
-    input  logic                       host_clk,
-    input  logic                       host_rst_n,
-    input  logic                       host_chan_reset,
-    input  logic                       fifo_valid,
-    output logic                       fifo_ready,
-    input  logic        [  FIFO_W-1:0] fifo_data,
-    output logic                       m_axis_tvalid,
-    input  logic                       m_axis_tready,
-    output logic        [  AXIS_W-1:0] m_axis_tdata,
-    output logic                       m_axis_tlast,
-    output logic                       stat_valid,
-    output dsg_status_t                stat,
-    input  logic                       credit_rst_n,
-    output logic        [CREDIT_W-1:0] credit_gray
+    input  logic                        host_clk,
+    input  logic                        host_rst_n,
+    input  logic                        host_chan_reset,
+    input  logic                        fifo_valid,
+    output logic                        fifo_ready,
+    input  logic         [  FIFO_W-1:0] fifo_data,
+    output logic                        m_axis_tvalid,
+    input  logic                        m_axis_tready,
+    output logic         [  AXIS_W-1:0] m_axis_tdata,
+    output logic                        m_axis_tlast,
+    output logic                        stat_valid,
+    output dsg_status_t                 stat,
+    output dsg_rd_info_t                stat_rd_info,
+    input  logic                        credit_rst_n,
+    output logic         [CREDIT_W-1:0] credit_gray
 );
 
   localparam int unsigned COUNT_W = $clog2(HOST_WORDS + 1);
@@ -42,6 +44,7 @@ module dsg_fmt_host
   logic        [  CREDIT_W-1:0] credit_count;
   logic        [STAT_SEQ_W-1:0] fifo_seq;
   dsg_status_t                  aborted_status;
+  logic        [    INFO_W-1:0] out_info;
 
   assign load_free = !m_axis_tvalid || m_axis_tready;
   assign fifo_ready = load_free && (mode == FRAME_PASS) && !host_chan_reset;
@@ -68,6 +71,7 @@ module dsg_fmt_host
       m_axis_tdata  <= '0;
       m_axis_tlast  <= 1'b0;
       out_credit    <= 1'b0;
+      out_info      <= '0;
       loaded        <= '0;
       next_seq      <= '0;
     end else begin
@@ -81,6 +85,7 @@ module dsg_fmt_host
         m_axis_tdata  <= fifo_data[AXIS_W-1:0];
         m_axis_tlast  <= fifo_data[AXIS_W];
         out_credit    <= fifo_data[AXIS_W];
+        out_info      <= fifo_data[AXIS_W+1+:INFO_W];
         if (fifo_data[AXIS_W]) begin
           loaded   <= '0;
           next_seq <= fifo_seq + STAT_SEQ_W'(1);
@@ -93,6 +98,7 @@ module dsg_fmt_host
       if (load_fill) begin
         m_axis_tvalid <= 1'b1;
         out_credit    <= 1'b0;
+        out_info      <= '0;
         if (fill_status) begin
           m_axis_tdata <= aborted_status;
           m_axis_tlast <= 1'b1;
@@ -124,12 +130,14 @@ module dsg_fmt_host
   // Status copy for the registers
   always_ff @(posedge host_clk or negedge host_rst_n) begin
     if (!host_rst_n) begin
-      stat_valid <= 1'b0;
-      stat       <= '0;
+      stat_valid   <= 1'b0;
+      stat         <= '0;
+      stat_rd_info <= '0;
     end else begin
       stat_valid <= sent && m_axis_tlast;
       if (sent && m_axis_tlast) begin
-        stat <= m_axis_tdata;
+        stat         <= m_axis_tdata;
+        stat_rd_info <= $bits(dsg_rd_info_t)'(out_info);
       end
     end
   end

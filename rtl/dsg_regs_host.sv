@@ -12,35 +12,36 @@ module dsg_regs_host
     parameter type wr_status_t = dsg_pkg::dsg_wr_status_t,
     parameter type srv_res_t = dsg_srv_pkg::dsg_srv_result_t
 ) (
-    input  logic                        host_clk,
-    input  logic                        host_rst_n,
-    input  logic                        host_chan_reset,
-    input  logic                        psel,
-    input  logic                        penable,
-    input  logic                        pwrite,
-    input  logic       [APB_ADDR_W-1:0] paddr,
-    input  logic       [          31:0] pwdata,
-    input  logic       [           3:0] pstrb,
-    output logic                        pready,
-    output logic       [          31:0] prdata,
-    output logic                        pslverr,
-    output logic                        irq,
-    input  logic                        stat_valid,
-    input  status_t                     stat,
-    output logic                        commit_send,
-    output set_t                        commit_set,
-    input  logic                        commit_busy,
-    input  logic                        active_update,
-    input  logic                        active_valid,
-    input  logic       [ZONE_IDX_W-1:0] active_zone,
-    input  logic       [   EPOCH_W-1:0] active_epoch,
-    input  logic                        overrun_event,
-    input  logic                        wr_event,
-    input  wr_status_t                  wr_status,
-    input  logic                        srv_event,
-    input  srv_res_t                    srv_data,
-    output logic                        srv_valid,
-    output srv_res_t                    srv_result
+    input  logic                          host_clk,
+    input  logic                          host_rst_n,
+    input  logic                          host_chan_reset,
+    input  logic                          psel,
+    input  logic                          penable,
+    input  logic                          pwrite,
+    input  logic         [APB_ADDR_W-1:0] paddr,
+    input  logic         [          31:0] pwdata,
+    input  logic         [           3:0] pstrb,
+    output logic                          pready,
+    output logic         [          31:0] prdata,
+    output logic                          pslverr,
+    output logic                          irq,
+    input  logic                          stat_valid,
+    input  status_t                       stat,
+    input  dsg_rd_info_t                  stat_rd_info,
+    output logic                          commit_send,
+    output set_t                          commit_set,
+    input  logic                          commit_busy,
+    input  logic                          active_update,
+    input  logic                          active_valid,
+    input  logic         [ZONE_IDX_W-1:0] active_zone,
+    input  logic         [   EPOCH_W-1:0] active_epoch,
+    input  logic                          overrun_event,
+    input  logic                          wr_event,
+    input  wr_status_t                    wr_status,
+    input  logic                          srv_event,
+    input  srv_res_t                      srv_data,
+    output logic                          srv_valid,
+    output srv_res_t                      srv_result
 );
   // verilator lint_on SYNCASYNCNET
 
@@ -61,6 +62,8 @@ module dsg_regs_host
   localparam logic [APB_ADDR_W-1:0] ADDR_OVERRUN_COUNT = 12'h034;
   localparam logic [APB_ADDR_W-1:0] ADDR_WR_STATUS = 12'h038;
   localparam logic [APB_ADDR_W-1:0] ADDR_WR_COUNT = 12'h03C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_READERS = 12'h05C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LAST_READERS = 12'h060;
 
   localparam logic [31:0] ID_VALUE = 32'h4453_4701;
   localparam int unsigned SM_LEN_W = 6;
@@ -71,6 +74,9 @@ module dsg_regs_host
   localparam int unsigned WORD_IDX_W = $clog2(ZONE_WORDS);
   localparam int unsigned TABLE_DEPTH = ZONES * ZONE_WORDS;
   localparam int unsigned TABLE_ADDR_W = $clog2(TABLE_DEPTH);
+  localparam int unsigned EXT_IDX_W = $clog2(ZONE_EXT_WORDS);
+  localparam int unsigned EXT_ADDR_W = ZONE_IDX_W + EXT_IDX_W;
+  localparam int unsigned RD_INFO_W = $bits(dsg_rd_info_t);
 
   // Interrupt bits
   localparam int unsigned INT_RECORD = 0;
@@ -268,6 +274,7 @@ module dsg_regs_host
   logic          [            31:0] overrun_count;
   wr_status_t                       wr_status_q;
   logic          [            31:0] wr_count;
+  dsg_rd_info_t                     last_readers;
 
   // Active set as reported by the channel
   logic                             active_valid_q;
@@ -297,10 +304,18 @@ module dsg_regs_host
   logic          [TABLE_ADDR_W-1:0] table_addr;
   logic          [            31:0] table_wdata;
   logic          [            31:0] table_rdata;
+  logic                             ext_en;
+  logic                             ext_we;
+  logic          [  EXT_ADDR_W-1:0] ext_addr;
+  logic          [            31:0] ext_rdata;
+  dsg_zone_t                        zone_copied;
 
   // Decode of the current APB address
   logic                             access;
   logic                             is_table;
+  logic                             is_ext;
+  logic                             is_zone;
+  logic          [  ZONE_IDX_W-1:0] addr_zone;
   logic                             is_zone_sel;
   logic                             mapped;
   logic                             refused;
@@ -324,11 +339,14 @@ module dsg_regs_host
 
   assign access = psel & penable;
   assign is_table = paddr[APB_ADDR_W-1] & (paddr[1:0] == 2'b00);
+  assign is_ext = (paddr[APB_ADDR_W-1-:2] == 2'b01) & (paddr[1:0] == 2'b00);
+  assign is_zone = is_table | is_ext;
+  assign addr_zone = is_ext ? paddr[2+EXT_IDX_W+:ZONE_IDX_W] : paddr[2+WORD_IDX_W+:ZONE_IDX_W];
   assign is_zone_sel = paddr == ADDR_ZONE_SEL;
   assign copy_zone_next = sel_now ? zone_sel_written : zone_sel;
-  assign table_blocked = pwrite & is_table &
-      ((copy_active & (paddr[APB_ADDR_W-2-:ZONE_IDX_W] == commit_set.zone_id)) |
-       (commit_start & (paddr[APB_ADDR_W-2-:ZONE_IDX_W] == copy_zone_next)));
+  assign table_blocked = pwrite & is_zone &
+      ((copy_active & (addr_zone == commit_set.zone_id)) |
+       (commit_start & (addr_zone == copy_zone_next)));
 
   // Decode the register map
   always_comb begin
@@ -356,8 +374,10 @@ module dsg_regs_host
       ADDR_OVERRUN_COUNT: reg_rdata = overrun_count;
       ADDR_WR_STATUS: reg_rdata[$bits(wr_status_t)-1:0] = wr_status_q;
       ADDR_WR_COUNT: reg_rdata = wr_count;
+      ADDR_READERS: reg_rdata[1:0] = 2'(CFG.readers);
+      ADDR_LAST_READERS: reg_rdata[RD_INFO_W-1:0] = last_readers;
       default: begin
-        mapped = is_table | srv_mapped;
+        mapped = is_zone | srv_mapped;
         reg_rdata = srv_rdata;
       end
     endcase
@@ -369,7 +389,7 @@ module dsg_regs_host
   )) | srv_refused);
 
   // Table requests from the APB side
-  assign apb_table_fetch = psel & is_table & ~table_blocked &
+  assign apb_table_fetch = psel & is_zone & ~table_blocked &
       ((apb_state == APB_IDLE) | ((apb_state == APB_WAIT) & access));
   assign apb_table_write = (apb_state == APB_RAM) & pwrite;
 
@@ -396,7 +416,7 @@ module dsg_regs_host
           if (psel) begin
             pslverr <= ~mapped | refused;
             prdata  <= pwrite ? '0 : reg_rdata;
-            if (is_table) begin
+            if (is_zone) begin
               apb_state <= table_blocked ? APB_WAIT : APB_RAM;
             end else if (pwrite & is_zone_sel) begin
               apb_state <= APB_WAIT;
@@ -406,7 +426,7 @@ module dsg_regs_host
           end
         end
         APB_WAIT: begin
-          if (is_table) begin
+          if (is_zone) begin
             if (!table_blocked) begin
               apb_state <= APB_RAM;
             end
@@ -420,7 +440,7 @@ module dsg_regs_host
           end
         end
         APB_RAM: begin
-          prdata    <= pwrite ? '0 : table_rdata;
+          prdata    <= pwrite ? '0 : (is_ext ? ext_rdata : table_rdata);
           apb_state <= APB_RESP;
         end
         default: begin
@@ -434,7 +454,7 @@ module dsg_regs_host
 
   assign pready = apb_state == APB_RESP;
   assign apb_done = access & pready;
-  assign reg_write = apb_done & pwrite & ~is_table;
+  assign reg_write = apb_done & pwrite & ~is_zone;
 
   // Share the table port, APB first
   assign copy_read = copy_active & ~apb_table_fetch & ~apb_table_write;
@@ -444,12 +464,20 @@ module dsg_regs_host
     table_we = 1'b0;
     table_addr = {commit_set.zone_id, copy_word};
     table_wdata = (merge_bytes(table_rdata, pwdata, pstrb)) & word_mask(paddr[2+:WORD_IDX_W]);
-    if (apb_table_fetch | apb_table_write) begin
+    ext_en = 1'b0;
+    ext_we = 1'b0;
+    ext_addr = {commit_set.zone_id, copy_word[EXT_IDX_W-1:0]};
+    if ((apb_table_fetch | apb_table_write) & is_table) begin
       table_en   = 1'b1;
       table_we   = apb_table_write;
       table_addr = paddr[2+:TABLE_ADDR_W];
+    end else if ((apb_table_fetch | apb_table_write) & is_ext) begin
+      ext_en   = 1'b1;
+      ext_we   = apb_table_write;
+      ext_addr = paddr[2+:EXT_ADDR_W];
     end else if (copy_read) begin
       table_en = 1'b1;
+      ext_en   = copy_word < WORD_IDX_W'(ZONE_EXT_WORDS);
     end
   end
 
@@ -464,6 +492,24 @@ module dsg_regs_host
       .addr (table_addr),
       .wdata(table_wdata),
       .rdata(table_rdata)
+  );
+
+  // Two-reader words, read by the copy alongside words 0 to 7
+  dsg_regs_ext #(
+      .CFG(CFG)
+  ) u_ext (
+      .host_clk  (host_clk),
+      .host_rst_n(host_rst_n),
+      .en        (ext_en),
+      .we        (ext_we),
+      .addr      (ext_addr),
+      .pwdata    (pwdata),
+      .pstrb     (pstrb),
+      .rdata     (ext_rdata),
+      .copy_take (copy_data_word < WORD_IDX_W'(ZONE_EXT_WORDS)),
+      .copy_word (copy_data_word[EXT_IDX_W-1:0]),
+      .zone_in   (apply_word(commit_set.zone, copy_data_word, table_rdata)),
+      .zone_out  (zone_copied)
   );
 
   // Copy the selected entry and hand it across
@@ -486,7 +532,7 @@ module dsg_regs_host
         end
       end
       if (copy_data_valid) begin
-        commit_set.zone <= apply_word(commit_set.zone, copy_data_word, table_rdata);
+        commit_set.zone <= zone_copied;
       end
       case (commit_state)
         COMMIT_IDLE: begin
@@ -630,9 +676,17 @@ module dsg_regs_host
       overrun_count <= '0;
       wr_status_q   <= '0;
       wr_count      <= '0;
+      last_readers  <= '0;
     end else begin
       if (stat_valid) begin
         last_status  <= stat;
+        last_readers <= stat_rd_info;
+        if (CFG.readers < 2) begin
+          last_readers.amp1       <= '0;
+          last_readers.primary    <= 1'b0;
+          last_readers.two_reader <= 1'b0;
+          last_readers.fallback   <= 1'b0;
+        end
         record_count <= record_count + 1'b1;
         if (stat.error) begin
           error_count <= error_count + 1'b1;
@@ -706,6 +760,12 @@ module dsg_regs_host
   assert property (
     @(posedge host_clk) disable iff (!host_rst_n)
     table_we && copy_active |-> table_addr[TABLE_ADDR_W-1-:ZONE_IDX_W] != commit_set.zone_id
+  );
+
+  no_ext_write_to_copied_entry :
+  assert property (
+    @(posedge host_clk) disable iff (!host_rst_n)
+    ext_we && copy_active |-> ext_addr[EXT_ADDR_W-1-:ZONE_IDX_W] != commit_set.zone_id
   );
 
   logic sent;

@@ -190,6 +190,7 @@ module dsg_regs_srv
       ADDR_STATUS: begin
         result_word[2:0]  = srv_result.status;
         result_word[15:8] = srv_result.valid;
+        result_word[16]   = srv_result.reader;
       end
       ADDR_SAM_POS: result_word[SRV_BIT_W-1:0] = srv_result.sam_pos;
       ADDR_TRACK: result_word[SRV_TRACK_MAX-1:0] = srv_result.track;

@@ -97,6 +97,7 @@ module dsg_sbuf_sched
 
   // Record of the sector held by the writer or a slot
   typedef struct packed {
+    dsg_rd_info_t      rd_info;
     logic              sm2_framed;
     logic              sums_applied;
     logic              converged;
@@ -265,6 +266,7 @@ module dsg_sbuf_sched
     fin_rec[FIN_CAP].zone_id = cap_desc_now.zone_id;
     fin_rec[FIN_CAP].reason = cap_req.close ? cap_req.reason : END_NO_SLOT;
     fin_rec[FIN_CAP].sm2_framed = cap_req.close ? (close_write && cap_sm2) : cap_req.sm2_framed;
+    fin_rec[FIN_CAP].rd_info = cap_req.rd_info;
 
     fin_valid[FIN_DEC] = dec_finish || (dec_done && dec_orphan);
     if (dec_orphan) begin
@@ -288,6 +290,7 @@ module dsg_sbuf_sched
       fin_rec[FIN_DEC].sm2_framed = info_span[dec_slot].sm2_framed;
       fin_rec[FIN_DEC].converged = dec_rsp.converged;
       fin_rec[FIN_DEC].sums_applied = info_span[dec_slot].sums_applied;
+      fin_rec[FIN_DEC].rd_info = info_span[dec_slot].rd_info;
       fin_rec[FIN_DEC].global_iters = dec_gi_next;
       fin_rec[FIN_DEC].local_iters = dec_rsp.local_iters;
     end
@@ -305,6 +308,7 @@ module dsg_sbuf_sched
     fin_rec[FIN_RECLAIM].sums_applied = victim_info.sums_applied;
     fin_rec[FIN_RECLAIM].global_iters = victim_iters;
     fin_rec[FIN_RECLAIM].local_iters = victim_info.local_iters;
+    fin_rec[FIN_RECLAIM].rd_info = victim_info.rd_info;
   end
 
 
@@ -462,8 +466,10 @@ module dsg_sbuf_sched
 
       // Last beat, then the last word write
       if (cap_req.last && cap_phase == CAP_WRITE && !cap_req.close) begin
-        cap_phase   <= CAP_IDLE;
+        cap_phase <= CAP_IDLE;
         finish_pend <= 1'b1;
+        slot_info[wr_slot].rd_info <= cap_req.rd_info;
+        slot_desc[wr_slot].no_sums <= cap_req.no_sums;
       end
       if (cap_req.last && cap_phase == CAP_DROP) begin
         cap_phase <= CAP_IDLE;
@@ -543,6 +549,7 @@ module dsg_sbuf_sched
           orphan_rec.sums_applied <= victim_info.sums_applied;
           orphan_rec.converged <= victim_info.converged;
           orphan_rec.local_iters <= victim_info.local_iters;
+          orphan_rec.rd_info <= victim_info.rd_info;
           orphan_rec.global_iters <= victim_iters;
         end else begin
           entry_owner[entry_span[victim]] <= victim_has_data ? ENTRY_OUT : ENTRY_FREE;
@@ -565,9 +572,11 @@ module dsg_sbuf_sched
           slot_desc[alloc_slot] <= cap_desc_now;
           slot_desc[alloc_slot].seq <= cap_seq_now;
           slot_desc[alloc_slot].global_iter <= '0;
+          slot_desc[alloc_slot].no_sums <= cap_req.no_sums;
           slot_entry[alloc_slot] <= entry_pick;
           slot_info[alloc_slot] <= '0;
           slot_info[alloc_slot].sm2_framed <= cap_req.sm2_framed;
+          slot_info[alloc_slot].rd_info <= cap_req.rd_info;
           entry_owner[entry_pick] <= ENTRY_DEC;
           entry_valid[ENTRY_SEL_W'(entry_pick)] <= 1'b0;
         end else begin

@@ -15,6 +15,7 @@ dsg_cdc_fifo.sv
 dsg_cdc_bundle.sv
 dsg_reset_bridge.sv
 dsg_regs_srv.sv
+dsg_regs_ext.sv
 dsg_regs_host.sv
 dsg_regs_chan.sv
 dsg_regs.sv

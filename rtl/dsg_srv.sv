@@ -17,6 +17,7 @@ module dsg_srv
     input  logic                                        wr_idle,
     input  logic            [ CFG.lanes-1:0][SMP_W-1:0] dfe_sample,
     input  logic                                        dfe_valid,
+    input  logic                                        reader,
     output logic                                        srv_hold,
     output logic                                        srv_idle,
     output logic                                        res_send,
@@ -439,6 +440,7 @@ module dsg_srv
       .wedge     (wedge),
       .burst     (burst),
       .amp       (amp),
+      .reader    (reader),
       .res_busy  (res_busy),
       .res_send  (res_send),
       .res       (res)

@@ -13,6 +13,7 @@ module dsg_srv_result
     input  logic            [SRV_WEDGE_MAX-1:0]                wedge,
     input  logic            [   SRV_BURSTS-1:0][SRV_MAG_W-1:0] burst,
     input  logic            [    SRV_MAG_W-1:0]                amp,
+    input  logic                                               reader,
     input  logic                                               res_busy,
     output logic                                               res_send,
     output dsg_srv_result_t                                    res
@@ -34,6 +35,7 @@ module dsg_srv_result
 
   // Zero every field that is not valid
   always_comb begin
+    res_next.reader  = reader;
     res_next.status  = end_status;
     res_next.valid   = valid_next;
     res_next.sam_pos = valid_next.sam ? sam_pos : '0;

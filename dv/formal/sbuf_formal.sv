@@ -31,7 +31,8 @@ module sbuf_formal
       lms: LMS_FULL,
       engines: 16,
       slots: 2,
-      results: 3
+      results: 3,
+      readers: 1
   };
   localparam int unsigned BEATS = 2;
   localparam int unsigned QUEUE = 4;

@@ -28,7 +28,8 @@ module sbuf_iter_formal
       lms: LMS_FULL,
       engines: 2,
       slots: 2,
-      results: 3
+      results: 3,
+      readers: 1
   };
   localparam int unsigned BEATS = 2;
   localparam int unsigned COUNT_W = 3;

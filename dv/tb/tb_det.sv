@@ -13,7 +13,8 @@ module tb_det;
       lms: DSG_LARGE.lms,
       engines: `DSG_DET_ENGINES,
       slots: DSG_LARGE.slots,
-      results: DSG_LARGE.results
+      results: DSG_LARGE.results,
+      readers: DSG_LARGE.readers
   };
 `else
   localparam dsg_cfg_t CFG = DSG_BUILD;

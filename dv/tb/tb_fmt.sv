@@ -18,25 +18,26 @@ module tb_fmt;
   always #(host_half) host_clk = ~host_clk;
 
   // Resets as the reset bridge gives them
-  logic                         rst_n = 1'b0;
-  logic                         chan_xing_rst_n = 1'b0;
-  logic                         host_rst_n = 1'b0;
-  logic                         host_xing_rst_n = 1'b0;
-  logic                         host_chan_reset = 1'b1;
+  logic                          rst_n = 1'b0;
+  logic                          chan_xing_rst_n = 1'b0;
+  logic                          host_rst_n = 1'b0;
+  logic                          host_xing_rst_n = 1'b0;
+  logic                          host_chan_reset = 1'b1;
 
   // Unit ports
-  logic                         rec_valid;
-  dsg_rec_t                     rec;
-  logic                         rec_ready;
-  logic                         rec_release;
-  dsg_res_rd_t                  res_rd;
-  logic        [RES_WORD_W-1:0] res_data;
-  logic                         m_axis_tvalid;
-  logic                         m_axis_tready;
-  logic        [    AXIS_W-1:0] m_axis_tdata;
-  logic                         m_axis_tlast;
-  logic                         stat_valid;
-  dsg_status_t                  stat;
+  logic                          rec_valid;
+  dsg_rec_t                      rec;
+  logic                          rec_ready;
+  logic                          rec_release;
+  dsg_res_rd_t                   res_rd;
+  logic         [RES_WORD_W-1:0] res_data;
+  logic                          m_axis_tvalid;
+  logic                          m_axis_tready;
+  logic         [    AXIS_W-1:0] m_axis_tdata;
+  logic                          m_axis_tlast;
+  logic                          stat_valid;
+  dsg_status_t                   stat;
+  dsg_rd_info_t                  stat_rd_info;
 
   dsg_fmt #(
       .CFG(DSG_LARGE)
@@ -59,7 +60,8 @@ module tb_fmt;
       .m_axis_tdata   (m_axis_tdata),
       .m_axis_tlast   (m_axis_tlast),
       .stat_valid     (stat_valid),
-      .stat           (stat)
+      .stat           (stat),
+      .stat_rd_info   (stat_rd_info)
   );
 
   // Vectors from the model
@@ -156,10 +158,11 @@ module tb_fmt;
     logic [31:0] status;
   } packet_t;
 
-  packet_t            exp_q            [$];
-  logic        [31:0] got              [$];
-  int unsigned        packets_seen = 0;
-  int unsigned        aborted_seen = 0;
+  packet_t             exp_q            [$];
+  dsg_rd_info_t        info_due;
+  logic         [31:0] got              [$];
+  int unsigned         packets_seen = 0;
+  int unsigned         aborted_seen = 0;
 
   function automatic logic [31:0] expected_status(input dsg_rec_t r);
     dsg_status_t st;
@@ -210,6 +213,7 @@ module tb_fmt;
     p  = exp_q.pop_front();
     st = got[got.size()-1];
     packets_seen++;
+    info_due = st.aborted ? '0 : p.rec.rd_info;
     if (st.aborted) begin
       aborted_seen++;
       if (got.size() != HOST_WORDS + 1) begin
@@ -274,6 +278,9 @@ module tb_fmt;
       if (stat_due) begin
         if (!stat_valid || stat != last_status) begin
           fail("status copy to the registers missing");
+        end else if (stat_rd_info != info_due) begin
+          fail($sformatf(
+               "reader status %05h with status %08h, expected %05h", stat_rd_info, stat, info_due));
         end
         stat_due = 1'b0;
       end
@@ -330,6 +337,8 @@ module tb_fmt;
     r.zone_id = ZONE_IDX_W'($urandom);
     r.global_iters = ITER_W'($urandom);
     r.local_iters = ITER_W'($urandom);
+    // Derive the reader status from the sequence, so that the random streams stay as they were
+    r.rd_info = $bits(dsg_rd_info_t)'(32'(next_seq) * 32'h0002_9E37 + 32'h0001_2345);
     return r;
   endfunction
 

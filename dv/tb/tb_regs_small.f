@@ -8,6 +8,7 @@
 ../../rtl/dsg_cdc_bundle.sv
 ../../rtl/dsg_reset_bridge.sv
 ../../rtl/dsg_regs_srv.sv
+../../rtl/dsg_regs_ext.sv
 ../../rtl/dsg_regs_host.sv
 ../../rtl/dsg_regs_chan.sv
 ../../rtl/dsg_regs.sv

@@ -482,21 +482,23 @@ module tb_sbuf;
   } m_state_e;
 
   typedef struct {
-    m_state_e state;
-    int       slot;
-    int       zone;
-    int       iter_global;
-    bit       sm2;
-    bit       sums;
-    bit       conv;
-    int       local_iters;
-    int       gi;
-    bit       valid;
-    int       ready_det;
-    int       ready_dec;
-    int       set_id;
-    bit       handed;
-    dsg_rec_t outcome;
+    m_state_e     state;
+    int           slot;
+    int           zone;
+    int           iter_global;
+    bit           sm2;
+    bit           sums;
+    bit           conv;
+    int           local_iters;
+    int           gi;
+    bit           valid;
+    int           ready_det;
+    int           ready_dec;
+    int           set_id;
+    bit           handed;
+    dsg_rd_info_t rd_info;
+    bit           no_sums;
+    dsg_rec_t     outcome;
   } m_sector_t;
 
   m_sector_t m_sec                  [  256];
@@ -601,6 +603,9 @@ module tb_sbuf;
       r.sums_applied = m_sec[i].sums;
       r.global_iters = ITER_W'(m_sec[i].gi);
       r.local_iters = ITER_W'(m_sec[i].local_iters);
+      r.rd_info = m_sec[i].rd_info;
+    end else begin
+      r.rd_info = cap_req.rd_info;
     end
     m_sec[i].outcome = r;
     m_sec[i].state   = M_DONE;
@@ -776,6 +781,14 @@ module tb_sbuf;
       end
       if (HOLD_LATER && m_sec[i].gi != 0 && first_pending() && m_det_end != cycle - 2) begin
         fail($sformatf("detector granted a later pass of seq %0d while a first pass was pending", s
+             ));
+      end
+      if (det_req.desc.no_sums != m_sec[i].no_sums) begin
+        fail($sformatf(
+             "detector pass of seq %0d has no_sums %0b, model %0b",
+             s,
+             det_req.desc.no_sums,
+             m_sec[i].no_sums
              ));
       end
       // Expect a reload when the set differs from the one the detector last loaded
@@ -982,6 +995,8 @@ module tb_sbuf;
           end
         end
         m_sec[i].state = M_CAPTURE;
+        m_sec[i].rd_info = cap_req.rd_info;
+        m_sec[i].no_sums = cap_req.no_sums;
         m_sec[i].slot = slot;
         m_slot_used[slot] = 1'b1;
         m_slot_seq[slot] = m_cap;
@@ -1006,6 +1021,8 @@ module tb_sbuf;
       if (m_sec[i].state == M_CAPTURE) begin
         m_sec[i].state = M_WAIT_DET;
         m_sec[i].ready_det = cycle + 2;
+        m_sec[i].rd_info = cap_req.rd_info;
+        m_sec[i].no_sums = cap_req.no_sums;
       end
       m_cap = -1;
     end
@@ -1032,7 +1049,7 @@ module tb_sbuf;
         fail("take without a record");
       end else if (rec != expected) begin
         fail($sformatf(
-             "record seq %0d: got has_data %0b reason %0d partial %0b conv %0b gi %0d li %0d sums %0b sm2 %0b zone %0d; model has_data %0b reason %0d partial %0b conv %0b gi %0d li %0d sums %0b sm2 %0b zone %0d",
+             "record seq %0d: got has_data %0b reason %0d partial %0b conv %0b gi %0d li %0d sums %0b sm2 %0b zone %0d readers %05h; model has_data %0b reason %0d partial %0b conv %0b gi %0d li %0d sums %0b sm2 %0b zone %0d readers %05h",
              rec.seq,
              rec.has_data,
              rec.reason,
@@ -1043,6 +1060,7 @@ module tb_sbuf;
              rec.sums_applied,
              rec.sm2_framed,
              rec.zone_id,
+             rec.rd_info,
              expected.has_data,
              expected.reason,
              expected.partial,
@@ -1051,7 +1069,8 @@ module tb_sbuf;
              expected.local_iters,
              expected.sums_applied,
              expected.sm2_framed,
-             expected.zone_id
+             expected.zone_id,
+             expected.rd_info
              ));
       end
       m_take++;
@@ -1103,6 +1122,9 @@ module tb_sbuf;
     accepted++;
     seq = drv_seq;
     drv_seq++;
+    // Derive the reader status from the sequence, so that the random streams stay as they were
+    cap_req.rd_info <= $bits(dsg_rd_info_t)'(32'(seq) * 32'h0002_F1B3 + 32'h0000_0015);
+    cap_req.no_sums <= seq[1];
     repeat (wait_clocks) begin
       tick();
       if (abort_traffic || !rst_n) return;

@@ -92,6 +92,7 @@ module tb_srv;
       .wr_idle      (wr_idle),
       .dfe_sample   (dfe_sample),
       .dfe_valid    (dfe_valid),
+      .reader       (1'b0),
       .srv_hold     (srv_hold),
       .srv_idle     (srv_idle),
       .res_send     (res_send),
