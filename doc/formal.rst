@@ -41,8 +41,9 @@ Proofs
 ------
 
 The harness sizes are those of the small build unless the table says
-otherwise. The results are those of the last run of the runner on the current
-sources.
+otherwise. The results and times are those of the last run of the runner on
+the current sources, with three tasks at a time (``--jobs 3``). A time is the
+wall-clock time of one task, and the whole run took under five minutes.
 
 .. list-table::
    :header-rows: 1
@@ -52,6 +53,7 @@ sources.
      - Task
      - Engine
      - Kind
+     - Time (s)
      - Result
    * - Every slot part and result entry has one owner or none, records leave
        in order, no record is lost or duplicated, a reclaim takes the oldest
@@ -62,6 +64,7 @@ sources.
      - ``sbuf_bmc``
      - smtbmc bitwuzla
      - bounded, depth 20
+     - 35
      - PASS
    * - Reclaim, cancels, refusals, a failed allocation, a release, a later
        pass, a later pass held back and a detector held back behind a
@@ -70,12 +73,14 @@ sources.
      - ``sbuf_cover``
      - smtbmc bitwuzla
      - cover, depth 20
+     - 219
      - PASS
    * - Every sector leaves within its bound of global iterations
      - ``dsg_sbuf``
      - ``sbuf_iter_prove``
      - smtbmc yices
      - unbounded, k-induction
+     - 5
      - PASS
    * - A sector that has used its last global iteration gets no further
        detector pass or decoder run
@@ -83,36 +88,60 @@ sources.
      - ``sbuf_iter_last_run``
      - smtbmc bitwuzla
      - bounded, depth 24
+     - 42
      - PASS
    * - Path metrics never overflow after normalization
      - ``dsg_det_acs``
      - ``det_acs_prove``
      - abc pdr
      - unbounded
+     - 7
      - PASS
    * - Detector running values saturate and never wrap
      - ``dsg_det_update``
      - ``det_acs_update_prove``
      - smtbmc bitwuzla
      - unbounded (combinational)
+     - 5
      - PASS
-   * - LMS taps saturate and never wrap (sign-sign, 4 lanes, 8 taps)
-     - ``dsg_eq``
+   * - LMS taps saturate and never wrap (one reader, sign-sign, 4 lanes,
+       8 taps)
+     - ``dsg_eq``, ``dsg_eq_lms``
      - ``eq_taps_sign_sign``
      - smtbmc bitwuzla
      - unbounded, k-induction
+     - 14
      - PASS
-   * - LMS taps saturate and never wrap (full LMS, 2 lanes, 6 taps)
-     - ``dsg_eq``
+   * - LMS taps saturate and never wrap (one reader, full LMS, 2 lanes,
+       6 taps)
+     - ``dsg_eq``, ``dsg_eq_lms``
      - ``eq_taps_full_lms``
      - smtbmc bitwuzla
      - unbounded, k-induction
+     - 5
      - PASS
-   * - LMS taps saturate and never wrap (full LMS, large build)
-     - ``dsg_eq``
+   * - The taps of both readers saturate and never wrap (full LMS, 2 lanes,
+       6 taps)
+     - ``dsg_eq``, ``dsg_eq_lms``
+     - ``eq_taps_two_reader``
+     - smtbmc bitwuzla
+     - unbounded, k-induction
+     - 34
+     - PASS
+   * - The taps of both readers saturate and never wrap (large build)
+     - ``dsg_eq``, ``dsg_eq_lms``
      - ``eq_taps_large``
      - smtbmc bitwuzla
      - unbounded, k-induction
+     - 81
+     - PASS
+   * - Updates that saturate at either limit and an update between them are
+       reachable for both readers (2 lanes, 6 taps)
+     - ``dsg_eq``, ``dsg_eq_lms``
+     - ``eq_taps_cover``
+     - smtbmc bitwuzla
+     - cover, depth 16
+     - 51
      - PASS
    * - The zone set changes only with ``set_load``, and ``set_load`` only
        follows a clock with ``chan_idle`` high
@@ -120,6 +149,7 @@ sources.
      - ``regs_set``
      - smtbmc yices
      - unbounded, k-induction
+     - 6
      - PASS
    * - The read and write sequencers are idle only between sectors, and the
        zone set stays fixed while either has a sector open
@@ -127,6 +157,7 @@ sources.
      - ``chan_idle``
      - smtbmc yices
      - unbounded, k-induction
+     - 9
      - PASS
    * - Every servo gate that is taken or refused gives exactly one result,
        the results leave in gate order, an ignored gate gives none, a
@@ -138,6 +169,7 @@ sources.
      - ``srv_order_prove``
      - abc pdr
      - unbounded
+     - 2
      - PASS
    * - Results of each status, a refused gate, an ignored gate, a third
        result and a result written while the crossing is busy are reachable
@@ -146,6 +178,7 @@ sources.
      - ``srv_order_cover``
      - smtbmc bitwuzla
      - cover, depth 60
+     - 15
      - PASS
    * - The delayed gate of the symbol stage is low from a reset to the first
        clear, and once low after the symbol path has started it stays low
@@ -154,6 +187,7 @@ sources.
      - ``srv_sym_gate_prove``
      - smtbmc yices
      - unbounded, k-induction
+     - 5
      - PASS
    * - A fall of the delayed gate in the symbol path followed by a clear, and
        a start of the symbol path with the delayed gate high, are reachable
@@ -161,6 +195,7 @@ sources.
      - ``srv_sym_gate_cover``
      - smtbmc bitwuzla
      - cover, depth 70
+     - 38
      - PASS
 
 Iteration bound
@@ -217,17 +252,77 @@ bits wide or less, so a step at the limit already moves it to its own limit.
 Equalizer taps
 --------------
 
-The harness ``eq_taps_formal`` runs ``dsg_eq`` with every input free, the
-zone set included, and reset free after the first clock. Its three tasks use
-the small build, a full-LMS build of 2 lanes and 6 taps, and the large build.
-For every tap that adapts, the proof checks the property of ``dsg_eq`` (a
-positive change never lowers the tap and a negative change never raises it) and
-also the exact result. The accumulator takes the sum of its old value, the
-update and the leakage, or the limit on the side it crossed. The center tap and
-its two neighbours must not change in a clock that adapts. The servo hold is
-free as well, and a clock with it high does not adapt. The update and
-leakage are read from the accumulator stage through the hierarchy, so the proof
-covers the saturation and not the arithmetic of the gradient pipeline.
+The harness ``eq_taps_formal`` runs ``dsg_eq`` with every input free, and
+reset free after the first clock. The free inputs include the zone set, the
+secondary samples and erasures, ``fallback_start`` and ``fallback``. Each
+reader's taps are checked by their own instance of ``eq_taps_check``, which
+reads the update, the leakage and the accumulators of that reader's
+``dsg_eq_lms`` through the hierarchy. For every tap that adapts, the check
+asserts the property of ``dsg_eq_lms`` (a positive change never lowers the tap
+and a negative change never raises it) and also the exact result. The
+accumulator takes the sum of its old value, the update and the leakage, or the
+limit on the side it crossed. The primary's center tap and its two neighbours
+must not change in a clock that adapts. The secondary has no held tap, so the
+saturation check applies to every one of its taps. The servo hold is free as
+well, and a clock with it high does not adapt. Because the update and leakage
+are read at the accumulator stage, the proof covers the saturation and not the
+arithmetic of the gradient pipeline.
+
+The tasks differ in their build:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Readers
+     - LMS
+     - Lanes
+     - Taps
+     - Kind
+   * - ``eq_taps_sign_sign``
+     - 1
+     - sign-sign
+     - 4
+     - 8
+     - k-induction, depth 3
+   * - ``eq_taps_full_lms``
+     - 1
+     - full
+     - 2
+     - 6
+     - k-induction, depth 3
+   * - ``eq_taps_two_reader``
+     - 2
+     - full
+     - 2
+     - 6
+     - k-induction, depth 3
+   * - ``eq_taps_large``
+     - 2
+     - full
+     - 8
+     - 10
+     - k-induction, depth 3
+   * - ``eq_taps_cover``
+     - 2
+     - full
+     - 2
+     - 6
+     - cover, depth 16
+
+The first and last rows are the small and large builds. The large task holds
+100 assertions (five per tap for 20 taps) and closes within the ten-minute
+limit, so the reduced two-reader task is a faster check of the same
+properties rather than a stand-in for the large one. The cover task shows
+that the checks are not vacuous. For tap 0 and the last tap of each reader it
+reaches an update that saturates at the upper limit, one that saturates at
+the lower limit and a rising update between the limits, all within 12 clocks.
+
+The set is free in every clock, so ``two_reader`` can change without
+``set_load``, which the register file never allows. The proof holds without
+that restriction. The fallback rules of ``dsg_eq`` (the secondary taps
+cleared in a one-reader zone and held in a fallback) are checked only by its
+concurrent assertions in simulation.
 
 Zone set changes
 ----------------
@@ -236,14 +331,19 @@ The harness ``regs_set_formal`` runs ``dsg_regs_chan`` with a free
 ``chan_idle``, a free commit handshake and a free set. It proves that the
 output set differs from that of the previous clock only when ``set_load`` is
 high, and that ``set_load`` is high only in the clock after one in which
-``chan_idle`` was high.
+``chan_idle`` was high. The harness compares the whole ``dsg_set_t``, so every
+zone field is covered, the two-reader fields included (``two_reader``,
+``primary``, ``rd_delay``, ``comb_tap_pri``, ``comb_tap_sec``,
+``sec_gain_init``, ``sec_asym_a``, ``sec_amp_target``, ``sec_agc_shift`` and
+``sec_ofs_shift``).
 
 The harness ``chan_idle_formal`` joins ``dsg_regs_chan``, ``dsg_acq`` and
 ``dsg_wr_frame`` as ``dsg_top`` does, with ``chan_idle`` formed from both idle
 outputs. The synchronized gates are free inputs of the sequencers, and the
 proof's gates follow them by one clock, as the sequencers' gate registers do,
 which the reset sets to 1. The commits, equalizer outputs,
-correlator result and write data are free. The servo hold is driven as
+correlator result, reader status (``rd_info`` and ``fallback``) and write data
+are free. The servo hold is driven as
 ``dsg_srv`` drives it from a free servo gate: it rises only in the clock after
 one in which both sequencers were idle and stays high while the gate does.
 The buffer answers every open with accept or refuse in the next
@@ -257,6 +357,13 @@ valid bits in the two clocks after an idle clock, and that the zone set does
 not change while either sector is open. The write framer stands in for
 ``dsg_wr``, whose idle output is the framer's, so the host stream and its
 clock crossing are not part of the proof.
+
+Like ``regs_set``, this proof compares the whole zone set, the two-reader
+fields included. The harness uses the small build, which has one reader.
+Neither sequencer reads the build's reader count, and the reader status
+reaches only the capture requests, so a free commit set with ``two_reader``
+set exercises the same sequencer logic as a two-reader build would. The
+two-reader start wait of the timing and gain loops is not part of this proof.
 
 Servo results
 -------------
@@ -355,8 +462,9 @@ each module, which the simulator checks wherever the unit is simulated:
 ``slot_iteration_bound``, ``global_iter_bound`` and ``victim_current`` in the
 buffer,
 ``metric_no_overflow`` in the add-compare-select, ``assert_sym_gate_low`` in
-the servo unit, ``assert_tap_no_wrap_up``,
-``assert_tap_no_wrap_down`` and ``assert_constrained_held`` in the equalizer,
+the servo unit, ``assert_tap_no_wrap_up`` and ``assert_tap_no_wrap_down`` in
+both tap loops of the equalizer (``dsg_eq_lms``), ``assert_constrained_held``
+in the primary's,
 ``set_changes_only_on_load`` and ``load_only_when_idle`` in the register
 file, and the checker ``dsg_srv_order_check`` with the servo unit, which
 ``srv`` and ``srv_small`` bind to ``dsg_srv``. The checks that exist only in the harnesses have no concurrent form
