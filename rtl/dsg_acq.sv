@@ -454,9 +454,11 @@ module dsg_acq
     end
 
     // Send the reader status with the sector's beats and its close
+    // The status passes the start clock's fallback through before the fallback
+    // register is set, so a close in the start clock reports it as well.
     if (req_next.close || req_next.beat) begin
       req_next.rd_info = rd_info;
-      req_next.no_sums = fallback;
+      req_next.no_sums = fallback || rd_info.fallback;
     end
 
     // Report no tone for a sector that ends before its start
@@ -464,6 +466,7 @@ module dsg_acq
       req_next.rd_info.amp0     = '0;
       req_next.rd_info.amp1     = '0;
       req_next.rd_info.fallback = 1'b0;
+      req_next.no_sums          = 1'b0;
     end
   end
 
@@ -783,7 +786,7 @@ module dsg_acq
 
   a_no_sums_in_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cap_req.beat |-> (cap_req.no_sums == cap_req.rd_info.fallback))
+    (cap_req.beat || cap_req.close) |-> (cap_req.no_sums == cap_req.rd_info.fallback))
   else $error("fallback flags differ in a data field");
 
   a_restore_with_close :

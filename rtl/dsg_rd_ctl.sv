@@ -184,7 +184,7 @@ module dsg_rd_ctl
   ));
 
   fallback_only_two_reader :
-  assert property (@(posedge clk) disable iff (!rst_n) fallback |-> two_reader && loop_ctl.gate);
+  assert property (@(posedge clk) disable iff (!rst_n) fallback |-> two_reader && gate_q);
 
   fallback_set_at_start :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(fallback) |-> $past(fallback_start));
