@@ -311,10 +311,13 @@ erasures, because the taps were trained for the combination and one reader
 under an asperity corrupts the combined output. The secondary's marks pass
 the delay line and are joined with the primary's before the equalizer widens
 them over the FIR span as before. The join is an OR per lane, since lane l of
-both inputs carries the same bit. Each reader's pole returns after its gate
-falls as before. A servo wedge reads the primary's corrected samples and
-holds the loops of both readers, and its result names the reader it was read
-from.
+both inputs carries the same bit. The secondary's erase span (its
+``ta_erase``) is joined with the primary's in the clock in which its
+detector writes it, without the delay, so for D > 0 the span lies up to W
+clocks earlier than the secondary's samples that it belongs to. Each
+reader's pole returns after its gate falls as before. A servo wedge reads the
+primary's corrected samples and holds the loops of both readers, and its
+result names the reader it was read from.
 
 Reader status
 -------------
@@ -326,12 +329,16 @@ where M is the magnitude estimate of the section Gain step formed from that
 reader's ``corr`` in the start clock, so a tone of A ADC steps peak reads
 about 8 A. A sector that never started reads 0 in both amplitudes.
 
-The read sequencer holds the reader status and the fallback flag on
-``cap_req`` (``rd_info`` and ``no_sums``) from the start until the sector
-ends. The buffer takes them with the first beat and again with the last beat
-into the sector's descriptor and record, and a record that ends with a
-``close`` takes them from that close. A packet that the formatter completes
-with filler after a channel reset reports 0.
+The read sequencer sends the reader status and the fallback flag on
+``cap_req`` (``rd_info`` and ``no_sums``) with every beat and with the
+close, and ``cap_req`` carries 0 in both fields in every other clock. The
+start clock's values are passed through before their registers are written,
+so a sector that closes in its start clock reports its amplitudes and its
+fallback as well. ``primary`` and ``two_reader`` follow the active set,
+which changes only between sectors. The buffer takes them with the first
+beat and again with the last beat into the sector's descriptor and record,
+and a record that ends with a ``close`` takes them from that close. A packet
+that the formatter completes with filler after a channel reset reports 0.
 
 Commits
 -------
