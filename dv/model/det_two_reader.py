@@ -3,7 +3,7 @@
 import numpy as np
 
 from model import code, det_channel, eq_model, frontend, top_vectors, two_reader_sector
-from model import two_reader_wiener, waveform
+from model import eq_target, two_reader_wiener, waveform
 
 OVERSAMPLE = waveform.OVERSAMPLE
 LEAD = two_reader_wiener.LEAD
@@ -100,13 +100,14 @@ class Read:
                 "events": self.model.events}
 
 
-def capture_alone(seed, pw50, snr_db, jitter, reader, **options):
+def capture_alone(seed, pw50, snr_db, jitter, reader, taps, **options):
     """One sector read by one reader alone, in a one-reader zone with it as primary.
 
     A one-reader zone reads its primary exactly as the one-reader channel does,
-    so the model reads this reader's waveform alone.
+    so the model reads this reader's waveform alone, with taps as tap_init.
     """
     read = Read(seed, pw50, snr_db, jitter, **options)
+    read.zone["tap_init"] = list(taps)
     read.wave = read.waves[reader]
     read.run()
     return read.result()
@@ -115,7 +116,8 @@ def capture_alone(seed, pw50, snr_db, jitter, reader, **options):
 def capture_combined(seed, pw50, snr_db, jitter, combination, **options):
     """One sector read by both readers in a two-reader zone of the given combination."""
     read = Read(seed, pw50, snr_db, jitter, **options)
-    pri, sec, amp = combination
+    pri, sec, amp, alone = combination
+    read.zone["tap_init"] = list(alone[0])
     read.zone = two_reader_sector.two_reader_zone(read.zone, LEAD[0], pri, sec, amp)
     read.wave = waveform.by_reader(read.waves[0], read.waves[1], 0)
     read.run()
@@ -123,16 +125,22 @@ def capture_combined(seed, pw50, snr_db, jitter, combination, **options):
 
 
 def training(seed, pw50, snr_db, jitter, **options):
-    """Combination taps and sec_amp_target from a training sector of this channel.
+    """Zone taps of each reader alone and of the combination from a training sector.
 
-    The primary keeps the zone's taps, and the secondary's amplitude target is
-    the primary's mean absolute corrected sample when it reads alone.
+    Each reader alone gets the rounded Wiener taps of the sector read by it in
+    a one-reader zone, and the secondary's amplitude target is the primary's
+    mean absolute corrected sample. The combination comes from the sector read
+    by both readers with the primary's taps. Returns (comb_tap_pri,
+    comb_tap_sec, sec_amp_target, taps of each reader alone).
     """
+    alone = []
+    for reader in (0, 1):
+        read = Read(seed, pw50, snr_db, jitter, **options)
+        read.wave = read.waves[reader]
+        alone.append(eq_target.training_taps(read.cfg, read))
+        if reader == 0:
+            amp = two_reader_sector.magnitude(read)
     read = Read(seed, pw50, snr_db, jitter, **options)
-    read.wave = read.waves[0]
-    read.run()
-    amp = two_reader_sector.magnitude(read)
-    one = list(read.zone["tap_init"])
     read.wave = waveform.by_reader(read.waves[0], read.waves[1], 0)
-    pri, sec = two_reader_sector.training_read(read, LEAD[0], one, amp)
-    return pri, sec, amp
+    pri, sec = two_reader_sector.training_read(read, LEAD[0], alone[0], amp)
+    return pri, sec, amp, alone

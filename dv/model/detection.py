@@ -192,9 +192,10 @@ def capture_streams(job):
                                                      preamble_len=PREAMBLE, marks=MARKS,
                                                      sync_tol=SYNC_TOL)
         else:
-            sector = det_two_reader.capture_alone(seed, pw50, snr, jitter, int(stream[-1]),
-                                                  preamble_len=PREAMBLE, marks=MARKS,
-                                                  sync_tol=SYNC_TOL)
+            reader = int(stream[-1])
+            sector = det_two_reader.capture_alone(seed, pw50, snr, jitter, reader,
+                                                  combination[3][reader], preamble_len=PREAMBLE,
+                                                  marks=MARKS, sync_tol=SYNC_TOL)
         found[stream] = {name: sector[name]
                          for name in ("words", "samples", "erasures", "sm_tail", "zone")}
     if path:
@@ -219,12 +220,14 @@ def two_reader_main(args):
           f"{args.warmup} training sectors ahead, seeds from {args.base_seed}", flush=True)
     print("detection: runs " + ", ".join(f"{STREAMS[stream][0]} in {MODELS[kind]}"
                                          for stream, kind in runs), flush=True)
-    # Combination of the zone from a training sector ahead of the first seed
+    # Zone taps from a training sector ahead of the first seed
     combination = det_two_reader.training(args.base_seed - 1, args.pw50, args.snr, args.jitter,
                                           preamble_len=PREAMBLE, marks=MARKS,
                                           sync_tol=SYNC_TOL)
     print(f"detection: comb_tap_pri {combination[0]}, comb_tap_sec {combination[1]}, "
           f"sec_amp_target {combination[2]}, rd_delay {det_two_reader.LEAD[0]}", flush=True)
+    for reader, taps in enumerate(combination[3]):
+        print(f"detection: tap_init of reader {reader} alone {taps}", flush=True)
     cache = None
     if args.cache:
         digest = hashlib.sha256(channel_key(args).encode())
