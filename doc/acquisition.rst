@@ -1194,6 +1194,46 @@ The three center taps never adapt, and the PR4 taps hold them far from the
 shape that this channel wants, so the sample error on SM1 is larger with
 them. Lock does not depend on the sync search.
 
+Two readers
+~~~~~~~~~~~
+
+In a two-reader zone every point must also lock and find SM1 within 200 bits
+of preamble, at PW50/T 2.5 and 21 dB SNR per reader. ``make
+acquisition-two-reader`` runs the large build in the closed-loop model at
+``rd_delay`` 0, 8 and 15, every 1/32 bit of initial phase, and each of the
+four pairs of -6 and +6 dB gain error of the primary and the secondary, 384
+points in all. The channel is the two-reader generator's with 0.1 of one
+neighbour track in each reader, and the secondary leads by ``rd_delay`` plus
+0.375 bit. Each delay has its own zone, prepared from a training sector as in
+the :doc:`equalizer` chapter, section Converged error, with ``sec_gain_init``
+equal to ``gain_init``, ``sec_agc_shift`` 8 and ``sec_ofs_shift`` 9. The RTL
+front end is not compared by this target.
+
+.. list-table:: Two-reader acquisition sweep (``make acquisition-two-reader``)
+   :header-rows: 1
+
+   * - ``rd_delay``
+     - W
+     - Points that lock and are framed by SM1
+     - Lock time, best and worst
+   * - 0
+     - 0
+     - 128 of 128
+     - 160 and 184 bits
+   * - 8
+     - 1
+     - 128 of 128
+     - 160 and 192 bits
+   * - 15
+     - 2
+     - 128 of 128
+     - 176 and 200 bits
+
+The target is met at every point, and no point fell back to one reader. At
+``rd_delay`` 15 the wait W of two clocks adds 16 bits to every update, and 11
+points lock at exactly 200 bits, so that delay has no margin left against the
+target.
+
 Sync marks
 ----------
 

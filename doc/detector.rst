@@ -519,6 +519,68 @@ the high part, so that no adder spans a whole sum. The shifted sums are
 limited to 18 bits before the update, which changes no result because a step
 of that size already takes every value to its limit.
 
+Two readers
+~~~~~~~~~~~
+
+The detection target has a two-reader form on the large build. Over 200
+sectors under the detection target's conditions (see :doc:`verification_backend`,
+section Detection target), a two-reader zone must fail no more than
+half as many sectors as the better reader alone in a one-reader zone, and its
+fixed-point model no more than twice its floating-point model.
+
+``make detection-two-reader`` writes every sector on the centre track of
+three, with random data on the inner and outer tracks. Each track has its own
+transition jitter, which both readers see, and each reader has its own
+electronic noise at 18 dB and 0.1 of one neighbour track. The secondary leads
+by 8.375 bits and the zone's ``rd_delay`` is 8. Every sector is read three
+times through the closed-loop model: by both readers combined and by each
+reader alone as the primary of a one-reader zone. Each read has its own
+running set, and a seed that any of the three reads does not capture is
+replaced in all of them, so that every model decodes the same sectors. A
+training sector ahead of the first seed gives each reader alone the rounded
+Wiener taps of its own read as ``tap_init``, and gives the two-reader zone its
+combination as in the :doc:`equalizer` chapter, section Converged error.
+Both readers combined run in fixed and floating point, and each reader alone
+in fixed point.
+
+The 200-sector figure is not measured yet, because a run of 210 sectors with
+three reads and four back-end models each takes about an hour with three
+processes, and it has not been made to its end. The script was run on 10 sectors behind the ten
+training sectors (``python3 dv/model/detection.py --two-reader --sectors 10
+--warmup 10 --jobs 3``, base seed 93000), which shows that it works but does
+not decide the target.
+
+.. list-table:: Two-reader detection, 10 sectors at 18 dB per reader, base seed 93000
+   :header-rows: 1
+
+   * - Read
+     - Model
+     - Failed sectors
+     - Mean global iterations
+   * - Both readers combined
+     - fixed point
+     - 0
+     - 1.10
+   * - Both readers combined
+     - floating point
+     - 0
+     - 1.00
+   * - Primary alone
+     - fixed point
+     - 10
+     - 6.00
+   * - Secondary alone
+     - fixed point
+     - 10
+     - 6.00
+
+The noise at the detector (samples less the target's levels of the written
+bits) has a variance of about 13 square steps with both readers and about 26
+with either reader alone, against 43.7 for the one-reader target with the
+default zone's taps. Each reader alone is nevertheless past the decoder's
+limit on these ten sectors, while its noise correlation of -0.29 leaves the
+prediction less to remove than the -0.60 of the one-reader target.
+
 Unit test vectors
 -----------------
 

@@ -901,6 +901,78 @@ channel wants. Note that the outer taps move by less than two codes over a
 sector at ``eq_mu_trk`` = 12, so the adaptation contributes almost nothing to
 either figure, and the figure rests on ``tap_init``.
 
+Two readers
+~~~~~~~~~~~
+
+In a two-reader zone the converged MSE of the combined output must come
+within 0.5 dB of the two-input Wiener optimum. That optimum is the
+least-squares FIR of 2 T free taps, T on the primary's ``dfe_sample`` and T on
+the delay line's secondary samples with the zone's ``rd_delay``, solved by
+SciPy on the same windows and target levels as the model's outputs.
+
+``make equalization-two-reader`` measures it on the large build in the
+closed-loop model, on one sector at PW50/T 2.0 and 25 dB SNR per reader. The
+channel is the two-reader generator's (see :doc:`verification`, section Two
+readers) with 0.1 of one neighbour track in each reader and the secondary
+8.375 bits ahead, so ``rd_delay`` is 8 and its FIR absorbs the remaining
+0.375 bit. The RTL front end is not compared by this target.
+
+The zone is prepared from a training sector with its own seed and data. It is
+first read by the primary alone in a one-reader zone, which gives the
+one-reader taps as in the one-reader figure and ``sec_amp_target`` as the
+primary's mean absolute ``dfe_sample`` over the data field. It is then read
+by both readers with those taps on the primary and 0 on the secondary, and
+the two-input Wiener taps of that read, rounded to whole codes, become
+``comb_tap_pri`` and ``comb_tap_sec``. ``sec_agc_shift`` is 8 and
+``sec_ofs_shift`` is 9.
+
+.. list-table:: Converged MSE of two readers (``make equalization-two-reader``, large build)
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - ``comb_tap_pri``
+     - -4, 7, -17, -4, 61, -4, -16, 7, -2, -2
+   * - ``comb_tap_sec``
+     - 2, -5, 10, -35, 55, 38, -39, 17, -10, 5
+   * - ``sec_amp_target``
+     - 15
+   * - Converged MSE
+     - 2.225
+   * - Two-input Wiener MSE
+     - 2.090
+   * - Excess
+     - +0.27 dB
+   * - Limit
+     - 0.5 dB
+   * - Wiener MSE of the primary alone, same samples
+     - 5.632
+
+The target is met. The crosstalk of the neighbour track is what the second
+reader removes, so the primary alone on the same samples is 4.3 dB worse than
+the combination. The same target also prints the optimum on the generator's
+waveforms sampled once a bit without the ADC and the loops, for four sampling
+phases, with the decision delay chosen freely.
+
+.. list-table:: Wiener MSE on the generator's waveforms, 10 taps per reader
+   :header-rows: 1
+
+   * - Sampling phase
+     - Both readers
+     - Primary alone
+   * - 0
+     - 1.915
+     - 3.370
+   * - 0.25 bit
+     - 2.093
+     - 3.823
+   * - 0.5 bit
+     - 2.021
+     - 5.407
+   * - 0.75 bit
+     - 1.847
+     - 3.821
+
 Unit test vectors
 -----------------
 
