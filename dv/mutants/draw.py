@@ -3,7 +3,8 @@
 
 Lines are drawn once: rows already in the table are kept, and a later draw
 only adds rows. Half of the draw comes from control lines (conditions, state,
-handshakes and counters) and half from datapath lines.
+handshakes and counters) and half from datapath lines. With --since, only the
+lines added or changed since the given commit are drawn.
 """
 
 import argparse
@@ -25,6 +26,7 @@ UNIT_TESTS = [
     ("dsg_dfe", "dfe"),
     ("dsg_eq", "eq"),
     ("dsg_tim", "tim_agc"),
+    ("dsg_tone_corr", "tim_agc"),
     ("dsg_agc", "tim_agc"),
     ("dsg_acq", "acq_sync"),
     ("dsg_sbuf", "sbuf"),
@@ -33,6 +35,7 @@ UNIT_TESTS = [
     ("dsg_ldpc", "ldpc"),
     ("dsg_loop_track", "eq"),
     ("dsg_srv", "srv"),
+    ("dsg_rd_", "top_two_reader_b2b"),
 ]
 
 # Fixed list of one-line operators, tried in this order
@@ -65,11 +68,33 @@ def unit_test(path):
     return None
 
 
-def candidate_lines(files=None):
+def changed_lines(commit):
+    # Map each RTL file to the line numbers that differ from the commit, new files whole
+    diff = subprocess.run(["git", "diff", "-U0", "--no-color", "--no-ext-diff", commit, "--",
+                           "rtl"], cwd=ROOT, capture_output=True, text=True, check=True).stdout
+    changed = {}
+    current = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            current = line[6:] if line.startswith("+++ b/") else None
+            if current is not None:
+                changed.setdefault(current, set())
+        elif line.startswith("@@") and current is not None:
+            new = line.split()[2][1:]
+            first, _, count = new.partition(",")
+            count = int(count) if count else 1
+            changed[current].update(range(int(first), int(first) + count))
+    return changed
+
+
+def candidate_lines(files=None, changed=None):
     # Collect every mutable line of the units' logic, outside assertions and comments
     rows = []
     for path in sorted((ROOT / "rtl").glob("dsg_*.sv")):
-        if files and path.relative_to(ROOT).as_posix() not in files:
+        name = path.relative_to(ROOT).as_posix()
+        if files and name not in files:
+            continue
+        if changed is not None and name not in changed:
             continue
         test = unit_test(path)
         if test is None:
@@ -86,6 +111,8 @@ def candidate_lines(files=None):
             if not stripped or stripped.startswith("//") or "localparam" in stripped \
                     or stripped.startswith(("input", "output", "parameter", "logic", "typedef",
                                             "import", "module", "function", "int ")):
+                continue
+            if changed is not None and number not in changed[name]:
                 continue
             code = stripped.split("//", 1)[0]
             for op_name, pattern, replacement in OPERATORS:
@@ -119,6 +146,8 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--files", nargs="*", default=None,
                         help="draw only from these files, named as rtl/<file>.sv")
+    parser.add_argument("--since", metavar="COMMIT", default=None,
+                        help="draw only from lines added or changed since this commit")
     args = parser.parse_args()
 
     # Refuse a named file that holds no unit with a test
@@ -131,7 +160,13 @@ def main():
 
     existing = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
     taken = {(r.split("\t")[1], r.split("\t")[2]) for r in existing}
-    pool = [c for c in candidate_lines(args.files) if (c[0], str(c[1])) not in taken]
+    # Read the changed lines from git, which sees uncommitted edits as well
+    changed = None
+    if args.since:
+        changed = changed_lines(args.since)
+        print(f"draw: {sum(len(v) for v in changed.values())} lines changed since {args.since} "
+              f"in {len(changed)} files")
+    pool = [c for c in candidate_lines(args.files, changed) if (c[0], str(c[1])) not in taken]
     control = [c for c in pool if c[2] == "control"]
     datapath = [c for c in pool if c[2] == "datapath"]
     half = args.count // 2
