@@ -200,6 +200,8 @@ module dsg_top_harness
             for (int i = 0; i < g_fe[k].u_fe.wave_words; i++) u_fe.wave[i] = g_fe[k].u_fe.wave[i];
             u_fe.wave_words = g_fe[k].u_fe.wave_words;
             copied_loads    = g_fe[k].u_fe.loads;
+            $display("harness: reader 1 plays reader 0's waveform %0d phase steps ahead, noise %0d",
+                     FOLLOW_SHIFT, FOLLOW_NOISE);
           end
         end
       end

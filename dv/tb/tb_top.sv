@@ -935,8 +935,9 @@ module tb_top;
         first_sm2   = int'(u_harness.u_dut.cap_req.sm2_framed);
       end
       if (cycle % 1000 == 0) begin
-        $display("tb_top: clock %0d, word %0d, fe_phase %0d fe_gain %0d, %0d beats, %0d mismatches",
-                 cycle, fe_word, fe_phase, fe_gain, beats_seen, errors);
+        $display(
+            "tb_top: clock %0d, word %0d, fe_phase %0d fe_gain %0d %0d, %0d beats, %0d mismatches",
+            cycle, fe_word, fe_phase, fe_gain[0], fe_gain[READERS-1], beats_seen, errors);
       end
     end
     @(negedge clk);
