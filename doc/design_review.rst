@@ -11,7 +11,8 @@ a later review of the changed sync search, asperity handling and unit
 constraints, made on the same terms. Rows 27 to 31 come from the review of the
 sync windows and the servo demodulator, made on the same terms. Rows 32 to 37
 come from the review of the corrected SAM search, the gate synchronizers and
-the shortest preamble, made on the same terms.
+the shortest preamble, made on the same terms. Rows 38 to 41 come from the
+review of two-reader combining, made on the same terms.
 
 .. list-table::
    :header-rows: 1
@@ -491,3 +492,68 @@ the shortest preamble, made on the same terms.
        ``top_sync_preamble_lock`` and ``top_sync_preamble_lock_small`` (a
        read at the shortest preamble at which every read of the lock-rate
        run locked, SM1 damaged, framed by SM2 and decoded)
+   * - 38
+     - Two-reader read with ``rd_delay`` 15 at eight lanes. Both ADCs take the
+       phase and gain steps in one clock, but the secondary's samples reach
+       the sum 15 bits later, so for two clocks the lock check and the timing
+       and gain loops see corrected primary samples summed with uncorrected
+       secondary ones and steer away. With one more adder stage for the 20
+       products of a lane, lock and SM1 come after 208 bits, past the
+       200-bit target.
+     - missed target
+     - The 2 x T products of a lane are summed in a carry-save tree that keeps
+       the FIR's two summing stages. In a two-reader zone the timing, gain
+       and offset updates and the lock check wait ceil(``rd_delay`` / L)
+       clocks more after the step (two-reader chapter, section Start, wait
+       and lock).
+     - ``make acquisition-two-reader`` (``rd_delay`` 0, 8 and 15, 32 phases,
+       each reader's gain error up to 6 dB, every point locked and framed by
+       SM1 within 200 bits); ``top_two_reader_delays`` (``rd_delay`` 0, 7 and
+       15, each with a fraction of a bit, equal to the model in every clock);
+       ``tim_agc`` and ``dfe`` (the wait in the loops)
+   * - 39
+     - Two-reader zone, the secondary dead (noise only, railing, or clipping
+       with a tone). Forcing its input to zero leaves the primary with its
+       half of the joint taps, so the preamble reaches the slicer at half the
+       target levels, lock fails and every sector of the zone times out. A
+       railing secondary erases the whole stream and holds every loop.
+     - serious
+     - Each zone entry holds one-reader taps besides the combination's. A
+       sector falls back when, at the step, the secondary shows no tone or
+       its asperity detector (with its clip count) has fired: the primary
+       loads the one-reader taps, the secondary's input is zeroed and its
+       marks and holds masked, the combination's taps are kept for the next
+       sector, the detector's sums are not applied, and the status says so.
+     - ``top_two_reader_fallbacks`` (the secondary silent, railing and
+       clipping with a tone, each falling back and decoded, and the next
+       two-reader sector starting from the kept taps); ``eq_two_reader``
+       (fallback starts and the restore at the gate fall against the
+       model); ``sbuf`` and ``det`` (``no_sums`` to the detector)
+   * - 40
+     - Zone 7 two-reader with reader 0 primary. Reader 0 dies and firmware
+       rewrites entry 7 to one-reader mode with reader 1 primary. If only a
+       change of zone number reloaded the front end, reader 1 would be
+       filtered with reader 0's half of the joint taps and every retry would
+       fail lock.
+     - serious
+     - Every commit, of another zone or of the selected entry rewritten,
+       reloads the front end of both readers and marks the next sector for
+       the detector's reload.
+     - ``top_two_reader_rewrites`` (a two-reader entry rewritten in place to
+       one-reader mode on the other reader, and back, each first sector after
+       the commit starting from the rewritten entry's taps and decoded)
+   * - 41
+     - Roles swapped at the port register. Reader A's DFE offset is +4 LSB and
+       reader B's -3 LSB, both converged. After a commit that swaps the
+       primary, each DFE applies the other reader's offset, leaving 7 LSB of
+       error at acquisition, and the servo demodulator moves to the other
+       reader with nothing in the result to say so.
+     - moderate
+     - Everything of a physical reader (port register, DFE state, pole code,
+       correlator, gain code) stays with it, and the roles are chosen after
+       the DFEs with each loop handed the error of its reader's role. The
+       servo result names the reader it was read from.
+     - ``top_two_reader_primary_swaps`` (commits that swap the primary with
+       the readers four and a quarter bits apart, a two-reader read on each
+       side, acquired and decoded); ``regs`` (the reader bit of
+       ``SRV_STATUS``)
