@@ -1798,7 +1798,11 @@ beside the rows the longest proofs did not finish within their limit. The
 proofs of M22 and M28 name the partitions that abc pdr proves faster than
 the default SAT attempt, and M28's splits the wide cells of ``dsg_ldpc_wb``
 before partitioning, which took it from about 2,000 s to 180 s of processor
-time.
+time. M22 and M57 read the whole equalizer (``dsg_eq_fir.sv``,
+``dsg_eq_lms.sv`` and ``dsg_eq.sv``) and name the 160 product partitions of
+both readers under ``u_fir``, because SAT does not decide them in time.
+With one eqy thread and beside other work, M22's proof took 1,438 s
+(1,144 s of processor time) over 10,415 partitions.
 
 M20, M27, M38 and M39 are proved first with Yosys's own equivalence passes
 (``equiv_make``, ``equiv_simple``, ``equiv_induct`` and ``equiv_status
@@ -1837,6 +1841,20 @@ one alignment, which removed their lines, and M49 and M50 were drawn over
 into one past its vector, which the proof front end and the lint refuse, so
 it left the table before any committed run and M50 was drawn again.
 
+The rows M51 to M60 were drawn with ``--since`` over the lines that the
+two-reader work added or changed since the last release, in the same halves
+of control and datapath lines. The tone correlator is drawn with the timing
+and gain loops (``tim_agc``), and the read sequencer and the delay line with
+the two-reader top-level tests. After the draw, a row whose line only the
+second reader or the top level reaches was given the test that exercises it
+(``eq_two_reader`` for M57, ``top_two_reader_fallbacks`` for M52 and M58).
+
+A row whose line moves is pointed at the new file and line, and its old and
+new text stay as drawn. After the two-reader changes, seventeen rows moved.
+M21 and M22 now sit in ``dsg_eq_lms``, where the split equalizer keeps the
+delayed LMS, and each moved row was run again with the verdict it had
+before.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 12 18 12 12 20
@@ -1866,11 +1884,18 @@ it left the table before any committed run and M50 was drawn again.
      - 0
      - ``dv/mutants/run.py --ids M43 M44 M45 M46 M49 M50`` and
        ``dv/mutants/prove_equivalent.py --ids M46 M50``
-   * - All 46 rows
-     - 36
-     - 9
-     - 1
+   * - M51 to M60 (10 rows)
+     - 8
+     - 1 (M57)
      - 0
+     - 1 (M52)
+     - ``dv/mutants/run.py --ids M51 ... M60`` and
+       ``dv/mutants/prove_equivalent.py --ids M57``
+   * - All 56 rows
+     - 44
+     - 10
+     - 1
+     - 1
      -
 
 The equalizer-guard and tracker rows M32 to M35 are killed by ``eq`` and the
@@ -1916,6 +1941,32 @@ formal task ``srv_sym_gate_prove`` (see the Formal proofs chapter, section
 Symbol gate) proves it unbounded for the whole unit at the small build. The
 miters are made at the small build too, so M46 and M50 are proved equal there.
 At the large build the rule is checked only by the servo simulations.
+
+The two-reader rows M51 and M53 hold two stages of the secondary gain loop
+(``dsg_agc_sec``) in reset and are killed by ``tim_agc``. M54 holds the
+gradient sums of ``dsg_eq_lms`` in reset and M55 the products of
+``dsg_eq_fir``, M59 sets the reset value of ``fir_valid_2``, M56 moves the
+low bit of the Booth digits of every tap and M60 takes the wrong operand of
+the carry-save tree, and ``eq`` kills each of them. M58 joins the
+secondary's asperity flags during a fallback and is killed by
+``top_two_reader_fallbacks``.
+
+M57 widens the secondary tap accumulators ``acc_s`` in ``dsg_eq`` by two
+entries. The port of ``u_secondary_taps`` drives only the lower entries and
+nothing reads the upper two, so the mutant survives ``eq_two_reader``.
+``dv/mutants/eqy/M57.eqy`` proves it equal to the original in 999 s with
+two eqy threads.
+
+M52 survives ``top_two_reader_fallbacks``. It passes the reader status and
+``no_sums`` to the capture request only in a clock that both closes the
+sector and carries a beat, which never happens, so every request carries
+zeros. The buffer stores both at the first and the last beat, but the
+testbench compares them only in a close clock, which ends a sector early.
+A sector that runs to its last beat is never checked. The row is not waived
+and fails ``dv/mutants/run.py`` until the testbench compares ``no_sums`` and
+``rd_info`` at the last beat as well, where the vector writer already lists
+them. That check would kill the mutant at the last beat of any sector whose
+reader status is not zero.
 
 Coverage
 --------
@@ -2024,10 +2075,10 @@ that no test reaches is reported with its reason and does not fail the check.
    * - ``dsg_det_pkg.sv`` 188-194
      - ``ln_table`` is a constant function that fills ``LN_TABLE`` at
        elaboration, so it never runs in a simulation
-   * - ``dsg_dfe.sv`` 403, ``dsg_eq.sv`` 458
+   * - ``dsg_dfe.sv`` 468, ``dsg_eq_lms.sv`` 136
      - both builds have whole groups of four lanes, so ``lane < LANES``
        always holds and the empty else arm never runs
-   * - ``dsg_sbuf.sv`` 226-408
+   * - ``dsg_sbuf.sv`` 229-438
      - the ownership and order invariants feed only the assertions and the
        formal properties, and their failing arms run only on a design error
 
