@@ -544,8 +544,11 @@ Both readers combined run in fixed and floating point, and each reader alone
 in fixed point.
 
 The 200-sector figure is not measured yet, because a run of 210 sectors with
-three reads and four back-end models each takes about an hour with three
-processes, and it has not been made to its end. The script was run on 10 sectors behind the ten
+three reads and four back-end models each takes about 45 minutes with three
+processes, and it has not been made to its end. A run of ``make
+detection-two-reader`` that was stopped after 140 sectors had decoded 138
+sectors with both readers and failed none in either model, while each reader
+alone had failed all 137 of its decoded sectors. The script was run on 10 sectors behind the ten
 training sectors (``python3 dv/model/detection.py --two-reader --sectors 10
 --warmup 10 --jobs 3``, base seed 93000), which shows that it works but does
 not decide the target.
