@@ -1853,7 +1853,8 @@ A row whose line moves is pointed at the new file and line, and its old and
 new text stay as drawn. After the two-reader changes, seventeen rows moved.
 M21 and M22 now sit in ``dsg_eq_lms``, where the split equalizer keeps the
 delayed LMS, and each moved row was run again with the verdict it had
-before.
+before. Every proof of ``equivalent.list`` was also run again on the
+two-reader RTL and passed.
 
 .. list-table::
    :header-rows: 1
