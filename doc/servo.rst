@@ -782,6 +782,10 @@ Results
    * - Field
      - Bits
      - Content
+   * - ``reader``
+     - 1
+     - the reader whose samples were demodulated, the primary of the active
+       set (0 with one reader, see :doc:`two_reader`)
    * - ``status``
      - 3
      - ``dsg_srv_status_e`` (below)
@@ -804,7 +808,8 @@ Results
      - 27
      - preamble magnitude
 
-A field that is not valid is 0.
+A field that is not valid is 0. ``reader`` is the most significant field, and
+it is set in every result, a refused one included.
 
 .. list-table:: Status
    :header-rows: 1
