@@ -68,6 +68,41 @@ bits) to lock, because its window is 8 clocks long. The lock clock is the
 earliest possible one, since lock needs every lane of one eq clock within the
 error threshold.
 
+Two-reader zones
+~~~~~~~~~~~~~~~~
+
+In a two-reader zone of the large build the steps come from the primary's
+correlator in the same clocks, and the secondary's gain step moves its own
+``fe_gain`` in the clock in which the primary's moves (see :doc:`two_reader`).
+The secondary's samples reach the equalizer D = ``rd_delay`` bits late, so
+every row after the first corrected eq output moves by W = ceil(D / 8) clocks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``rd_delay``
+     - W
+     - First corrected eq output
+     - Earliest ``loop_ctl.locked``
+   * - 0
+     - 0
+     - clock 18
+     - clock 20 (160 bits)
+   * - 1 to 8
+     - 1
+     - clock 19
+     - clock 21 (168 bits)
+   * - 9 to 15
+     - 2
+     - clock 20
+     - clock 22 (176 bits)
+
+The loop latencies of the table in section Loop latencies hold in both
+modes, counted from the primary's port. The secondary's samples take D more
+bits from its port to the sum, its gain loop takes the latencies of the gain
+loop, and its offset loop those of the offset loop of the :doc:`equalizer`
+chapter plus the four alignment registers.
+
 Loop control
 ------------
 
