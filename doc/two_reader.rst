@@ -291,7 +291,8 @@ any clock with ``loop_ctl.gate`` low or ``set_load``. While it is set:
 - the secondary's gain step of the sector is skipped and its gain and offset
   hold,
 - the secondary's erasure marks and asperity holds are masked, so only the
-  primary's asperity holds the loops,
+  primary's asperity holds the loops (in the start clock itself the register
+  is not yet set, so the secondary's flags of that clock still count),
 - the sector's descriptor tells the detector not to apply its sums, so the
   status reports ``sums_applied`` as 0,
 - the sector's reader status has its ``fallback`` bit set.
@@ -327,7 +328,10 @@ Each sector carries a reader status to the host, in the register
 ``LAST_STATUS``. The tone amplitude of a reader is ``min(M >> 1, 255)``,
 where M is the magnitude estimate of the section Gain step formed from that
 reader's ``corr`` in the start clock, so a tone of A ADC steps peak reads
-about 8 A. A sector that never started reads 0 in both amplitudes.
+about 8 A. Both amplitudes are reported in a one-reader zone too, because
+every reader's correlator runs. A sector that never started reads 0 in both
+amplitudes and in ``fallback``, while ``primary`` and ``two_reader`` come from
+the active set.
 
 The read sequencer sends the reader status and the fallback flag on
 ``cap_req`` (``rd_info`` and ``no_sums``) with every beat and with the
