@@ -1771,6 +1771,35 @@ result, and the SAM's alignment from the parity of ``sam_pos``.
      - a wedge is taken with ``srv_step`` at 4, or at 16, samples per servo
        bit
      - ``srv``, ``srv_small``
+   * - ``one_reader_start``, ``one_reader_start_reader1``
+     - a start in a one-reader zone of the large build, and one whose primary
+       is reader 1
+     - ``top_loop``, ``top_two_reader_rewrites``
+   * - ``two_reader_start``
+     - a start in a two-reader zone that does not fall back
+     - ``top_two_reader_b2b``
+   * - ``fallback_no_tone``
+     - a fallback start whose secondary shows no tone
+     - ``top_two_reader_fallbacks``
+   * - ``fallback_asperity_with_tone``
+     - a fallback start whose secondary has a tone and an active asperity
+       detector in the start clock
+     - ``top_two_reader_fallbacks``
+   * - ``fallback_asperity_before_start``
+     - a fallback start whose secondary has a tone and a detector that fired
+       after the gate rose but is quiet in the start clock
+     - ``top_two_reader_fallbacks``
+   * - ``two_reader_delay_0``, ``two_reader_delay_15``
+     - a two-reader start with ``rd_delay`` 0, or 15
+     - ``top_two_reader_delays``
+   * - ``two_reader_primary_swap``
+     - a two-reader start whose primary differs from that of the previous
+       two-reader start
+     - ``top_two_reader_primary_swaps``
+   * - ``asperity_secondary_alone``, ``asperity_both_readers``
+     - in a two-reader read with no fallback, the secondary's asperity
+       detector is active alone, or together with the primary's
+     - ``top_two_reader_asperities``
 
 Known issues
 ~~~~~~~~~~~~
