@@ -18,6 +18,15 @@ TRACK = srv_top_vectors.TRACK
 READER_OFFSETS = (0.1, -0.2)
 # A bare read gate in the first clock after a reset
 BARE_READ = 16
+# Idle clocks after the held read, so that its record has left the detector and waits at the
+# stalled sink before the reset
+RECORD_WAIT = 24000
+# The sink is released this many clocks before the reset, so that the reset cuts the held
+# record a few dozen words in, far short of its 1,024 words
+RELEASE_LEAD = 200
+# A write-stream word offered a few clocks into each reset, held until the port takes it
+OFFER_DELAY = 4
+OFFER_WORD = 0x5A5A0001
 ALL = 0xFFFFFFFF
 STATUS_MASK = regmap.STATUS_VALID | regmap.STATUS_BUSY | 0x1F | (0xF << 12)
 
@@ -54,13 +63,16 @@ def packed(res):
 def expected_records(plan, groups):
     """Records of each group of reads, numbered afresh after every reset.
 
-    groups lists (bare gates, reads) in stream order. A group's first read
-    takes the buffer's reload mark, and the detector starts afresh with it.
+    groups lists (filled packets, bare gates, reads) in stream order. A
+    group's first read takes the buffer's reload mark, and the detector starts
+    afresh with it.
     """
     expected = records.Scenario()
     outcomes = []
-    for bare, reads in groups:
+    for filled, bare, reads in groups:
         expected.seq = 0
+        for _ in range(filled):
+            expected.records.append(records.aborted_packet(expected._next()))
         for _ in bare:
             expected.missed(0, records.END_NO_ZONE)
         shim = top_vectors.Plan(plan.cfg, plan.zone, plan.glb, plan.zone_index)
@@ -120,6 +132,7 @@ def write_scenario(out, plan, name, fmt, steps, groups=None):
         lines.append(f"A {start} {end} {script}")
     for clock, domain, hold, quiet_end, _ in plan.resets:
         lines.append(f"X {clock} {domain} {hold} {quiet_end}")
+    lines += getattr(plan, "stream_lines", [])
     for index, (clock, res, count) in enumerate(kept):
         script = f"servo_check_{build}_{index}.txt"
         (folder / script).write_text(srv_top.check_script(res, count))
@@ -197,18 +210,26 @@ def wedges(out, cfg):
 
 
 def reset_plan(cfg, seed, domain):
-    """A wedge, a two-reader read cut by a reset in mid-capture, a read gate and an APB access
-    in the first clock after the reset, and a two-reader read once the set is back."""
+    """A wedge, a held read whose record is part-way out on the read stream when a reset falls
+    in mid-capture of the next two-reader read, a read gate, an APB access and a write-stream
+    word in the first clock after the reset, and a two-reader read once the set is back."""
     lead = (3, 0.25)
     zone, glb, fmt = servo_zone(cfg, 3, lead)
     index = two_reader_vectors.ZONE_INDEX
     plan = srv_top.ServoPlan(cfg, zone, glb, index)
     plan.failures = []
     plan.wedge(TwoWedge(cfg, fmt, seed, 50))
+    held = two_reader_vectors.TwoRead(cfg, zone, glb, index, seed + 5, lead=lead)
+    plan.read(held)
+    plan.clock += RECORD_WAIT
     cut = two_reader_vectors.TwoRead(cfg, zone, glb, index, seed + 10, lead=lead)
     plan.read(cut)
     clock = (cut.gate_rise + cut.gate_fall) // 2
     cut.gate_fall = clock
+
+    # Hold the held read's record at the sink, then let part of it out before the reset
+    plan.stream_lines = ["K 0 1", f"K {clock - RELEASE_LEAD} 0", f"C {clock}",
+                         f"O {clock + OFFER_DELAY} {OFFER_WORD:08x}"]
 
     if domain == "chan":
         hold = srv_top_vectors.CHAN_HOLD
@@ -258,7 +279,9 @@ def reset_plan(cfg, seed, domain):
     print(f"two_reader_servo_vectors: {domain} reset in clock {clock} for {hold} clocks, "
           f"read gate from clock {bare}, set back in clock {load}, next read in clock {after}",
           flush=True)
-    return plan, fmt, [((), []), ((bare,), [last])]
+    # A channel reset completes the cut record with filler, a host reset drops it
+    filled = 1 if domain == "chan" else 0
+    return plan, fmt, [(filled, (), []), (0, (bare,), [last])]
 
 
 def resets(out, cfg):

@@ -9,8 +9,8 @@ import sys
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
-from model import code, corner_vectors, eq_model, frontend, regmap, top_vectors  # noqa: E402
-from model import waveform  # noqa: E402
+from model import code, corner_vectors, eq_model, frontend, regmap, reset_vectors  # noqa: E402
+from model import top_vectors, waveform  # noqa: E402
 
 SEED = 9400
 SNR_DB = 21.0
@@ -19,10 +19,12 @@ ZONE_INDEX = top_vectors.ZONE_INDEX
 OTHER_INDEX = 5
 SEC_AGC_SHIFT = 8
 SEC_OFS_SHIFT = 9
-AMP_TARGET = 21
+# The primary's mean |dfe_sample| over the data field at nominal gain, so that the secondary
+# is asked for the same level as the primary
+AMP_TARGET = 17
 
 # Reader fields of the loop file after the lanes: the secondary's gain and pole codes, and
-# no_sums and the reader status at a sector's close or last beat
+# no_sums and the reader status in every beat and close, 0 in every other clock
 EXTRA_FIELDS = 4
 
 # Detector of the 21 dB operating point, as in the one-reader sector at 21 dB
@@ -67,8 +69,10 @@ def training(cfg, zone, seed, rd_delay, lead, amp_target):
 
     The secondary's taps are 0 in the training read, so its decided levels are
     those of the one-reader channel. The least-squares taps map both readers'
-    data-field windows onto those levels, at the output lag that fits best, and
-    are rounded to whole codes of 1/256.
+    data-field windows onto those levels, at the output lag that fits best.
+    The fit's output falls short of the levels by its slope, so both tap sets
+    are divided by that slope before they are rounded to whole codes of 1/256,
+    which keeps the primary's gain loop at its nominal code.
     """
     taps = cfg["taps"]
     trial = dict(zone, two_reader=1, primary=0, rd_delay=rd_delay,
@@ -81,11 +85,13 @@ def training(cfg, zone, seed, rd_delay, lead, amp_target):
     plan.run()
 
     # Both readers' inputs and the decided levels of every data-field clock, as streams
-    xp, xs, levels, outputs = [], [], [], []
+    xp, xs, levels, outputs, field = [], [], [], [], []
     for r in plan.records:
         if r["dfe_valid"]:
             xp += list(r["dfe_sample"])
             xs += list(r["sec_sample"])
+            if r["ctl"].data_field:
+                field += list(r["dfe_sample"])
         eq = r["eq"]
         if eq["eq_valid"] and r["ctl"].data_field:
             levels += list(eq["eq_level"])
@@ -101,14 +107,18 @@ def training(cfg, zone, seed, rd_delay, lead, amp_target):
                           np.stack([xs[ends[keep] - i] for i in range(taps)], axis=1)])
         target = np.array(levels, dtype=float)[keep]
         h = np.linalg.lstsq(rows, target, rcond=None)[0]
-        mse = float(np.mean((rows @ h - target) ** 2))
+        fit = rows @ h
+        mse = float(np.mean((fit - target) ** 2))
         if best is None or mse < best[0]:
-            best = (mse, lag, h)
-    h = best[2]
+            best = (mse, lag, h, float(fit @ target / (target @ target)))
+    mse, lag, h, slope = best
+
+    # Bring the combined output up to the levels
+    h = h / slope
     pri = [int(round(256 * v)) for v in h[:taps]] + [0] * (10 - taps)
     sec = [int(round(256 * v)) for v in h[taps:]] + [0] * (10 - taps)
-    print(f"two_reader_vectors: training at lag {best[1]}, mean square error {best[0]:.2f}",
-          flush=True)
+    print(f"two_reader_vectors: training at lag {lag}, mean square error {mse:.2f}, slope "
+          f"{slope:.3f}, primary's mean |dfe_sample| {np.mean(np.abs(field)):.1f}", flush=True)
     return pri, sec
 
 
@@ -173,9 +183,39 @@ def reader_word(info):
             | int(info.get("fallback", 0)) << 18)
 
 
+def beat_readers(model_records):
+    """no_sums and the reader status of every clock that carries a beat or a close.
+
+    A record takes the model's status from its start clock on, and the status of
+    a sector that never started before that, as frontend.sector_readers does.
+    """
+    out = {}
+    started = False
+    for r in model_records:
+        cap = r["cap"]
+        if cap["open"]:
+            started = False
+        if r["ctl"].start:
+            started = True
+        if not (cap["beat"] or cap["close"]):
+            continue
+        first, two = r.get("rd_mode", (0, 0))
+        info = {"amp0": 0, "amp1": 0, "primary": first, "two_reader": two, "fallback": 0}
+        if started and "rd_info" in r:
+            info = dict(r["rd_info"])
+        out[r["clock"]] = {"no_sums": info["fallback"], "rd_info": info}
+
+    # Every close and last beat must agree with the sector list
+    for end in frontend.sector_readers(model_records):
+        if out.get(end["clock"]) != {"no_sums": end["no_sums"], "rd_info": end["rd_info"]}:
+            raise SystemExit(f"two_reader_vectors: reader status of clock {end['clock']} "
+                             f"differs from the sector's")
+    return out
+
+
 def write_loop(path, model_records):
     """The loop file with the primary's codes in fields 1 and 2 and the reader fields last."""
-    ends = {e["clock"]: e for e in frontend.sector_readers(model_records)}
+    ends = beat_readers(model_records)
     with open(path, "w") as handle:
         for r in model_records:
             c = r["cap"]
@@ -203,7 +243,28 @@ def entry_script(zone_index, zone):
     return lines
 
 
-def write_two_scenario(out, plan, name, decoded=None):
+def status_checks(folder, plan, build, reads):
+    """Plan lines that read LAST_READERS once the record of each listed read is sent.
+
+    The testbench starts each script when the sink has taken that record. The
+    next record needs over a thousand host clocks to follow, so the two reads
+    of the script see this record's status.
+    """
+    ends = frontend.sector_readers(plan.records)
+    lines = []
+    for index in reads:
+        word = regmap.last_readers_word(ends[index]["rd_info"], plan.cfg["lanes"])
+        script = f"readers_{build}_{index}.txt"
+        (folder / script).write_text(
+            f"P {reset_vectors.RECORD_COUNT:03x} {index + 1:08x} ffffffff {regmap.POLL_LIMIT}\n"
+            f"R {regmap.LAST_READERS:03x} {word:08x} ffffffff\n")
+        print(f"two_reader_vectors: read {index}: LAST_READERS {word:08x} after record "
+              f"{index + 1}", flush=True)
+        lines.append(f"T {index + 1} {script}")
+    return lines
+
+
+def write_two_scenario(out, plan, name, decoded=None, reader_checks=()):
     """Run a plan of two-reader reads and write its scenario folder for the large build."""
     build = "large"
     folder = out / name
@@ -239,6 +300,7 @@ def write_two_scenario(out, plan, name, decoded=None):
             + f"W {regmap.ZONE_SEL:03x} {zone_index:08x}\n"
             f"P {regmap.ZONE_STATUS:03x} {status:08x} {mask:08x} {regmap.POLL_LIMIT}\n")
         lines.append(f"A {start} {end} {script}")
+    lines += status_checks(folder, plan, build, reader_checks)
     (folder / f"plan_{build}.txt").write_text("\n".join(lines) + "\n")
 
     write_loop(folder / f"loop_{build}.txt", plan.records)
@@ -327,7 +389,7 @@ def fallbacks(out, cfg):
         plan.read(TwoRead(cfg, zone, glb, ZONE_INDEX, SEED + 40 + 2 * index, lead=(3, 0.25),
                           **case))
         plan.read(TwoRead(cfg, zone, glb, ZONE_INDEX, SEED + 41 + 2 * index, lead=(3, 0.25)))
-    write_two_scenario(out, plan, "fallbacks")
+    write_two_scenario(out, plan, "fallbacks", reader_checks=(0, 2, 4))
     fallback_causes(plan, "fallbacks", {0, 2, 4})
     return "fallbacks"
 

@@ -127,6 +127,31 @@ module tb_top;
   logic check_busy;
   int pes_rising;
 
+  // Register scripts that wait for a record count
+  int record_count[$];
+  string record_path[$];
+  int record_next;
+  int record_base;
+  logic record_busy;
+
+  // Sink stalls, write-stream words offered through a reset, and resets that must cut a packet
+  int stall_clock[$];
+  int stall_value[$];
+  int offer_clock[$];
+  logic [AXIS_W-1:0] offer_data[$];
+  int cut_clock[$];
+  int offers_made;
+  int offers_taken = 0;
+  logic offer_valid;
+  logic [AXIS_W-1:0] offer_word;
+  int packet_words;
+  logic read_tvalid;
+  logic read_tready;
+  logic read_tlast;
+  logic stream_tvalid;
+  logic [AXIS_W-1:0] stream_tdata;
+  logic stream_tlast;
+
   // Resets within a scenario, and the clocks over which no loop field is compared
   int reset_clock[$];
   string reset_domain[$];
@@ -201,10 +226,10 @@ module tb_top;
       .pready          (pready),
       .prdata          (prdata),
       .pslverr         (pslverr),
-      .m_axis_tvalid   (),
-      .m_axis_tready   (),
+      .m_axis_tvalid   (read_tvalid),
+      .m_axis_tready   (read_tready),
       .m_axis_tdata    (),
-      .m_axis_tlast    (),
+      .m_axis_tlast    (read_tlast),
       .sink_stall      (sink_stall),
       .sink_records    (sink_records),
       .sink_errors     (sink_errors),
@@ -213,9 +238,9 @@ module tb_top;
       .s_axis_tready   (s_axis_tready),
       .s_axis_tdata    (),
       .s_axis_tlast    (),
-      .drive_tvalid    (s_axis_tvalid),
-      .drive_tdata     (s_axis_tdata),
-      .drive_tlast     (s_axis_tlast),
+      .drive_tvalid    (stream_tvalid),
+      .drive_tdata     (stream_tdata),
+      .drive_tlast     (stream_tlast),
       .source_enable   (source_enable),
       .source_hold     (source_hold),
       .source_rst_n    (host_rst_n),
@@ -294,6 +319,15 @@ module tb_top;
     check_clock.delete();
     check_end.delete();
     check_path.delete();
+    record_count.delete();
+    record_path.delete();
+    stall_clock.delete();
+    stall_value.delete();
+    offer_clock.delete();
+    offer_data.delete();
+    cut_clock.delete();
+    offers_made = offers_taken;
+    sink_stall = 1'b0;
     reset_clock.delete();
     reset_domain.delete();
     reset_hold.delete();
@@ -370,6 +404,22 @@ module tb_top;
         reset_domain.push_back(domain);
         reset_hold.push_back(hold);
         quiet_end.push_back(finish);
+      end else if (op == "T") begin
+        if ($fscanf(fd, "%d %s", count, file) != 2) fail("bad T line in the plan");
+        record_count.push_back(count);
+        record_path.push_back({dir, "/", file});
+      end else if (op == "K") begin
+        if ($fscanf(fd, "%d %d", clock, hold) != 2) fail("bad K line in the plan");
+        stall_clock.push_back(clock);
+        stall_value.push_back(hold);
+      end else if (op == "O") begin
+        logic [AXIS_W-1:0] word;
+        if ($fscanf(fd, "%d %h", clock, word) != 2) fail("bad O line in the plan");
+        offer_clock.push_back(clock);
+        offer_data.push_back(word);
+      end else if (op == "C") begin
+        if ($fscanf(fd, "%d", clock) != 1) fail("bad C line in the plan");
+        cut_clock.push_back(clock);
       end else if (op == "S") begin
         if ($fscanf(fd, "%d %d %s %s %d", rise, fall, file, codes_file, bits) != 5)
           fail("bad S line in the plan");
@@ -386,15 +436,25 @@ module tb_top;
     end
     $fclose(fd);
     if (play_clock.size() == 0) fail("plan without a play");
+    if (offer_clock.size() != 0 && host_words.size() != 0)
+      fail("a plan offers single words beside its write sectors");
     $display("tb_top: plan of %0d plays, %0d gates, %0d register scripts and %0d record bounds",
              play_clock.size(), window_rise.size(), script_clock.size(), earliest_seq.size());
-    $display("tb_top: %0d servo gates, %0d servo register checks and %0d resets",
+    $display("tb_top: %0d servo gates, %0d register checks and %0d resets",
              servo_rise.size(), check_clock.size(), reset_clock.size());
     if (second_clock.size() != 0 || extra_fields != 0)
       $display(
           "tb_top: %0d plays of the second reader, %0d reader fields a clock",
           second_clock.size(),
           extra_fields
+      );
+    if (record_count.size() + stall_clock.size() + offer_clock.size() + cut_clock.size() != 0)
+      $display(
+          "tb_top: %0d scripts after records, %0d sink stalls, %0d offered words, %0d cut packets",
+          record_count.size(),
+          stall_clock.size(),
+          offer_clock.size(),
+          cut_clock.size()
       );
     if (write_rise.size() != 0)
       $display(
@@ -446,6 +506,64 @@ module tb_top;
       end
     end
   end
+
+  // Hold an offered word on the write stream until the port takes it, through any reset
+  assign offer_valid   = offers_made > offers_taken;
+  assign stream_tvalid = s_axis_tvalid || offer_valid;
+  assign stream_tdata  = offer_valid ? offer_word : s_axis_tdata;
+  assign stream_tlast  = s_axis_tlast && !offer_valid;
+
+  always @(posedge host_clk) begin
+    if (host_rst_n && offer_valid && s_axis_tready) offers_taken <= offers_taken + 1;
+  end
+
+  // Count the read-stream words of the packet in progress
+  always @(posedge host_clk or negedge host_rst_n) begin
+    if (!host_rst_n) packet_words <= 0;
+    else if (read_tvalid && read_tready) packet_words <= read_tlast ? 0 : packet_words + 1;
+  end
+
+  // Check both streams in the first host clock after a reset that a word was offered through
+  task automatic first_stream_clock(input string domain, input bit packet_open);
+    @(posedge host_clk);
+    if (!stream_tvalid) begin
+      $display("tb_top: no write-stream word offered in the first host clock after the %s reset",
+               domain);
+      errors++;
+    end else if (s_axis_tready) begin
+      $display("tb_top: write stream ready in the first host clock after the %s reset", domain);
+      errors++;
+    end else begin
+      $display("tb_top: write-stream word offered in the first host clock after the %s reset",
+               domain);
+    end
+    if (!packet_open && read_tvalid) begin
+      $display("tb_top: read stream valid in the first host clock after the %s reset", domain);
+      errors++;
+    end else if (packet_open) begin
+      $display("tb_top: filled packet open after the %s reset, %0d words out", domain,
+               packet_words);
+    end
+  endtask
+
+  // Start the next script that waits for a record count once the sink has taken that many
+  task automatic start_record_script();
+    if (record_busy || record_next >= record_count.size()) return;
+    if (int'(sink_records) - record_base < record_count[record_next]) return;
+    if (script_busy || check_busy) return;
+    record_busy = 1'b1;
+    begin
+      automatic string path = record_path[record_next];
+      fork
+        begin
+          run_apb_script(path);
+          record_busy = 1'b0;
+          $display("tb_top: register script %s done in clock %0d", path, cycle);
+        end
+      join_none
+    end
+    record_next++;
+  endtask
 
   // Take every bit and code that the write port drives
   always @(posedge clk) begin
@@ -555,7 +673,8 @@ module tb_top;
     foreach (check_clock[i]) begin
       if (check_clock[i] == t) begin
         automatic string path = check_path[i];
-        if (script_busy) fail($sformatf("servo check %s meets a register script", path));
+        if (script_busy || record_busy)
+          fail($sformatf("register check %s meets a register script", path));
         check_busy = 1'b1;
         fork
           begin
@@ -565,7 +684,7 @@ module tb_top;
         join_none
       end
       if (check_end[i] == t && check_busy) begin
-        $display("tb_top: servo check %s still running in clock %0d", check_path[i], t);
+        $display("tb_top: register check %s still running in clock %0d", check_path[i], t);
         errors++;
       end
     end
@@ -573,7 +692,8 @@ module tb_top;
     foreach (script_clock[i]) begin
       if (script_clock[i] == t) begin
         automatic string path = script_path[i];
-        if (check_busy) fail($sformatf("register script %s meets a servo check", path));
+        if (check_busy || record_busy)
+          fail($sformatf("register script %s meets a register check", path));
         script_busy = 1'b1;
         fork
           begin
@@ -590,13 +710,37 @@ module tb_top;
       end
     end
 
+    // Stall or release the sink, and offer a write-stream word
+    foreach (stall_clock[i]) begin
+      if (stall_clock[i] == t) begin
+        sink_stall = stall_value[i] != 0;
+        $display("tb_top: sink %s in clock %0d", sink_stall ? "stalled" : "released", t);
+      end
+    end
+    foreach (offer_clock[i]) begin
+      if (offer_clock[i] == t) begin
+        if (offer_valid) fail($sformatf("word offered in clock %0d while another waits", t));
+        offer_word = offer_data[i];
+        offers_made++;
+        $display("tb_top: write-stream word %h offered in clock %0d", offer_data[i], t);
+      end
+    end
+
     // Pull a reset for its hold in its own domain's clocks
     quiet = 1'b0;
     foreach (reset_clock[i]) begin
       if (reset_clock[i] == t) begin
         automatic int hold = reset_hold[i];
-        if (script_busy || check_busy)
+        if (script_busy || check_busy || record_busy)
           fail($sformatf("reset in clock %0d meets a register script", t));
+        foreach (cut_clock[j]) begin
+          if (cut_clock[j] == t && packet_words == 0) begin
+            $display("tb_top: no packet part-way out on the read stream at the reset");
+            errors++;
+          end else if (cut_clock[j] == t) begin
+            $display("tb_top: packet %0d words out on the read stream at the reset", packet_words);
+          end
+        end
         $display("tb_top: %s reset for %0d clocks from clock %0d", reset_domain[i], hold, t);
         if (reset_domain[i] == "chan") begin
           rst_n <= 1'b0;
@@ -604,6 +748,7 @@ module tb_top;
             begin
               repeat (hold) @(negedge clk);
               rst_n <= 1'b1;
+              if (offer_valid) first_stream_clock("channel", packet_words != 0);
             end
           join_none
         end else begin
@@ -612,6 +757,7 @@ module tb_top;
             begin
               repeat (hold) @(negedge host_clk);
               host_rst_n <= 1'b1;
+              if (offer_valid) first_stream_clock("host", 1'b0);
             end
           join_none
         end
@@ -736,18 +882,16 @@ module tb_top;
           : expected[LOOP_FIELDS+l];
     end
 
-    // Take the second reader's codes and the sector's reader status when the plan asks
+    // Take the second reader's codes and the sector's reader status when the plan asks. The
+    // loop file gives the status in every beat and close and 0 in every other clock, so both
+    // fields are compared in every clock.
     for (int i = 0; i < extra_fields; i++) begin
       automatic int index = LOOP_FIELDS + LANES + i;
       case (i)
         0: got[index] = masked ? expected[index] : int'(fe_gain[READERS-1-primary]);
         1: got[index] = masked ? expected[index] : int'(fe_pole[READERS-1-primary]);
-        2:
-        got[index] = u_harness.u_dut.cap_req.close ? int'(u_harness.u_dut.cap_req.no_sums)
-            : expected[index];
-        default:
-        got[index] = u_harness.u_dut.cap_req.close ? int'(u_harness.u_dut.cap_req.rd_info)
-            : expected[index];
+        2: got[index] = int'(u_harness.u_dut.cap_req.no_sums);
+        default: got[index] = int'(u_harness.u_dut.cap_req.rd_info);
       endcase
     end
     if (extra_fields == 0 && !masked && !quiet && !script_busy && !check_busy)
@@ -899,6 +1043,9 @@ module tb_top;
     if (check_records != 0) u_harness.u_sink.load({dir, "/records_", BUILD, ".txt"});
     records_timed = 0;
     clock_zero = -1;
+    record_base = int'(sink_records);
+    record_next = 0;
+    record_busy = 1'b0;
     loop_fd = $fopen({dir, "/loop_", BUILD, ".txt"}, "r");
     if (loop_fd == 0) fail({"cannot open the loop file in ", dir});
 
@@ -929,6 +1076,7 @@ module tb_top;
       if (cycle == 0) clock_zero = chan_clock;
       drive_plan(cycle, masked, quiet);
       compare_clock(cycle, masked, quiet);
+      start_record_script();
       if (lock_clock < 0 && u_harness.u_dut.loop_ctl.locked) lock_clock = cycle;
       if (first_clock < 0 && u_harness.u_dut.cap_req.first) begin
         first_clock = cycle;
@@ -948,7 +1096,7 @@ module tb_top;
     $fclose(loop_fd);
     check_writes(index);
     if (script_busy) fail("a register script outlived the scenario");
-    if (check_busy) fail("a servo check outlived the scenario");
+    if (check_busy) fail("a register check outlived the scenario");
     $display("tb_top: scenario %0d (%s): compared %0d clocks, %0d beats, %0d mismatches so far",
              index, name, compared, beats_seen, errors);
     if (READERS > 1 && extra_fields == 0)
@@ -984,6 +1132,7 @@ module tb_top;
       waited = 0;
       while (!sink_all_seen && waited < drain_clocks) begin
         @(posedge clk);
+        start_record_script();
         waited++;
       end
       if (!sink_all_seen) begin
@@ -996,6 +1145,28 @@ module tb_top;
 
       // Let the status-word check see the last record
       repeat (2) @(posedge clk);
+    end
+
+    // Finish the scripts that wait for a record count
+    begin
+      int waited;
+      waited = 0;
+      while ((record_busy || record_next < record_count.size()) && waited < drain_clocks) begin
+        @(posedge clk);
+        start_record_script();
+        waited++;
+      end
+      if (record_busy || record_next < record_count.size()) begin
+        $display("tb_top: scenario %0d: %0d of %0d scripts after records ran", index,
+                 record_next - int'(record_busy), record_count.size());
+        errors++;
+      end
+    end
+
+    // Every offered word is taken
+    if (offer_valid) begin
+      $display("tb_top: scenario %0d: the offered write-stream word was never taken", index);
+      errors++;
     end
 
     // Every servo result the model sends is presented
@@ -1033,6 +1204,9 @@ module tb_top;
     write_gate = 1'b0;
     servo_gate = 1'b0;
     check_busy = 1'b0;
+    record_busy = 1'b0;
+    offers_made = 0;
+    offer_word = '0;
     srv_seen = 0;
     sink_errors_counted = 0;
     wd_valid_q = 1'b0;
