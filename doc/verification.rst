@@ -1915,17 +1915,17 @@ two-reader RTL and passed.
      - ``dv/mutants/run.py --ids M43 M44 M45 M46 M49 M50`` and
        ``dv/mutants/prove_equivalent.py --ids M46 M50``
    * - M51 to M60 (10 rows)
-     - 8
+     - 9
      - 1 (M57)
      - 0
-     - 1 (M52)
+     - 0
      - ``dv/mutants/run.py --ids M51 ... M60`` and
        ``dv/mutants/prove_equivalent.py --ids M57``
    * - All 56 rows
-     - 44
+     - 45
      - 10
      - 1
-     - 1
+     - 0
      -
 
 The equalizer-guard and tracker rows M32 to M35 are killed by ``eq`` and the
@@ -1987,16 +1987,15 @@ nothing reads the upper two, so the mutant survives ``eq_two_reader``.
 ``dv/mutants/eqy/M57.eqy`` proves it equal to the original in 999 s with
 two eqy threads.
 
-M52 survives ``top_two_reader_fallbacks``. It passes the reader status and
-``no_sums`` to the capture request only in a clock that both closes the
-sector and carries a beat, which never happens, so every request carries
-zeros. The buffer stores both at the first and the last beat, but the
-testbench compares them only in a close clock, which ends a sector early.
-A sector that runs to its last beat is never checked. The row is not waived
-and fails ``dv/mutants/run.py`` until the testbench compares ``no_sums`` and
-``rd_info`` at the last beat as well, where the vector writer already lists
-them. That check would kill the mutant at the last beat of any sector whose
-reader status is not zero.
+M52 passes the reader status and ``no_sums`` to the capture request only in
+a clock that both closes the sector and carries a beat, which never happens,
+so every request carries zeros. It first survived
+``top_two_reader_fallbacks``, because the testbench compared both fields
+only in a close clock and a sector that runs to its last beat was never
+checked. The testbench now compares both in every clock against the model,
+which gives them at every beat and close, and reads ``LAST_READERS`` after
+each fallback record, so the row kills the mutant at the first beat of the
+first sector.
 
 Coverage
 --------
