@@ -327,7 +327,7 @@ module tb_top;
     offer_data.delete();
     cut_clock.delete();
     offers_made = offers_taken;
-    sink_stall = 1'b0;
+    sink_stall  = 1'b0;
     reset_clock.delete();
     reset_domain.delete();
     reset_hold.delete();
@@ -440,8 +440,8 @@ module tb_top;
       fail("a plan offers single words beside its write sectors");
     $display("tb_top: plan of %0d plays, %0d gates, %0d register scripts and %0d record bounds",
              play_clock.size(), window_rise.size(), script_clock.size(), earliest_seq.size());
-    $display("tb_top: %0d servo gates, %0d register checks and %0d resets",
-             servo_rise.size(), check_clock.size(), reset_clock.size());
+    $display("tb_top: %0d servo gates, %0d register checks and %0d resets", servo_rise.size(),
+             check_clock.size(), reset_clock.size());
     if (second_clock.size() != 0 || extra_fields != 0)
       $display(
           "tb_top: %0d plays of the second reader, %0d reader fields a clock",
