@@ -543,17 +543,12 @@ combination as in the :doc:`equalizer` chapter, section Converged error.
 Both readers combined run in fixed and floating point, and each reader alone
 in fixed point.
 
-The 200-sector figure is not measured yet, because a run of 210 sectors with
-three reads and four back-end models each takes about 45 minutes with three
-processes, and it has not been made to its end. A run of ``make
-detection-two-reader`` that was stopped after 140 sectors had decoded 138
-sectors with both readers and failed none in either model, while each reader
-alone had failed all 137 of its decoded sectors. The script was run on 10 sectors behind the ten
-training sectors (``python3 dv/model/detection.py --two-reader --sectors 10
---warmup 10 --jobs 3``, base seed 93000), which shows that it works but does
-not decide the target.
+``make detection-two-reader`` was run to its end on commit ``86087c1`` with
+three processes in 1,934 s (base seed 93000). Both readers combined failed
+none of the 200 sectors in either model, while each reader alone failed all
+200, so the target is met.
 
-.. list-table:: Two-reader detection, 10 sectors at 18 dB per reader, base seed 93000
+.. list-table:: Two-reader detection, 200 sectors at 18 dB per reader, base seed 93000 (``make detection-two-reader``)
    :header-rows: 1
 
    * - Read
@@ -563,26 +558,30 @@ not decide the target.
    * - Both readers combined
      - fixed point
      - 0
-     - 1.10
+     - 1.07
    * - Both readers combined
      - floating point
      - 0
      - 1.00
    * - Primary alone
      - fixed point
-     - 10
+     - 200
      - 6.00
    * - Secondary alone
      - fixed point
-     - 10
+     - 200
      - 6.00
 
 The noise at the detector (samples less the target's levels of the written
 bits) has a variance of about 13 square steps with both readers and about 26
 with either reader alone, against 43.7 for the one-reader target with the
 default zone's taps. Each reader alone is nevertheless past the decoder's
-limit on these ten sectors, while its noise correlation of -0.29 leaves the
-prediction less to remove than the -0.60 of the one-reader target.
+limit here, because 0.1 of a neighbour track adds interference that its own
+taps cannot cancel, while its noise correlation of -0.29 leaves the
+prediction less to remove than the -0.60 of the one-reader target. The
+comparison with either reader alone therefore shows only that combining
+decodes where one reader cannot, not by how much it beats one reader near
+the decoder's limit.
 
 Unit test vectors
 -----------------
