@@ -37,6 +37,7 @@ configuration struct.
 | Detector engines | 16 | 8 |
 | Buffer slots | 4 | 3 |
 | Result entries | 12 | 6 |
+| Readers | 2 | 1 |
 | Top-zone rate at 450 MHz | 3.6 Gb/s | 1.8 Gb/s |
 
 `rtl/dsg_large.f` and `rtl/dsg_small.f` are the file lists of the two builds.
@@ -161,6 +162,22 @@ the tests that run the feature (see `dv/tests.list`).
   a `_small` row.
 - Gates: every unit takes its read, write or servo gate one register after
   the two-flop synchronizer, and nothing reads a synchronizer's first stage.
+- Two-reader combining in the large build (two-dimensional recording): a
+  sample bus, gain code and pole code per reader, a DFE, correlator and gain
+  code that stay with each physical reader, roles chosen per zone after the
+  DFEs, the secondary delayed by 0 to 15 bits, both readers' FIRs summed in
+  one carry-save tree with LMS on every tap of both, the secondary's own gain
+  and offset loops, the start wait of ceil(`rd_delay` / 8) clocks, fallback
+  to one reader when the secondary has no tone or its asperity detector
+  fired, and a reader status per sector (`eq_two_reader` bit for bit against
+  the model; `dfe`, `tim_agc`, `regs` for the units; through `dsg_top` the
+  `top_two_reader_*` rows: back-to-back sectors at 21 dB, `rd_delay` 0, 7 and
+  15, mode swaps, primary swaps with servo wedges naming their reader, an
+  entry rewritten in place, the three fallback causes, asperities on the
+  secondary, on both and over SM1, the tone sequence, each reset alone and a
+  random start state). A one-reader zone reads bit for bit as before, and in
+  the large build's one-reader rows the second reader's bus carries its own
+  waveform and noise.
 
 ## Measured results
 
@@ -180,8 +197,10 @@ from the `dsg_top` step of `make synth`.
 | Failed sectors of the same 200, floating point | reference | 4 | `make detection` |
 | Failed sectors of the same 200, fixed point without prediction | none stated | 200 (earlier front end) | `make detection-noprediction` |
 | The same on two other sets of 200 sectors | no more than twice floating point | 4 against 3 (met), 3 against 5 (met) | `make detection DETECTION_SEED=193000`, `293000` |
+| Two-reader detection, 200 sectors on three tracks, 0.1 of a neighbour per reader, 18 dB per reader, jitter | no more than half the better reader alone, fixed point no more than twice floating point | 0 failed combined in fixed and floating point, 200 of 200 failed by each reader alone (met) | `make detection-two-reader` |
 | Acquisition within 200 bits, PW50/T 2.5, 21 dB, +/-6 dB, 32 phases | every point | 32 of 32, lock at 168 to 192 bits, each framed by SM1 and equal to the model in every clock (zone taps trained on another sector) | `make acquisition` |
 | The same with the default zone's PR4 taps | not stated | 32 of 32 framed by SM1, one point locks at 216 bits | `make acquisition ACQUISITION_FLAGS=--pr4` |
+| Two-reader acquisition within 200 bits, `rd_delay` 0, 8 and 15, 32 phases, each reader's gain error +/-6 dB, PW50/T 2.5, 21 dB per reader (closed-loop model) | every point | 384 of 384 locked and framed by SM1, lock at 160 to 200 bits (11 points at exactly 200 bits at `rd_delay` 15) | `make acquisition-two-reader` |
 | Sync marks over 1,000 reads of each build, 16-bit marks, PW50/T 2.5, 21 dB (zone taps trained on another sector) | no read misses both marks or misplaces its data field, at most 10 miss SM1 | no read misses a mark or misplaces its data field, in either build | `make sync-reads` |
 | The same with the default zone's PR4 taps | not stated | large: 9 miss SM1, 1 misses both, none misplaced; small: 2 miss SM1, none misplaced | `make sync-reads` |
 | A read framed at a wrong place, windowed search, `sync_window` 12, worst `gap_len` from 32 to 1,024, 21 dB (model estimate over every window searched) | not stated | 3.6e-5 a read at `gap_len` 584; each mark missed at its place 1.6e-3 | `make sync-defaults` |
@@ -189,12 +208,14 @@ from the `dsg_top` step of `make synth`.
 | Servo wedges, 1,000 of each build in the model at 21 dB, 4, 16/3, 8 and 16 samples per servo bit, head spread across the track, with 100 inverted and 100 damaged SAMs besides | SAM found in every wedge, wedge number exact, track exact within a quarter track of a centre line and one of the two nearest elsewhere; no wedge ends OK with a wrong track or wedge number | met in both builds; 0 of 1,200 wedges OK with a wrong track or wedge number, every inverted and damaged SAM missed; standard deviation of (A - B) / (A + B) on the centre line 0.022 (large) and 0.026 (small) | `make servo-wedges` |
 | A SAM taken at a wrong place with an OK status, per wedge at 21 dB, default SAM 0x0F31 of 16 symbols, tolerance 1, window 8, `srv_weak` 1024 (model estimate, both builds alike) | a stated figure | below 1e-30 at every rate for the SAM as written, inverted, damaged beyond the tolerance or read with `srv_phase_ofs` off by one or two servo bits, except an inverted SAM read with `srv_phase_ofs` one servo bit high, 4.3e-8 at 4 samples per servo bit; the SAM missed at its place 1.6e-7 at 4 samples per servo bit and below 1e-9 at the other rates | `make servo-defaults` |
 | Equalizer MSE over the Wiener optimum, PW50/T 2.0, 25 dB | within 0.5 dB | 0.23 dB large, 0.25 dB small (zone taps trained on another sector) | `make equalization` |
+| Two-reader equalizer MSE over the two-input Wiener optimum, same taps per reader and delay, PW50/T 2.0, 25 dB per reader (closed-loop model) | within 0.5 dB | 0.27 dB (`rd_delay` 8, secondary 8.375 bits ahead) | `make equalization-two-reader` |
 | Tone guard on random data, 20 sectors per build, 21 dB | never holds | held in 0 of 92,440 data clocks (large) and 0 of 184,760 (small) | `make tone-guard` |
 | Line and branch coverage of the RTL, both builds | 90 % | 99.3 % of lines, 97.8 % of branch arms | `make coverage` after `make test` |
 | Cover points of the test plan, both builds | every point reached or excluded | 84 of 84 reached, none excluded | `make coverage` after `make test` |
 | Mutant table, 46 rows of deliberate test bugs | each killed, proved equal, or at most two waived | 36 killed, 9 proved equal (M46 and M50 under the servo symbol stage's gate rule, proved by `make formal` at the small build only), 1 waived (M09) | `make mutants` |
 | Large build at 450 MHz, slow corner, synthesis estimate | met | +26 ps (-131 ps with ideal clocks), 2,289,913 cells, 187 RAM macros; every unit row met, `dsg_srv` included | `make synth` |
 | Small build at 450 MHz, slow corner, synthesis estimate | met | +21 ps (-167 ps with ideal clocks), 1,351,101 cells, 158 RAM macros; every unit row met, `dsg_srv` included | `make synth` |
+| Large build with two readers at 450 MHz, slow corner, synthesis estimate (commit `56e490c`) | met | +24 ps (-355 ps with ideal clocks), 2,357,327 cells, 188 RAM macros; the changed units `dsg_eq` +3 ps, `dsg_dfe` +43, `dsg_tim` +15, `dsg_agc` +180, `dsg_acq` +14, `dsg_regs` +10 | `make pnr-synth PNR_RUNS='large:dsg_top large:dsg_eq ...'` |
 | Each sign-off run synthesized alone under the unit constraints, slow corner | not stated | 15 of 15 met by the estimate, `dsg_regs` by only 2 ps; no output is reached from an input through logic alone | `make pnr-synth` |
 | Layout of each unit at 450 MHz, WC and BC corners (table below) | routed, no DRC, no negative slack | 15 of the 15 runs met at their first attempt on the release's netlists, every net routed with no router DRC in every run | `make pnr-report` after `make pnr` |
 | The routed netlists against their RTL | proved equal | 15 of the 15 runs proved equal | `make equivalence` |
@@ -344,6 +365,17 @@ It adds to release 1.0 the servo demodulator and the windowed sync search.
   `mutants` about 8. The commits after it add only the printed stage times
   of `make ci` and this text; their own time on two cores was not measured.
   The block is laid out unit by unit, not whole.
+
+## After release 1.1
+
+The RTL on this branch has gone past release 1.1: two-reader combining is in
+the RTL of the large build and runs through `dsg_top` in the tests named
+under Features, and its figures are in the table of measured results. The
+changed units (`dsg_eq`, `dsg_dfe`, `dsg_tim`, `dsg_agc`, `dsg_acq`,
+`dsg_regs`, `dsg_sbuf`, `dsg_fmt`, `dsg_det`, `dsg_srv` and `dsg_top`) were
+synthesized only in the large build and have not been laid out, proved equal
+after layout or simulated at gate level again, so the layout table above
+is release 1.1's and no release 1.2 is stated yet.
 
 ## Known issues
 
