@@ -371,11 +371,12 @@ It adds to release 1.0 the servo demodulator and the windowed sync search.
 The RTL on this branch has gone past release 1.1: two-reader combining is in
 the RTL of the large build and runs through `dsg_top` in the tests named
 under Features, and its figures are in the table of measured results. The
-changed units (`dsg_eq`, `dsg_dfe`, `dsg_tim`, `dsg_agc`, `dsg_acq`,
-`dsg_regs`, `dsg_sbuf`, `dsg_fmt`, `dsg_det`, `dsg_srv` and `dsg_top`) were
-synthesized only in the large build and have not been laid out, proved equal
-after layout or simulated at gate level again, so the layout table above
-is release 1.1's and no release 1.2 is stated yet.
+large `dsg_top` and the changed units `dsg_eq`, `dsg_dfe`, `dsg_tim`,
+`dsg_agc`, `dsg_acq` and `dsg_regs` were synthesized alone. The small build
+and the other changed units (`dsg_sbuf`, `dsg_fmt`, `dsg_det`, `dsg_srv`)
+were not synthesized alone, and no changed unit has been laid out, proved
+equal after layout or simulated at gate level again, so the layout table
+above is release 1.1's and no release 1.2 is stated yet.
 
 ## Known issues
 
