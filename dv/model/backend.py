@@ -8,11 +8,12 @@ DETECTOR_FIELDS = ("det_var_init", "det_mu_coef", "det_mu_level", "det_mu_var", 
                    "det_np_enable", "det_level_adapt")
 
 
-def descriptor(zone, glb, zone_id, reload, global_iter=0):
+def descriptor(zone, glb, zone_id, reload, global_iter=0, no_sums=0):
     """Descriptor of a sector captured with this zone set, as the buffer samples it.
 
     reload is the buffer's mark: the sector is the first after a commit to
-    reach a first pass.
+    reach a first pass. no_sums is the read sequencer's flag of a sector that
+    fell back to one reader, whose first pass must not apply its sums.
     """
     desc = {
         "zone_id": int(zone_id),
@@ -26,6 +27,7 @@ def descriptor(zone, glb, zone_id, reload, global_iter=0):
         "ldpc_offset": int(zone["ldpc_offset"]),
         "sm_tail": int(glb["sm2"]) & 0xF,
         "global_iter": int(global_iter),
+        "no_sums": int(bool(no_sums)),
     }
     for name in DETECTOR_FIELDS:
         desc[name] = int(zone.get(name, 0))

@@ -417,11 +417,11 @@ class DetectorSet:
         A first pass (global_iter 0) reloads the running set when its
         descriptor carries the reload mark or nothing has been loaded since
         reset, keeps the running set's pass-set values for the slot, and
-        applies its sums on completion. A later pass takes its values from
-        the slot's copy. Either pass masks them with its own enables. A
-        cancelled pass
-        still reloads, as the chapter has the reload in the clock after the
-        start, but returns no LLRs and applies nothing.
+        applies its sums on completion unless its descriptor carries
+        no_sums. A later pass takes its values from the slot's copy. Either
+        pass masks them with its own enables. A cancelled pass still reloads,
+        as the chapter has the reload in the clock after the start, but
+        returns no LLRs and applies nothing.
         """
         desc = _complete(desc)
         first = int(desc["global_iter"]) == 0
@@ -438,7 +438,8 @@ class DetectorSet:
         y, er, lam = _inputs(samples, erasures, prior, desc["global_iter"])
         llr, hard = _trellis(y, er, lam, tables["level"], tables, int(desc["sm_tail"]),
                              self.engines)
-        gather = first and (desc["det_np_enable"] or desc["det_level_adapt"])
+        gather = (first and not int(desc.get("no_sums", 0))
+                  and (desc["det_np_enable"] or desc["det_level_adapt"]))
         if gather:
             self.last_sums = statistics(y, er, hard, tables, self.var, self.engines)
             self._update(self.last_sums, desc)

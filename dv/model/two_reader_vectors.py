@@ -9,8 +9,8 @@ import sys
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
-from model import code, corner_vectors, eq_model, frontend, regmap, reset_vectors  # noqa: E402
-from model import top_vectors, waveform  # noqa: E402
+from model import backend, code, corner_vectors, eq_model, frontend, records  # noqa: E402
+from model import regmap, reset_vectors, top_vectors, waveform  # noqa: E402
 
 SEED = 9400
 SNR_DB = 21.0
@@ -264,13 +264,87 @@ def status_checks(folder, plan, build, reads):
     return lines
 
 
+def read_no_sums(plan):
+    """no_sums of each read, from the sector end that falls in its capture span."""
+    ends = frontend.sector_readers(plan.records)
+    flags = []
+    for read in plan.reads:
+        last = read.gate_fall + read.preamble_offset + 40
+        hits = [e for e in ends if read.gate_rise <= e["clock"] < last]
+        flags.append(int(hits[0]["no_sums"]) if hits else 0)
+    return flags
+
+
+RUNNING_SET = ("level", "coef1", "coef2", "offset", "var", "ivar", "logvar")
+
+
+def same_set(before, after):
+    return all(np.array_equal(before[name], after[name]) for name in RUNNING_SET)
+
+
+def sector_outcomes(plan, honour_no_sums=True):
+    """Per read: the model's capture or close and its expected record, as in
+    top_vectors.sector_outcomes, with each sector's no_sums in its descriptor.
+
+    The result also lists, per read, whether its first pass applied its sums
+    and whether the running set came out of the sector unchanged.
+    """
+    lanes = plan.cfg["lanes"]
+    engines = 16 if lanes == 8 else 8
+    expected = records.Scenario()
+    outcomes = []
+
+    # Carry the detector's running set across the reads when a zone adapts it
+    adaptive = any(r.zone.get("det_np_enable", 0) or r.zone.get("det_level_adapt", 0)
+                   for r in plan.reads)
+    chain = backend.Backend(engines) if adaptive else None
+    captures = [top_vectors.read_capture(plan, read) for read in plan.reads]
+    marks = top_vectors.reload_marks(plan, [not closes for _, closes in captures])
+    flags = read_no_sums(plan) if honour_no_sums else [0] * len(plan.reads)
+    for index, read in enumerate(plan.reads):
+        beats, closes = captures[index]
+        firsts = [c for c in beats if c["first"]]
+        outcome = {"beats": len(beats), "sm2_framed": 0, "reason": None, "no_sums": flags[index]}
+        if closes:
+            framed = firsts[0]["sm2_framed"] if firsts else 0
+            outcome.update(reason=closes[0]["reason"], sm2_framed=framed)
+            expected.missed(read.zone_index, closes[0]["reason"], sm2_framed=bool(framed))
+        elif firsts and beats[-1]["last"]:
+            samples, erasures = top_vectors.beat_samples(beats)
+            zone, glb = read.zone, read.glb
+            if chain is not None:
+                desc = backend.descriptor(zone, glb, read.zone_index, marks[index],
+                                          no_sums=flags[index])
+                before = chain.detector.state()
+                result = chain.sector(samples, erasures, desc, index % 3)
+                outcome["set_kept"] = same_set(before, chain.detector.state())
+            else:
+                result = backend.run_sector(samples, erasures,
+                                            (zone["g0"], zone["g1"], zone["g2"]),
+                                            glb["sm2"] & 0xF, zone["iter_local"],
+                                            zone["iter_global"], zone["ldpc_offset"], engines)
+            framed = firsts[0]["sm2_framed"]
+            rec = expected.captured(read.zone_index, read.host_words, result,
+                                    sm2_framed=bool(framed))
+            outcome.update(sm2_framed=framed, erasures=int(erasures.sum()),
+                           decoded=bool(rec.crc_ok and rec.converged),
+                           global_iters=result["global_iters"], reason=0,
+                           runs=[h["local_iters"] for h in result["history"]],
+                           sums_applied=int(result["sums_applied"]), reload=int(marks[index]))
+        else:
+            raise top_vectors.VectorError(f"read at clock {read.play_clock} neither closed nor "
+                                          f"captured")
+        outcomes.append(outcome)
+    return outcomes, expected
+
+
 def write_two_scenario(out, plan, name, decoded=None, reader_checks=()):
     """Run a plan of two-reader reads and write its scenario folder for the large build."""
     build = "large"
     folder = out / name
     folder.mkdir(parents=True, exist_ok=True)
     plan.run()
-    outcomes, expected = top_vectors.sector_outcomes(plan)
+    outcomes, expected = sector_outcomes(plan)
     for index, outcome in enumerate(outcomes):
         print(f"two_reader_vectors: {name}: read {index}: {outcome}", flush=True)
         if decoded is not None and index in decoded and not outcome.get("decoded"):
@@ -316,7 +390,7 @@ def write_two_scenario(out, plan, name, decoded=None, reader_checks=()):
     with open(folder / f"meta_{build}.txt", "w") as handle:
         handle.write(f"{first.wave[0].size} {first.phase_offset} {plan.clocks} "
                      f"{first.gate_rise} {first.gate_fall} 400000 1 {first.gate_rise}\n")
-    return outcomes
+    return outcomes, expected
 
 
 def back_to_back(out, cfg):
@@ -376,6 +450,12 @@ def fallback_causes(plan, name, expected):
                          f"the scenario needs {want}")
 
 
+# A fallback read runs on the one-reader taps, which decode only about one sector in three
+# at 21 dB in this channel, so the fallback reads are given 24 dB per reader
+FALLBACK_SNR_DB = 24.0
+CAUSES = (dict(level=(1.0, 0.0)), dict(asperities=((), (RAIL,))), dict(level=(1.0, 3.0)))
+
+
 def fallbacks(out, cfg):
     """Fallback with the secondary silent, railing and clipping with a tone, each followed by a
     two-reader sector that starts from the kept taps."""
@@ -384,14 +464,71 @@ def fallbacks(out, cfg):
     zone = two_zone(cfg, 3, (3, 0.25))
     zone.update(ASPERITY, det_np_enable=0, det_level_adapt=0)
     plan = top_vectors.Plan(cfg, zone, glb, ZONE_INDEX)
-    cases = (dict(level=(1.0, 0.0)), dict(asperities=((), (RAIL,))), dict(level=(1.0, 3.0)))
-    for index, case in enumerate(cases):
+    for index, case in enumerate(CAUSES):
         plan.read(TwoRead(cfg, zone, glb, ZONE_INDEX, SEED + 40 + 2 * index, lead=(3, 0.25),
-                          **case))
+                          snr_db=FALLBACK_SNR_DB, **case))
         plan.read(TwoRead(cfg, zone, glb, ZONE_INDEX, SEED + 41 + 2 * index, lead=(3, 0.25)))
-    write_two_scenario(out, plan, "fallbacks", reader_checks=(0, 2, 4))
+    write_two_scenario(out, plan, "fallbacks", decoded=set(range(len(plan.reads))),
+                       reader_checks=(0, 2, 4))
     fallback_causes(plan, "fallbacks", {0, 2, 4})
     return "fallbacks"
+
+
+def fallbacks_adapt(out, cfg):
+    """Fallbacks between two-reader sectors with the detector's prediction and level
+    adaptation on, so that every fallback sector's sums are withheld from the running set."""
+    glb = top_vectors.default_glb()
+    glb["ta_enable"] = 1
+    zone = two_zone(cfg, 3, (3, 0.25))
+    zone.update(ASPERITY)
+    plan = top_vectors.Plan(cfg, zone, glb, ZONE_INDEX)
+    plan.read(TwoRead(cfg, zone, glb, ZONE_INDEX, SEED + 50, lead=(3, 0.25)))
+    for index, case in enumerate(CAUSES):
+        plan.read(TwoRead(cfg, zone, glb, ZONE_INDEX, SEED + 51 + 2 * index, lead=(3, 0.25),
+                          snr_db=FALLBACK_SNR_DB, **case))
+        plan.read(TwoRead(cfg, zone, glb, ZONE_INDEX, SEED + 52 + 2 * index, lead=(3, 0.25)))
+    fell = {1, 3, 5}
+    outcomes, kept = write_two_scenario(out, plan, "fallbacks_adapt",
+                                        decoded=set(range(len(plan.reads))),
+                                        reader_checks=sorted(fell))
+    fallback_causes(plan, "fallbacks_adapt", fell)
+    withheld_between(plan, "fallbacks_adapt", outcomes, kept, fell)
+    return "fallbacks_adapt"
+
+
+def withheld_between(plan, name, outcomes, kept, fell):
+    """Stop unless every fallback sector kept the running set and reports sums_applied 0
+    between two-reader sectors that applied theirs, and unless applying the fallback
+    sectors' sums would change a later record."""
+    for index in sorted(fell):
+        got = outcomes[index]
+        if got.get("sums_applied") != 0 or not got.get("set_kept") or got.get("reload"):
+            raise SystemExit(f"two_reader_vectors: {name}: fallback read {index} does not keep "
+                             f"the running set in the model ({got})")
+        print(f"two_reader_vectors: {name}: read {index}: running set unchanged by the "
+              f"fallback sector", flush=True)
+        for side in (index - 1, index + 1):
+            if outcomes[side].get("sums_applied") != 1:
+                raise SystemExit(f"two_reader_vectors: {name}: read {side} next to fallback "
+                                 f"read {index} applies no sums in the model")
+
+    # Run the back end again with the fallback sectors' sums applied
+    _, applied = sector_outcomes(plan, honour_no_sums=False)
+    first = min(fell)
+    later = [index for index in range(first + 1, len(plan.reads)) if index not in fell
+             and record_lines(kept.records[index]) != record_lines(applied.records[index])]
+    if not later:
+        raise SystemExit(f"two_reader_vectors: {name}: no later record changes when the "
+                         f"fallback sectors' sums are applied, so the scenario cannot test "
+                         f"no_sums")
+    print(f"two_reader_vectors: {name}: applying the fallback sectors' sums would change the "
+          f"records of reads {later}", flush=True)
+
+
+def record_lines(rec):
+    """Status word and data words of an expected record, as the sink compares them."""
+    words = () if rec.words is None else tuple(int(w) for w in rec.words)
+    return rec.status(), rec.mask(), words
 
 
 def asperities(out, cfg):
@@ -464,7 +601,8 @@ def tones(out, cfg):
 
 SCENARIOS = {"back_to_back": back_to_back, "primary_swaps": primary_swaps, "rewrites": rewrites,
              "tones": tones, "delays": delays, "mode_swaps": mode_swaps,
-             "fallbacks": fallbacks, "asperities": asperities}
+             "fallbacks": fallbacks, "fallbacks_adapt": fallbacks_adapt,
+             "asperities": asperities}
 
 
 def write_one(job):
