@@ -384,6 +384,14 @@ secondary, a railing one and one that clips with a tone must fall back in the
 start clock, decode, report ``fallback`` and ``no_sums``, and leave the
 secondary's taps at 0 until the gate falls and at ``comb_tap_sec`` after it.
 
+The two-reader writer puts each sector's ``no_sums`` into its descriptor, and
+the back-end model then applies none of that sector's sums to the running
+set and expects ``sums_applied`` 0. ``top_two_reader_fallbacks_adapt`` runs
+the three fallback causes between two-reader sectors with prediction and
+level adaptation on, and its writer checks that every fallback sector leaves
+the running set as it found it and that applying those sums would change a
+later record.
+
 Front-end testbench
 -------------------
 
