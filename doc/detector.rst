@@ -31,8 +31,11 @@ and any other pass is a later pass.
 ``rsp.done`` is asserted for one clock, nine clocks after the last
 channel-LLR write, once the statistics of a first pass have been applied (see
 `Update`_). ``rsp.sums_applied`` is asserted together with ``rsp.done`` when
-the pass was a first pass and ``desc.det_np_enable`` or
-``desc.det_level_adapt`` is set. It is low in every other clock. ``rsp.busy``
+the pass was a first pass, ``desc.det_np_enable`` or
+``desc.det_level_adapt`` is set and ``desc.no_sums`` is clear. It is low in
+every other clock. ``desc.no_sums`` marks a sector that fell back to one
+reader (see :doc:`two_reader`), and its first pass gathers and applies no
+sums, so the running set is left as it was. ``rsp.busy``
 falls in the clock after ``rsp.done``.
 
 ``req.cancel`` ends the pass at once. From the clock after the cancel the
