@@ -455,10 +455,17 @@ def fallback_causes(plan, name, expected):
 FALLBACK_SNR_DB = 24.0
 CAUSES = (dict(level=(1.0, 0.0)), dict(asperities=((), (RAIL,))), dict(level=(1.0, 3.0)))
 
+# A bump one clock into the preamble that the secondary's detector catches after the gate
+# rise and releases before the start. The start comes four clocks after loop_ctl.gate, so
+# its entry sets ta_hold to 0 to release at the first quiet window.
+EARLY_BUMP = (8, 4.0, 1, 8)
+EARLY_CAUSE = dict(asperities=((), (EARLY_BUMP,)))
+
 
 def fallbacks(out, cfg):
-    """Fallback with the secondary silent, railing and clipping with a tone, each followed by a
-    two-reader sector that starts from the kept taps."""
+    """Fallback with the secondary silent, railing, clipping with a tone, and with a tone after
+    an asperity that ended before the start, each followed by a two-reader sector that starts
+    from the kept taps."""
     glb = top_vectors.default_glb()
     glb["ta_enable"] = 1
     zone = two_zone(cfg, 3, (3, 0.25))
@@ -468,10 +475,42 @@ def fallbacks(out, cfg):
         plan.read(TwoRead(cfg, zone, glb, ZONE_INDEX, SEED + 40 + 2 * index, lead=(3, 0.25),
                           snr_db=FALLBACK_SNR_DB, **case))
         plan.read(TwoRead(cfg, zone, glb, ZONE_INDEX, SEED + 41 + 2 * index, lead=(3, 0.25)))
+
+    # Early asperity in its own entry with no hold
+    early = dict(zone, ta_hold=0)
+    index = len(CAUSES)
+    plan.commit(early, glb, OTHER_INDEX, 2)
+    plan.read(TwoRead(cfg, early, glb, OTHER_INDEX, SEED + 40 + 2 * index, lead=(3, 0.25),
+                      snr_db=FALLBACK_SNR_DB, **EARLY_CAUSE))
+    plan.read(TwoRead(cfg, early, glb, OTHER_INDEX, SEED + 41 + 2 * index, lead=(3, 0.25)))
+
+    fell = set(range(0, len(plan.reads), 2))
     write_two_scenario(out, plan, "fallbacks", decoded=set(range(len(plan.reads))),
-                       reader_checks=(0, 2, 4))
-    fallback_causes(plan, "fallbacks", {0, 2, 4})
+                       reader_checks=sorted(fell))
+    fallback_causes(plan, "fallbacks", fell)
+    asperity_before_start(plan, "fallbacks", plan.reads[-2])
     return "fallbacks"
+
+
+def asperity_before_start(plan, name, read):
+    """Stop unless the read falls back with the secondary's tone and its detector quiet in the
+    start clock, the detector having fired since loop_ctl.gate rose."""
+    span = plan.records[read.gate_rise:read.gate_fall + read.preamble_offset + 40]
+    rise = next((r["clock"] for r in span if r["ctl"].gate), None)
+    start = next((r for r in span if r["ctl"].start), None)
+    if rise is None or start is None:
+        raise SystemExit(f"two_reader_vectors: {name}: the read at clock {read.play_clock} "
+                         f"never starts in the model")
+    second = 1 - start["rd_mode"][0]
+    fired = [r["clock"] for r in plan.records[rise:start["clock"]] if r["ta_active_rd"][second]]
+    tone = start["corr_rd"][second]["tone"]
+    quiet = not start["ta_active_rd"][second]
+    print(f"two_reader_vectors: {name}: gate rise in clock {rise}, start in clock "
+          f"{start['clock']}, secondary tone {tone}, detector active in clocks {fired}",
+          flush=True)
+    if not (start["fallback_start"] and tone and quiet and fired):
+        raise SystemExit(f"two_reader_vectors: {name}: the read at clock {read.play_clock} "
+                         f"does not fall back on an asperity that ended before the start")
 
 
 def fallbacks_adapt(out, cfg):
