@@ -210,9 +210,9 @@ from the `dsg_top` step of `make synth`.
 | Equalizer MSE over the Wiener optimum, PW50/T 2.0, 25 dB | within 0.5 dB | 0.23 dB large, 0.25 dB small (zone taps trained on another sector) | `make equalization` |
 | Two-reader equalizer MSE over the two-input Wiener optimum, same taps per reader and delay, PW50/T 2.0, 25 dB per reader (closed-loop model) | within 0.5 dB | 0.27 dB (`rd_delay` 8, secondary 8.375 bits ahead) | `make equalization-two-reader` |
 | Tone guard on random data, 20 sectors per build, 21 dB | never holds | held in 0 of 92,440 data clocks (large) and 0 of 184,760 (small) | `make tone-guard` |
-| Line and branch coverage of the RTL, both builds | 90 % | 99.3 % of lines, 97.8 % of branch arms | `make coverage` after `make test` |
-| Cover points of the test plan, both builds | every point reached or excluded | 84 of 84 reached, none excluded | `make coverage` after `make test` |
-| Mutant table, 46 rows of deliberate test bugs | each killed, proved equal, or at most two waived | 36 killed, 9 proved equal (M46 and M50 under the servo symbol stage's gate rule, proved by `make formal` at the small build only), 1 waived (M09) | `make mutants` |
+| Line and branch coverage of the RTL, both builds | 90 % | 99.2 % of lines, 98.0 % of branch arms (commit `9279a97`) | `make coverage` after `make test` |
+| Cover points of the test plan, both builds | every point reached or excluded | 94 of 95 reached on commit `9279a97`; the 95th, `fallback_asperity_before_start`, is reached by `top_two_reader_fallbacks` since commit `73f6fde` (that row alone was run with coverage) | `make coverage` after `make test` |
+| Mutant table, 56 rows of deliberate test bugs | each killed, proved equal, or at most two waived | 45 killed, 10 proved equal (M46 and M50 under the servo symbol stage's gate rule, proved by `make formal` at the small build only), 1 waived (M09), on commit `9279a97` | `make mutants` |
 | Large build at 450 MHz, slow corner, synthesis estimate | met | +26 ps (-131 ps with ideal clocks), 2,289,913 cells, 187 RAM macros; every unit row met, `dsg_srv` included | `make synth` |
 | Small build at 450 MHz, slow corner, synthesis estimate | met | +21 ps (-167 ps with ideal clocks), 1,351,101 cells, 158 RAM macros; every unit row met, `dsg_srv` included | `make synth` |
 | Large build with two readers at 450 MHz, slow corner, synthesis estimate (commit `56e490c`) | met | +24 ps (-355 ps with ideal clocks), 2,357,327 cells, 188 RAM macros; the changed units `dsg_eq` +3 ps, `dsg_dfe` +43, `dsg_tim` +15, `dsg_agc` +180, `dsg_acq` +14, `dsg_regs` +10 | `make pnr-synth PNR_RUNS='large:dsg_top large:dsg_eq ...'` |
