@@ -2123,7 +2123,10 @@ Measured coverage
 ~~~~~~~~~~~~~~~~~
 
 The figures below were measured by ``make coverage`` after ``make test`` on
-seed 1, on commit ``e511825``.
+seed 1, on commit ``9279a97``. On that commit the cover point
+``fallback_asperity_before_start`` was not reached, and the read of
+``top_two_reader_fallbacks`` that reaches it was added on commit
+``73f6fde``, where that row alone was run with coverage and counted it once.
 
 .. list-table::
    :header-rows: 1
@@ -2135,15 +2138,16 @@ seed 1, on commit ``e511825``.
      - Make target
    * - Lines of the RTL
      - 90 %
-     - 4,118 of 4,160 (99.0 %)
+     - 5,462 of 5,507 (99.2 %)
      - ``make coverage``
    * - Branch arms of the RTL
      - 90 %
-     - 1,431 of 1,468 (97.5 %)
+     - 1,875 of 1,914 (98.0 %)
      - ``make coverage``
    * - Cover points of the test plan, both builds
      - every point reached or excluded
-     - 64 of 64 reached, none excluded
+     - 94 of 95 reached on ``9279a97``, none excluded; the 95th reached by
+       its row on ``73f6fde``
      - ``make coverage``
 
 ``host_reset_gate`` is reached by ``reset_host_gate`` and
