@@ -176,17 +176,28 @@ multiple of four samples, so lane l always sits at quarter phase l mod 4.
    pq = sum(x_l, l mod 4 = 3) - sum(x_l, l mod 4 = 1)
    pa = sum(|x_l|)
    I, Q, S = pi, pq, pa summed over the last W partials
+   IN, QN  = pi, pq summed over the newest W/2 of those partials
    valid   = adc_valid in all W of those clocks
-   corr.in_phase   = I
-   corr.quadrature = Q
+   corr.in_phase   = 2 IN
+   corr.quadrature = 2 QN
    corr.valid      = valid
    corr.tone       = valid and S >= 64 and 4 (|I| + |Q|) >= 3 S
 
-So ``corr`` in clock c covers the port samples of clocks c-W-3 to c-4. For a
-sampled tone x_k = A cos(pi k / 2 + theta), I = 16 A cos(theta) and
-Q = 16 A sin(theta), and |I| + |Q| equals S exactly, which is why the tone
-test needs no threshold register. Random data at PW50/T 2.5 gives a ratio
-between about 0.2 and 0.5.
+So the tone test in clock c covers the port samples of clocks c-W-3 to c-4,
+and ``corr.in_phase`` and ``corr.quadrature`` those of clocks c-W/2-3 to c-4
+(16 samples in both builds). For a sampled tone
+x_k = A cos(pi k / 2 + theta), I = 2 IN = 16 A cos(theta) and
+Q = 2 QN = 16 A sin(theta), and |I| + |Q| equals S exactly, which is why the
+tone test needs no threshold register. Random data at PW50/T 2.5 gives a
+ratio between about 0.2 and 0.5.
+
+The measurement takes only the newest half of the window because the tone
+test cannot tell how much of its window is preamble. After an erased gap the
+older clocks add nothing to I, Q or S, so the test passes as soon as one
+clock of tone gives S >= 64. The start waits until the tone has held for
+W/2 + 1 clocks (section Sequencer), so the newest half of the window then lies
+wholly in the preamble whatever the medium holds before it, as long as the
+test did not pass on those bits alone.
 
 Zero-phase start
 ----------------
