@@ -276,6 +276,10 @@ data, its entry.
      - 1
      - entry valid
      - 0
+   * - ``crc_ok``
+     - the CRC comparison in ``dsg_fmt``
+     - same with data, else 0
+     - 0
    * - ``reason``
      - ``END_OK``
      - ``END_OK`` with data, else ``END_RECLAIMED``

@@ -480,7 +480,9 @@ Slicer
 ~~~~~~
 
 The slicer decides the nearest of the eight target levels
-``target_level(g0, g1, g2, bits)`` of ``dsg_pkg``. Because the level set is
+``target_level(g0, g1, g2, bits)`` of ``dsg_pkg``, where
+target_level(g0, g1, g2, {b0, b1, b2}) = g0 s(b0) + g1 s(b1) + g2 s(b2), with
+b0 the newest bit, s(1) = +1 and s(0) = -1. Because the level set is
 symmetric about zero, the slicer sorts the magnitudes once and compares
 against the positive half. With P >= Q >= R the sorted magnitudes of the
 zone's ``target_g0``, ``target_g1`` and ``target_g2``, the non-negative

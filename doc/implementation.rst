@@ -4,7 +4,9 @@ Implementation
 The design is synthesized for the slow corner of the ASAP7 PDK (RVT cells,
 SS libraries) with both clocks at 450 MHz. The RAM wrappers place every array
 of more than 4,096 bits in the platform's fakeram macros, and smaller arrays
-are built from flip-flops. The tools in use, their versions and the scripts
+are built from flip-flops. In the two-port wrapper (``dsg_ram_1r1w``) a read
+and a write of one address in one clock read the old word, and rdata holds
+while re is low. The tools in use, their versions and the scripts
 that run them are described in ``tools/README.rst``.
 
 Constraints

@@ -175,8 +175,8 @@ clock after a reset is:
      - After a channel reset
      - After a host reset
    * - APB transfer
-     - completes with no wait state. ``ZONE_STATUS`` shows the set not valid
-       and ``busy``
+     - completes with no wait state. ``ZONE_STATUS`` shows the set not
+       valid, and ``busy`` if a zone was committed since the last host reset
      - waits with ``PREADY`` low until the slave is released, then completes
        with the reset values
    * - Write-stream beat
@@ -387,6 +387,8 @@ A sector on the medium contains these fields, in this order. Bits are NRZ, bit
      - 64
      - 1, 1, 0, 0 repeated
 
+The medium before the preamble can hold written data or an erased gap.
+
 The gap's training sequence comes from a 7-bit state s that starts at all
 ones. For each bit, o = s[6] xor s[5], s becomes {s[5:0], o}, and the bit is
 o.
@@ -443,7 +445,7 @@ iteration counts moved down to make room. The record path changes with it.
      - the record carries 1,023 data words
    * - 25
      - ``crc_ok``
-     - the CRC of the data words matched
+     - the CRC of the data words matched, 0 in a record with no data
    * - 26
      - ``converged``
      - every parity check was satisfied by the decisions sent
@@ -584,15 +586,15 @@ ignored without an error. Bits that are not listed read as 0.
    * - 0x02C
      - ``RECORD_COUNT``
      - RO, reset 0
-     - records sent on the read stream, wraps
+     - [31:0] records sent on the read stream, wraps
    * - 0x030
      - ``ERROR_COUNT``
      - RO, reset 0
-     - records whose status word has bit 31 (``error``) set, wraps
+     - [31:0] records whose status word has bit 31 (``error``) set, wraps
    * - 0x034
      - ``OVERRUN_COUNT``
      - RW, reset 0
-     - read gates ignored because 16 records were outstanding. Saturates at
+     - [31:0] read gates ignored because 16 records were outstanding. Saturates at
        all ones. Any write clears it, whatever its data and strobes
    * - 0x038
      - ``WR_STATUS``
@@ -602,7 +604,7 @@ ignored without an error. Bits that are not listed read as 0.
    * - 0x03C
      - ``WR_COUNT``
      - RO, reset 0
-     - write sectors ended, wraps
+     - [31:0] write sectors ended, wraps
    * - 0x040 to 0x058
      - ``SRV_PRE`` to ``SRV_WEAK``
      - RW
@@ -650,7 +652,7 @@ Each of the 32 entries holds 24 words, 16 at 0x800 and the eight two-reader
 words at 0x400. Every field maps to the field of the
 same name in ``dsg_zone_t``. Signed fields are two's complement. The table
 is a RAM that is not reset, so you must write an entry before you commit it.
-Bits outside the fields are not stored and read as 0.
+Bits outside the fields read as 0 once the word has been written.
 
 .. list-table:: Zone entry words
    :header-rows: 1
@@ -868,7 +870,8 @@ Interrupts and counters
    * - 5
      - a commit became active (the set that the last commit sent is loaded)
    * - 6
-     - the host side saw a channel reset
+     - the host side, out of reset, saw the channel in reset (a host reset
+       that releases both domains together sets no bit)
    * - 7
      - a servo result was presented
    * - 8
@@ -881,7 +884,9 @@ event in the same clock as a clear of its bit wins, so the bit stays set.
 follows a change of either register by one host clock.
 
 ``LAST_STATUS``, ``RECORD_COUNT`` and ``ERROR_COUNT`` are updated in the host
-clock in which the status word is sent. Overrun events and write-sector
+clock in which the status word is sent. Bits 0 and 1 are set in the host clock
+after the status word is sent, and a read returns a register as it stood in
+the first clock of the transfer. Overrun events and write-sector
 status come from the channel domain and reach the registers a few host clocks
 after the event. An overrun that arrives in the same clock as a write to
 ``OVERRUN_COUNT`` leaves the count at 1.
@@ -1042,7 +1047,7 @@ the large build.
      - [26:0] preamble magnitude
    * - 0x0A4
      - ``SRV_COUNT``
-     - servo results presented, wraps
+     - [31:0] servo results presented, wraps
 
 The result registers, ``SRV_COUNT`` and ``INT_STATUS`` bits 7 and 8 change
 in the host clock in which ``srv_valid`` is high. Read them after the

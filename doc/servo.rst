@@ -54,8 +54,9 @@ Wedge format
      - binary, most significant symbol first
    * - Gap, burst A, gap, burst B, gap, burst C, gap, burst D
      - ``srv_burst_gap`` before each burst, ``srv_burst_len`` each
-     - 1, 1, 0, 0 repeated; A and B half a track either side of the
-       centre line, C and D shifted by half a track
+     - each gap carries no transitions, and each burst 1, 1, 0, 0
+       repeated; A and B half a track either side of the centre line, C and
+       D shifted by half a track
 
 Servo bits are NRZ, 1 written as +1. A Manchester symbol is two servo bits:
 symbol 1 is written 1, 0 and symbol 0 is written 0, 1.
