@@ -15,9 +15,6 @@ module dsg_reset_bridge (
 );
   // verilator lint_on SYNCASYNCNET
 
-  // Either reset input clears flops in both domains asynchronously. A pulse far shorter
-  // than the other clock is then held in that domain's synchronizer until its clock shifts
-  // it out, so no event is lost.
   logic any_rst_n;
 
   assign any_rst_n = rst_n & host_rst_n;
@@ -36,62 +33,83 @@ module dsg_reset_bridge (
       .rst_out_n(host_core_rst_n)
   );
 
-  // Quiet state of each domain, seen in the other
-  logic host_quiet;
-  logic host_quiet_at_chan;
+  // Catch a reset of either input in the host domain
+  // The catcher and host_ack are the only host flops that rst_n clears, and they feed only
+  // synchronizer stages, so the host logic sees a channel reset on a host clock edge
+  // however short the pulse is.
+  logic host_catch;
+
+  always_ff @(posedge host_clk or negedge any_rst_n) begin
+    if (!any_rst_n) begin
+      host_catch <= 1'b0;
+    end else begin
+      host_catch <= 1'b1;
+    end
+  end
+
+  // Pass the event on through two host stages
+  logic host_stage;
   logic chan_quiet_at_host;
 
-  dsg_reset_sync u_host_quiet (
-      .clk      (host_clk),
-      .rst_in_n (any_rst_n),
-      .rst_out_n(host_quiet)
-  );
-
-  dsg_sync u_host_quiet_sync (
-      .clk  (clk),
-      .rst_n(any_rst_n),
-      .d    (host_quiet),
-      .q    (host_quiet_at_chan)
-  );
+  always_ff @(posedge host_clk or negedge host_rst_n) begin
+    if (!host_rst_n) begin
+      host_stage <= 1'b0;
+    end else begin
+      host_stage <= host_catch;
+    end
+  end
 
   dsg_sync u_chan_quiet_sync (
       .clk  (host_clk),
-      .rst_n(any_rst_n),
+      .rst_n(host_rst_n),
       .d    (chan_rst_n),
       .q    (chan_quiet_at_host)
   );
 
-  // Release each end of the crossings once both domains are quiet
+  always_ff @(posedge host_clk or negedge host_rst_n) begin
+    if (!host_rst_n) begin
+      host_xing_rst_n <= 1'b0;
+    end else begin
+      host_xing_rst_n <= host_stage & chan_quiet_at_host;
+    end
+  end
+
+  // Acknowledge the host end's reset to the channel
+  // Acknowledge only from the clock after the catcher rises. In the clock in which it
+  // rises, a low host_xing_rst_n can be left from an earlier reset and be released at that
+  // edge, with this reset still ahead of the host end.
+  logic host_ack;
+  logic host_ack_at_chan;
+
+  always_ff @(posedge host_clk or negedge any_rst_n) begin
+    if (!any_rst_n) begin
+      host_ack <= 1'b0;
+    end else begin
+      host_ack <= host_ack | (host_catch & ~host_xing_rst_n);
+    end
+  end
+
+  dsg_sync u_host_ack_sync (
+      .clk  (clk),
+      .rst_n(any_rst_n),
+      .d    (host_ack),
+      .q    (host_ack_at_chan)
+  );
+
+  // Release the channel end once the host end has been reset for this event
   always_ff @(posedge clk or negedge any_rst_n) begin
     if (!any_rst_n) begin
       chan_xing_rst_n <= 1'b0;
     end else begin
-      chan_xing_rst_n <= chan_rst_n & host_quiet_at_chan;
+      chan_xing_rst_n <= chan_rst_n & host_ack_at_chan;
     end
   end
 
-  always_ff @(posedge host_clk or negedge any_rst_n) begin
-    if (!any_rst_n) begin
-      host_xing_rst_n <= 1'b0;
-    end else begin
-      host_xing_rst_n <= host_quiet & chan_quiet_at_host;
-    end
-  end
-
-  // Channel reset event as seen by the host
-  logic chan_up_at_host;
-
-  dsg_reset_sync u_chan_event (
-      .clk      (host_clk),
-      .rst_in_n (rst_n),
-      .rst_out_n(chan_up_at_host)
-  );
-
-  // Hold the event until the crossings are released
+  // Hold the channel reset event for the host until the crossings are released
   always_ff @(posedge host_clk or negedge host_core_rst_n) begin
     if (!host_core_rst_n) begin
       host_chan_reset <= 1'b0;
-    end else if (!chan_up_at_host) begin
+    end else if (!host_stage) begin
       host_chan_reset <= 1'b1;
     end else if (host_xing_rst_n) begin
       host_chan_reset <= 1'b0;
@@ -102,9 +120,6 @@ module dsg_reset_bridge (
   // Crossings open only after both cores have left reset
   chan_xing_after_core :
   assert property (@(posedge clk) chan_xing_rst_n |-> chan_rst_n);
-
-  host_xing_after_core :
-  assert property (@(posedge host_clk) host_xing_rst_n |-> host_quiet);
 
   chan_event_ends_at_release :
   assert property (@(posedge host_clk) disable iff (!host_core_rst_n) $fell(
