@@ -124,23 +124,29 @@ module dsg_cdc_fifo #(
   assign write_wait = wr_valid & ~wr_ready;
   assign read_wait  = rd_valid & ~rd_ready;
 
+  // The valid and pointer checks skip the clock that releases a reset, whose past values were
+  // sampled before the reset cleared the flops. A crossing reset can be low for a single clock.
   write_hold :
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n) write_wait |=> $stable(wr_data));
 
   write_valid_hold :
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) write_wait |=> wr_valid);
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) write_wait |=> !wr_rst_n || wr_valid);
 
   read_hold :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n) read_wait |=> $stable(rd_data));
 
   read_valid_hold :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) read_wait |=> rd_valid);
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) read_wait |=> !rd_rst_n || rd_valid);
 
   write_gray_one_bit :
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) $onehot0(wr_gray ^ $past(wr_gray)));
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_rst_n |-> $onehot0(
+      wr_gray ^ $past(wr_gray)
+  ));
 
   read_gray_one_bit :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) $onehot0(rd_gray ^ $past(rd_gray)));
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_rst_n |-> $onehot0(
+      rd_gray ^ $past(rd_gray)
+  ));
 `endif
 
 endmodule

@@ -164,8 +164,9 @@ module dsg_fmt
   assert property (@(posedge clk) disable iff (!rst_n || !chan_xing_rst_n)
     rec_release |-> outstanding != '0 || (rec_ready && rec_valid));
 
+  // Skip the clock that releases the crossing reset, which can be low for a single clock
   credit_gray_one_bit :
-  assert property (@(posedge host_clk) disable iff (!host_xing_rst_n) $onehot0(
+  assert property (@(posedge host_clk) disable iff (!host_xing_rst_n) host_xing_rst_n |-> $onehot0(
       credit_gray ^ $past(credit_gray)
   ));
 `endif

@@ -117,9 +117,47 @@ module dsg_reset_bridge (
   end
 
 `ifndef SYNTHESIS
-  // Crossings open only after both cores have left reset
+  // Release order
   chan_xing_after_core :
   assert property (@(posedge clk) chan_xing_rst_n |-> chan_rst_n);
+
+  chan_xing_after_ack :
+  assert property (@(posedge clk) disable iff (!any_rst_n) $rose(
+      chan_xing_rst_n
+  ) |-> $past(
+      host_ack_at_chan
+  ));
+
+  host_xing_after_chan_core :
+  assert property (@(posedge host_clk) disable iff (!host_rst_n) $rose(
+      host_xing_rst_n
+  ) |-> $past(
+      host_stage
+  ) && $past(
+      chan_quiet_at_host
+  ));
+
+  // Once acknowledged, the host end is not reset again by the same event. A reset input
+  // that falls in between clears host_ack.
+  host_end_stays_after_ack :
+  assert property (@(posedge host_clk) host_ack && host_xing_rst_n |=> host_xing_rst_n || !host_ack);
+
+  // The host end changes only at a rising host clock edge while host_rst_n is high
+  realtime host_edge_time;
+
+  initial forever @(posedge host_clk) host_edge_time = $realtime;
+
+  always @(host_xing_rst_n) begin
+    if (host_rst_n === 1'b1) begin
+      host_xing_on_edge : assert ($realtime == host_edge_time);
+    end
+  end
+
+  // Channel reset event
+  chan_event_with_host_end :
+  assert property (@(posedge host_clk) disable iff (!host_core_rst_n) $rose(
+      host_chan_reset
+  ) |-> !host_xing_rst_n);
 
   chan_event_ends_at_release :
   assert property (@(posedge host_clk) disable iff (!host_core_rst_n) $fell(

@@ -186,6 +186,11 @@ module dsg_wr
   stream_held_in_reset :
   assert property (@(posedge host_clk) !host_xing_rst_n |=> host_xing_rst_n || !s_axis_tready);
 
+  // A sector cut by the crossing reset is discarded up to its TLAST
+  cut_sector_discarded :
+  assert property (@(posedge host_clk) disable iff (!host_rst_n)
+    !host_open && host_in_sector |=> host_discard || !host_rst_n);
+
   status_held_in_reset :
   assert property (@(posedge clk) !chan_xing_rst_n |=> chan_xing_rst_n || !status_valid);
 
