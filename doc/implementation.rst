@@ -65,8 +65,16 @@ creates the same clocks on the unit's own ``clk`` and ``host_clk`` ports,
 places the APB4, stream, ``irq``, ``stat`` and ``host_*`` ports in the host
 domain and every other port in the channel domain, and cuts the same resets
 as the top level, and the crossing resets ``chan_xing_rst_n`` and
-``host_xing_rst_n`` with them. Its port budgets differ from those of the top
-level, because both ends of a path between two units are units:
+``host_xing_rst_n`` with them. At the top level both crossing resets come from
+registers of the reset bridge, and ``host_xing_rst_n`` asserts from its
+register as well, so its paths through the clear pins of the host end (to
+``s_axis_tready``, for example) are timed as ``host_clk`` paths. ``rst_n``
+reaches only two host flops of the bridge, the catcher and ``host_ack``,
+which feed only the bridge's synchronizers (see :doc:`interface`, section
+Reset bridge).
+
+The port budgets of the unit constraints differ from those of the top level,
+because both ends of a path between two units are units:
 
 .. list-table::
    :header-rows: 1

@@ -98,13 +98,15 @@ Clocks and resets
 
 The two clocks are asynchronous. The streams sustain the top zone's rate
 while ``host_clk`` runs at 125 MHz or more. Both resets are active low and
-asynchronous, and each is released synchronously in its own domain. A reset
-pulse of any length is seen by the other domain, because each reset input
-clears flops in both domains at once and those flops hold the event until the
-other domain has seen it. The two ends of
-every crossing (stream FIFOs, the zone-set bundle, the status and credit
-paths) are held in reset until both domains are out of reset and the
-handshake has completed.
+asynchronous, and each is released synchronously in its own domain.
+``host_rst_n`` clears flops in both domains at once, because the channel core
+is reset with the host. ``rst_n`` clears the channel domain at once, but the
+host logic sees it only on a rising edge of ``host_clk``: a catcher flop holds
+the event and two host stages pass it on (see `Reset bridge`_). A reset pulse
+of any length, even one far shorter than a host clock, is therefore seen in
+both domains. The two ends of every crossing (stream FIFOs, the zone-set
+bundle, the status and credit paths) are held in reset until both domains are
+out of reset and each end has been reset for the same event.
 
 Channel reset alone
    Every sector in flight is aborted and every slot and result entry is
@@ -112,9 +114,13 @@ Channel reset alone
    not started on the read stream are lost, and sequence numbers restart from
    0. If a record is part-way out on the read stream, the host side completes
    that packet with filler words and a status word marked aborted (see
-   below). The write stream holds ``s_axis_tready`` low while the channel is
-   in reset, and the sector it was receiving is discarded up to its
-   ``TLAST``. A sector on the write port stops at once. Registers and the
+   below). ``s_axis_tready`` falls just after the second rising edge of
+   ``host_clk`` after ``rst_n`` falls and stays low until the crossings are
+   released, so beats can still be accepted at the first two edges. Those
+   beats enter the crossing and are lost with it. If one of them carried
+   ``TLAST``, the next sector is received whole. Otherwise the rest of the
+   sector being received is discarded up to its ``TLAST`` once the stream
+   opens again. A sector on the write port stops at once. Registers and the
    zone table keep their contents. The active zone set becomes invalid, and
    the host side sends the selected entry again when the channel leaves reset
    (if a zone was ever committed since the last host reset). A read gate
@@ -139,10 +145,11 @@ Host reset alone
    presented is discarded, and ``srv_result`` reads 0.
 
 No port accepts a transfer while the logic behind it is in reset:
-``s_axis_tready`` is low, ``m_axis_tvalid`` is low, ``wd_valid`` is low, and
-the APB slave answers only after ``host_rst_n`` has been released. The write
-stream and the write-status crossing open one clock after their crossing
-reset is released, from registers that the crossing reset clears.
+``s_axis_tready`` is low while the host end of the crossings is in reset,
+``m_axis_tvalid`` is low, ``wd_valid`` is low, and the APB slave answers only
+after ``host_rst_n`` has been released. The write stream and the write-status
+crossing open one clock after their crossing reset is released, from
+registers that the crossing reset clears.
 
 A gate that is still high when the channel leaves reset counts as a gate that
 rises just after the release. It is refused, because the zone set is not
@@ -153,7 +160,8 @@ The filled packet
 
 The host side completes a packet cut by a channel reset on its own, at the
 pace of ``m_axis_tready``, whether or not the channel is still in reset. The
-words already in the host-side FIFO leave as they are, and the rest of the
+words that reached the output register by the second rising edge of
+``host_clk`` after ``rst_n`` falls leave as they are, and the rest of the
 1,023 data words are 0. The status word carries the sequence number of the
 cut record, reason ``END_ABORTED``, ``aborted`` and ``error``, and 0 in every
 other field (``has_data`` included). The packet counts in ``RECORD_COUNT``,
@@ -164,9 +172,13 @@ The first clock after a reset
 
 The crossings are released only after both domains are out of reset and have
 seen each other (see `Reset bridge`_). In the first host clock after either
-reset ends, ``s_axis_tready`` is therefore still low, and a word offered then
-waits until the write stream opens. The outcome of an access in the first
-clock after a reset is:
+reset ends, ``s_axis_tready`` is therefore low, and a word offered then waits
+until the write stream opens. The exception is a channel reset that ends
+before the second rising edge of ``host_clk`` after ``rst_n`` fell. The host
+end of the crossings still runs up to that edge, as described for a channel
+reset alone above, so a beat offered in the first host clock after such a
+reset is accepted and lost. The outcome of an access in the first clock after
+a reset is:
 
 .. list-table::
    :header-rows: 1
@@ -180,7 +192,9 @@ clock after a reset is:
      - waits with ``PREADY`` low until the slave is released, then completes
        with the reset values
    * - Write-stream beat
-     - not accepted yet
+     - not accepted yet, unless the clock ends at one of the first two
+       rising edges of ``host_clk`` after ``rst_n`` fell, where it is
+       accepted and lost
      - not accepted yet
    * - Read stream
      - a filled packet still open continues, otherwise ``m_axis_tvalid`` is
@@ -1068,8 +1082,9 @@ bit 6 is set, ``ZONE_STATUS`` shows the set as not valid, and once the
 crossings are released the host side commits the selected entry again, with
 the table contents and global settings of that moment and a new epoch. This
 happens only if a zone was committed since the last host reset. A
-``ZONE_SEL`` write while the channel is in reset completes at once and its
-commit is delivered when the crossings are released.
+``ZONE_SEL`` write while ``host_chan_reset`` is high (see `Reset bridge`_)
+completes at once and its commit is delivered when the crossings are
+released.
 
 After a host reset alone, every register returns to its reset value and the
 epoch count restarts. The zone table keeps its contents, because it is not
@@ -1079,42 +1094,131 @@ cleared, and nothing is sent until software writes ``ZONE_SEL``.
 Reset bridge
 ~~~~~~~~~~~~
 
-Each reset input clears, asynchronously, synchronizer flops in both clock
-domains. A reset pulse of any length, even one far shorter than the other
-domain's clock period, is therefore held in the other domain's synchronizer
-until that domain's own clock shifts it out, and is never missed. Every
-release is synchronous to the clock of the domain it releases.
+``host_rst_n`` clears, asynchronously, flops in both clock domains, so the
+channel core and both ends of every crossing enter reset with it. ``rst_n``
+clears the channel domain asynchronously but reaches the host logic only on a
+rising edge of ``host_clk``. It clears only two host flops, the catcher and
+``host_ack``. The catcher feeds only the second stage and ``host_ack``, and
+``host_ack`` feeds only its synchronizer to the channel clock. The catcher
+holds a pulse of any length, even one far shorter than a host clock, until two
+host stages have passed it on. Every release is synchronous to the clock of the
+domain it releases.
+
+.. list-table:: Reset bridge flops
+   :header-rows: 1
+   :widths: 24 12 22 42
+
+   * - Flop
+     - Clock
+     - Cleared by
+     - Next value
+   * - catcher
+     - ``host_clk``
+     - ``rst_n`` or ``host_rst_n``
+     - 1
+   * - second stage
+     - ``host_clk``
+     - ``host_rst_n``
+     - the catcher
+   * - ``chan_rst_n`` seen in the host domain, two flops
+     - ``host_clk``
+     - ``host_rst_n``
+     - ``chan_rst_n``
+   * - ``host_xing_rst_n``
+     - ``host_clk``
+     - ``host_rst_n``
+     - second stage AND synchronized ``chan_rst_n``
+   * - ``host_ack``
+     - ``host_clk``
+     - ``rst_n`` or ``host_rst_n``
+     - ``host_ack`` OR (catcher AND NOT ``host_xing_rst_n``)
+   * - ``host_ack`` synchronizer, two flops
+     - ``clk``
+     - ``rst_n`` or ``host_rst_n``
+     - ``host_ack``
+   * - ``chan_xing_rst_n``
+     - ``clk``
+     - ``rst_n`` or ``host_rst_n``
+     - ``chan_rst_n`` AND synchronized ``host_ack``
+   * - ``host_chan_reset``
+     - ``host_clk``
+     - ``host_core_rst_n``
+     - set while the second stage is low, cleared once ``host_xing_rst_n``
+       is high
+   * - channel core reset synchronizer (``chan_rst_n``), two flops
+     - ``clk``
+     - ``rst_n`` or ``host_rst_n``
+     - 1, shifted through
+   * - host core reset synchronizer (``host_core_rst_n``), two flops
+     - ``host_clk``
+     - ``host_rst_n``
+     - 1, shifted through
+
+In the next table, E1 and E2 are the first and second rising edges of
+``host_clk`` after ``rst_n`` falls, and H1 to H3 the first to third after it
+rises, for a channel reset alone.
 
 .. list-table:: Reset bridge outputs
    :header-rows: 1
-   :widths: 22 12 66
+   :widths: 22 12 30 36
 
    * - Output
      - Domain
      - Asserted
+     - Released
    * - ``chan_rst_n``
      - channel
-     - while ``rst_n`` or ``host_rst_n`` is low, released two channel clocks
-       after both are high
+     - at once when ``rst_n`` or ``host_rst_n`` falls
+     - two channel clocks after both are high
    * - ``host_core_rst_n``
      - host
-     - while ``host_rst_n`` is low, released two host clocks after it rises.
-       A channel reset does not reset it
-   * - ``chan_xing_rst_n``, ``host_xing_rst_n``
-     - channel, host
-     - at once in both domains when either reset input falls. Each is
-       released only after its own domain is out of reset and it has seen,
-       through a synchronizer, that the other domain is out of reset too
+     - at once when ``host_rst_n`` falls, never by ``rst_n``
+     - two host clocks after ``host_rst_n`` rises
+   * - ``chan_xing_rst_n``
+     - channel
+     - at once when ``rst_n`` or ``host_rst_n`` falls
+     - at the channel clock after ``chan_rst_n`` is high and ``host_ack``
+       has passed its synchronizer
+   * - ``host_xing_rst_n``
+     - host
+     - at once when ``host_rst_n`` falls, at E2 for a channel reset alone
+     - at the host clock after the second stage and the synchronized
+       ``chan_rst_n`` are both high, H3 at the earliest
+   * - ``s_axis_tready`` held low
+     - host
+     - with ``host_xing_rst_n``, at E2 for a channel reset alone
+     - one host clock after ``host_xing_rst_n``
    * - ``host_chan_reset``
      - host
-     - high from the host clock after the host side sees a channel reset
-       until ``host_xing_rst_n`` is released
+     - at E2
+     - one host clock after ``host_xing_rst_n``
 
-Both ends of every crossing (stream FIFOs, bundles and toggle
-synchronizers) are reset together by the two crossing resets, so a FIFO
-always starts with both pointers at zero. The two ends are released a few
-clocks apart, and the end released first sees an empty FIFO or a peer that
-does not yet answer until the other end is released.
+``host_ack`` rises at the first rising edge of ``host_clk`` at which the
+catcher is high and ``host_xing_rst_n`` is low, which is H2 or, after a pulse
+that ends before E1, E3. It waits for the catcher because in the clock in
+which the catcher rises a low ``host_xing_rst_n`` can be left over from an
+earlier reset and be released at that edge, and the host end would then still
+have this reset ahead of it. The channel end is therefore released only after
+the host end has been reset for this event and will not be reset again by it,
+for any clock ratio and any pulse length. When ``rst_n`` falls close to a host
+edge, the second stage can resolve late, and every host event above then
+moves one host clock later.
+
+Both ends of every crossing (stream FIFOs, bundles and toggle synchronizers)
+are in reset together for every event. After a channel reset alone the
+channel end is in reset from the fall of ``rst_n`` until after ``host_ack``,
+and the host end from E2 until its own release, so a FIFO always starts with
+both pointers at zero. The two ends are released a few clocks apart, and the
+end released first sees an empty FIFO or a peer that does not yet answer,
+and keeps what it passes until the other end is released.
+
+Up to E2 the host end runs while the channel end is in reset. The channel
+end's flops are cleared through the ``chan_xing_rst_n`` register, one
+register behind the catcher, and reach the host logic through two-flop
+synchronizers, so no value that the reset tore reaches the host logic before
+E3, when its end is already in reset. The channel side must offer no word or
+bundle to a crossing while ``chan_xing_rst_n`` is low, because the host end
+can still read the FIFO storage and a bundle's data up to E2.
 
 Gates after a reset
 ~~~~~~~~~~~~~~~~~~~

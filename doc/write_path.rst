@@ -105,12 +105,13 @@ crosses to the ``WR_STATUS`` register and the interrupt.
        waits for the next accepted gate.
      - ``refused``
    * - Channel reset alone while a sector is being received
-     - ``s_axis_tready`` stays low while the channel is in reset and in the
-       first host clock after it, the FIFO is emptied, and the host side
-       discards the words that follow up to the sector's ``TLAST``. A sector
-       on the write port stops at once. If the last word taken before the
-       reset carried ``TLAST``, nothing is discarded and the next sector is
-       taken whole.
+     - ``s_axis_tready`` falls just after the second rising edge of
+       ``host_clk`` after ``rst_n`` falls and stays low until the crossings
+       are released. The FIFO is emptied, words taken at the first two edges
+       are lost with it, and the host side discards the words that follow
+       up to the sector's ``TLAST``. A sector on the write port stops at
+       once. If the last word taken before ``s_axis_tready`` fell carried
+       ``TLAST``, nothing is discarded and the next sector is taken whole.
      - none, ``WR_COUNT`` is unchanged
    * - Host reset while a sector is being received or written
      - The host side of the stream, the FIFO and the write path are reset,
