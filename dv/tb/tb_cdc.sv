@@ -220,10 +220,18 @@ module tb_cdc;
     end
   end
 
-  // Both ends enter reset together
+  // Check that the host end follows the channel end
+  // A host reset clears both ends at once. A channel reset alone reaches the host end at
+  // the second rising edge of host_clk after it, and never between host edges.
   always @(negedge chan_xing_rst_n) begin
-    #1;
-    if (host_xing_rst_n) fail("channel end of the crossings reset alone");
+    if (!host_rst_n) begin
+      #1;
+      if (host_xing_rst_n) fail("channel end of the crossings reset alone by a host reset");
+    end else begin
+      repeat (2) @(posedge host_clk);
+      #1;
+      if (host_xing_rst_n) fail("host end not reset by the second host edge after a channel reset");
+    end
   end
 
   always @(negedge host_xing_rst_n) begin
