@@ -17,6 +17,7 @@ module dsg_tone_corr
 
   localparam int unsigned LANES = CFG.lanes;
   localparam int unsigned WINDOW = 32 / LANES;
+  localparam int unsigned NEWEST = WINDOW / 2;
   localparam int unsigned PART_W = 10;
   localparam int unsigned SUM_W = 14;
   localparam int unsigned CORR_W = 16;
@@ -84,12 +85,14 @@ module dsg_tone_corr
     end
   end
 
-  // Window sums
+  // Window sums, and the sums of its newest half
   logic signed [SUM_W-1:0] win_in_phase;
   logic signed [SUM_W-1:0] win_quadrature;
   logic        [SUM_W-1:0] win_abs;
   logic        [SUM_W-1:0] win_abs3;
   logic                    win_valid;
+  logic signed [SUM_W-1:0] new_in_phase;
+  logic signed [SUM_W-1:0] new_quadrature;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,30 +101,45 @@ module dsg_tone_corr
       win_abs        <= '0;
       win_abs3       <= '0;
       win_valid      <= 1'b0;
+      new_in_phase   <= '0;
+      new_quadrature <= '0;
     end else begin
       logic signed [SUM_W-1:0] sum_i;
       logic signed [SUM_W-1:0] sum_q;
       logic        [SUM_W-1:0] sum_a;
       logic        [SUM_W-1:0] sum_a3;
+      logic signed [SUM_W-1:0] half_i;
+      logic signed [SUM_W-1:0] half_q;
       sum_i  = '0;
       sum_q  = '0;
       sum_a  = '0;
       sum_a3 = '0;
+      half_i = '0;
+      half_q = '0;
       for (int w = 0; w < WINDOW; w++) begin
         sum_i  = sum_i + SUM_W'($signed(hist_in_phase[w]));
         sum_q  = sum_q + SUM_W'($signed(hist_quadrature[w]));
         sum_a  = sum_a + SUM_W'(hist_abs[w]);
         sum_a3 = sum_a3 + SUM_W'(hist_abs[w]) + SUM_W'({hist_abs[w], 1'b0});
+        if (w < NEWEST) begin
+          half_i = half_i + SUM_W'($signed(hist_in_phase[w]));
+          half_q = half_q + SUM_W'($signed(hist_quadrature[w]));
+        end
       end
       win_in_phase   <= sum_i;
       win_quadrature <= sum_q;
       win_abs        <= sum_a;
       win_abs3       <= sum_a3;
       win_valid      <= &hist_valid;
+      new_in_phase   <= half_i;
+      new_quadrature <= half_q;
     end
   end
 
   // Tone test and result register
+  // The measurement takes the newest half of the window only. The tone test can pass
+  // with a single clock of tone after an erased gap, and once it has held for W/2 + 1
+  // clocks the newest half lies in the preamble whatever came before it.
   logic [SUM_W+3:0] tone_energy;
 
   assign tone_energy = ((SUM_W + 4)'(magnitude(
@@ -137,8 +155,8 @@ module dsg_tone_corr
       corr.valid <= win_valid;
       corr.tone       <= win_valid && (win_abs >= SUM_W'(TONE_FLOOR))
                          && (tone_energy >= (SUM_W + 4)'(win_abs3));
-      corr.in_phase <= CORR_W'(win_in_phase);
-      corr.quadrature <= CORR_W'(win_quadrature);
+      corr.in_phase <= CORR_W'($signed({new_in_phase, 1'b0}));
+      corr.quadrature <= CORR_W'($signed({new_quadrature, 1'b0}));
     end
   end
 
