@@ -187,8 +187,11 @@ a reset is:
      - After a channel reset
      - After a host reset
    * - APB transfer
-     - completes with no wait state. ``ZONE_STATUS`` shows the set not
-       valid, and ``busy`` if a zone was committed since the last host reset
+     - completes with no wait state. A transfer that starts at E3 (the
+       third rising edge of ``host_clk`` after ``rst_n`` fell, see
+       `Reset bridge`_) or later reads ``ZONE_STATUS`` with the set not
+       valid, and ``busy`` if a zone was committed since the last host reset.
+       One that starts earlier reads it as it was before the reset
      - waits with ``PREADY`` low until the slave is released, then completes
        with the reset values
    * - Write-stream beat
@@ -1082,8 +1085,10 @@ carries, with the reset values of ``CTRL``, ``SM1``, ``SM2`` and ``SM_LEN``
 and with epoch 1.
 
 After a channel reset alone, the registers and the zone table keep their
-contents and ``set.valid`` is cleared in the channel domain. ``INT_STATUS``
-bit 6 is set, ``ZONE_STATUS`` shows the set as not valid, and once the
+contents and ``set.valid`` is cleared in the channel domain. At E3, one host
+clock after ``host_chan_reset`` rises (see `Reset bridge`_), ``INT_STATUS``
+bit 6 is set and ``ZONE_STATUS`` shows the set as not valid (and ``busy`` if
+a resend is due), and once the
 crossings are released the host side commits the selected entry again, with
 the table contents and global settings of that moment and a new epoch. This
 happens only if a zone was committed since the last host reset. A
@@ -1159,7 +1164,7 @@ domain it releases.
      - ``host_rst_n``
      - 1, shifted through
 
-In the next table, E1 and E2 are the first and second rising edges of
+In the next table, E1 to E3 are the first to third rising edges of
 ``host_clk`` after ``rst_n`` falls, and H1 to H3 the first to third after it
 rises, for a channel reset alone.
 
