@@ -12,14 +12,6 @@ set input_max_share 0.4
 set output_max_share 0.7
 set io_min 20
 
-# Match ports of the host domain by name, every other port is in the channel domain
-set host_pattern {^(host_.*|psel|penable|pwrite|paddr|pwdata|pstrb|pprot|pready|prdata|pslverr|irq|m_axis_.*|s_axis_.*|stat_valid|stat)(\[.*\])?$}
-
-# Match inputs that only assert resets
-# The gate ports of a unit are driven by the output register of the gate
-# synchronizer, so they are timed like any other channel input.
-set async_pattern {^(rst_n|host_rst_n|chan_xing_rst_n|host_xing_rst_n)$}
-
 # Create the clocks that the unit has
 set clocks {}
 if {[llength [get_ports -quiet clk]] > 0} {
@@ -53,36 +45,61 @@ foreach clock $clocks {
   }
 }
 
-# Sort ports by domain
-set clk_inputs {}
-set host_inputs {}
-set async_inputs {}
-foreach port [all_inputs -no_clocks] {
-  set name [get_name $port]
-  if {[regexp $async_pattern $name]} {
-    lappend async_inputs $name
+# Find the clocks of the registers behind each port
+# An input takes the clock of the registers that it reaches, at their data or
+# reset pins, and an output the clock of the registers that its paths start
+# from. A unit with one clock has nothing to look up.
+set port_clocks [dict create]
+if {[llength $clocks] == 1} {
+  foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
+    dict set port_clocks [get_name $port] $clocks
   }
-  if {[lsearch -exact $clocks host_clk] >= 0 && [regexp $host_pattern $name]} {
-    lappend host_inputs $name
-  } else {
-    lappend clk_inputs $name
+} else {
+  foreach clock $clocks {
+    set ends [concat [all_registers -clock $clock -data_pins] [all_registers -clock $clock -async_pins]]
+    foreach pin [get_fanin -to $ends -startpoints_only] {
+      dict lappend port_clocks [get_full_name $pin] $clock
+    }
+    foreach pin [get_fanout -from [all_registers -clock $clock -output_pins] -endpoints_only] {
+      dict lappend port_clocks [get_full_name $pin] $clock
+    }
   }
 }
-set clk_outputs {}
-set host_outputs {}
-foreach port [all_outputs] {
-  set name [get_name $port]
-  if {[lsearch -exact $clocks host_clk] >= 0 && [regexp $host_pattern $name]} {
-    lappend host_outputs $name
-  } else {
-    lappend clk_outputs $name
+
+# Sort the ports by clock
+# The reset bridge takes the block's reset pins, which reach registers of both
+# clocks and are cut with the other resets below. A port that reaches no
+# register, such as an unread bit of the zone set, is left untimed and counted.
+set inputs [dict create clk {} host_clk {}]
+set outputs [dict create clk {} host_clk {}]
+set untimed {}
+foreach {direction ports} [list inputs [all_inputs -no_clocks] outputs [all_outputs]] {
+  foreach port $ports {
+    set name [get_name $port]
+    set found {}
+    if {[dict exists $port_clocks $name]} {
+      set found [lsort -unique [dict get $port_clocks $name]]
+    }
+    if {[llength $found] == 1} {
+      dict lappend $direction $found $name
+    } elseif {[llength $found] == 0} {
+      lappend untimed $name
+    } elseif {$direction eq "inputs" && $name in {rst_n host_rst_n}} {
+      continue
+    } else {
+      error "dsg_unit.sdc: port $name reaches registers of both clocks"
+    }
   }
+}
+if {[llength $untimed] > 0} {
+  puts "dsg_unit.sdc: [llength $untimed] port bits reach no register and are left untimed,\
+    among them [lrange $untimed 0 3]"
 }
 
 # Apply input and output delays from the reference pin
 # A clock without a register of its own keeps its port delays at the ideal
 # edge, and the sign-off report fails such a run.
-proc apply_port_delays {command clock period share ports} {
+proc apply_port_delays {command clock max ports} {
   if {[llength $ports] == 0} {
     return
   }
@@ -90,15 +107,24 @@ proc apply_port_delays {command clock period share ports} {
   if {[dict exists $::reference_pins $clock]} {
     set reference [list -reference_pin [dict get $::reference_pins $clock]]
   }
-  $command -max [expr {$share * $period}] -clock $clock {*}$reference [get_ports $ports]
+  $command -max $max -clock $clock {*}$reference [get_ports $ports]
   $command -min $::io_min -clock $clock {*}$reference [get_ports $ports]
 }
-apply_port_delays set_input_delay clk $clk_period $input_max_share $clk_inputs
-apply_port_delays set_output_delay clk $clk_period $output_max_share $clk_outputs
-apply_port_delays set_input_delay host_clk $host_period $input_max_share $host_inputs
-apply_port_delays set_output_delay host_clk $host_period $output_max_share $host_outputs
+foreach clock $clocks {
+  set period [expr {$clock eq "clk" ? $clk_period : $host_period}]
+  apply_port_delays set_input_delay $clock [expr {$input_max_share * $period}] \
+    [dict get $inputs $clock]
+  apply_port_delays set_output_delay $clock [expr {$output_max_share * $period}] \
+    [dict get $outputs $clock]
+}
 
 # Cut the resets for the reason given in dsg_top.sdc
+set async_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {[get_name $port] in {rst_n host_rst_n chan_xing_rst_n host_xing_rst_n}} {
+    lappend async_inputs [get_name $port]
+  }
+}
 if {[llength $async_inputs] > 0} {
   set_false_path -from [get_ports $async_inputs]
 }
