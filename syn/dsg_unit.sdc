@@ -67,11 +67,14 @@ if {[llength $clocks] == 1} {
 }
 
 # Sort the ports by clock
-# The reset bridge takes the block's reset pins, which reach registers of both
-# clocks and are cut with the other resets below. A port that reaches no
-# register, such as an unread bit of the zone set, is left untimed and counted.
+# Every reset port of a unit but the reset bridge's is driven by a register of
+# the bridge and is timed like any other input. Only the bridge takes the
+# block's reset pins, which reach registers of both clocks and assert and
+# release asynchronously, so they are cut. A port that reaches no register,
+# such as an unread bit of the zone set, is left untimed and counted.
 set inputs [dict create clk {} host_clk {}]
 set outputs [dict create clk {} host_clk {}]
+set async_inputs {}
 set untimed {}
 foreach {direction ports} [list inputs [all_inputs -no_clocks] outputs [all_outputs]] {
   foreach port $ports {
@@ -85,7 +88,7 @@ foreach {direction ports} [list inputs [all_inputs -no_clocks] outputs [all_outp
     } elseif {[llength $found] == 0} {
       lappend untimed $name
     } elseif {$direction eq "inputs" && $name in {rst_n host_rst_n}} {
-      continue
+      lappend async_inputs $name
     } else {
       error "dsg_unit.sdc: port $name reaches registers of both clocks"
     }
@@ -118,13 +121,7 @@ foreach clock $clocks {
     [dict get $outputs $clock]
 }
 
-# Cut the resets for the reason given in dsg_top.sdc
-set async_inputs {}
-foreach port [all_inputs -no_clocks] {
-  if {[get_name $port] in {rst_n host_rst_n chan_xing_rst_n host_xing_rst_n}} {
-    lappend async_inputs [get_name $port]
-  }
-}
+# Cut the block's reset pins at the reset bridge
 if {[llength $async_inputs] > 0} {
   set_false_path -from [get_ports $async_inputs]
 }
