@@ -14,10 +14,17 @@ set io_min 20
 create_clock -name clk -period $clk_period [get_ports clk]
 create_clock -name host_clk -period $host_period [get_ports host_clk]
 
-# The clocks are asynchronous. Every crossing goes through a two-flop
-# synchronizer, a gray-pointer FIFO or a handshaked bundle that holds its data
-# stable until acknowledged, so no path between them needs timing.
-set_clock_groups -asynchronous -group {clk} -group {host_clk}
+# Bound the paths between the two clocks
+# The clocks are asynchronous, but the bits of a gray pointer must all arrive
+# within one period of the reading clock, and the FIFO words and bundle data
+# read beside a synchronized pointer or toggle must settle before it has passed
+# the two synchronizer flops. Every path from one clock to the other therefore
+# gets one period of the capturing clock without clock latency, and no hold
+# check, in place of a clock group.
+set_max_delay $host_period -ignore_clock_latency -from [get_clocks clk] -to [get_clocks host_clk]
+set_max_delay $clk_period -ignore_clock_latency -from [get_clocks host_clk] -to [get_clocks clk]
+set_false_path -hold -from [get_clocks clk] -to [get_clocks host_clk]
+set_false_path -hold -from [get_clocks host_clk] -to [get_clocks clk]
 
 # List ports by domain
 set clk_inputs [get_ports {adc_valid adc_sample* read_gate write_gate servo_gate rst_n}]

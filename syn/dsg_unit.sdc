@@ -23,9 +23,18 @@ if {[llength [get_ports -quiet host_clk]] > 0} {
   lappend clocks host_clk
 }
 
-# Keep the two clocks asynchronous, as at the top level
+# Bound the paths between the two clocks
+# The clocks are asynchronous, but the bits of a gray pointer must all arrive
+# within one period of the reading clock, and the FIFO words and bundle data
+# read beside a synchronized pointer or toggle must settle before it has passed
+# the two synchronizer flops. Every path from one clock to the other therefore
+# gets one period of the capturing clock without clock latency, and no hold
+# check, in place of a clock group.
 if {[llength $clocks] == 2} {
-  set_clock_groups -asynchronous -group {clk} -group {host_clk}
+  set_max_delay $host_period -ignore_clock_latency -from [get_clocks clk] -to [get_clocks host_clk]
+  set_max_delay $clk_period -ignore_clock_latency -from [get_clocks host_clk] -to [get_clocks clk]
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks host_clk]
+  set_false_path -hold -from [get_clocks host_clk] -to [get_clocks clk]
 }
 
 # Pick the reference pin of each clock's port delays
