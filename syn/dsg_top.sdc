@@ -5,10 +5,17 @@ set clk_period 2222
 set host_period 2222
 
 # Take 40% of the period for the logic outside each port and leave 60% inside.
-# The minimum is one clock-to-output of a neighbouring flop, so hold is still
-# checked at every port after the clock tree is built.
 set io_max_share 0.4
-set io_min 20
+
+# Set the minimum delays from the registers outside the block. An input is
+# driven by a register whose clock-to-output is more than 20 ps. The host's
+# registers and the input registers of the front end and write driver are taken
+# to be ASAP7 registers, clocked at the edge that the port delays refer to and
+# reached through no logic, so an output's minimum is their worst hold time
+# negated, 19.4 ps at WC and 6.0 ps at BC in the platform's Liberty files, and
+# the larger serves both corners.
+set input_min 20
+set output_min -20
 
 # Create the two clocks
 create_clock -name clk -period $clk_period [get_ports clk]
@@ -34,13 +41,13 @@ set host_outputs [get_ports {pready prdata* pslverr m_axis_tvalid m_axis_tdata* 
 
 # Apply input and output delays
 set_input_delay -max [expr {$io_max_share * $clk_period}] -clock clk $clk_inputs
-set_input_delay -min $io_min -clock clk $clk_inputs
+set_input_delay -min $input_min -clock clk $clk_inputs
 set_output_delay -max [expr {$io_max_share * $clk_period}] -clock clk $clk_outputs
-set_output_delay -min $io_min -clock clk $clk_outputs
+set_output_delay -min $output_min -clock clk $clk_outputs
 set_input_delay -max [expr {$io_max_share * $host_period}] -clock host_clk $host_inputs
-set_input_delay -min $io_min -clock host_clk $host_inputs
+set_input_delay -min $input_min -clock host_clk $host_inputs
 set_output_delay -max [expr {$io_max_share * $host_period}] -clock host_clk $host_outputs
-set_output_delay -min $io_min -clock host_clk $host_outputs
+set_output_delay -min $output_min -clock host_clk $host_outputs
 
 # Both resets assert asynchronously and are released through reset
 # synchronizers, and the three gates enter through two-flop synchronizers.

@@ -10,7 +10,15 @@ set host_period 2222
 # output port therefore fails.
 set input_max_share 0.4
 set output_max_share 0.7
-set io_min 20
+
+# Set the minimum delays from the register at the far end. An input is driven
+# by another unit's register, whose clock-to-output is more than 20 ps. An
+# output may reach another unit's register through no logic, so its minimum is
+# that register's hold time, negated. The worst hold of a rising-edge ASAP7 RVT
+# register in the platform's Liberty files is 19.4 ps at WC and 6.0 ps at BC,
+# and the larger serves both corners.
+set input_min 20
+set output_min -20
 
 # Create the clocks that the unit has
 set clocks {}
@@ -111,7 +119,7 @@ if {[llength $untimed] > 0} {
 # Apply input and output delays from the reference pin
 # A clock without a register of its own keeps its port delays at the ideal
 # edge, and the sign-off report fails such a run.
-proc apply_port_delays {command clock max ports} {
+proc apply_port_delays {command clock max min ports} {
   if {[llength $ports] == 0} {
     return
   }
@@ -120,13 +128,13 @@ proc apply_port_delays {command clock max ports} {
     set reference [list -reference_pin [dict get $::reference_pins $clock]]
   }
   $command -max $max -clock $clock {*}$reference [get_ports $ports]
-  $command -min $::io_min -clock $clock {*}$reference [get_ports $ports]
+  $command -min $min -clock $clock {*}$reference [get_ports $ports]
 }
 foreach clock $clocks {
   set period [expr {$clock eq "clk" ? $clk_period : $host_period}]
-  apply_port_delays set_input_delay $clock [expr {$input_max_share * $period}] \
+  apply_port_delays set_input_delay $clock [expr {$input_max_share * $period}] $input_min \
     [dict get $inputs $clock]
-  apply_port_delays set_output_delay $clock [expr {$output_max_share * $period}] \
+  apply_port_delays set_output_delay $clock [expr {$output_max_share * $period}] $output_min \
     [dict get $outputs $clock]
 }
 
