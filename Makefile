@@ -205,7 +205,7 @@ equivalence:
 GATE_BUILD   ?= small
 GATE_NETLIST ?= build/syn/$(GATE_BUILD)/dsg_top/dsg_top.v
 GATE_TOP     ?= dsg_top
-GATE_OUTPUTS ?= fe_phase,fe_gain,fe_pole,wd_valid,wd_nrz,wd_precomp,s_axis_tready,m_axis_tvalid,pready,pslverr,irq
+GATE_OUTPUTS ?= fe_phase,fe_gain,fe_pole,wd_valid,wd_nrz,wd_precomp,s_axis_tready,m_axis_tvalid,m_axis_tlast,pready,pslverr,irq,srv_valid
 gate-x:
 	$(call GATE_SIM,x $(GATE_NETLIST) $(GATE_TOP) build/gate/x_$(GATE_TOP)_$(GATE_BUILD) $(GATE_OUTPUTS))
 
