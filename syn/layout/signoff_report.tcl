@@ -83,4 +83,28 @@ foreach corner $::env(CORNERS) {
     report_checks -path_delay $delay -corner $corner -format slack_only >> $report_file
   }
 }
-puts "signoff: figures in $report_file"
+
+# Give the recovery and removal slack at each corner
+# These checks form the asynchronous path group. The timer lists every group
+# where that group is missing, which the summary refuses.
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {recovery max removal min} {
+    set channel [open $report_file a]
+    puts $channel "== $check $corner"
+    close $channel
+    report_checks -path_delay $delay -corner $corner -path_group asynchronous -format slack_only \
+      >> $report_file
+  }
+}
+# Write the worst path of each group and check at each corner
+set paths_file $::env(REPORTS_DIR)/6_signoff_paths.rpt
+close [open $paths_file w]
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set channel [open $paths_file a]
+    puts $channel "== $check $corner"
+    close $channel
+    report_checks -path_delay $delay -corner $corner -group_path_count 1 >> $paths_file
+  }
+}
+puts "signoff: figures in $report_file, worst paths in $paths_file"

@@ -8,6 +8,8 @@ import sys
 from pathlib import Path
 
 PERIOD_PS = 2222
+CORNERS = ("WC", "BC")
+ASYNC_GROUP = "asynchronous"
 ROOT = Path(__file__).resolve().parent.parent.parent
 LAYOUTS = ROOT / "build" / "syn" / "layout"
 
@@ -30,20 +32,32 @@ def sections(report):
     return parts
 
 
-def worst_slack(parts, key):
+def group_slacks(parts, key):
     if key not in parts:
         raise Missing(f"no section '{key}'")
-    slacks = []
+    slacks = {}
     for line in parts[key]:
         if line.startswith("Group") or set(line.strip()) == {"-"}:
             continue
-        match = re.fullmatch(r"\s*(\S+)\s+(-?[0-9.]+)\s*", line)
+        match = re.fullmatch(r"\s*(\S+(?: \S+)*)\s+(-?[0-9.]+)\s*", line)
         if not match:
             raise Missing(f"line not understood in '{key}': {line.strip()}")
-        slacks.append(float(match.group(2)))
+        slacks[match.group(1)] = float(match.group(2))
+    return slacks
+
+
+def worst_slack(parts, key):
+    slacks = [slack for group, slack in group_slacks(parts, key).items() if group != ASYNC_GROUP]
     if not slacks:
         raise Missing(f"no path group in '{key}'")
     return min(slacks)
+
+
+def async_slack(parts, key):
+    slacks = group_slacks(parts, key)
+    if list(slacks) != [ASYNC_GROUP]:
+        raise Missing(f"'{key}' holds {', '.join(slacks) or 'no group'}, not the {ASYNC_GROUP} group alone")
+    return slacks[ASYNC_GROUP]
 
 
 def routing(parts):
@@ -127,9 +141,11 @@ def summarize(layout):
     parts = sections(layout / "reports" / base / "6_signoff.rpt")
     nets, unrouted = routing(parts)
     drc = drc_count(layout / "logs" / base)
-    setup_wc = worst_slack(parts, "setup WC")
-    hold_wc = worst_slack(parts, "hold WC")
-    hold_bc = worst_slack(parts, "hold BC")
+    slacks = {}
+    for check, reader in (("setup", worst_slack), ("hold", worst_slack),
+                          ("recovery", async_slack), ("removal", async_slack)):
+        for corner in CORNERS:
+            slacks[check, corner] = reader(parts, f"{check} {corner}")
     references = []
     for clock in clocks:
         pin = reference(parts, clock)
@@ -137,11 +153,15 @@ def summarize(layout):
         early_bc, late_bc = insertion(parts, clock, "BC")
         references.append(f"  {clock:8} reference {pin}, insertion WC {early_wc:.1f} to {late_wc:.1f}, "
                           f"BC {early_bc:.1f} to {late_bc:.1f}")
-    met = unrouted == 0 and drc == 0 and min(setup_wc, hold_wc, hold_bc) >= 0
+    met = unrouted == 0 and drc == 0 and min(slacks.values()) >= 0
     routed = "routed" if unrouted == 0 else f"{unrouted} of {nets} nets unrouted"
-    line = (f"{design:28} {routed:>22}  drc {drc:<5} setup WC {setup_wc:+8.1f}  "
-            f"hold WC {hold_wc:+7.1f}  hold BC {hold_bc:+7.1f}  {'met' if met else 'MISSED'}")
-    return "\n".join([line] + references), met
+    line = (f"{design:28} {routed:>22}  drc {drc:<5} setup WC {slacks['setup', 'WC']:+8.1f}  "
+            f"hold WC {slacks['hold', 'WC']:+7.1f}  hold BC {slacks['hold', 'BC']:+7.1f}  "
+            f"{'met' if met else 'MISSED'}")
+    checks = "  " + "  ".join(f"{check} {corner} {slacks[check, corner]:+.1f}"
+                              for check, corner in (("setup", "BC"), ("recovery", "WC"), ("recovery", "BC"),
+                                                    ("removal", "WC"), ("removal", "BC")))
+    return "\n".join([line, checks] + references), met
 
 
 def layout_folder(run):
