@@ -20,10 +20,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
 # A second attempt at a unit may set its own utilization and density
-# dsg_agc has 1,128 port bits on 1,280 cells, and at 45% its die edge holds
-# only 964 pin positions, so its core is placed at 25%.
+# dsg_agc has 1,378 port bits on 1,265 cells, and at 25% its die edge holds
+# only 1,256 pin positions, so its core is placed at 18%.
 ifeq ($(LAYOUT_UNIT),dsg_agc)
-CORE_UTILIZATION ?= 25
+CORE_UTILIZATION ?= 18
 endif
 CORE_UTILIZATION ?= 45
 PLACE_DENSITY    ?= 0.60
