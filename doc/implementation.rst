@@ -32,41 +32,107 @@ unit of the ASAP7 libraries.
        ``host_rst_n``
 
 Every input and output has a maximum delay of 40% of its clock's period
-(889 ps) and a minimum delay of 20 ps. The block is expected to sit between
-registered neighbours, and 40% leaves them room for a flop, some logic and the
-wire to the pin. The minimum of 20 ps stands for the clock-to-output of a
-neighbouring flop, so hold is checked at every port once the clock tree
-exists.
+(889 ps). The block is expected to sit between registered neighbours, and
+40% leaves them room for a flop, some logic and the wire to the pin. Every
+input has a minimum delay of 20 ps, which stands for the clock-to-output of
+the neighbouring flop. Every output has a minimum delay of -20 ps, so its data
+must not change until 20 ps after the clock edge. This is the hold time of the
+register that reads it, with no logic between the pin and that register. The
+host's registers and the input registers of the front end and the write driver
+are assumed to be ASAP7 registers clocked at the edge that the port delays
+refer to. The worst hold time of a rising-edge ASAP7 RVT register in the
+platform's Liberty files is 19.4 ps at WC and 6.0 ps at BC, and the larger
+applies at both corners.
 
-The constraints hold two exceptions:
+The constraints hold three exceptions:
 
 .. list-table::
    :header-rows: 1
 
    * - Exception
      - Reason
-   * - ``set_clock_groups -asynchronous`` between ``clk`` and ``host_clk``
-     - Every crossing goes through a two-flop synchronizer, a gray-pointer
-       FIFO or a bundle whose data is held stable until it is acknowledged.
+   * - ``set_max_delay -ignore_clock_latency`` of one period of the capturing
+       clock (2,222 ps) on every path from ``clk`` to ``host_clk`` and from
+       ``host_clk`` to ``clk``
+     - The clocks are asynchronous, but not every crossing is a one-bit
+       synchronizer. The bits of a gray pointer of ``dsg_cdc_fifo`` must
+       arrive within one period of the reading clock, and the FIFO word read
+       beside the pointer and the data of ``dsg_cdc_bundle`` (the zone set,
+       the active set, the write status and the servo result) must settle
+       before the pointer or toggle has passed the two synchronizer flops.
+       The bound replaces a clock group, which would leave these paths
+       untimed.
+   * - ``set_false_path -hold`` between ``clk`` and ``host_clk``, both ways
+     - The clocks have no fixed phase, so no hold check between them means
+       anything.
    * - ``set_false_path -from`` ``rst_n``, ``host_rst_n``, ``read_gate``,
        ``write_gate`` and ``servo_gate``
      - The resets assert asynchronously and are released through reset
        synchronizers, and the gates enter through two-flop synchronizers.
        Their port delays only document the budget.
 
+Both synthesis and the router take the bound between the clocks. Synthesis
+checks the setup of each bounded path against 2,222 ps less the capturing
+register's setup time, and the router reports these paths in a path group of
+their own (``path delay``), which ``make pnr-report`` counts among the setup
+checks.
+
 Synthesis leaves the reset and clock nets unbuffered, and the layout buffers
 them. A timer that reads the synthesized netlist before placement therefore
 shows the recovery checks at the reset pins far late. Until placement, you
 should read only the timing of the data pins. From placement on, recovery and
-removal are timed like any other check.
+removal are timed like any other check, and ``make pnr-report`` gives both at
+each corner.
 
 Units are synthesized and laid out alone with ``syn/dsg_unit.sdc``. It
-creates the same clocks on the unit's own ``clk`` and ``host_clk`` ports,
-places the APB4, stream, ``irq``, ``stat`` and ``host_*`` ports in the host
-domain and every other port in the channel domain, and cuts the same resets
-as the top level, and the crossing resets ``chan_xing_rst_n`` and
-``host_xing_rst_n`` with them. Its port budgets differ from those of the top
-level, because both ends of a path between two units are units:
+creates the same clocks on the unit's own ``clk`` and ``host_clk`` ports and
+bounds the paths between them as the top level does. Every port of a unit
+with both clocks takes the clock of the registers behind it: an input the
+clock of the registers whose data or reset pins it reaches, an output the
+clock of the registers from which its paths start. Synthesis and the router
+look these registers up when they read the constraints. In the four units
+with both clocks, the ports fall into the domains below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Ports timed against ``host_clk``
+     - Ports timed against ``clk``
+   * - ``dsg_regs``
+     - ``host_rst_n``, ``host_xing_rst_n``, ``host_chan_reset``, APB4,
+       ``irq``, ``stat_valid``, ``stat``, ``stat_rd_info``, ``srv_valid``,
+       ``srv_result``
+     - ``rst_n``, ``chan_xing_rst_n``, ``chan_idle``, ``set``,
+       ``set_load``, ``zone_busy``, ``overrun_pulse``,
+       ``wr_status_valid``, ``wr_status``, ``srv_res_send``, ``srv_res``,
+       ``srv_res_busy``
+   * - ``dsg_fmt``
+     - ``host_rst_n``, ``host_xing_rst_n``, ``host_chan_reset``, the read
+       stream, ``stat_valid``, ``stat``, ``stat_rd_info``
+     - ``rst_n``, ``chan_xing_rst_n``, ``rec_valid``, ``rec``,
+       ``rec_ready``, ``rec_release``, ``res_rd``, ``res_data``
+   * - ``dsg_wr``
+     - ``host_rst_n``, ``host_xing_rst_n``, the write stream
+     - ``rst_n``, ``chan_xing_rst_n``, ``read_gate``, ``write_gate``,
+       ``set``, ``srv_hold``, ``zone_busy``, ``idle``, ``status_valid``,
+       ``status``, ``wd_*``
+   * - ``dsg_reset_bridge``
+     - ``host_core_rst_n``, ``host_xing_rst_n``, ``host_chan_reset``
+     - ``chan_rst_n``, ``chan_xing_rst_n``
+
+A port that reaches no register, such as a bit of the zone set that the unit
+does not read or ``pprot``, gets no delay, and the constraints print how many
+there are. A port that reaches registers of both clocks stops the layout
+and makes synthesis warn, except for ``rst_n`` and ``host_rst_n`` of ``dsg_reset_bridge``. These are
+the block's own reset pins, and they are cut as at the top level. Every
+other reset port of a unit (``rst_n``, ``host_rst_n``, ``chan_xing_rst_n``
+and ``host_xing_rst_n``) is driven by a register of the reset bridge inside
+``dsg_top`` and is timed like any other input of its clock, so the release
+of every reset is checked for recovery and removal.
+
+The port budgets of a unit differ from those of the top level, because both
+ends of a path between two units are units:
 
 .. list-table::
    :header-rows: 1
@@ -81,14 +147,16 @@ level, because both ends of a path between two units are units:
      - 60% behind the port
    * - Output
      - 70% of the period (1,555.4 ps)
-     - 20 ps
+     - -20 ps
      - 30% ahead of the port
 
 The two ends of a path between units therefore use 90% of the period, and
 10% is left for the route between them. A unit output must come from a
 register or close to it. A combinational path from an input port to an
 output port of the same unit fails, as it should, because at the top level
-it would join two budgets of 60% and 30% to a third.
+it would join two budgets of 60% and 30% to a third. The minimum output delay
+of -20 ps is the hold time of the ASAP7 register that reads the output in the
+next unit, as at the top level.
 
 The gate inputs of the units (``read_gate`` and ``write_gate`` of
 ``dsg_acq``, ``dsg_wr`` and ``dsg_eq``, and ``srv_gate`` of ``dsg_srv``)
