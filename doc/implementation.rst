@@ -1041,8 +1041,9 @@ estimate as well.
    * - ``make pnr-report``
      - Prints one line per run: whether every net is routed, the router's DRC
        count, the worst setup slack at WC and the worst hold slack at WC and
-       BC. Below it, each clock's reference pin and the clock's insertion
-       delay at that pin at WC and BC.
+       BC. Below it come the setup slack at BC and the recovery and removal
+       slacks at WC and BC, and each clock's reference pin with the clock's
+       insertion delay at that pin at WC and BC.
      - the terminal
    * - ``make equivalence``
      - Proves each routed netlist equal to its RTL.
@@ -1073,23 +1074,30 @@ setup at the slow corner (``WC``) and hold at both corners (``WC`` and
 ``BC``), and takes the LEF and Liberty of every RAM macro that the netlist
 places, with a halo of 2 µm. The platform gives the macros one Liberty model,
 so they are timed with the same model at both corners. The SDC is
-``syn/dsg_unit.sdc``, with a maximum and a minimum delay on every port. A
-second attempt at a unit can set its own ``CORE_UTILIZATION`` and
-``PLACE_DENSITY`` in the environment of the layout step. ``dsg_agc`` is
-placed at 25% utilization, because its 1,128 port bits need more pin
-positions than the edge of its die holds at 45%.
+``syn/dsg_unit.sdc``, with a maximum and a minimum delay on every port that
+reaches a register. A second attempt at a unit can set its own
+``CORE_UTILIZATION`` and ``PLACE_DENSITY`` in the environment of the layout
+step. ``dsg_agc`` is placed at 18% utilization, because its 1,378 port bits
+need more pin positions than the edge of its die holds at 25% (1,256).
 
 After the flow's final report, ``syn/layout/signoff_report.tcl`` writes
 ``6_signoff.rpt`` into the run's reports. It counts the signal nets with two
 or more pins and no wire, names the reference pin of each clock's port
 delays as the constraints in use give it, gives the clock's early and late
 arrival at that pin at each corner, and gives the worst slack of each path
-group at each corner from the extracted parasitics. ``make pnr-report``
-(``syn/layout/signoff_summary.py``) reads that file, the router's DRC count
-and the final constraints. It fails a run whose report, section or clock is
-missing, whose line it cannot read, whose clock is not 2,222 ps, that has a
-port delay without a reference pin or a clock with more than one, or that
-has an unrouted net, a DRC or a negative slack.
+group for setup and hold at each corner from the extracted parasitics. The
+recovery and removal checks form the ``asynchronous`` path group, and the
+report gives that group alone in a section of its own for each check and
+corner. ``6_signoff_paths.rpt`` beside it holds the worst path of each group,
+check and corner. ``make pnr-report`` (``syn/layout/signoff_summary.py``)
+reads the report, the router's DRC count and the final constraints. It takes
+setup and hold from the clock groups and the bounded paths between the
+clocks (``path delay``), and recovery and removal from their own sections. It
+fails a run whose report, section or clock is missing, whose recovery or
+removal section holds anything but the ``asynchronous`` group, whose line it
+cannot read, whose clock is not 2,222 ps, that has a port delay without a
+reference pin or a clock with more than one, or that has an unrouted net, a
+DRC or a negative setup, hold, recovery or removal slack at either corner.
 
 Equivalence
 ~~~~~~~~~~~
