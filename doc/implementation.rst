@@ -4,7 +4,9 @@ Implementation
 The design is synthesized for the slow corner of the ASAP7 PDK (RVT cells,
 SS libraries) with both clocks at 450 MHz. The RAM wrappers place every array
 of more than 4,096 bits in the platform's fakeram macros, and smaller arrays
-are built from flip-flops. The tools in use, their versions and the scripts
+are built from flip-flops. In the two-port wrapper (``dsg_ram_1r1w``) a read
+and a write of one address in one clock read the old word, and rdata holds
+while re is low. The tools in use, their versions and the scripts
 that run them are described in ``tools/README.rst``.
 
 Constraints
@@ -124,12 +126,16 @@ with both clocks, the ports fall into the domains below.
 A port that reaches no register, such as a bit of the zone set that the unit
 does not read or ``pprot``, gets no delay, and the constraints print how many
 there are. A port that reaches registers of both clocks stops the layout
-and makes synthesis warn, except for ``rst_n`` and ``host_rst_n`` of ``dsg_reset_bridge``. These are
-the block's own reset pins, and they are cut as at the top level. Every
-other reset port of a unit (``rst_n``, ``host_rst_n``, ``chan_xing_rst_n``
-and ``host_xing_rst_n``) is driven by a register of the reset bridge inside
-``dsg_top`` and is timed like any other input of its clock, so the release
-of every reset is checked for recovery and removal.
+and makes synthesis warn, except for ``rst_n`` and ``host_rst_n`` of
+``dsg_reset_bridge``. These are the block's own reset pins, and they are cut
+as at the top level. ``rst_n`` reaches only two host flops of the bridge, the
+catcher and ``host_ack``, which feed only the bridge's synchronizers (see
+:doc:`interface`, section Reset bridge). Every other reset port of a unit
+(``rst_n``, ``host_rst_n``, ``chan_xing_rst_n`` and ``host_xing_rst_n``) is
+driven by a register of the reset bridge inside ``dsg_top`` and is timed like
+any other input of its clock, so the assertion and the release of every reset
+are timed through the clear pins (to ``s_axis_tready`` of ``dsg_wr``, for
+example) and checked for recovery and removal.
 
 The port budgets of a unit differ from those of the top level, because both
 ends of a path between two units are units:
