@@ -250,13 +250,13 @@ Results
 -------
 
 Both builds were synthesized by one ``make synth`` call on commit
-``e0d3934``, whole and unit by unit: ``dsg_top`` and each of the thirteen
-units of each build, under the unit constraints of the Constraints section.
-The call took 16 minutes on two threads, one build after the other. Slacks
-are in picoseconds at the slow corner. The estimate is the figure that the
-target checks. The ideal-clock columns give the worst path of each clock as
-timed with ideal clocks and no buffering. Every array of more than 4,096
-bits was placed in macros in every run.
+``66d382d``, whole and unit by unit: ``dsg_top`` and each of the thirteen
+units of each build, under the constraints of the Constraints section. The
+call took 14 minutes on two threads, one build after the other, beside other
+work on a shared machine. Slacks are in picoseconds at the slow corner. The
+estimate is the figure that the target checks. The ideal-clock columns give
+the worst path of each clock as timed with ideal clocks and no buffering.
+Every array of more than 4,096 bits was placed in macros in every run.
 
 Large build:
 
@@ -272,116 +272,116 @@ Large build:
      - ``clk``, ideal
      - ``host_clk``, ideal
    * - ``dsg_top``
-     - 2,289,913
-     - 422,824
-     - 705,485
-     - 187
-     - +26
-     - -131
-     - +11
+     - 2,354,918
+     - 431,494
+     - 716,114
+     - 188
+     - +3
+     - -229
+     - -143
    * - ``dsg_reset_bridge``
-     - 32
-     - 15
-     - 7
+     - 31
+     - 14
+     - 6
      - 0
      - +453
      - +553
-     - +565
+     - +558
    * - ``dsg_regs``
-     - 19,255
-     - 5,748
-     - 3,880
-     - 2
-     - +2
-     - +505
-     - -28
-   * - ``dsg_dfe``
-     - 3,374
-     - 493
-     - 516
-     - 0
-     - +89
+     - 22,277
+     - 6,723
+     - 4,733
+     - 3
      - +29
+     - +505
+     - -104
+   * - ``dsg_dfe``
+     - 4,025
+     - 781
+     - 646
+     - 0
+     - +43
+     - -26
      - -
    * - ``dsg_eq``
-     - 35,567
-     - 5,269
-     - 5,699
+     - 76,215
+     - 9,986
+     - 11,893
      - 0
-     - +2
-     - -76
+     - +3
+     - -184
      - -
    * - ``dsg_tim``
-     - 6,993
-     - 832
-     - 991
+     - 6,047
+     - 618
+     - 846
      - 0
-     - +7
-     - +52
+     - +15
+     - -128
      - -
    * - ``dsg_agc``
      - 1,265
      - 218
      - 191
      - 0
-     - +206
-     - +171
+     - +180
+     - +164
      - -
    * - ``dsg_acq``
-     - 22,784
-     - 3,377
-     - 3,517
+     - 22,926
+     - 3,401
+     - 3,537
      - 0
-     - +15
-     - -91
+     - +14
+     - -106
      - -
    * - ``dsg_sbuf``
-     - 28,711
-     - 5,989
-     - 228,078
+     - 30,486
+     - 6,451
+     - 228,405
      - 92
-     - +24
-     - +6
+     - +16
+     - -82
      - -
    * - ``dsg_det``
-     - 1,875,088
-     - 344,126
-     - 272,819
+     - 1,877,513
+     - 344,127
+     - 273,176
      - 0
-     - +38
-     - -66
+     - +23
+     - -34
      - -
    * - ``dsg_ldpc``
-     - 230,431
+     - 227,424
      - 41,962
-     - 178,362
+     - 178,093
      - 93
-     - +2
-     - +246
+     - +5
+     - +16
      - -
    * - ``dsg_fmt``
-     - 5,063
-     - 1,336
-     - 772
+     - 6,381
+     - 1,716
+     - 972
      - 0
-     - +39
-     - +193
-     - +481
+     - +52
+     - +153
+     - +168
    * - ``dsg_wr``
-     - 44,645
+     - 44,249
      - 7,320
-     - 6,354
+     - 6,231
      - 0
-     - +5
-     - -31
-     - +369
+     - +7
+     - -90
+     - +383
    * - ``dsg_srv``
-     - 26,553
-     - 6,578
-     - 4,538
+     - 26,574
+     - 6,579
+     - 4,541
      - 0
-     - +141
-     - +83
+     - +122
+     - +125
      - -
 
 Small build:
@@ -398,155 +398,142 @@ Small build:
      - ``clk``, ideal
      - ``host_clk``, ideal
    * - ``dsg_top``
-     - 1,351,101
-     - 254,264
-     - 502,832
+     - 1,350,817
+     - 254,750
+     - 503,150
      - 158
-     - +21
-     - -167
-     - -40
+     - +3
+     - -184
+     - +5
    * - ``dsg_reset_bridge``
-     - 32
-     - 15
-     - 7
+     - 31
+     - 14
+     - 6
      - 0
      - +453
      - +553
-     - +565
+     - +558
    * - ``dsg_regs``
-     - 19,285
-     - 5,748
-     - 3,881
+     - 19,459
+     - 5,759
+     - 3,900
      - 2
      - +64
      - +505
-     - +18
+     - +26
    * - ``dsg_dfe``
-     - 2,149
-     - 350
-     - 331
+     - 4,025
+     - 781
+     - 646
      - 0
-     - +89
-     - +35
+     - +43
+     - -26
      - -
    * - ``dsg_eq``
-     - 12,785
+     - 12,773
      - 2,258
      - 2,090
      - 0
-     - +63
-     - +44
+     - +96
+     - +106
      - -
    * - ``dsg_tim``
-     - 5,405
-     - 749
-     - 782
+     - 4,563
+     - 479
+     - 621
      - 0
-     - +6
-     - +23
+     - +28
+     - -120
      - -
    * - ``dsg_agc``
-     - 1,055
+     - 1,051
      - 181
-     - 158
+     - 157
      - 0
-     - +278
-     - +285
+     - +282
+     - +240
      - -
    * - ``dsg_acq``
-     - 15,836
-     - 2,703
-     - 2,515
+     - 15,818
+     - 2,724
+     - 2,520
      - 0
-     - +4
-     - -90
+     - +44
+     - -32
      - -
    * - ``dsg_sbuf``
-     - 25,508
-     - 5,807
-     - 162,502
+     - 27,308
+     - 6,249
+     - 162,813
      - 63
-     - +21
-     - +65
+     - +0
+     - -161
      - -
    * - ``dsg_det``
-     - 977,328
-     - 181,258
-     - 142,070
+     - 976,436
+     - 181,259
+     - 142,135
      - 0
-     - +32
-     - -99
+     - +4
+     - -145
      - -
    * - ``dsg_ldpc``
-     - 230,431
+     - 227,424
      - 41,962
-     - 178,362
+     - 178,093
      - 93
-     - +2
-     - +246
+     - +5
+     - +16
      - -
    * - ``dsg_fmt``
-     - 5,063
-     - 1,336
-     - 772
+     - 5,624
+     - 1,496
+     - 857
      - 0
-     - +39
-     - +193
-     - +481
+     - +51
+     - +208
+     - +269
    * - ``dsg_wr``
-     - 44,009
+     - 44,146
      - 7,297
-     - 6,241
+     - 6,254
      - 0
-     - +6
-     - +1
-     - +367
-   * - ``dsg_srv``
-     - 19,235
-     - 4,991
-     - 3,337
-     - 0
-     - +65
+     - +23
      - +25
+     - +365
+   * - ``dsg_srv``
+     - 19,228
+     - 4,992
+     - 3,336
+     - 0
+     - +72
+     - +37
      - -
 
 Every run of both builds meets 450 MHz by the estimate, so ``make synth``
-passes on both builds. The netlist of every unit other than ``dsg_regs`` is
-identical to that of the ``make synth`` call on ``ad474f7``, in both builds.
-Since that commit the RTL changed only in the servo format registers of
-``dsg_regs`` and in an assertion of ``dsg_srv``, which synthesis does not
-read.
+passes on both builds. The margins are thin: both tops meet the estimate by
+3 ps and the small build's ``dsg_sbuf`` by 0 ps. The latest path of both tops
+by the estimate runs from an engine's merge flag into its statistics sums
+(``u_det.g_engine[14].u_engine.u_stats`` large, ``g_engine[7]`` small).
 
-A servo format write now takes its decode, its old word and its refusal
-from registers that are loaded in every clock with ``psel`` high. The path
-from the ``paddr`` port into the servo format registers, which on
-``ad474f7`` made the small ``dsg_top`` miss the estimate by 12 ps (-298 ps
-with ideal clocks), no longer appears among the worst paths or endpoints of
-either top. The worst ``host_clk`` path of ``dsg_top`` now
-runs from ``paddr`` into the copy word of the host registers
-(``u_regs.u_host.copy_word[3]``), +11 ps large and -40 ps small with ideal
-clocks, and such paths meet the estimate by 227 ps (large) and 317 ps
-(small). The ``dsg_regs`` unit alone meets the estimate by only 2 ps in the
-large build (64 ps small), from ``paddr`` with its full unit budget of
-889 ps into ``u_host.copy_active``.
-
-The latest path of both tops by the estimate runs from an engine's level
-merge flag into its level sums (``u_det.g_engine[7].u_engine.u_stats``),
-+26 ps large and +21 ps small. With ideal clocks the worst ``clk`` path of
-``dsg_top`` runs inside ``dsg_eq`` in the large build (``u_eq.acc[192]`` to
-``u_eq.acc[204]``, -131 ps) and inside ``dsg_dfe`` in the small build
-(``u_dfe.asym_coef[7]`` to ``u_dfe.dfe_sample[24]``, -167 ps). The negative
-ideal-clock figures of the unit runs either start at an input port with
-its full budget (``set`` in the large ``dsg_wr``, ``dfe_sample`` in the
-large ``dsg_eq``, ``stat_valid`` in the large ``dsg_regs``) or run
-between registers: the gap levels of ``dsg_acq`` (-91 ps large, -90 ps
-small) and the statistics sums into the step registers of ``dsg_det``
-(-66 ps large, -99 ps small). ``dsg_fmt`` and ``dsg_ldpc`` take the build
-configuration but use none of its fields, so their figures are the same in
-both builds. No output of ``dsg_top`` is reached from an input through
-logic alone (``ports_through.txt``), and no output path of ``dsg_top``
-fails with ideal clocks (``ports_to.txt``), ``srv_valid`` and ``srv_result``
-included.
+With ideal clocks the worst ``clk`` path of the large ``dsg_top`` runs inside
+the second reader's ``dsg_dfe`` (``g_reader[1].u_dfe.asym_coef[1]`` to
+``dfe_sample[17]``, -229 ps), and that of the small ``dsg_top`` inside an
+engine's statistics (``level_merge_q`` to ``sums_q``, -184 ps). The worst
+``host_clk`` path of the large ``dsg_top`` runs from ``paddr``, with the full
+input budget of 889 ps, through the address decode into the write data of the
+zone table's macro (-143 ps). The same kind of path meets by 5 ps in the small
+build. The negative ideal-clock figures of the unit runs either start at an
+input port with its full budget (``dfe_sample`` in the large ``dsg_eq``,
+``corr`` in ``dsg_tim``, ``cap_req`` and ``dec_rsp`` in ``dsg_sbuf``, ``set``
+in the large ``dsg_wr``, ``paddr`` in the large ``dsg_regs``) or run between
+registers: the gap levels of ``dsg_acq``, the correction stage of
+``dsg_dfe`` and the statistics sums into the step registers of ``dsg_det``.
+``dsg_ldpc`` takes the build configuration but uses none of its fields, so
+its figures are the same in both builds. No output of ``dsg_top`` is reached
+from an input through logic alone (``ports_through.txt``), and no output path
+of ``dsg_top`` fails with ideal clocks (``ports_to.txt``), ``srv_valid`` and
+``srv_result`` included.
 
 Critical paths
 --------------
@@ -1097,8 +1084,9 @@ report gives that group alone in a section of its own for each check and
 corner. ``6_signoff_paths.rpt`` beside it holds the worst path of each group,
 check and corner. ``make pnr-report`` (``syn/layout/signoff_summary.py``)
 reads the report, the router's DRC count and the final constraints. It takes
-setup and hold from the clock groups and the bounded paths between the
-clocks (``path delay``), and recovery and removal from their own sections. It
+setup and hold from the path groups of the clocks and of the bounded paths
+between the clocks (``path delay``), and recovery and removal from their own
+sections. It
 fails a run whose report, section or clock is missing, whose recovery or
 removal section holds anything but the ``asynchronous`` group, whose line it
 cannot read, whose clock is not 2,222 ps, that has a port delay without a
@@ -1129,7 +1117,8 @@ models, without timing, and every flop starting at X. It holds the inputs at zer
 and both resets low for 16 clocks, releases them, and after 64 clocks checks
 for 64 clocks that every listed output is 0 or 1. The list is ``fe_phase``,
 ``fe_gain``, ``fe_pole``, ``wd_valid``, ``wd_nrz``, ``wd_precomp``,
-``s_axis_tready``, ``m_axis_tvalid``, ``pready``, ``pslverr`` and ``irq``.
+``s_axis_tready``, ``m_axis_tvalid``, ``m_axis_tlast``, ``pready``,
+``pslverr``, ``irq`` and ``srv_valid``.
 An unknown bit fails the run. ``GATE_TOP`` and ``GATE_OUTPUTS`` take another
 netlist, where an empty list checks every output.
 
@@ -1164,38 +1153,34 @@ in the stages that take one sample of each lane (the sample registers, the
 lane positions, the DFT products and the symbol sums), which are half as
 wide, and every other
 stage is the same in both builds. A flat layout of the whole
-detector (1,837,957 cells) is not planned. It is taken at a reduced size of
+detector (1,877,513 cells) is not planned. It is taken at a reduced size of
 the same RTL, ``large:dsg_det+engines=2`` (two engines in place of sixteen,
-304,773 cells), which holds the set, the update and two complete engines,
+313,796 cells), which holds the set, the update and two complete engines,
 and its set alone, ``large:dsg_det_set``. The sixteen engines are copies of
 one module, so the two-engine run times every path of an engine and of the
-set. ``large:dsg_det_engine`` (one engine alone) cannot be placed: its
-14,440 port bits need more pin positions than the 7,912 on the edge of its
-die at 45% utilization.
+set. ``large:dsg_det_engine`` (one engine alone) could not be placed on the
+RTL before two-reader combining, and it was not tried again: its 14,440 port
+bits needed more pin positions than the 7,912 on the edge of its die at 45%
+utilization.
 
 Layout results
 ~~~~~~~~~~~~~~
 
-``large:dsg_regs`` was synthesized with ``make pnr-synth``, laid out with
+Every run was synthesized with ``make pnr-synth``, laid out with
 ``make pnr PNR_CORES=2``, read back with ``make pnr-report`` and proved with
-``make equivalence`` on commit ``e0d3934``, each with
-``PNR_RUNS=large:dsg_regs``. Every other run stands on commit ``ad474f7``,
-because its netlist has not changed since. The netlist of every other unit
-that ``make synth`` synthesizes on ``e0d3934`` is identical to the one laid
-out, and ``make pnr-synth`` on ``e0d3934`` gave the same netlists for
-``large:dsg_det+engines=2`` and ``large:dsg_det_set`` as those laid out.
-``large:dsg_det_set`` was synthesized and laid out on commit ``c99e936``,
-whose RTL differs from ``ad474f7`` only in the engine's statistics, which
-the set does not hold. The runs on ``ad474f7`` were synthesized by
-``make pnr-synth PNR_RUNS=<runs>``, laid out with
-``make pnr PNR_RUNS=<run> PNR_CORES=2``, read back with ``make pnr-report``
-and proved with ``make equivalence``, two runs at a time on a shared
-machine. Every run is under the unit constraints of the Constraints
-section, in which the gate ports of the units are timed, and took the layout
-settings of ``syn/layout/config.mk``. Slacks are in picoseconds at 450 MHz. The insertion delay is the latest
-arrival of the clock's rising edge at the run's reference pin, at WC and at
-BC, in picoseconds, given for each clock where a unit has two. The layout
-times are only a guide.
+``make equivalence``, each with ``PNR_RUNS=<run>``, under the constraints of
+the Constraints section and the layout settings of ``syn/layout/config.mk``.
+Eleven runs were made on the RTL of commit ``b0d1221``. The four runs whose
+units take the reset bridge's outputs or hold it (``dsg_reset_bridge``,
+``dsg_regs``, ``dsg_fmt`` and ``dsg_wr``) were made on ``66d382d``, which
+adds the reset bridge that asserts the host end of the crossings on a host
+clock edge. That commit changes no other unit's logic, and ``make synth`` and
+``make pnr-synth`` on it give the same netlists for the other eleven runs as
+those laid out. Two runs were taken at a time, largest first, on a shared
+machine. The eleven took 21 minutes and the four 2 minutes. Slacks are in picoseconds at
+450 MHz. The insertion delay is the latest arrival of the clock's rising edge
+at the run's reference pin, at WC and at BC, given for each clock where a
+unit has two. The layout and proof times are only a guide.
 
 .. list-table::
    :header-rows: 1
@@ -1204,136 +1189,195 @@ times are only a guide.
      - Setup, WC
      - Hold, WC
      - Hold, BC
+     - Recovery, WC/BC
+     - Removal, WC/BC
      - Reference insertion, WC/BC
-     - Nets, router DRC
+     - Signal nets, router DRC
      - Proof
      - Layout time
+     - RTL
    * - ``large:dsg_reset_bridge``
-     - +513.6
-     - +64.0
-     - +24.3
-     - clk 28/14; host_clk 29/15
-     - all routed, 0
+     - +513.4
+     - +66.6
+     - +30.9
+     - +2,141.9/+2,186.0
+     - +64.1/+24.3
+     - clk 28/14; host_clk 28/14
+     - all 48 routed, 0
      - equivalent (1 s)
-     - 39 s
+     - 23 s
+     - ``66d382d``
    * - ``large:dsg_regs``
-     - +188.5
-     - +24.1
-     - +16.5
-     - clk 144/88; host_clk 182/101
-     - all routed, 0
-     - equivalent (4 s)
-     - 59 s
+     - +164.4
+     - +22.8
+     - +15.6
+     - +923.7/+1,133.2
+     - +29.6/+25.6
+     - clk 146/92; host_clk 155/96
+     - all 26,169 routed, 0
+     - equivalent (3 s)
+     - 46 s
+     - ``66d382d``
    * - ``large:dsg_dfe``
-     - +418.7
-     - +11.1
-     - +14.2
-     - 90/50
-     - all routed, 0
+     - +354.5
+     - +11.8
+     - +13.6
+     - +1,201.9/+1,256.1
+     - +57.9/+35.4
+     - 83/51
+     - all 5,383 routed, 0
      - equivalent (3 s)
-     - 37 s
+     - 26 s
+     - ``b0d1221``
    * - ``large:dsg_eq``
-     - +157.6
-     - +22.1
-     - +15.8
-     - 165/104
-     - all routed, 0
-     - equivalent (26 s)
-     - 81 s
-   * - ``small:dsg_eq``
-     - +185.7
-     - +14.0
-     - +12.3
-     - 125/80
-     - all routed, 0
-     - equivalent (17 s)
-     - 73 s
-   * - ``large:dsg_tim``
-     - +200.8
-     - +26.9
-     - +19.2
-     - 91/56
-     - all routed, 0
-     - equivalent (13 s)
-     - 39 s
-   * - ``large:dsg_agc``
-     - +415.7
-     - +11.3
-     - +14.8
-     - 68/36
-     - all routed, 0
-     - equivalent (1 s)
-     - 40 s
-   * - ``large:dsg_acq``
-     - +418.1
-     - +20.3
-     - +15.3
-     - 137/85
-     - all routed, 0
-     - equivalent (8 s)
+     - +129.2
+     - +21.7
+     - +17.9
+     - +587.0/+964.8
+     - +144.8/+85.4
+     - 212/123
+     - all 103,827 routed, 0
+     - equivalent (29 s)
      - 128 s
+     - ``b0d1221``
+   * - ``small:dsg_eq``
+     - +208.8
+     - +18.6
+     - +16.8
+     - +929.7/+1,133.2
+     - +52.9/+34.0
+     - 124/74
+     - all 16,087 routed, 0
+     - equivalent (7 s)
+     - 34 s
+     - ``b0d1221``
+   * - ``large:dsg_tim``
+     - +163.9
+     - +26.4
+     - +19.1
+     - +1,107.0/+1,228.5
+     - +80.3/+43.6
+     - 80/51
+     - all 8,032 routed, 0
+     - equivalent (5 s)
+     - 28 s
+     - ``b0d1221``
+   * - ``large:dsg_agc``
+     - +398.1
+     - +10.2
+     - +14.3
+     - +1,234.2/+1,287.4
+     - +41.2/+29.6
+     - 71/39
+     - all 1,878 routed, 0
+     - equivalent (2 s)
+     - 24 s
+     - ``b0d1221``
+   * - ``large:dsg_acq``
+     - +468.3
+     - +12.0
+     - +13.7
+     - +837.7/+1,080.0
+     - +61.6/+41.8
+     - 158/98
+     - all 27,309 routed, 0
+     - equivalent (8 s)
+     - 67 s
+     - ``b0d1221``
    * - ``large:dsg_sbuf``
-     - +103.1
-     - +14.9
-     - +11.5
-     - 905/537
-     - all routed, 0
-     - equivalent (21 s)
-     - 851 s
+     - +155.1
+     - +15.7
+     - +17.0
+     - +346.2/+833.2
+     - +192.8/+84.2
+     - 889/513
+     - all 95,024 routed, 0
+     - equivalent (10 s)
+     - 371 s
+     - ``b0d1221``
    * - ``large:dsg_det+engines=2``
-     - +360.5
-     - +16.5
-     - +11.6
-     - 395/234
-     - all routed, 0
-     - equivalent (103 s)
-     - 680 s
+     - +406.6
+     - +13.5
+     - +10.0
+     - +495.5/+910.0
+     - +252.3/+139.2
+     - 394/238
+     - all 375,581 routed, 0
+     - equivalent (155 s)
+     - 414 s
+     - ``b0d1221``
    * - ``large:dsg_det_set``
-     - +336.3
-     - +5.9
-     - +9.3
-     - 280/170
-     - all routed, 0
-     - equivalent (67 s)
-     - 208 s
+     - +246.2
+     - +16.9
+     - +10.4
+     - +884.3/+1,108.9
+     - +42.2/+27.5
+     - 217/132
+     - all 122,186 routed, 0
+     - equivalent (28 s)
+     - 156 s
+     - ``b0d1221``
+   * - ``large:dsg_det_engine``
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not placed
+     - not run
+     - -
+     - -
    * - ``large:dsg_ldpc``
-     - +178.2
-     - +26.6
-     - +7.4
-     - 559/347
-     - all routed, 0
-     - equivalent (137 s)
-     - 865 s
+     - +295.6
+     - +24.0
+     - +2.7
+     - +533.8/+943.3
+     - +259.7/+143.9
+     - 496/298
+     - all 315,972 routed, 0
+     - equivalent (112 s)
+     - 611 s
+     - ``b0d1221``
    * - ``large:dsg_fmt``
-     - +273.1
-     - +26.1
-     - +18.9
-     - clk 90/56; host_clk 42/28
-     - all routed, 0
-     - equivalent (3 s)
-     - 60 s
+     - +270.7
+     - +25.2
+     - +17.4
+     - +1,116.3/+1,222.9
+     - +30.5/+22.1
+     - clk 98/60; host_clk 75/42
+     - all 7,414 routed, 0
+     - equivalent (1 s)
+     - 31 s
+     - ``66d382d``
    * - ``large:dsg_wr``
-     - +153.0
-     - +21.1
-     - +15.3
-     - clk 178/115; host_clk 93/59
-     - all routed, 0
-     - equivalent (12 s)
-     - 87 s
+     - +134.4
+     - +13.1
+     - +13.0
+     - +1,055.8/+1,203.5
+     - +16.6/+14.5
+     - clk 166/103; host_clk 87/54
+     - all 47,381 routed, 0
+     - equivalent (9 s)
+     - 69 s
+     - ``66d382d``
    * - ``large:dsg_srv``
-     - +395.3
-     - +20.9
-     - +14.1
-     - 157/94
-     - all routed, 0
-     - equivalent (17 s)
-     - 94 s
+     - +378.2
+     - +22.0
+     - +15.9
+     - +690.8/+1,003.1
+     - +43.7/+32.2
+     - 157/96
+     - all 32,026 routed, 0
+     - equivalent (8 s)
+     - 58 s
+     - ``b0d1221``
 
-Every run meets 450 MHz with every net routed, no router DRC and positive
-setup and hold slack at both corners, and every routed netlist is proved
-equal to its RTL, the RAM macros of ``dsg_regs``, ``dsg_sbuf`` and
-``dsg_ldpc`` compared at their pins. Each run met at its first attempt. The
-worst paths, from the final report of each layout, are the following:
+Every run meets 450 MHz at its first attempt, with every net routed, no
+router DRC and no negative setup, hold, recovery or removal slack at WC or
+BC, and every routed netlist is proved equal to its RTL, the RAM macros of
+``dsg_regs``, ``dsg_sbuf`` and ``dsg_ldpc`` compared at their pins. The
+worst paths, from ``6_signoff_paths.rpt`` of each layout, are the following:
 
 .. list-table::
    :header-rows: 1
@@ -1341,76 +1385,84 @@ worst paths, from the final report of each layout, are the following:
    * - Run
      - Worst setup path, WC
      - Worst hold path (corner)
+     - Worst removal path, BC
    * - ``large:dsg_reset_bridge``
+     - ``u_chan_core.chain[1]`` to ``chan_rst_n``
+     - ``u_host_core.chain[0]`` to ``u_host_core.chain[1]`` (BC)
      - ``u_host_core.chain[1]`` to ``host_chan_reset``
-     - ``u_host_core.chain[1]`` to ``host_chan_reset`` (BC)
    * - ``large:dsg_regs``
-     - ``stat_valid`` to ``u_host.error_count[31]``
-     - ``srv_res[182]`` to ``u_srv_xing.hold[182]`` (BC)
+     - ``stat_valid`` to ``u_host.error_count[30]``
+     - ``srv_res[30]`` to ``u_srv_xing.hold[30]`` (BC)
+     - ``host_xing_rst_n`` to ``u_srv_xing.ack_toggle``
    * - ``large:dsg_dfe``
-     - ``adc_sample[2]`` to ``port_clips[2]``
-     - ``set[636]`` to ``asym_coef[3]`` (WC)
+     - ``adc_sample[12]`` to ``port_clips[2]``
+     - ``adc_sample[14]`` to ``port_sample[14]`` (WC)
+     - ``rst_n`` to ``port_square[29]``
    * - ``large:dsg_eq``
-     - ``dfe_sample[8]`` to ``product[1384]``
-     - ``ta_erase`` to ``u_erase.erase_line[0]`` (BC)
+     - ``dfe_sample[9]`` to ``u_fir.product[988]``
+     - ``loop_ctl[3]`` to ``u_guard.over_field_1`` (BC)
+     - ``rst_n`` to ``u_primary_taps.update[32]``
    * - ``small:dsg_eq``
-     - ``dfe_sample[0]`` to ``product[502]``
-     - ``loop_ctl[6]`` to ``u_track.gate_q`` (BC)
+     - ``dfe_sample[8]`` to ``u_fir.product[484]``
+     - ``set[1032]`` to ``u_primary_taps.acc[63]`` (BC)
+     - ``rst_n`` to ``u_guard.over_valid_1``
    * - ``large:dsg_tim``
-     - ``set_load`` to ``phase_acc[14]``
-     - ``set[649]`` to ``saved_freq[0]`` (BC)
+     - ``set_load`` to ``phase_acc[18]``
+     - ``set[900]`` to ``saved_freq[13]`` (BC)
+     - ``rst_n`` to ``prod_diff[0]``
    * - ``large:dsg_agc``
-     - ``servo_on`` to ``fe_gain[2]``
-     - ``loop_ctl[6]`` to ``u_track.gate_q`` (WC)
+     - ``servo_on`` to ``fe_gain[4]``
+     - ``set[274]`` to ``servo_gain[2]`` (WC)
+     - ``rst_n`` to ``lane_err[68]``
    * - ``large:dsg_acq``
-     - ``set[909]`` to ``u_sync.gap_newer[1]``
-     - ``set[382]`` to ``loop_ctl[2]`` (BC)
+     - ``u_sync.sync_closed`` to ``ref_preamble``
+     - ``eq_sample[13]`` to ``delay_line[0][14]`` (WC)
+     - ``rst_n`` to ``u_sync.err[1][5][9]``
    * - ``large:dsg_sbuf``
-     - ``u_recq.take_seq[0]`` to ``rec[0]``
-     - ``cap_sample[4]`` to ``u_mem.assembly[132]`` (BC)
+     - ``u_recq.take_seq[3]`` to ``rec[35]``
+     - ``cap_sample[2]`` to ``u_mem.assembly[130]`` (WC)
+     - ``rst_n`` to ``u_mem.pend``
    * - ``large:dsg_det+engines=2``
-     - ``u_set.norm_q[137]`` to ``u_set.run_q[280]``
-     - ``req[58]`` to ``u_set.desc_q[58]`` (BC)
+     - ``slot_q[0]`` to ``ext_rd[8]``
+     - ``req[98]`` to ``u_set.desc_q[98]`` (BC)
+     - ``rst_n`` to ``g_engine[0].u_engine.tag_q[9][9]``
    * - ``large:dsg_det_set``
-     - ``desc[45]`` to ``seed_norm_q[18]``
-     - ``sums[1745]`` to ``sums_q[1745]`` (WC)
+     - ``desc[48]`` to ``seed_norm_q[18]``
+     - ``sums[1443]`` to ``sums_q[1443]`` (BC)
+     - ``rst_n`` to ``desc_q[93]``
    * - ``large:dsg_ldpc``
-     - ``state[0]`` to ``chn_rd[0]``
-     - ``u_cnu.fin[2348]`` to a RAM macro of ``u_cmp`` (BC)
+     - ``state[0]`` to ``chn_rd[10]``
+     - ``u_cnu.fin[251]`` to a RAM macro of ``u_cmp`` (BC)
+     - ``rst_n`` to ``rd3[18]``
    * - ``large:dsg_fmt``
      - ``u_credit_sync.q[4]`` to ``rec_release``
-     - ``rec[15]`` to ``u_chan.cur[15]`` (BC)
+     - ``rec[40]`` to ``u_chan.cur[40]`` (BC)
+     - ``rst_n`` to ``u_chan.cur[33]``
    * - ``large:dsg_wr``
-     - ``set[913]`` to ``u_frame.data_word[2]``
+     - ``set[1160]`` to ``u_frame.data_word[18]``
      - ``read_gate`` to ``u_frame.read_gate_reg`` (BC)
+     - ``host_rst_n`` to ``host_in_sector``
    * - ``large:dsg_srv``
-     - ``step[2]`` to ``u_nco.lane_step[213]``
-     - ``dfe_sample[10]`` to ``sample_reg[10]`` (BC)
+     - ``step[2]`` to ``u_nco.lane_step[214]``
+     - ``dfe_sample[16]`` to ``sample_reg[16]`` (BC)
+     - ``rst_n`` to ``u_sym.weak_piece[42]``
 
-The gate ports are now timed, and they meet in every unit that has one. The
-worst hold path of ``dsg_wr`` runs from its ``read_gate`` port into the gate
-register of the framer (+15.3 ps at BC). ``dsg_agc`` again places its core
-at 25% utilization, and its pins fit with the wider zone set. Against the
-layouts before ``ad474f7``, setup slack at WC fell by 64 ps in
-``dsg_sbuf`` and rose by 135 ps in ``dsg_acq`` and by 90 ps in the large
-``dsg_eq``. With the servo format registers of ``e0d3934``, ``dsg_regs``
-meets setup at WC by 188.5 ps, 103.9 ps less than on ``ad474f7``, and its
-worst path now runs from the ``stat_valid`` port with its full input budget
-into the error counter, where on ``ad474f7`` it ran from a zone set bit to
-its port.
+The reset ports of the units are timed, and in every unit but the reset
+bridge the worst recovery and removal paths start at a reset port. Removal
+is the closest of the four checks in several units, because a reset port
+reaches its registers through few buffers: +14.5 ps at BC in ``dsg_wr``, from
+``host_rst_n`` into the write stream's sector flag, and +22.1 ps in
+``dsg_fmt``. The bounded paths between the clocks meet with room to spare.
+Their worst slack at WC is +1,855.4 ps in ``dsg_wr``, +1,885.1 ps in
+``dsg_fmt``, +1,992.6 ps in ``dsg_regs`` and +2,070.0 ps in
+``dsg_reset_bridge``, because each of these paths runs from one register
+through a few gates to the next. The closest hold of all runs, +2.7 ps at BC
+in ``dsg_ldpc``, ends at a RAM macro pin, which is timed with the platform's
+one macro model at both corners. No worst hold path ends at an output port,
+so every unit output holds its value for 20 ps after the clock at the
+reference pin, the hold of the register that reads it.
 
-``dsg_det+engines=2`` was also laid out on ``c99e936``, before the change to
-the statistics. It met with +379.9 ps setup at WC and +10.3 ps and +8.1 ps
-hold at WC and BC, its worst setup path then running from an engine's merge
-flag into its level sums, and it was proved equal to that RTL.
-
-Every ``make pnr-synth`` call on ``ad474f7`` and earlier failed at its end
-on the summary of its build, which also reads the ``dsg_top`` row. The large
-``dsg_top`` row missed the estimate on ``c99e936`` or was still being written
-by a ``make synth`` call that ran at the same time, and the small
-``dsg_top`` missed it on ``ad474f7``. The calls on ``e0d3934`` passed,
-because both tops now meet the estimate (see Results). Every synthesis of a
-run finished, and every run meets the estimate:
+Every synthesis of a run finished and meets the estimate:
 
 .. list-table::
    :header-rows: 1
@@ -1421,40 +1473,119 @@ run finished, and every run meets the estimate:
      - Estimate
      - Ideal clocks
      - Worst path with ideal clocks
+   * - ``large:dsg_reset_bridge``
+     - 31
+     - 0
+     - +453
+     - +553
+     - ``u_chan_core.chain[1]`` to ``chan_rst_n``
+   * - ``large:dsg_regs``
+     - 22,277
+     - 3
+     - +29
+     - -104 (``host_clk``)
+     - ``paddr[10]`` to the write data of the zone table macro
+   * - ``large:dsg_dfe``
+     - 4,025
+     - 0
+     - +43
+     - -26
+     - ``asym_coef[7]`` to ``dfe_sample[16]``
+   * - ``large:dsg_eq``
+     - 76,215
+     - 0
+     - +3
+     - -184
+     - ``dfe_sample[1]`` to ``u_fir.product[16]``
+   * - ``small:dsg_eq``
+     - 12,773
+     - 0
+     - +96
+     - +106
+     - ``u_primary_taps.acc[120]`` to ``u_primary_taps.acc[135]``
+   * - ``large:dsg_tim``
+     - 6,047
+     - 0
+     - +15
+     - -128
+     - ``corr[17]`` to ``meas_fold[14]``
+   * - ``large:dsg_agc``
+     - 1,265
+     - 0
+     - +180
+     - +164
+     - ``gain_shift[1]`` to ``gain_acc[18]``
+   * - ``large:dsg_acq``
+     - 22,926
+     - 0
+     - +14
+     - -106
+     - ``state[1]`` to ``ref_level[20]``
+   * - ``large:dsg_sbuf``
+     - 30,486
+     - 92
+     - +16
+     - -82
+     - ``cap_req[28]`` to ``u_sched.slot_state[1]``
    * - ``large:dsg_det+engines=2``
-     - 312,148
+     - 313,796
      - 0
-     - +10
-     - -123
-     - ``u_set.sums_q[482]`` to ``u_set.step_q[234]``
+     - +12
+     - -79
+     - ``u_set.sums_q[593]`` to ``u_set.step_q[288]``
    * - ``large:dsg_det_set``
-     - 95,431
+     - 96,618
      - 0
-     - +6
-     - -83
-     - ``sums_q[75]`` to ``step_q[36]``
+     - +58
+     - -102
+     - ``desc[48]`` to ``seed_norm_q[18]``
+   * - ``large:dsg_ldpc``
+     - 227,424
+     - 93
+     - +5
+     - +16
+     - ``req[144]`` to ``u_issue.issue_edge[5]``
+   * - ``large:dsg_fmt``
+     - 6,381
+     - 0
+     - +52
+     - +153
+     - ``u_chan.sub[0]`` to ``u_chan.crc[16]``
+   * - ``large:dsg_wr``
+     - 44,249
+     - 0
+     - +7
+     - -90
+     - ``set[1160]`` to ``u_frame.data_word[14]``
+   * - ``large:dsg_srv``
+     - 26,574
+     - 0
+     - +122
+     - +125
+     - ``u_cordic.stage[527]`` to ``u_cordic.stage[635]``
 
-The rows of the other thirteen runs are those of ``make synth`` in the
-tables of the Results section.
+The negative ideal-clock figures start at an input port with its full budget
+(``paddr``, ``dfe_sample``, ``corr``, ``cap_req``, ``desc``, ``set``) or run
+between registers (``dsg_dfe``, ``dsg_acq`` and the detector's sums), and
+every one of these runs meets at both corners after layout.
 
 Servo unit
 ~~~~~~~~~~
 
-``large:dsg_srv`` is laid out whole (26,553 cells, no macros). Its zone set
+``large:dsg_srv`` is laid out whole (26,574 cells, no macros). Its zone set
 port carries the servo format with ``srv_weak``, and its gate input
 ``srv_gate`` is timed like any other channel input. The small build's unit
 has no layout of its own (section How each unit is taken). It meets the
-estimate by 65 ps in synthesis, with its worst ideal-clock path inside the
-CORDIC stages (``u_cordic.stage[927]`` to ``u_cordic.stage[1035]``, +25 ps).
+estimate by 72 ps in synthesis, with its worst ideal-clock path inside the
+CORDIC stages (``u_cordic.stage[1007]`` to ``u_cordic.stage[1115]``, +37 ps).
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
 The netlists of ``dsg_top`` from the ``make synth`` call on commit
-``e0d3934`` (see Results) were run in the simulator with the ASAP7 RVT cell
-models and the RAM macro models, without timing. The large build's
-``make gate-top`` ran with no synthesis beside it. The wall times are those
-of a shared machine.
+``66d382d`` (see Results) were run in the simulator with the ASAP7 RVT cell
+models and the RAM macro models, without timing, one run after the other.
+The wall times are those of a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -1463,20 +1594,19 @@ of a shared machine.
      - Large build
      - Small build
    * - Netlist of ``dsg_top``
-     - 2,289,913 cells, 187 macros, +26 ps by the estimate
-     - 1,351,101 cells, 158 macros, +21 ps by the estimate
+     - 2,354,918 cells, 188 macros, +3 ps by the estimate
+     - 1,350,817 cells, 158 macros, +3 ps by the estimate
    * - ``make gate-x``
      - passed, 15 s (``GATE_BUILD=large``)
-     - passed, 7 s
+     - passed, 8 s
    * - ``make gate-top``
-     - passed, 141 s (``GATE_BUILD=large``)
-     - passed, 130 s
+     - passed, 156 s (``GATE_BUILD=large``)
+     - passed, 79 s
 
 ``make gate-x`` started every flop at X, held both resets for 16 clocks, and
-found ``fe_phase``, ``fe_gain``, ``fe_pole``, ``wd_valid``, ``wd_nrz``,
-``wd_precomp``, ``s_axis_tready``, ``m_axis_tvalid``, ``pready``,
-``pslverr`` and ``irq`` known in each of the 64 clocks that it checks after
-64 clocks out of reset, in both builds.
+found all 13 listed outputs, ``m_axis_tlast`` and ``srv_valid`` among them,
+known in each of the 64 clocks that it checks after 64 clocks out of reset,
+in both builds.
 
 ``make gate-top`` ran one servo wedge and then one sector through ``tb_top``
 on each netlist, and every check passed in both builds. The netlist never
@@ -1486,22 +1616,18 @@ differed from a known value of the RTL copy. The servo result gave status 0,
 read over APB4 matched them. The sector then locked after 176 bits in the
 large build and 108 in the small, was framed by SM1, and its record with
 1,023 data words matched the model's over 5,493 compared clocks (large) and
-10,438 (small). On ``ad474f7`` both runs had failed on the amplitude alone,
-with the same values from the netlist and the RTL copy, and the
-corrected closed-loop model now expects these values.
+10,438 (small).
 
 What was not run
 ----------------
 
 - No build of the whole design was laid out. The top netlists of both
-  builds were simulated on the RTL of commit ``e0d3934`` and never proved
+  builds were simulated on the RTL of commit ``66d382d`` and never proved
   equal to their RTL as a whole.
 - ``dsg_det`` was laid out only at two engines and by its set, and
-  ``dsg_det_engine`` alone could not be placed. The small build's
-  ``dsg_srv`` was synthesized but not laid out or proved.
+  ``dsg_det_engine`` alone was not tried again after it could not be placed
+  on the RTL before two-reader combining. The small build's ``dsg_srv`` was
+  synthesized but not laid out or proved.
 - Equivalence was proved unit by unit on the routed netlists, never on the
   top-level netlist. The proofs check neither clock-domain crossings nor
   glitches on clocks and resets. Gate-level simulation runs without timing.
-- Only ``large:dsg_regs`` was laid out again on ``e0d3934``. The other
-  runs stand on ``ad474f7`` (``large:dsg_det_set`` on ``c99e936``), whose
-  netlists are identical to those of ``e0d3934``.
