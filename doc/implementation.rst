@@ -1170,11 +1170,11 @@ Every run was synthesized with ``make pnr-synth``, laid out with
 ``make pnr PNR_CORES=2``, read back with ``make pnr-report`` and proved with
 ``make equivalence``, each with ``PNR_RUNS=<run>``, under the constraints of
 the Constraints section and the layout settings of ``syn/layout/config.mk``.
-Eleven runs were made on the RTL of commit ``b0d1221``. The four runs whose
-units take the reset bridge's outputs or hold it (``dsg_reset_bridge``,
-``dsg_regs``, ``dsg_fmt`` and ``dsg_wr``) were made on ``66d382d``, which
-adds the reset bridge that asserts the host end of the crossings on a host
-clock edge. That commit changes no other unit's logic, and ``make synth`` and
+Eleven runs were made on the RTL of commit ``b0d1221``. The four runs that
+waited for the new reset bridge (``dsg_reset_bridge``, ``dsg_regs``,
+``dsg_fmt`` and ``dsg_wr``) were made on ``66d382d``, which adds the bridge
+that asserts the host end of the crossings on a host clock edge. That commit
+changes no other unit's logic, and ``make synth`` and
 ``make pnr-synth`` on it give the same netlists for the other eleven runs as
 those laid out. Two runs were taken at a time, largest first, on a shared
 machine. The eleven took 21 minutes and the four 2 minutes. Slacks are in picoseconds at

@@ -213,63 +213,67 @@ from the `dsg_top` step of `make synth`.
 | Line and branch coverage of the RTL, both builds | 90 % | 99.2 % of lines, 98.0 % of branch arms (commit `9279a97`) | `make coverage` after `make test` |
 | Cover points of the test plan, both builds | every point reached or excluded | 94 of 95 reached on commit `9279a97`; the 95th, `fallback_asperity_before_start`, is reached by `top_two_reader_fallbacks` since commit `73f6fde` (that row alone was run with coverage) | `make coverage` after `make test` |
 | Mutant table, 56 rows of deliberate test bugs | each killed, proved equal, or at most two waived | 45 killed, 10 proved equal (M46 and M50 under the servo symbol stage's gate rule, proved by `make formal` at the small build only), 1 waived (M09), on commit `9279a97` | `make mutants` |
-| Large build at 450 MHz, slow corner, synthesis estimate | met | +26 ps (-131 ps with ideal clocks), 2,289,913 cells, 187 RAM macros; every unit row met, `dsg_srv` included | `make synth` |
-| Small build at 450 MHz, slow corner, synthesis estimate | met | +21 ps (-167 ps with ideal clocks), 1,351,101 cells, 158 RAM macros; every unit row met, `dsg_srv` included | `make synth` |
-| Large build with two readers at 450 MHz, slow corner, synthesis estimate (commit `56e490c`) | met | +24 ps (-355 ps with ideal clocks), 2,357,327 cells, 188 RAM macros; the changed units `dsg_eq` +3 ps, `dsg_dfe` +43, `dsg_tim` +15, `dsg_agc` +180, `dsg_acq` +14, `dsg_regs` +10 | `make pnr-synth PNR_RUNS='large:dsg_top large:dsg_eq ...'` |
-| Each sign-off run synthesized alone under the unit constraints, slow corner | not stated | 15 of 15 met by the estimate, `dsg_regs` by only 2 ps; no output is reached from an input through logic alone | `make pnr-synth` |
-| Layout of each unit at 450 MHz, WC and BC corners (table below) | routed, no DRC, no negative slack | 15 of the 15 runs met at their first attempt on the release's netlists, every net routed with no router DRC in every run | `make pnr-report` after `make pnr` |
+| Large build at 450 MHz, slow corner, synthesis estimate | met | +3 ps (-229 ps with ideal clocks, -143 ps on `host_clk`), 2,354,918 cells, 188 RAM macros; every unit row met (commit `66d382d`) | `make synth` |
+| Small build at 450 MHz, slow corner, synthesis estimate | met | +3 ps (-184 ps with ideal clocks), 1,350,817 cells, 158 RAM macros; every unit row met, `dsg_sbuf` by 0 ps (commit `66d382d`) | `make synth` |
+| Each sign-off run synthesized alone under the unit constraints, slow corner | not stated | 15 of 15 met by the estimate, the large `dsg_eq` by only 3 ps; no output is reached from an input through logic alone | `make pnr-synth` |
+| Layout of each unit at 450 MHz, WC and BC corners (table below) | routed, no DRC, no negative slack | 15 of the 15 runs met at their first attempt, every net routed with no router DRC and no negative setup, hold, recovery or removal slack at either corner | `make pnr-report` after `make pnr` |
 | The routed netlists against their RTL | proved equal | 15 of the 15 runs proved equal | `make equivalence` |
-| `dsg_top` netlist of each build started from X | every control output known after reset | all 11 known in both builds | `make gate-x` |
-| `dsg_top` netlist of each build, one servo wedge and one sector | results and records equal to the model's | passed in both builds, with no output difference from the RTL | `make gate-top`, `make gate-top GATE_BUILD=large` |
+| `dsg_top` netlist of each build started from X | every control output known after reset | all 13 known in both builds, `m_axis_tlast` and `srv_valid` included (commit `66d382d`) | `make gate-x` |
+| `dsg_top` netlist of each build, one servo wedge and one sector | results and records equal to the model's | passed in both builds, with no output difference from the RTL (commit `66d382d`) | `make gate-top`, `make gate-top GATE_BUILD=large` |
 
 Each unit was laid out alone at 450 MHz from its own synthesis, under the
 unit constraints, at the slow (WC) and fast (BC) corners (`make pnr`, read
 back by `make pnr-report`), and its routed netlist was proved equal to its
-RTL (`make equivalence`). `dsg_regs` was laid out on commit `e0d3934`, whose
-RTL is release 1.1's. Every other run was laid out on `ad474f7`
-(`dsg_det_set` on `c99e936`), and `make synth` and `make pnr-synth` on
-`e0d3934` give netlists identical to the ones laid out, because the RTL
-changed since in the servo registers' write decode and in assertions only.
-Slacks and the clock's insertion delay at the reference pin of the port
-delays are in ps.
+RTL (`make equivalence`). The constraints take each unit port's clock from
+the registers behind it, time the reset ports of every unit but the reset
+bridge, bound every path between `clk` and `host_clk` to one period of the
+capturing clock, and ask every output to hold for the 20 ps hold time of the
+register that reads it (`doc/implementation.rst`, section Constraints).
+Eleven runs were laid out on the RTL of commit `b0d1221`. The four that
+waited for the new reset bridge, `dsg_reset_bridge`, `dsg_regs`, `dsg_fmt`
+and `dsg_wr`, were laid out on `66d382d`, which adds the bridge that asserts
+the host end of the crossings on a host clock edge. Synthesis on `66d382d` gives netlists
+identical to those laid out for all fifteen runs. Slacks and the clock's
+insertion delay at the reference pin of the port delays are in ps.
 
-| Run | Setup, WC | Hold, WC | Hold, BC | Reference insertion, WC/BC | Nets, router DRC | Proof | RTL |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| `large:dsg_reset_bridge` | +513.6 | +64.0 | +24.3 | clk 28/14; host_clk 29/15 | all routed, 0 | equivalent (1 s) | `ad474f7` |
-| `large:dsg_regs` | +188.5 | +24.1 | +16.5 | clk 144/88; host_clk 182/101 | all routed, 0 | equivalent (4 s) | `e0d3934` |
-| `large:dsg_dfe` | +418.7 | +11.1 | +14.2 | 90/50 | all routed, 0 | equivalent (3 s) | `ad474f7` |
-| `large:dsg_eq` | +157.6 | +22.1 | +15.8 | 165/104 | all routed, 0 | equivalent (26 s) | `ad474f7` |
-| `small:dsg_eq` | +185.7 | +14.0 | +12.3 | 125/80 | all routed, 0 | equivalent (17 s) | `ad474f7` |
-| `large:dsg_tim` | +200.8 | +26.9 | +19.2 | 91/56 | all routed, 0 | equivalent (13 s) | `ad474f7` |
-| `large:dsg_agc` | +415.7 | +11.3 | +14.8 | 68/36 | all routed, 0 | equivalent (1 s) | `ad474f7` |
-| `large:dsg_acq` | +418.1 | +20.3 | +15.3 | 137/85 | all routed, 0 | equivalent (8 s) | `ad474f7` |
-| `large:dsg_sbuf` | +103.1 | +14.9 | +11.5 | 905/537 | all routed, 0 | equivalent (21 s) | `ad474f7` |
-| `large:dsg_det+engines=2` | +360.5 | +16.5 | +11.6 | 395/234 | all routed, 0 | equivalent (103 s) | `ad474f7` |
-| `large:dsg_det_set` | +336.3 | +5.9 | +9.3 | 280/170 | all routed, 0 | equivalent (67 s) | `c99e936` |
-| `large:dsg_det_engine` | - | - | - | - | not placed | not run | - |
-| `large:dsg_ldpc` | +178.2 | +26.6 | +7.4 | 559/347 | all routed, 0 | equivalent (137 s) | `ad474f7` |
-| `large:dsg_fmt` | +273.1 | +26.1 | +18.9 | clk 90/56; host_clk 42/28 | all routed, 0 | equivalent (3 s) | `ad474f7` |
-| `large:dsg_wr` | +153.0 | +21.1 | +15.3 | clk 178/115; host_clk 93/59 | all routed, 0 | equivalent (12 s) | `ad474f7` |
-| `large:dsg_srv` | +395.3 | +20.9 | +14.1 | 157/94 | all routed, 0 | equivalent (17 s) | `ad474f7` |
+| Run | Setup, WC | Hold, WC | Hold, BC | Recovery, WC/BC | Removal, WC/BC | Reference insertion, WC/BC | Signal nets, router DRC | Proof | Layout time | RTL |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `large:dsg_reset_bridge` | +513.4 | +66.6 | +30.9 | +2,141.9/+2,186.0 | +64.1/+24.3 | clk 28/14; host_clk 28/14 | all 48 routed, 0 | equivalent (1 s) | 23 s | `66d382d` |
+| `large:dsg_regs` | +164.4 | +22.8 | +15.6 | +923.7/+1,133.2 | +29.6/+25.6 | clk 146/92; host_clk 155/96 | all 26,169 routed, 0 | equivalent (3 s) | 46 s | `66d382d` |
+| `large:dsg_dfe` | +354.5 | +11.8 | +13.6 | +1,201.9/+1,256.1 | +57.9/+35.4 | 83/51 | all 5,383 routed, 0 | equivalent (3 s) | 26 s | `b0d1221` |
+| `large:dsg_eq` | +129.2 | +21.7 | +17.9 | +587.0/+964.8 | +144.8/+85.4 | 212/123 | all 103,827 routed, 0 | equivalent (29 s) | 128 s | `b0d1221` |
+| `small:dsg_eq` | +208.8 | +18.6 | +16.8 | +929.7/+1,133.2 | +52.9/+34.0 | 124/74 | all 16,087 routed, 0 | equivalent (7 s) | 34 s | `b0d1221` |
+| `large:dsg_tim` | +163.9 | +26.4 | +19.1 | +1,107.0/+1,228.5 | +80.3/+43.6 | 80/51 | all 8,032 routed, 0 | equivalent (5 s) | 28 s | `b0d1221` |
+| `large:dsg_agc` | +398.1 | +10.2 | +14.3 | +1,234.2/+1,287.4 | +41.2/+29.6 | 71/39 | all 1,878 routed, 0 | equivalent (2 s) | 24 s | `b0d1221` |
+| `large:dsg_acq` | +468.3 | +12.0 | +13.7 | +837.7/+1,080.0 | +61.6/+41.8 | 158/98 | all 27,309 routed, 0 | equivalent (8 s) | 67 s | `b0d1221` |
+| `large:dsg_sbuf` | +155.1 | +15.7 | +17.0 | +346.2/+833.2 | +192.8/+84.2 | 889/513 | all 95,024 routed, 0 | equivalent (10 s) | 371 s | `b0d1221` |
+| `large:dsg_det+engines=2` | +406.6 | +13.5 | +10.0 | +495.5/+910.0 | +252.3/+139.2 | 394/238 | all 375,581 routed, 0 | equivalent (155 s) | 414 s | `b0d1221` |
+| `large:dsg_det_set` | +246.2 | +16.9 | +10.4 | +884.3/+1,108.9 | +42.2/+27.5 | 217/132 | all 122,186 routed, 0 | equivalent (28 s) | 156 s | `b0d1221` |
+| `large:dsg_det_engine` | - | - | - | - | - | - | not placed | not run | - | - |
+| `large:dsg_ldpc` | +295.6 | +24.0 | +2.7 | +533.8/+943.3 | +259.7/+143.9 | 496/298 | all 315,972 routed, 0 | equivalent (112 s) | 611 s | `b0d1221` |
+| `large:dsg_fmt` | +270.7 | +25.2 | +17.4 | +1,116.3/+1,222.9 | +30.5/+22.1 | clk 98/60; host_clk 75/42 | all 7,414 routed, 0 | equivalent (1 s) | 31 s | `66d382d` |
+| `large:dsg_wr` | +134.4 | +13.1 | +13.0 | +1,055.8/+1,203.5 | +16.6/+14.5 | clk 166/103; host_clk 87/54 | all 47,381 routed, 0 | equivalent (9 s) | 69 s | `66d382d` |
+| `large:dsg_srv` | +378.2 | +22.0 | +15.9 | +690.8/+1,003.1 | +43.7/+32.2 | 157/96 | all 32,026 routed, 0 | equivalent (8 s) | 58 s | `b0d1221` |
 
 Every net of every run is routed with no router DRC, and every run meets
-at both corners at its first attempt. `dsg_det` is laid out at two engines
-and by its set, because the whole unit is past the size of one layout, and
-one engine alone (`dsg_det_engine`) cannot be placed because its port bits
-do not fit on the edge of its die. The read and write gate ports of the
-units are timed, because each comes from a register after the gate
-synchronizer. The implementation chapter, section Sign-off flow, gives the
-worst paths. Both builds' `dsg_top` netlists, synthesized on `e0d3934`,
-leave reset with every control output known (`make gate-x`) and run one
-servo wedge and one sector through `tb_top`, the wedge's result and the
-sector's record equal to the model's (`make gate-top`). No build of the
-whole design has been laid out.
+setup, hold, recovery and removal at both corners at its first attempt. The
+closest figures are a hold of +2.7 ps at BC in `dsg_ldpc`, at a RAM macro
+pin, and a removal of +14.5 ps at BC in `dsg_wr`, from the `host_rst_n` port.
+`dsg_det` is laid out at two engines and by its set, because the whole unit
+is past the size of one layout, and one engine alone (`dsg_det_engine`)
+could not be placed on the RTL before two-reader combining because its port
+bits did not fit on the edge of its die; it was not tried again. The
+implementation chapter, section Sign-off flow, gives the worst paths. Both
+builds' `dsg_top` netlists, synthesized on `66d382d`, leave reset with every
+control output known (`make gate-x`) and run one servo wedge and one sector
+through `tb_top`, the wedge's result and the sector's record equal to the
+model's (`make gate-top`). No build of the whole design has been laid out.
 
 The `make throughput` rows were measured again on commit `ab8e737`, whose
 RTL differs from release 1.1 only in the servo registers' write decode,
 every figure met and equal to the earlier run on `2f1031e`, with the
 sectors that end without a slot in the small build equal to the schedule
-model's. The `make synth` rows come from commit `e0d3934`. The
+model's. The `make synth` rows come from commit `66d382d`. The
 `make acquisition`, `make sync-reads`, `make lock-rate`,
 `make servo-defaults` and `make servo-wedges` rows were measured on the
 models of this release's gate registers and SAM search. The
@@ -370,13 +374,13 @@ It adds to release 1.0 the servo demodulator and the windowed sync search.
 
 The RTL on this branch has gone past release 1.1: two-reader combining is in
 the RTL of the large build and runs through `dsg_top` in the tests named
-under Features, and its figures are in the table of measured results. The
-large `dsg_top` and the changed units `dsg_eq`, `dsg_dfe`, `dsg_tim`,
-`dsg_agc`, `dsg_acq` and `dsg_regs` were synthesized alone. The small build
-and the other changed units (`dsg_sbuf`, `dsg_fmt`, `dsg_det`, `dsg_srv`)
-were not synthesized alone, and no changed unit has been laid out, proved
-equal after layout or simulated at gate level again, so the layout table
-above is release 1.1's and no release 1.2 is stated yet.
+under Features, its figures are in the table of measured results, and the
+reset bridge asserts the host end of the crossings on a host clock edge. On
+this RTL both builds were synthesized whole and unit by unit, every sign-off
+run was laid out under the revised unit constraints and proved equal to its
+RTL, and both `dsg_top` netlists were run at gate level (the layout table
+above and the `make synth`, `make pnr`, `make equivalence`, `make gate-x` and
+`make gate-top` rows). No release 1.2 is stated yet.
 
 ## Known issues
 
