@@ -123,9 +123,10 @@ with both clocks, the ports fall into the domains below.
      - ``host_core_rst_n``, ``host_xing_rst_n``, ``host_chan_reset``
      - ``chan_rst_n``, ``chan_xing_rst_n``
 
-A port that reaches no register, such as a bit of the zone set that the unit
-does not read or ``pprot``, gets no delay, and the constraints print how many
-there are. A port that reaches registers of both clocks stops the layout
+In these units a port that reaches no register, such as a bit of the zone
+set that the unit does not read or ``pprot``, gets no delay, and the
+constraints print how many there are. A unit with one clock times every port
+against it. A port that reaches registers of both clocks stops the layout
 and makes synthesis warn, except for ``rst_n`` and ``host_rst_n`` of
 ``dsg_reset_bridge``. These are the block's own reset pins, and they are cut
 as at the top level. ``rst_n`` reaches only two host flops of the bridge, the
