@@ -176,28 +176,28 @@ multiple of four samples, so lane l always sits at quarter phase l mod 4.
    pq = sum(x_l, l mod 4 = 3) - sum(x_l, l mod 4 = 1)
    pa = sum(|x_l|)
    I, Q, S = pi, pq, pa summed over the last W partials
-   IN, QN  = pi, pq summed over the newest W/2 of those partials
+   IO, QO  = pi, pq of the oldest of those partials
    valid   = adc_valid in all W of those clocks
-   corr.in_phase   = 2 IN
-   corr.quadrature = 2 QN
+   corr.in_phase   = I
+   corr.quadrature = Q
    corr.valid      = valid
    corr.tone       = valid and S >= 64 and 4 (|I| + |Q|) >= 3 S
+   corr.whole      = valid and 2 (|W IO - I| + |W QO - Q|) <= S
 
-So the tone test in clock c covers the port samples of clocks c-W-3 to c-4,
-and ``corr.in_phase`` and ``corr.quadrature`` those of clocks c-W/2-3 to c-4
-(16 samples in both builds). For a sampled tone
-x_k = A cos(pi k / 2 + theta), I = 2 IN = 16 A cos(theta) and
-Q = 2 QN = 16 A sin(theta), and |I| + |Q| equals S exactly, which is why the
-tone test needs no threshold register. Random data at PW50/T 2.5 gives a
-ratio between about 0.2 and 0.5.
+So ``corr`` in clock c covers the port samples of clocks c-W-3 to c-4. For a
+sampled tone x_k = A cos(pi k / 2 + theta), I = 16 A cos(theta) and
+Q = 16 A sin(theta), and |I| + |Q| equals S exactly, which is why the tone
+test needs no threshold register. Random data at PW50/T 2.5 gives a ratio
+between about 0.2 and 0.5.
 
-The measurement takes only the newest half of the window because the tone
-test cannot tell how much of its window is preamble. After an erased gap the
-older clocks add nothing to I, Q or S, so the test passes as soon as one
-clock of tone gives S >= 64. The start waits until the tone has held for
-W/2 + 1 clocks (section Sequencer), so the newest half of the window then lies
-wholly in the preamble whatever the medium holds before it, as long as the
-test did not pass on those bits alone.
+The tone test cannot tell how much of its window is preamble. After an erased
+gap the older clocks add nothing to I, Q or S, so the test passes as soon as
+one clock of tone gives S >= 64. Every clock of a tone gives the same partial
+vector, so ``corr.whole`` asks that the oldest clock's vector lie near the
+window's mean. A silent oldest clock makes the left side 2 (|I| + |Q|), at
+least 3/2 S when the tone test passes, so ``corr.whole`` stays low until the
+oldest clock carries the tone as well, and the start waits for both (section
+Sequencer). Both steps then come from a window wholly in the preamble.
 
 Zero-phase start
 ----------------
@@ -570,8 +570,8 @@ t+1, in which the state is already the next one.
 
 The tone is held in clock t when ``corr.valid`` and ``corr.tone`` are high in
 clock t and in the W/2 clocks before it (3 clocks in all in the large build,
-5 in the small one), in any state. The tone limit is
-``(preamble_len >> log2(L)) + 16`` clocks: a tone not held in the clock in
+5 in the small one), in any state, and ``corr.whole`` is high in clock t.
+The tone limit is ``(preamble_len >> log2(L)) + 16`` clocks: a tone not held in the clock in
 which the TONE counter (0 in the first TONE clock) equals the limit ends the
 sector.
 
