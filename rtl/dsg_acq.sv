@@ -345,8 +345,9 @@ module dsg_acq
     pre_match = eq_valid && (misses <= 1);
   end
 
-  // Tone held long enough that the whole window lies in the preamble
-  assign tone_ok = corr.valid && corr.tone && (tone_run >= TONE_RUN_W'(TONE_HOLD - 1));
+  // Tone held long enough, and a window whose oldest clock carries the tone too
+  assign tone_ok = corr.valid && corr.tone && corr.whole
+                   && (tone_run >= TONE_RUN_W'(TONE_HOLD - 1));
 
   // Sequencer
   cap_req_t req_next;

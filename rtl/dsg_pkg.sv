@@ -222,6 +222,7 @@ package dsg_pkg;
   typedef struct packed {
     logic               valid;
     logic               tone;
+    logic               whole;
     logic signed [15:0] in_phase;
     logic signed [15:0] quadrature;
   } dsg_corr_t;

@@ -17,11 +17,12 @@ module dsg_tone_corr
 
   localparam int unsigned LANES = CFG.lanes;
   localparam int unsigned WINDOW = 32 / LANES;
-  localparam int unsigned NEWEST = WINDOW / 2;
   localparam int unsigned PART_W = 10;
   localparam int unsigned SUM_W = 14;
   localparam int unsigned CORR_W = 16;
   localparam int unsigned TONE_FLOOR = 64;
+  localparam int unsigned WINDOW_LOG = $clog2(WINDOW);
+  localparam int unsigned DEV_W = SUM_W + 4;
 
   // Port register
   logic [LANES-1:0][ADC_W-1:0] port_sample;
@@ -85,14 +86,14 @@ module dsg_tone_corr
     end
   end
 
-  // Window sums, and the sums of its newest half
-  logic signed [SUM_W-1:0] win_in_phase;
-  logic signed [SUM_W-1:0] win_quadrature;
-  logic        [SUM_W-1:0] win_abs;
-  logic        [SUM_W-1:0] win_abs3;
-  logic                    win_valid;
-  logic signed [SUM_W-1:0] new_in_phase;
-  logic signed [SUM_W-1:0] new_quadrature;
+  // Window sums, and the oldest partial of the window
+  logic signed [ SUM_W-1:0] win_in_phase;
+  logic signed [ SUM_W-1:0] win_quadrature;
+  logic        [ SUM_W-1:0] win_abs;
+  logic        [ SUM_W-1:0] win_abs3;
+  logic                     win_valid;
+  logic signed [PART_W-1:0] old_in_phase;
+  logic signed [PART_W-1:0] old_quadrature;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -101,45 +102,50 @@ module dsg_tone_corr
       win_abs        <= '0;
       win_abs3       <= '0;
       win_valid      <= 1'b0;
-      new_in_phase   <= '0;
-      new_quadrature <= '0;
+      old_in_phase   <= '0;
+      old_quadrature <= '0;
     end else begin
       logic signed [SUM_W-1:0] sum_i;
       logic signed [SUM_W-1:0] sum_q;
       logic        [SUM_W-1:0] sum_a;
       logic        [SUM_W-1:0] sum_a3;
-      logic signed [SUM_W-1:0] half_i;
-      logic signed [SUM_W-1:0] half_q;
       sum_i  = '0;
       sum_q  = '0;
       sum_a  = '0;
       sum_a3 = '0;
-      half_i = '0;
-      half_q = '0;
       for (int w = 0; w < WINDOW; w++) begin
         sum_i  = sum_i + SUM_W'($signed(hist_in_phase[w]));
         sum_q  = sum_q + SUM_W'($signed(hist_quadrature[w]));
         sum_a  = sum_a + SUM_W'(hist_abs[w]);
         sum_a3 = sum_a3 + SUM_W'(hist_abs[w]) + SUM_W'({hist_abs[w], 1'b0});
-        if (w < NEWEST) begin
-          half_i = half_i + SUM_W'($signed(hist_in_phase[w]));
-          half_q = half_q + SUM_W'($signed(hist_quadrature[w]));
-        end
       end
       win_in_phase   <= sum_i;
       win_quadrature <= sum_q;
       win_abs        <= sum_a;
       win_abs3       <= sum_a3;
       win_valid      <= &hist_valid;
-      new_in_phase   <= half_i;
-      new_quadrature <= half_q;
+      old_in_phase   <= hist_in_phase[WINDOW-1];
+      old_quadrature <= hist_quadrature[WINDOW-1];
     end
   end
 
+  // Test that the oldest clock of the window carries the window's tone
+  // After an erased gap the tone test passes with one clock of tone, so the start also
+  // asks that the oldest partial lie near the window's mean vector before it measures.
+  logic signed [DEV_W-1:0] dev_in_phase;
+  logic signed [DEV_W-1:0] dev_quadrature;
+  logic        [DEV_W-1:0] deviation;
+  logic                    window_whole;
+
+  always_comb begin
+    dev_in_phase = (DEV_W'(old_in_phase) <<< WINDOW_LOG) - DEV_W'(win_in_phase);
+    dev_quadrature = (DEV_W'(old_quadrature) <<< WINDOW_LOG) - DEV_W'(win_quadrature);
+    deviation = (dev_in_phase < 0 ? -dev_in_phase : dev_in_phase)
+        + (dev_quadrature < 0 ? -dev_quadrature : dev_quadrature);
+    window_whole = {deviation, 1'b0} <= (DEV_W + 1)'(win_abs);
+  end
+
   // Tone test and result register
-  // The measurement takes the newest half of the window only. The tone test can pass
-  // with a single clock of tone after an erased gap, and once it has held for W/2 + 1
-  // clocks the newest half lies in the preamble whatever came before it.
   logic [SUM_W+3:0] tone_energy;
 
   assign tone_energy = ((SUM_W + 4)'(magnitude(
@@ -153,14 +159,19 @@ module dsg_tone_corr
       corr <= '0;
     end else begin
       corr.valid <= win_valid;
+      corr.whole <= win_valid && window_whole;
       corr.tone       <= win_valid && (win_abs >= SUM_W'(TONE_FLOOR))
                          && (tone_energy >= (SUM_W + 4)'(win_abs3));
-      corr.in_phase <= CORR_W'($signed({new_in_phase, 1'b0}));
-      corr.quadrature <= CORR_W'($signed({new_quadrature, 1'b0}));
+      corr.in_phase <= CORR_W'(win_in_phase);
+      corr.quadrature <= CORR_W'(win_quadrature);
     end
   end
 
 `ifndef SYNTHESIS
+  a_whole_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) corr.whole |-> corr.valid)
+  else $error("whole window without a valid window");
+
   a_tone_valid :
   assert property (@(posedge clk) disable iff (!rst_n) corr.tone |-> corr.valid)
   else $error("tone without a valid window");
