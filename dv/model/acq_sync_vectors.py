@@ -207,7 +207,7 @@ class Case:
             erasure = [int(v) for v in marked[c]]
             eq = {"eq_valid": 1, "eq_sample": sample, "eq_level": level,
                   "eq_err": [s - v for s, v in zip(sample, level)], "eq_erasure": erasure}
-            corr = {"valid": 1, "tone": tone, "in_phase": 0, "quadrature": 0}
+            corr = {"valid": 1, "tone": tone, "whole": tone, "in_phase": 0, "quadrature": 0}
             acq.step(self.zone, self.glb, gate, 0, 0, 1, corr, eq)
             lines.append(f"{gate} {tone} {pack(sample)} {pack(level)} {flags(erasure)}")
         if acq.state != acq_model.IDLE:

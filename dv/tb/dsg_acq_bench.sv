@@ -183,6 +183,7 @@ module dsg_acq_bench
     write_gate <= write_gate_mode && (c >= gate_on - 3) && (c < gate_off);
     corr.valid <= 1'b1;
     corr.tone <= (c >= tone_from) && (c < gate_off);
+    corr.whole <= (c >= tone_from) && (c < gate_off);
     corr.in_phase <= 16'(c);
     corr.quadrature <= 16'(-c);
     eq_valid <= 1'b1;
@@ -212,6 +213,7 @@ module dsg_acq_bench
         read_gate  <= vec_gate[t];
         corr.valid <= vec_tone[t];
         corr.tone  <= vec_tone[t];
+        corr.whole <= vec_tone[t];
         eq_sample  <= vec_sample[t];
         eq_level   <= vec_level[t];
         eq_erasure <= vec_erasure[t];
@@ -222,6 +224,7 @@ module dsg_acq_bench
         read_gate  <= 1'b0;
         corr.valid <= 1'b0;
         corr.tone  <= 1'b0;
+        corr.whole <= 1'b0;
         eq_sample  <= '0;
         eq_level   <= '0;
         eq_err     <= '0;
