@@ -165,6 +165,11 @@ module dsg_top
   assign loop_ctl   = u_rtl.loop_ctl;
   assign cap_sample = u_rtl.cap_sample;
 
+  // Give the harness's host-edge check the shadow's crossing reset, because a netlist need not
+  // keep the name
+  logic host_xing_rst_n;
+  assign host_xing_rst_n = u_rtl.host_xing_rst_n;
+
   // Known levels of each eq output, under the equalizer's name in the RTL
   if (1) begin : u_eq
     logic [LANES-1:0] known;

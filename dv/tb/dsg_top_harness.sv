@@ -82,7 +82,10 @@ module dsg_top_harness
 
     // Servo result
     output logic            srv_valid,
-    output dsg_srv_result_t srv_result
+    output dsg_srv_result_t srv_result,
+
+    // Host-domain changes between host clock edges
+    output int unsigned edge_errors
 );
 
   localparam int unsigned READERS = CFG.readers;
@@ -136,6 +139,34 @@ module dsg_top_harness
       .irq          (irq),
       .srv_valid    (srv_valid),
       .srv_result   (srv_result)
+  );
+
+  // Check that the host side moves only on host clock edges
+  logic host_xing_rst_n;
+  assign host_xing_rst_n = u_dut.host_xing_rst_n;
+
+  dsg_host_edge_check u_edge_check (
+      .host_clk       (host_clk),
+      .host_rst_n     (host_rst_n),
+      .psel           (psel),
+      .penable        (penable),
+      .pwrite         (pwrite),
+      .paddr          (paddr),
+      .pwdata         (pwdata),
+      .pstrb          (pstrb),
+      .pprot          (pprot),
+      .pready         (pready),
+      .prdata         (prdata),
+      .pslverr        (pslverr),
+      .m_axis_tvalid  (m_axis_tvalid),
+      .m_axis_tdata   (m_axis_tdata),
+      .m_axis_tlast   (m_axis_tlast),
+      .s_axis_tready  (s_axis_tready),
+      .irq            (irq),
+      .srv_valid      (srv_valid),
+      .srv_result     (srv_result),
+      .host_xing_rst_n(host_xing_rst_n),
+      .errors         (edge_errors)
   );
 
   // Keep every front-end model at its default depth, because a smaller depth cut the waveform at

@@ -82,6 +82,7 @@ module tb_corner;
   int unsigned source_sent;
   int unsigned source_dropped;
   int unsigned source_errors;
+  int unsigned edge_errors;
 
   // Scenario
   string vec;
@@ -180,7 +181,8 @@ module tb_corner;
       .source_errors   (source_errors),
       .irq             (),
       .srv_valid       (),
-      .srv_result      ()
+      .srv_result      (),
+      .edge_errors     (edge_errors)
   );
 
   `include "dsg_tb_host.svh"
@@ -920,7 +922,7 @@ module tb_corner;
     run_steps();
 
     repeat (20) @(posedge host_clk);
-    errors += sink_errors + source_errors;
+    errors += sink_errors + source_errors + edge_errors;
     $display("tb_corner: %0d records checked, %0d write sectors sent, %0d dropped by host reset",
              sink_records, source_sent, source_dropped);
     if (errors == 0) begin

@@ -80,6 +80,7 @@ module tb_loopback;
   int unsigned sink_records;
   int unsigned sink_errors;
   logic sink_all_seen;
+  int unsigned edge_errors;
 
   // Scenario
   string vec;
@@ -185,7 +186,8 @@ module tb_loopback;
       .source_errors   (),
       .irq             (),
       .srv_valid       (srv_valid),
-      .srv_result      (srv_result)
+      .srv_result      (srv_result),
+      .edge_errors     (edge_errors)
   );
 
   `include "dsg_tb_host.svh"
@@ -604,7 +606,7 @@ module tb_loopback;
                waited, sectors);
       errors++;
     end
-    errors += sink_errors;
+    errors += sink_errors + edge_errors;
     repeat (20) @(posedge host_clk);
     expect_register("RECORD_COUNT", RECORD_COUNT, 32'(sectors), 32'hFFFF_FFFF);
     expect_register("ERROR_COUNT", ERROR_COUNT, 32'h0, 32'hFFFF_FFFF);

@@ -62,6 +62,7 @@ module tb_throughput;
   logic source_enable;
   logic source_hold;
   int unsigned source_errors;
+  int unsigned edge_errors;
 
   // Scenario
   string vec;
@@ -162,7 +163,8 @@ module tb_throughput;
       .source_errors   (source_errors),
       .irq             (),
       .srv_valid       (),
-      .srv_result      ()
+      .srv_result      (),
+      .edge_errors     (edge_errors)
   );
 
   `include "dsg_tb_host.svh"
@@ -547,7 +549,7 @@ module tb_throughput;
     $fclose(fd);
     if (index == 0) fail("no scenario listed");
 
-    errors += source_errors;
+    errors += source_errors + edge_errors;
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

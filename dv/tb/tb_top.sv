@@ -80,6 +80,7 @@ module tb_top;
   logic source_in_sector;
   logic source_all_sent;
   int unsigned source_errors;
+  int unsigned edge_errors;
 
   // Scenario
   string vec;
@@ -251,7 +252,8 @@ module tb_top;
       .source_errors   (source_errors),
       .irq             (irq),
       .srv_valid       (srv_valid),
-      .srv_result      (srv_result)
+      .srv_result      (srv_result),
+      .edge_errors     (edge_errors)
   );
 
   `include "dsg_tb_host.svh"
@@ -1242,7 +1244,7 @@ module tb_top;
     $display("tb_top: write source sent %0d sectors, dropped %0d, in sector %0b, all sent %0b",
              source_sent, source_dropped, source_in_sector, source_all_sent);
     $display("tb_top: irq %0b, front end playing %0b", irq, fe_playing);
-    errors += source_errors;
+    errors += source_errors + edge_errors;
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -4,5 +4,6 @@
 dsg_fe_model.sv
 dsg_axis_sink.sv
 dsg_axis_source.sv
+dsg_host_edge_check.sv
 dsg_top_harness.sv
 tb_top.sv
