@@ -79,7 +79,8 @@ case $mode in
         esac
       done < "$root/rtl/dsg_$build.f"
       echo "$root/dv/gate/dsg_top_shadow.sv"
-      for file in dsg_fe_model.sv dsg_axis_sink.sv dsg_axis_source.sv dsg_top_harness.sv tb_top.sv; do
+      for file in dsg_fe_model.sv dsg_axis_sink.sv dsg_axis_source.sv dsg_host_edge_check.sv dsg_top_harness.sv \
+        tb_top.sv; do
         echo "$root/dv/tb/$file"
       done
     } > "$out/gate_top.f"
