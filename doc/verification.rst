@@ -1392,6 +1392,25 @@ the next one on the list. A prep script writes a step file,
      - stop the read-stream sink, wait until N beats of a packet are out,
        expect the next packet filled after the data of waveform W, and wait
        for every expected record
+   * - ``hold_beats N``
+     - let the sink take a packet until N beats are out, then stop it, so
+       that the packet stays part-way out
+   * - ``phase_reset KIND ARG COUNT PHASE LENGTH A V M``
+     - drop ``rst_n`` alone PHASE thousandths of a host period after a
+       rising edge of ``host_clk`` and hold it for LENGTH (``150ps``,
+       ``3h`` for host clocks or ``3000c`` for channel clocks). KIND sets the
+       traffic: ``read`` (only the packet on the read stream), ``write``
+       (``write ARG`` with the reset COUNT clocks into the sector), ``tlast``
+       (``write ARG`` with the reset in the host clock whose edge takes the
+       beat COUNT beats from the end of the sector on the write stream, 1 for
+       its ``TLAST`` beat) or ``commit`` (a ``ZONE_SEL`` write of zone ARG
+       with the reset COUNT host clocks into its access phase). After a
+       ``TLAST`` beat taken at the first edge the source offers nothing up to
+       the second edge. The step requires a packet part-way out if a
+       ``filler`` is armed and a write-stream sector part-way in, and then
+       reads register A and checks both streams as ``chan_reset`` does. The
+       read is left out when the ``ZONE_SEL`` write still waits at the
+       release, and the step waits for that write to complete instead
    * - ``clock HALF``, ``enable``, ``wait N``
      - change the channel clock's half period between sectors, let the source
        start new sectors or not, and wait N clocks
@@ -1459,6 +1478,22 @@ counts of decoded records are not checked.
      - a write gate that rises while the rest of an underrun sector is still
        discarded: that sector's words stay out of the next one, which runs
        dry at word 0, and the sector after it is written whole
+   * - ``reset_host_phase``, ``reset_host_phase_small``,
+       ``reset_host_phase_fast_host``, ``reset_host_phase_fast_host_small``
+     - sixteen channel resets alone, each dropped at its own phase of the host
+       period (3 to 999 thousandths) and held for 150 ps to 3,000 channel
+       clocks, with a packet part-way out on the read stream and a
+       write-stream sector part-way in at each. Four of them cut a sector on
+       the write port, four fall in the host clock of a ``TLAST`` beat or the
+       beat before it, four come 0 to 30 host clocks into the access phase
+       of a ``ZONE_SEL`` write, and four have only the read stream moving.
+       After each reset: an APB read in the first host clock, the filled
+       packet with the cut record's sequence number 0, the set sent again
+       and polled with its epoch (two steps after a ``ZONE_SEL`` write),
+       ``INT_STATUS`` bit 6, the counters, and the next sector written whole.
+       A sector is read and decoded after the last reset. The ``_fast_host``
+       rows run the channel clock at 112.5 MHz and the host clock at
+       450 MHz, the others 450 MHz and 180 MHz
    * - ``zones``, ``zones_small``
      - a sector written and read back in zone 0 with the channel clock at
        112.5 MHz (0.9 Gb/s in the large build), zone 14 at 225 MHz and

@@ -11,7 +11,7 @@ module tb_corner;
   localparam int unsigned LANES = CFG.lanes;
   localparam string TB_NAME = "tb_corner";
   localparam string BUILD = (LANES == 8) ? "large" : "small";
-  localparam int MAX_SECTORS = 32;
+  localparam int MAX_SECTORS = 40;
   localparam int MAX_WAVES = 8;
   localparam int MAX_BITS = 40000;
   localparam int WRITE_START_LIMIT = 200;
@@ -212,6 +212,22 @@ module tb_corner;
     if (!host_rst_n && !host_rst_n_before && pready) flag("pready high while host_rst_n is low");
     host_rst_n_before = host_rst_n;
     host_clocked = 1'b1;
+  end
+
+  // Count the host clock edges after a channel reset alone falls, 1 at the first (E1). A fall in
+  // the time step of a host clock edge or a host reset leaves the count at -1.
+  int  fall_edges = -1;
+  time fall_time = 0;
+  time host_edge_time = 0;
+  always @(negedge rst_n) begin
+    fall_time  = $time;
+    fall_edges = (host_rst_n && host_edge_time != $time) ? 0 : -1;
+  end
+  always @(negedge host_rst_n) fall_edges = -1;
+  always @(posedge host_clk) begin
+    host_edge_time = $time;
+    if ($time == fall_time) fall_edges = -1;
+    else if (fall_edges >= 0 && fall_edges < 1000) fall_edges++;
   end
 
   // The testbench moves rst_n only between a falling edge and the next rising edge. Skip the
@@ -725,6 +741,116 @@ module tb_corner;
     $display("tb_corner: the ZONE_SEL write completed after the host reset");
   endtask
 
+  // Length of a reset given in ps, host clocks (h) or channel clocks (c)
+  task automatic reset_length(input string text, output longint length);
+    int count;
+    string unit;
+    if ($sscanf(text, "%d%s", count, unit) != 2 || count <= 0) fail({"bad reset length ", text});
+    if (unit == "ps") length = count;
+    else if (unit == "h") length = longint'(count) * 2 * host_half_ps;
+    else if (unit == "c") length = longint'(count) * 2 * clk_half_ps;
+    else fail({"bad reset length ", text});
+  endtask
+
+  // The write-stream source offers the word of sector s that is the given number of beats from
+  // the end (1 for the TLAST beat), and the port is ready for it
+  function automatic bit beat_offered(input int s, input int from_end);
+    return u_harness.g_source.u_source.sector_index == s &&
+        u_harness.g_source.u_source.word_index == HOST_WORDS - from_end && s_axis_tvalid &&
+        s_axis_tready;
+  endfunction
+
+  // Channel reset alone, dropped at a phase of the host period given in thousandths. The kind
+  // sets the traffic around it: read (the packet on the read stream alone), write (sector arg on
+  // the write port for when channel clocks), tlast (sector arg on the write port, the reset in
+  // the host clock whose edge takes the beat when beats from its end, 1 for the TLAST beat itself
+  // or 2 for the beat before it) or commit (a ZONE_SEL write of zone arg, when host clocks into
+  // its access phase).
+  task automatic phase_reset(input string kind, input int arg, input int when, input int phase,
+                             input string hold, input logic [31:0] addr, input logic [31:0] value,
+                             input logic [31:0] mask);
+    bit started;
+    bit commit_done;
+    bit packet_open;
+    longint length;
+    int waited;
+    reset_length(hold, length);
+    if (phase < 0 || phase >= 1000) fail($sformatf("phase %0d outside the host period", phase));
+
+    // Start the write or the commit
+    if (kind == "write" || kind == "tlast") begin
+      start_write(arg, started);
+      if (!started) return;
+      if (kind == "write") repeat (when) @(posedge clk);
+    end else if (kind != "read" && kind != "commit") begin
+      fail({"unknown phase reset kind ", kind});
+    end
+    commit_done = 1'b1;
+    if (kind == "commit") begin
+      commit_done = 1'b0;
+      fork
+        begin
+          apb_write(ZONE_SEL, 32'(arg));
+          note_write(32'(ZONE_SEL), 32'(arg));
+          commit_done = 1'b1;
+        end
+      join_none
+      while (!(psel && penable)) @(posedge host_clk);
+      repeat (when) @(posedge host_clk);
+    end
+
+    // Find the host period to drop the reset in
+    waited = 0;
+    forever begin
+      @(posedge host_clk);
+      #(2 * host_half_ps * phase / 1000);
+      if (kind != "tlast" || beat_offered(arg, when)) break;
+      waited++;
+      if (waited > BEAT_LIMIT)
+        fail($sformatf("the TLAST beat of sector %0d was never offered", arg));
+    end
+
+    // Check that the traffic is part-way through
+    if (filler_armed && packet_beats == 0)
+      flag("no packet part-way out on the read stream at the phase reset");
+    if (u_harness.g_source.u_source.word_index == 0)
+      flag("no write-stream sector part-way in at the phase reset");
+    $display(
+        "tb_corner: %s reset at %0d/1000 of the host period for %s, %0d beats into the packet, write-stream word %0d of sector %0d%s",
+        kind, phase, hold, packet_beats, u_harness.g_source.u_source.word_index,
+        u_harness.g_source.u_source.sector_index, commit_done ? "" : ", ZONE_SEL write waiting");
+
+    // Pull the channel reset alone
+    if (filler_armed) filler_cut = packet_beats;
+    rst_n = 1'b0;
+    read_gate  <= 1'b0;
+    write_gate <= 1'b0;
+
+    // Offer nothing after a TLAST beat taken at the first edge, so that the next sector cannot
+    // start at the second edge, where the stream still takes a beat
+    if (kind == "tlast" && when == 1) source_hold = 1'b1;
+    #(length);
+    packet_open = packet_beats != 0;
+    rst_n = 1'b1;
+
+    // Access the registers and both streams in the first host clock after it. A ZONE_SEL write
+    // still waiting at the release holds the APB bus, so it is waited for instead.
+    if (commit_done) begin
+      fork
+        first_read(addr[APB_ADDR_W-1:0], value, mask, 1'b1);
+        first_beats(packet_open);
+      join
+    end else begin
+      $display("tb_corner: the ZONE_SEL write still waits at the release");
+      first_beats(packet_open);
+      while (!commit_done) @(posedge host_clk);
+      $display("tb_corner: the ZONE_SEL write completed after the release");
+    end
+    while (fall_edges >= 0 && fall_edges < 2) @(posedge host_clk);
+    source_hold = 1'b0;
+    if (kind == "write" || kind == "tlast") check_write(arg, 1'b1);
+  endtask
+
   // Wait until a packet has the given number of beats out
   task automatic wait_beats(input int beats);
     int waited;
@@ -805,6 +931,20 @@ module tb_corner;
       end else if (op == "wait_beats") begin
         if ($fscanf(fd, "%d", arg[0]) != 1) fail("bad wait_beats step");
         wait_beats(arg[0]);
+      end else if (op == "hold_beats") begin
+        if ($fscanf(fd, "%d", arg[0]) != 1) fail("bad hold_beats step");
+        sink_stall = 1'b0;
+        wait_beats(arg[0]);
+        sink_stall = 1'b1;
+      end else if (op == "phase_reset") begin
+        string kind;
+        string hold;
+        int phase;
+        if ($fscanf(
+                fd, "%s %d %d %d %s %h %h %h", kind, arg[0], arg[1], phase, hold, addr, value, mask
+            ) != 8)
+          fail("bad phase_reset step");
+        phase_reset(kind, arg[0], arg[1], phase, hold, addr, value, mask);
       end else if (op == "drain") begin
         drain();
       end else if (op == "wait") begin
