@@ -420,6 +420,23 @@ testbench reaches the models by hierarchical name, for example
 ``u_harness.g_fe[0].u_fe``, ``u_harness.u_sink`` and
 ``u_harness.g_source.u_source``.
 
+The harness also holds ``dv/tb/dsg_host_edge_check.sv``, which checks the
+host side's timing in every top-level test. While ``host_rst_n`` is high,
+neither a host-domain output (``pready``, ``prdata``, ``pslverr``, the read
+stream, ``s_axis_tready``, ``irq``, ``srv_valid`` and ``srv_result``) nor
+``dsg_top``'s ``host_xing_rst_n`` may change between two rising edges of
+``host_clk``. Every change is judged in a later time step against the last
+host clock edge, so an edge and a change in the same time step pass in
+either order. The APB outputs may also change in a time step in which an
+APB input moved, because the testbenches drive the setup phase of the first
+access after a channel reset at the release. For every channel reset alone
+the check also requires ``host_xing_rst_n`` still high when sampled at the
+second host clock edge after the fall (E2), and ``host_xing_rst_n`` and
+``s_axis_tready`` low when sampled at the third (E3), as the interface
+chapter's section Reset bridge gives them. The count of errors is added to
+the testbench's own. At gate level the harness reads ``host_xing_rst_n``
+from the RTL shadow.
+
 ``dv/tb/tb_top.sv`` runs ``dsg_top`` of the build that its file list selects
 (``tb_top_large.f`` or ``tb_top_small.f``) with the front-end model, an APB
 driver, the read-stream checker ``dsg_axis_sink`` and a write-stream driver
@@ -1418,7 +1435,13 @@ the next one on the list. A prep script writes a step file,
 In every clock the testbench also checks that ``s_axis_tready`` is low while
 ``rst_n`` is low, that ``PREADY`` is low while ``host_rst_n`` is low, and that
 ``wd_valid`` is low while either reset is low (for the host reset, from the
-host clock after it falls). The sink and the source check ``m_axis_tvalid`` and ``s_axis_tready``
+host clock after it falls). After a channel reset alone the write stream
+still takes beats at the first two host clock edges after the fall (E1 and
+E2), so ``s_axis_tready`` is checked from the third on, and a beat taken in
+the first host clock after a reset that ends before E2 is reported, not
+flagged. A filled packet must keep exactly the words that reached the read
+stream's output register by E2 (the beats taken up to E2, and one more when
+``m_axis_tvalid`` is high just after it). The sink and the source check ``m_axis_tvalid`` and ``s_axis_tready``
 in the host reset. Every expected value comes from ``write_model.py``,
 ``records.py`` and ``regmap.py``. In the zone tests the prep script also
 runs ``frontend.py`` over each read until the marks and requires SM1 to frame

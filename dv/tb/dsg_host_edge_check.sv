@@ -8,6 +8,7 @@ module dsg_host_edge_check
 ) (
     input logic host_clk,
     input logic host_rst_n,
+    input logic rst_n,
 
     // APB inputs, which the read data and PREADY may follow without a clock
     input logic                  psel,
@@ -41,12 +42,20 @@ module dsg_host_edge_check
   bit          armed = 1'b0;
   int unsigned error_count = 0;
   int unsigned checked = 0;
+  int unsigned resets_followed = 0;
+
+  // Host clock edges since a channel reset alone fell, 1 at the first (E1), and the state at the
+  // fall
+  int          fall_edges = -1;
+  time         fall_at = 0;
+  bit          fall_on_edge = 1'b0;
+  bit          open_at_fall = 1'b0;
 
   // Changes still to be judged, and the times at which the APB inputs moved
-  string       pending_signal  [$];
-  time         pending_at      [$];
-  bit          pending_apb     [$];
-  time         apb_moved       [$];
+  string       pending_signal      [$];
+  time         pending_at          [$];
+  bit          pending_apb         [$];
+  time         apb_moved           [$];
 
   assign errors = error_count;
 
@@ -75,7 +84,7 @@ module dsg_host_edge_check
       checked++;
       if (at != last_edge && at != reset_fell && !(follows_apb && apb_then)) begin
         error_count++;
-        if (error_count <= 20)
+        if (error_count <= 50)
           $display(
               "%s: ERROR %s changed at %0t, %0t after the host clock edge at %0t",
               NAME,
@@ -88,15 +97,54 @@ module dsg_host_edge_check
     end
   endfunction
 
+  // Report a broken rule of the reset bridge
+  function automatic void broken(input string why);
+    error_count++;
+    $display("%s: ERROR %s, channel reset fell at %0t", NAME, why, fall_at);
+  endfunction
+
+  // Follow a channel reset alone over the host clock edges after its fall. The values sampled at
+  // an edge are those after the edge before it, so the host end of the crossings must be out of
+  // reset when sampled at E2 and in reset, with s_axis_tready low, when sampled at E3. A fall in
+  // the time step of an edge is followed from the next edge, and only its second rule is checked,
+  // because either edge may count as E1.
+  function automatic void follow_reset();
+    if (fall_edges < 0) return;
+    if ($time == fall_at) begin
+      fall_on_edge = 1'b1;
+      return;
+    end
+    fall_edges++;
+    if (fall_edges == 2 && open_at_fall && !fall_on_edge && !host_xing_rst_n)
+      broken("host_xing_rst_n low before the second host clock edge");
+    if (fall_edges == 3) begin
+      if (host_xing_rst_n) broken("host_xing_rst_n high after the second host clock edge");
+      if (s_axis_tready) broken("s_axis_tready high after the second host clock edge");
+      resets_followed++;
+      fall_edges = -1;
+    end
+  endfunction
+
+  always @(negedge rst_n) begin
+    fall_at      = $time;
+    fall_on_edge = last_edge == $time;
+    open_at_fall = host_xing_rst_n;
+    fall_edges   = host_rst_n ? 0 : -1;
+  end
+
   // Judge at each host clock edge, then move the edge on
   always @(posedge host_clk) begin
     judge_before($time);
+    if (host_rst_n) follow_reset();
     last_edge = $time;
     armed     = 1'b1;
     while (apb_moved.size() != 0 && apb_moved[0] < last_edge) void'(apb_moved.pop_front());
   end
 
-  always @(negedge host_rst_n) reset_fell = $time;
+  always @(negedge host_rst_n) begin
+    reset_fell = $time;
+    fall_edges = -1;
+  end
 
   always @(psel or penable or pwrite or paddr or pwdata or pstrb or pprot) begin
     apb_moved.push_back($time);
@@ -118,8 +166,8 @@ module dsg_host_edge_check
   // Judge what the last edge left and report
   final begin
     judge_before($time + 1);
-    $display("%s: %0d host-domain changes checked, %0d between host clock edges", NAME, checked,
-             error_count);
+    $display("%s: %0d host-domain changes and %0d channel resets checked, %0d errors", NAME,
+             checked, resets_followed, error_count);
   end
 
 endmodule

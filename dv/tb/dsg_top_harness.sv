@@ -148,6 +148,7 @@ module dsg_top_harness
   dsg_host_edge_check u_edge_check (
       .host_clk       (host_clk),
       .host_rst_n     (host_rst_n),
+      .rst_n          (rst_n),
       .psel           (psel),
       .penable        (penable),
       .pwrite         (pwrite),

@@ -202,32 +202,47 @@ module tb_corner;
     errors++;
   endtask
 
+  // Count the host clock edges after a channel reset alone falls, 1 at the first (E1), or -1
+  // after a host reset. An edge in the time step of the fall is not counted, and such a fall is
+  // noted, because either edge may then act as E1.
+  int  fall_edges = -1;
+  time fall_time = 0;
+  time host_edge_time = 0;
+  bit  fall_on_edge = 1'b0;
+  always @(negedge rst_n) begin
+    fall_time    = $time;
+    fall_on_edge = host_edge_time == $time;
+    fall_edges   = host_rst_n ? 0 : -1;
+  end
+  always @(negedge host_rst_n) fall_edges = -1;
+
   // Check the ports closed while the logic behind them is in reset, skipping the host clock in
   // which the testbench drives the host reset low. Skip the first host clock of the run for
   // s_axis_tready, whose flag behind a crossing reset that starts low from a random start clears
-  // only at that clock.
+  // only at that clock. After a channel reset alone the stream still takes beats at E1 and E2,
+  // so s_axis_tready is checked from E3 on.
   bit host_clocked = 1'b0;
   always @(posedge host_clk) begin
-    if (!rst_n && host_clocked && s_axis_tready) flag("s_axis_tready high while rst_n is low");
+    host_edge_time = $time;
+    if ($time == fall_time) fall_on_edge = 1'b1;
+    else if (fall_edges >= 0 && fall_edges < 1000) fall_edges++;
+    if (!rst_n && host_clocked && s_axis_tready && (fall_edges < 0 || fall_edges >= 3))
+      flag("s_axis_tready high while rst_n is low");
     if (!host_rst_n && !host_rst_n_before && pready) flag("pready high while host_rst_n is low");
     host_rst_n_before = host_rst_n;
     host_clocked = 1'b1;
   end
 
-  // Count the host clock edges after a channel reset alone falls, 1 at the first (E1). A fall in
-  // the time step of a host clock edge or a host reset leaves the count at -1.
-  int  fall_edges = -1;
-  time fall_time = 0;
-  time host_edge_time = 0;
-  always @(negedge rst_n) begin
-    fall_time  = $time;
-    fall_edges = (host_rst_n && host_edge_time != $time) ? 0 : -1;
-  end
-  always @(negedge host_rst_n) fall_edges = -1;
-  always @(posedge host_clk) begin
-    host_edge_time = $time;
-    if ($time == fall_time) fall_edges = -1;
-    else if (fall_edges >= 0 && fall_edges < 1000) fall_edges++;
+  // Keep the words of a cut packet that reached the read stream's output register by E2, one
+  // time unit after that edge. The delay is given in units, because a literal in ps rounds to
+  // no delay in a simulator whose default unit is longer.
+  int filler_kept = -1;
+  always @(negedge rst_n) filler_kept = -1;
+  always begin
+    @(posedge host_clk);
+    #1;
+    if (fall_edges == 2 && !fall_on_edge && filler_armed && filler_kept < 0)
+      filler_kept = packet_beats + int'(m_axis_tvalid);
   end
 
   // The testbench moves rst_n only between a falling edge and the next rising edge. Skip the
@@ -293,8 +308,14 @@ module tb_corner;
            real_words,
            filler_cut
            ));
-    $display("tb_corner: filled packet keeps %0d data words, cut after %0d, status %08h",
-             real_words, filler_cut, packet_words[HOST_WORDS]);
+    if (filler_kept >= 0 && real_words != filler_kept)
+      flag($sformatf(
+           "filled packet keeps %0d data words, %0d reached the output register by E2",
+           real_words,
+           filler_kept
+           ));
+    $display("tb_corner: filled packet keeps %0d data words, cut after %0d, %0d by E2, status %08h",
+             real_words, filler_cut, filler_kept, packet_words[HOST_WORDS]);
   endtask
 
   // Capture the write port
@@ -548,10 +569,20 @@ module tb_corner;
       flag($sformatf("first access after the channel reset took %0d wait states", apb_waits));
   endtask
 
-  // Check the stream handshakes of the first host clock after a reset
+  // Check the stream handshakes of the first host clock after a reset. A channel reset alone
+  // that ends before E2 leaves the stream taking beats up to that edge, so its first host clock
+  // may still take one.
   task automatic first_beats(input bit packet_open);
+    int first_edge;
+    first_edge = (fall_edges >= 0) ? fall_edges + 1 : 0;
     @(posedge host_clk);
-    if (s_axis_tready)
+    if (s_axis_tready && first_edge != 0 && first_edge <= 2)
+      $display(
+          "tb_corner: write-stream beat %0s in the first host clock, which ends at E%0d",
+          s_axis_tvalid ? "taken and lost" : "not offered",
+          first_edge
+      );
+    else if (s_axis_tready)
       flag($sformatf(
            "write stream ready in the first host clock after the reset (TVALID %0b)", s_axis_tvalid
            ));
@@ -774,6 +805,8 @@ module tb_corner;
     bit packet_open;
     longint length;
     int waited;
+    int commit_edge;
+    bit commit_waiting;
     reset_length(hold, length);
     if (phase < 0 || phase >= 1000) fail($sformatf("phase %0d outside the host period", phase));
 
@@ -792,6 +825,7 @@ module tb_corner;
         begin
           apb_write(ZONE_SEL, 32'(arg));
           note_write(32'(ZONE_SEL), 32'(arg));
+          commit_edge = fall_edges;
           commit_done = 1'b1;
         end
       join_none
@@ -822,6 +856,8 @@ module tb_corner;
 
     // Pull the channel reset alone
     if (filler_armed) filler_cut = packet_beats;
+    commit_waiting = !commit_done;
+    commit_edge = -1;
     rst_n = 1'b0;
     read_gate  <= 1'b0;
     write_gate <= 1'b0;
@@ -844,8 +880,10 @@ module tb_corner;
       $display("tb_corner: the ZONE_SEL write still waits at the release");
       first_beats(packet_open);
       while (!commit_done) @(posedge host_clk);
-      $display("tb_corner: the ZONE_SEL write completed after the release");
+      $display("tb_corner: the ZONE_SEL write completed after the release, at E%0d", commit_edge);
     end
+    if (commit_waiting)
+      $display("tb_corner: the ZONE_SEL write waiting at the fall completed at E%0d", commit_edge);
     while (fall_edges >= 0 && fall_edges < 2) @(posedge host_clk);
     source_hold = 1'b0;
     if (kind == "write" || kind == "tlast") check_write(arg, 1'b1);
@@ -928,6 +966,7 @@ module tb_corner;
         $readmemh($sformatf("%s/rwords_%s_%0d.hex", vec, BUILD, arg[0]), filler_words);
         filler_armed = 1'b1;
         filler_cut   = 0;
+        filler_kept  = -1;
       end else if (op == "wait_beats") begin
         if ($fscanf(fd, "%d", arg[0]) != 1) fail("bad wait_beats step");
         wait_beats(arg[0]);
