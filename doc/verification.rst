@@ -1516,7 +1516,13 @@ counts of decoded records are not checked.
        ``INT_STATUS`` bit 6, the counters, and the next sector written whole.
        A sector is read and decoded after the last reset. The ``_fast_host``
        rows run the channel clock at 112.5 MHz and the host clock at
-       450 MHz, the others 450 MHz and 180 MHz
+       450 MHz, the others 450 MHz and 180 MHz. ``ZONE_STATUS`` is read in
+       the first host clock only after resets that end after E2
+   * - ``reset_host_phase_status``, ``reset_host_phase_status_small``
+     - five channel resets alone at 180 MHz host clock, two that end before
+       E1, two between E1 and E2 and one of three host clocks, each followed
+       by a ``ZONE_STATUS`` read in the first host clock after it, which must
+       show the set not valid and busy
    * - ``zones``, ``zones_small``
      - a sector written and read back in zone 0 with the channel clock at
        112.5 MHz (0.9 Gb/s in the large build), zone 14 at 225 MHz and
