@@ -220,15 +220,49 @@ module tb_cdc;
     end
   end
 
-  // Both ends enter reset together
+  // Both ends are in reset together for every event. A host reset takes both ends at once. A
+  // channel reset alone takes the channel end at once and the host end at the second host clock
+  // edge after the fall (E2), and the channel end stays in reset until the host end is in it.
+  // A fall in the time step of a host clock edge may count that edge as E1 or not, so the host
+  // end is then given until E3.
+  bit          host_end_due = 1'b0;
+  int unsigned due_edges = 0;
+  int unsigned due_limit = 2;
+  time         host_edge_at = 0;
+
   always @(negedge chan_xing_rst_n) begin
+    due_limit = (host_edge_at == $time) ? 3 : 2;
     #1;
-    if (host_xing_rst_n) fail("channel end of the crossings reset alone");
+    if (!host_rst_n && host_xing_rst_n) fail("host end of the crossings out of a host reset");
+    if (host_rst_n && host_xing_rst_n) begin
+      host_end_due = 1'b1;
+      due_edges    = 0;
+    end
+  end
+
+  always @(posedge host_clk) begin
+    host_edge_at = $time;
+    if (host_end_due) begin
+      due_edges++;
+      if (due_edges > due_limit) begin
+        fail($sformatf(
+             "host end of the crossings not in reset by E%0d of a channel reset", due_limit));
+        host_end_due = 1'b0;
+      end
+    end
   end
 
   always @(negedge host_xing_rst_n) begin
+    if (host_end_due && due_limit == 2 && due_edges != 2)
+      fail($sformatf("host end entered reset at E%0d of a channel reset", due_edges));
     #1;
     if (chan_xing_rst_n) fail("host end of the crossings reset alone");
+    host_end_due = 1'b0;
+  end
+
+  always @(posedge chan_xing_rst_n) begin
+    if (host_end_due)
+      fail("channel end of the crossings released before the host end entered reset");
   end
 
   // Steps of the test
@@ -334,8 +368,9 @@ module tb_cdc;
     drain(label);
   endtask
 
-  // Pulse one reset with words left inside the FIFO
-  task automatic reset_pulse(input string label, input bit host_side, input int unsigned width_ps);
+  // Pulse one reset with words left inside the FIFO, offset_ps after a host clock edge
+  task automatic reset_pulse(input string label, input bit host_side, input int unsigned width_ps,
+                             input int unsigned offset_ps = 0);
     restart_stream();
     reader_on = 1'b0;
     writer_on = 1'b1;
@@ -344,6 +379,7 @@ module tb_cdc;
     writer_on = 1'b0;
     wait_host(4);
     clear_seen();
+    if (offset_ps != 0) #(offset_ps);
     if (host_side) begin
       host_rst_n = 1'b0;
       #(width_ps);
@@ -412,6 +448,8 @@ module tb_cdc;
     host_half = 4000;
     reset_pulse("channel pulse of one clk", 1'b0, 2222);
     reset_pulse("channel pulse far shorter than host_clk", 1'b0, 300);
+    reset_pulse("channel pulse of one clk off the host edge", 1'b0, 2222, 1500);
+    reset_pulse("channel pulse of 300 ps off the host edge", 1'b0, 300, 6000);
 
     // Both together
     chan_half = 2000;
