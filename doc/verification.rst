@@ -1412,7 +1412,7 @@ the next one on the list. A prep script writes a step file,
    * - ``hold_beats N``
      - let the sink take a packet until N beats are out, then stop it, so
        that the packet stays part-way out
-   * - ``phase_reset KIND ARG COUNT PHASE LENGTH A V M``
+   * - ``phase_reset KIND ARG COUNT PHASE LENGTH A V M VE ME``
      - drop ``rst_n`` alone PHASE thousandths of a host period after a
        rising edge of ``host_clk`` and hold it for LENGTH (``150ps``,
        ``3h`` for host clocks or ``3000c`` for channel clocks). KIND sets the
@@ -1425,9 +1425,12 @@ the next one on the list. A prep script writes a step file,
        ``TLAST`` beat taken at the first edge the source offers nothing up to
        the second edge. The step requires a packet part-way out if a
        ``filler`` is armed and a write-stream sector part-way in, and then
-       reads register A and checks both streams as ``chan_reset`` does. The
-       read is left out when the ``ZONE_SEL`` write still waits at the
-       release, and the step waits for that write to complete instead
+       reads register A and checks both streams as ``chan_reset`` does. A
+       read that starts before the third host clock edge after the fall (E3)
+       is compared with VE under ME instead, because ``ZONE_STATUS`` then
+       still reads as before the reset. The read is left out when the
+       ``ZONE_SEL`` write still waits at the release, and the step waits for
+       that write to complete instead
    * - ``clock HALF``, ``enable``, ``wait N``
      - change the channel clock's half period between sectors, let the source
        start new sectors or not, and wait N clocks
@@ -1516,13 +1519,14 @@ counts of decoded records are not checked.
        ``INT_STATUS`` bit 6, the counters, and the next sector written whole.
        A sector is read and decoded after the last reset. The ``_fast_host``
        rows run the channel clock at 112.5 MHz and the host clock at
-       450 MHz, the others 450 MHz and 180 MHz. ``ZONE_STATUS`` is read in
-       the first host clock only after resets that end after E2
+       450 MHz, the others 450 MHz and 180 MHz
    * - ``reset_host_phase_status``, ``reset_host_phase_status_small``
      - five channel resets alone at 180 MHz host clock, two that end before
        E1, two between E1 and E2 and one of three host clocks, each followed
-       by a ``ZONE_STATUS`` read in the first host clock after it, which must
-       show the set not valid and busy
+       by a ``ZONE_STATUS`` read in the first host clock after it. The four
+       reads that start before E3 must find the set as it was before the
+       reset (valid, not busy, its zone and epoch), and the last one must
+       find it not valid and busy
    * - ``zones``, ``zones_small``
      - a sector written and read back in zone 0 with the channel clock at
        112.5 MHz (0.9 Gb/s in the large build), zone 14 at 225 MHz and

@@ -13,8 +13,9 @@ SEED = 5330
 ZONE = reset_vectors.ZONE
 
 # Phase in thousandths of the host period and length of each reset. At the 180 MHz host clock
-# the first two end before the first host clock edge after the fall (E1), the next two between
-# E1 and E2, and the last after E2.
+# the first two end before the first host clock edge after the fall (E1) and the next two
+# between E1 and E2, so their reads start before E3 and find ZONE_STATUS as it was before the
+# reset. The last ends after E3, and its read finds the set not valid and busy.
 RESETS = [(3, "150ps"), (500, "1200ps"), (958, "2000ps"), (999, "400ps"), (250, "3h")]
 
 
@@ -33,8 +34,9 @@ def build_plan(out, build, lanes):
     # Read ZONE_STATUS in the first host clock after each reset, then wait for the set
     value, _ = corner.zone_status(ZONE, 0, valid=False, busy=True)
     for number, (phase, hold) in enumerate(RESETS):
+        early, early_mask = corner.zone_status(ZONE, number + 1)
         plan.step("phase_reset", "read", 0, 0, phase, hold, f"{regmap.ZONE_STATUS:03x}",
-                  f"{value:08x}", f"{0x300:08x}")
+                  f"{value:08x}", f"{0x300:08x}", f"{early:08x}", f"{early_mask:08x}")
         plan.apb(corner.poll_zone(ZONE, number + 2))
     plan.finish()
 

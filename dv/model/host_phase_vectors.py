@@ -20,16 +20,14 @@ ALL = 0xFFFFFFFF
 # next host clock edge takes for tlast, the host clocks of the ZONE_SEL access for commit), the
 # phase in thousandths of the host period, the length, the beats of the packet out on the read
 # stream, and the register read in the first host clock after the reset. The lengths from 150 ps
-# to 2,000 ps are shorter than the fastest host clock (2,222 ps). ZONE_STATUS is read only after
-# the resets that end after the second host clock edge after the fall, and
-# host_phase_status_vectors.py reads it after the short ones.
+# to 2,000 ps are shorter than the fastest host clock (2,222 ps).
 RESETS = [
-    ("read", None, 0, 3, "150ps", 200, "zone_sel"),
+    ("read", None, 0, 3, "150ps", 200, "status"),
     ("write", None, 1500, 125, "3000c", 100, "status"),
     ("tlast", None, 1, 250, "400ps", 300, "wr_count"),
     ("commit", OTHER_ZONE, 2, 333, "17h", 150, "status"),
     ("read", None, 0, 417, "2000ps", 600, "sm1"),
-    ("write", None, 400, 500, "1200ps", 800, "wr_count"),
+    ("write", None, 400, 500, "1200ps", 800, "status"),
     ("tlast", None, 2, 583, "3h", 50, "status"),
     ("commit", ZONE, 12, 667, "150ps", 400, "status"),
     ("read", None, 0, 750, "200c", 1000, "zone_sel"),
@@ -39,20 +37,23 @@ RESETS = [
     ("write", None, 2200, 997, "17h", 500, "status"),
     ("tlast", None, 2, 41, "1200ps", 900, "sm1"),
     ("commit", ZONE, 0, 708, "3h", 350, "status"),
-    ("read", None, 0, 999, "400ps", 1, "sm1"),
+    ("read", None, 0, 999, "400ps", 1, "status"),
 ]
 
 
-def first_access(name, selected, wr_count, glb):
-    """Register, value and mask of the read in the first host clock after a reset."""
+def first_access(name, selected, epoch, wr_count, glb):
+    """Register of the read in the first host clock after a reset, with its value and mask, and
+    the value and mask of a read that starts before the third host clock edge after the fall,
+    which finds ZONE_STATUS as it was before the reset."""
     if name == "status":
         value, _ = corner.zone_status(selected, 0, valid=False, busy=True)
-        return regmap.ZONE_STATUS, value, 0x300
+        early, early_mask = corner.zone_status(selected, epoch)
+        return regmap.ZONE_STATUS, value, 0x300, early, early_mask
     if name == "wr_count":
-        return reset_vectors.WR_COUNT, wr_count, ALL
+        return reset_vectors.WR_COUNT, wr_count, ALL, wr_count, ALL
     if name == "sm1":
-        return regmap.SM1, glb["sm1"], ALL
-    return regmap.ZONE_SEL, selected, ALL
+        return regmap.SM1, glb["sm1"], ALL, glb["sm1"], ALL
+    return regmap.ZONE_SEL, selected, ALL, selected, ALL
 
 
 class Stream:
@@ -116,10 +117,15 @@ def build_plan(out, build, lanes):
         # Drop the reset. The sector that the write stream is receiving, the one on the write
         # port or the next one, is discarded up to its TLAST.
         selected = commit_zone if kind == "commit" else active
-        addr, value, mask = first_access(access, selected, wr_count, glb)
+        addr, value, mask, early, early_mask = first_access(access, selected, epoch, wr_count, glb)
+
+        # A commit in flight leaves ZONE_STATUS before the reset open, so a commit's ZONE_STATUS
+        # is read only after resets long enough that the read starts at E3 or later
+        if kind == "commit":
+            early, early_mask = value, mask
         target = {"commit": commit_zone, "read": 0}.get(kind, sector)
         plan.step("phase_reset", kind, target, clocks, phase, hold, f"{addr:03x}", f"{value:08x}",
-                  f"{mask:08x}")
+                  f"{mask:08x}", f"{early:08x}", f"{early_mask:08x}")
         if kind == "commit":
             active = commit_zone
             epoch += 2

@@ -796,10 +796,13 @@ module tb_corner;
   // the write port for when channel clocks), tlast (sector arg on the write port, the reset in
   // the host clock whose edge takes the beat when beats from its end, 1 for the TLAST beat itself
   // or 2 for the beat before it) or commit (a ZONE_SEL write of zone arg, when host clocks into
-  // its access phase).
+  // its access phase). Register addr is read in the first host clock after the reset and
+  // compared with value under mask, or with early under early_mask when that read starts before
+  // E3, where ZONE_STATUS still reads as before the reset.
   task automatic phase_reset(input string kind, input int arg, input int when, input int phase,
                              input string hold, input logic [31:0] addr, input logic [31:0] value,
-                             input logic [31:0] mask);
+                             input logic [31:0] mask, input logic [31:0] early,
+                             input logic [31:0] early_mask);
     bit started;
     bit commit_done;
     bit packet_open;
@@ -807,6 +810,7 @@ module tb_corner;
     int waited;
     int commit_edge;
     bit commit_waiting;
+    bit starts_early;
     reset_length(hold, length);
     if (phase < 0 || phase >= 1000) fail($sformatf("phase %0d outside the host period", phase));
 
@@ -868,12 +872,15 @@ module tb_corner;
     #(length);
     packet_open = packet_beats != 0;
     rst_n = 1'b1;
+    if (fall_on_edge) fail("the phase reset fell in the time step of a host clock edge");
+    starts_early = fall_edges >= 0 && fall_edges < 2;
 
     // Access the registers and both streams in the first host clock after it. A ZONE_SEL write
     // still waiting at the release holds the APB bus, so it is waited for instead.
     if (commit_done) begin
       fork
-        first_read(addr[APB_ADDR_W-1:0], value, mask, 1'b1);
+        first_read(addr[APB_ADDR_W-1:0], starts_early ? early : value,
+                   starts_early ? early_mask : mask, 1'b1);
         first_beats(packet_open);
       join
     end else begin
@@ -979,11 +986,24 @@ module tb_corner;
         string kind;
         string hold;
         int phase;
+        logic [31:0] early;
+        logic [31:0] early_mask;
         if ($fscanf(
-                fd, "%s %d %d %d %s %h %h %h", kind, arg[0], arg[1], phase, hold, addr, value, mask
-            ) != 8)
+                fd,
+                "%s %d %d %d %s %h %h %h %h %h",
+                kind,
+                arg[0],
+                arg[1],
+                phase,
+                hold,
+                addr,
+                value,
+                mask,
+                early,
+                early_mask
+            ) != 10)
           fail("bad phase_reset step");
-        phase_reset(kind, arg[0], arg[1], phase, hold, addr, value, mask);
+        phase_reset(kind, arg[0], arg[1], phase, hold, addr, value, mask, early, early_mask);
       end else if (op == "drain") begin
         drain();
       end else if (op == "wait") begin
