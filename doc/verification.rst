@@ -420,6 +420,23 @@ testbench reaches the models by hierarchical name, for example
 ``u_harness.g_fe[0].u_fe``, ``u_harness.u_sink`` and
 ``u_harness.g_source.u_source``.
 
+The harness also holds ``dv/tb/dsg_host_edge_check.sv``, which checks the
+host side's timing in every top-level test. While ``host_rst_n`` is high,
+neither a host-domain output (``pready``, ``prdata``, ``pslverr``, the read
+stream, ``s_axis_tready``, ``irq``, ``srv_valid`` and ``srv_result``) nor
+``dsg_top``'s ``host_xing_rst_n`` may change between two rising edges of
+``host_clk``. Every change is judged in a later time step against the last
+host clock edge, so an edge and a change in the same time step pass in
+either order. The APB outputs may also change in a time step in which an
+APB input moved, because the testbenches drive the setup phase of the first
+access after a channel reset at the release. For every channel reset alone
+the check also requires ``host_xing_rst_n`` still high when sampled at the
+second host clock edge after the fall (E2), and ``host_xing_rst_n`` and
+``s_axis_tready`` low when sampled at the third (E3), as the interface
+chapter's section Reset bridge gives them. The count of errors is added to
+the testbench's own. At gate level the harness reads ``host_xing_rst_n``
+from the RTL shadow.
+
 ``dv/tb/tb_top.sv`` runs ``dsg_top`` of the build that its file list selects
 (``tb_top_large.f`` or ``tb_top_small.f``) with the front-end model, an APB
 driver, the read-stream checker ``dsg_axis_sink`` and a write-stream driver
@@ -1392,6 +1409,28 @@ the next one on the list. A prep script writes a step file,
      - stop the read-stream sink, wait until N beats of a packet are out,
        expect the next packet filled after the data of waveform W, and wait
        for every expected record
+   * - ``hold_beats N``
+     - let the sink take a packet until N beats are out, then stop it, so
+       that the packet stays part-way out
+   * - ``phase_reset KIND ARG COUNT PHASE LENGTH A V M VE ME``
+     - drop ``rst_n`` alone PHASE thousandths of a host period after a
+       rising edge of ``host_clk`` and hold it for LENGTH (``150ps``,
+       ``3h`` for host clocks or ``3000c`` for channel clocks). KIND sets the
+       traffic: ``read`` (only the packet on the read stream), ``write``
+       (``write ARG`` with the reset COUNT clocks into the sector), ``tlast``
+       (``write ARG`` with the reset in the host clock whose edge takes the
+       beat COUNT beats from the end of the sector on the write stream, 1 for
+       its ``TLAST`` beat) or ``commit`` (a ``ZONE_SEL`` write of zone ARG
+       with the reset COUNT host clocks into its access phase). After a
+       ``TLAST`` beat taken at the first edge the source offers nothing up to
+       the second edge. The step requires a packet part-way out if a
+       ``filler`` is armed and a write-stream sector part-way in, and then
+       reads register A and checks both streams as ``chan_reset`` does. A
+       read that starts before the third host clock edge after the fall (E3)
+       is compared with VE under ME instead, because ``ZONE_STATUS`` then
+       still reads as before the reset. The read is left out when the
+       ``ZONE_SEL`` write still waits at the release, and the step waits for
+       that write to complete instead
    * - ``clock HALF``, ``enable``, ``wait N``
      - change the channel clock's half period between sectors, let the source
        start new sectors or not, and wait N clocks
@@ -1399,7 +1438,13 @@ the next one on the list. A prep script writes a step file,
 In every clock the testbench also checks that ``s_axis_tready`` is low while
 ``rst_n`` is low, that ``PREADY`` is low while ``host_rst_n`` is low, and that
 ``wd_valid`` is low while either reset is low (for the host reset, from the
-host clock after it falls). The sink and the source check ``m_axis_tvalid`` and ``s_axis_tready``
+host clock after it falls). After a channel reset alone the write stream
+still takes beats at the first two host clock edges after the fall (E1 and
+E2), so ``s_axis_tready`` is checked from the third on, and a beat taken in
+the first host clock after a reset that ends before E2 is reported, not
+flagged. A filled packet must keep exactly the words that reached the read
+stream's output register by E2 (the beats taken up to E2, and one more when
+``m_axis_tvalid`` is high just after it). The sink and the source check ``m_axis_tvalid`` and ``s_axis_tready``
 in the host reset. Every expected value comes from ``write_model.py``,
 ``records.py`` and ``regmap.py``. In the zone tests the prep script also
 runs ``frontend.py`` over each read until the marks and requires SM1 to frame
@@ -1459,6 +1504,29 @@ counts of decoded records are not checked.
      - a write gate that rises while the rest of an underrun sector is still
        discarded: that sector's words stay out of the next one, which runs
        dry at word 0, and the sector after it is written whole
+   * - ``reset_host_phase``, ``reset_host_phase_small``,
+       ``reset_host_phase_fast_host``, ``reset_host_phase_fast_host_small``
+     - sixteen channel resets alone, each dropped at its own phase of the host
+       period (3 to 999 thousandths) and held for 150 ps to 3,000 channel
+       clocks, with a packet part-way out on the read stream and a
+       write-stream sector part-way in at each. Four of them cut a sector on
+       the write port, four fall in the host clock of a ``TLAST`` beat or the
+       beat before it, four come 0 to 30 host clocks into the access phase
+       of a ``ZONE_SEL`` write, and four have only the read stream moving.
+       After each reset: an APB read in the first host clock, the filled
+       packet with the cut record's sequence number 0, the set sent again
+       and polled with its epoch (two steps after a ``ZONE_SEL`` write),
+       ``INT_STATUS`` bit 6, the counters, and the next sector written whole.
+       A sector is read and decoded after the last reset. The ``_fast_host``
+       rows run the channel clock at 112.5 MHz and the host clock at
+       450 MHz, the others 450 MHz and 180 MHz
+   * - ``reset_host_phase_status``, ``reset_host_phase_status_small``
+     - five channel resets alone at 180 MHz host clock, two that end before
+       E1, two between E1 and E2 and one of three host clocks, each followed
+       by a ``ZONE_STATUS`` read in the first host clock after it. The four
+       reads that start before E3 must find the set as it was before the
+       reset (valid, not busy, its zone and epoch), and the last one must
+       find it not valid and busy
    * - ``zones``, ``zones_small``
      - a sector written and read back in zone 0 with the channel clock at
        112.5 MHz (0.9 Gb/s in the large build), zone 14 at 225 MHz and
