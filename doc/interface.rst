@@ -117,7 +117,7 @@ Channel reset alone
    below). ``s_axis_tready`` falls just after the second rising edge of
    ``host_clk`` after ``rst_n`` falls and stays low until the crossings are
    released, so beats can still be accepted at the first two edges. Those
-   beats enter the crossing and are lost with it. If one of them carried
+   beats enter the crossing and are lost with it. If the last of them carried
    ``TLAST``, the next sector is received whole. Otherwise the rest of the
    sector being received is discarded up to its ``TLAST`` once the stream
    opens again. A sector on the write port stops at once. Registers and the
@@ -1092,9 +1092,11 @@ a resend is due), and once the
 crossings are released the host side commits the selected entry again, with
 the table contents and global settings of that moment and a new epoch. This
 happens only if a zone was committed since the last host reset. A
-``ZONE_SEL`` write while ``host_chan_reset`` is high (see `Reset bridge`_)
-completes at once and its commit is delivered when the crossings are
-released.
+``ZONE_SEL`` write that starts while ``host_chan_reset`` is high (see
+`Reset bridge`_) completes at once and its commit is delivered when the
+crossings are released. A ``ZONE_SEL`` write whose copy is already running
+when ``host_chan_reset`` rises completes when its copy ends. Its commit and
+the resend each take an epoch, so the active epoch then steps by two.
 
 After a host reset alone, every register returns to its reset value and the
 epoch count restarts. The zone table keeps its contents, because it is not
