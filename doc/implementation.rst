@@ -1171,14 +1171,16 @@ Every run was synthesized with ``make pnr-synth``, laid out with
 ``make pnr PNR_CORES=2``, read back with ``make pnr-report`` and proved with
 ``make equivalence``, each with ``PNR_RUNS=<run>``, under the constraints of
 the Constraints section and the layout settings of ``syn/layout/config.mk``.
-Eleven runs were made on the RTL of commit ``b0d1221``. The four runs that
+Eight runs were made on the RTL of commit ``b0d1221``. The four runs that
 waited for the new reset bridge (``dsg_reset_bridge``, ``dsg_regs``,
 ``dsg_fmt`` and ``dsg_wr``) were made on ``66d382d``, which adds the bridge
-that asserts the host end of the crossings on a host clock edge. That commit
-changes no other unit's logic, and ``make synth`` and
-``make pnr-synth`` on it give the same netlists for the other eleven runs as
-those laid out. Two runs were taken at a time, largest first, on a shared
-machine. The eleven took 21 minutes and the four 2 minutes. Slacks are in picoseconds at
+that asserts the host end of the crossings on a host clock edge. The three
+units that take the correlator's result (``dsg_tim``, ``dsg_agc`` and
+``dsg_acq``) were made again on ``9aeb5ce``, which adds ``corr.whole``. Each
+of these commits changes no other unit's logic, and ``make pnr-synth`` on
+them gives the same netlists for the other runs as those laid out. Two runs
+were taken at a time, largest first, on a shared machine. The first eleven
+took 21 minutes, the four 2 minutes and the three 2 minutes. Slacks are in picoseconds at
 450 MHz. The insertion delay is the latest arrival of the clock's rising edge
 at the run's reference pin, at WC and at BC, given for each clock where a
 unit has two. The layout and proof times are only a guide.
@@ -1253,38 +1255,38 @@ unit has two. The layout and proof times are only a guide.
      - 34 s
      - ``b0d1221``
    * - ``large:dsg_tim``
-     - +163.9
-     - +26.4
-     - +19.1
-     - +1,107.0/+1,228.5
-     - +80.3/+43.6
-     - 80/51
-     - all 8,032 routed, 0
-     - equivalent (5 s)
+     - +146.4
+     - +19.7
+     - +17.4
+     - +1,126.2/+1,233.5
+     - +54.3/+37.0
+     - 87/53
+     - all 7,996 routed, 0
+     - equivalent (6 s)
      - 28 s
-     - ``b0d1221``
+     - ``9aeb5ce``
    * - ``large:dsg_agc``
-     - +398.1
-     - +10.2
-     - +14.3
-     - +1,234.2/+1,287.4
-     - +41.2/+29.6
-     - 71/39
-     - all 1,878 routed, 0
-     - equivalent (2 s)
-     - 24 s
-     - ``b0d1221``
+     - +420.2
+     - +10.9
+     - +13.9
+     - +1,248.3/+1,290.6
+     - +51.6/+36.3
+     - 69/38
+     - all 1,883 routed, 0
+     - equivalent (1 s)
+     - 22 s
+     - ``9aeb5ce``
    * - ``large:dsg_acq``
-     - +468.3
+     - +443.4
+     - +11.1
      - +12.0
-     - +13.7
-     - +837.7/+1,080.0
-     - +61.6/+41.8
-     - 158/98
-     - all 27,309 routed, 0
+     - +714.7/+1,030.3
+     - +23.4/+19.6
+     - 158/99
+     - all 27,289 routed, 0
      - equivalent (8 s)
-     - 67 s
-     - ``b0d1221``
+     - 64 s
+     - ``9aeb5ce``
    * - ``large:dsg_sbuf``
      - +155.1
      - +15.7

@@ -229,11 +229,13 @@ the registers behind it, time the reset ports of every unit but the reset
 bridge, bound every path between `clk` and `host_clk` to one period of the
 capturing clock, and ask every output to hold for the 20 ps hold time of the
 register that reads it (`doc/implementation.rst`, section Constraints).
-Eleven runs were laid out on the RTL of commit `b0d1221`. The four that
+Eight runs were laid out on the RTL of commit `b0d1221`. The four that
 waited for the new reset bridge, `dsg_reset_bridge`, `dsg_regs`, `dsg_fmt`
 and `dsg_wr`, were laid out on `66d382d`, which adds the bridge that asserts
-the host end of the crossings on a host clock edge. Synthesis on `66d382d` gives netlists
-identical to those laid out for all fifteen runs. Slacks and the clock's
+the host end of the crossings on a host clock edge, and `dsg_tim`, `dsg_agc`
+and `dsg_acq` again on `9aeb5ce`, which adds the correlator's whole-window
+test. Synthesis of each run on the later commits gives netlists identical to
+those laid out. Slacks and the clock's
 insertion delay at the reference pin of the port delays are in ps.
 
 | Run | Setup, WC | Hold, WC | Hold, BC | Recovery, WC/BC | Removal, WC/BC | Reference insertion, WC/BC | Signal nets, router DRC | Proof | Layout time | RTL |
@@ -243,9 +245,9 @@ insertion delay at the reference pin of the port delays are in ps.
 | `large:dsg_dfe` | +354.5 | +11.8 | +13.6 | +1,201.9/+1,256.1 | +57.9/+35.4 | 83/51 | all 5,383 routed, 0 | equivalent (3 s) | 26 s | `b0d1221` |
 | `large:dsg_eq` | +129.2 | +21.7 | +17.9 | +587.0/+964.8 | +144.8/+85.4 | 212/123 | all 103,827 routed, 0 | equivalent (29 s) | 128 s | `b0d1221` |
 | `small:dsg_eq` | +208.8 | +18.6 | +16.8 | +929.7/+1,133.2 | +52.9/+34.0 | 124/74 | all 16,087 routed, 0 | equivalent (7 s) | 34 s | `b0d1221` |
-| `large:dsg_tim` | +163.9 | +26.4 | +19.1 | +1,107.0/+1,228.5 | +80.3/+43.6 | 80/51 | all 8,032 routed, 0 | equivalent (5 s) | 28 s | `b0d1221` |
-| `large:dsg_agc` | +398.1 | +10.2 | +14.3 | +1,234.2/+1,287.4 | +41.2/+29.6 | 71/39 | all 1,878 routed, 0 | equivalent (2 s) | 24 s | `b0d1221` |
-| `large:dsg_acq` | +468.3 | +12.0 | +13.7 | +837.7/+1,080.0 | +61.6/+41.8 | 158/98 | all 27,309 routed, 0 | equivalent (8 s) | 67 s | `b0d1221` |
+| `large:dsg_tim` | +146.4 | +19.7 | +17.4 | +1,126.2/+1,233.5 | +54.3/+37.0 | 87/53 | all 7,996 routed, 0 | equivalent (6 s) | 28 s | `9aeb5ce` |
+| `large:dsg_agc` | +420.2 | +10.9 | +13.9 | +1,248.3/+1,290.6 | +51.6/+36.3 | 69/38 | all 1,883 routed, 0 | equivalent (1 s) | 22 s | `9aeb5ce` |
+| `large:dsg_acq` | +443.4 | +11.1 | +12.0 | +714.7/+1,030.3 | +23.4/+19.6 | 158/99 | all 27,289 routed, 0 | equivalent (8 s) | 64 s | `9aeb5ce` |
 | `large:dsg_sbuf` | +155.1 | +15.7 | +17.0 | +346.2/+833.2 | +192.8/+84.2 | 889/513 | all 95,024 routed, 0 | equivalent (10 s) | 371 s | `b0d1221` |
 | `large:dsg_det+engines=2` | +406.6 | +13.5 | +10.0 | +495.5/+910.0 | +252.3/+139.2 | 394/238 | all 375,581 routed, 0 | equivalent (155 s) | 414 s | `b0d1221` |
 | `large:dsg_det_set` | +246.2 | +16.9 | +10.4 | +884.3/+1,108.9 | +42.2/+27.5 | 217/132 | all 122,186 routed, 0 | equivalent (28 s) | 156 s | `b0d1221` |
