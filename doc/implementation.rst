@@ -251,7 +251,7 @@ Results
 -------
 
 Both builds were synthesized by one ``make synth`` call on commit
-``66d382d``, whole and unit by unit: ``dsg_top`` and each of the thirteen
+``9aeb5ce``, whole and unit by unit: ``dsg_top`` and each of the thirteen
 units of each build, under the constraints of the Constraints section. The
 call took 14 minutes on two threads, one build after the other, beside other
 work on a shared machine. Slacks are in picoseconds at the slow corner. The
@@ -273,13 +273,13 @@ Large build:
      - ``clk``, ideal
      - ``host_clk``, ideal
    * - ``dsg_top``
-     - 2,354,918
-     - 431,494
-     - 716,114
+     - 2,356,869
+     - 431,403
+     - 716,304
      - 188
-     - +3
-     - -229
-     - -143
+     - +29
+     - -189
+     - -69
    * - ``dsg_reset_bridge``
      - 31
      - 14
@@ -315,26 +315,26 @@ Large build:
    * - ``dsg_tim``
      - 6,047
      - 618
-     - 846
+     - 845
      - 0
-     - +15
-     - -128
+     - +16
+     - -134
      - -
    * - ``dsg_agc``
      - 1,265
      - 218
      - 191
      - 0
-     - +180
-     - +164
+     - +178
+     - +166
      - -
    * - ``dsg_acq``
-     - 22,926
+     - 22,950
      - 3,401
-     - 3,537
+     - 3,535
      - 0
      - +14
-     - -106
+     - -115
      - -
    * - ``dsg_sbuf``
      - 30,486
@@ -399,13 +399,13 @@ Small build:
      - ``clk``, ideal
      - ``host_clk``, ideal
    * - ``dsg_top``
-     - 1,350,817
-     - 254,750
-     - 503,150
+     - 1,351,173
+     - 254,653
+     - 503,072
      - 158
-     - +3
-     - -184
-     - +5
+     - +9
+     - -233
+     - +25
    * - ``dsg_reset_bridge``
      - 31
      - 14
@@ -439,28 +439,28 @@ Small build:
      - +106
      - -
    * - ``dsg_tim``
-     - 4,563
+     - 4,566
      - 479
      - 621
      - 0
-     - +28
-     - -120
+     - +12
+     - -143
      - -
    * - ``dsg_agc``
      - 1,051
      - 181
      - 157
      - 0
-     - +282
-     - +240
+     - +273
+     - +183
      - -
    * - ``dsg_acq``
-     - 15,818
+     - 15,989
      - 2,724
-     - 2,520
+     - 2,532
      - 0
-     - +44
-     - -32
+     - +8
+     - -68
      - -
    * - ``dsg_sbuf``
      - 27,308
@@ -512,19 +512,21 @@ Small build:
      - -
 
 Every run of both builds meets 450 MHz by the estimate, so ``make synth``
-passes on both builds. The margins are thin: both tops meet the estimate by
-3 ps and the small build's ``dsg_sbuf`` by 0 ps. The latest path of both tops
-by the estimate runs from an engine's merge flag into its statistics sums
-(``u_det.g_engine[14].u_engine.u_stats`` large, ``g_engine[7]`` small).
+passes on both builds. The margins are thin: the large top meets the estimate
+by 29 ps, the small top by 9 ps and the small build's ``dsg_sbuf`` by 0 ps.
+The latest path of both tops by the estimate runs from an engine's merge flag
+into its statistics sums (``u_det.g_engine[13].u_engine.u_stats`` large,
+``g_engine[3]`` small). On the RTL before ``corr.whole`` (commit
+``b823c94``) the large top missed the estimate by 8 ps on the same kind of
+path, which shows how little separates a met and a missed estimate there.
 
 With ideal clocks the worst ``clk`` path of the large ``dsg_top`` runs inside
-the second reader's ``dsg_dfe`` (``g_reader[1].u_dfe.asym_coef[1]`` to
-``dfe_sample[17]``, -229 ps), and that of the small ``dsg_top`` inside an
-engine's statistics (``level_merge_q`` to ``sums_q``, -184 ps). The worst
-``host_clk`` path of the large ``dsg_top`` runs from ``paddr``, with the full
-input budget of 889 ps, through the address decode into the write data of the
-zone table's macro (-143 ps). The same kind of path meets by 5 ps in the small
-build. The negative ideal-clock figures of the unit runs either start at an
+the first reader's ``dsg_dfe`` (``g_reader[0].u_dfe.asym_coef[1]`` to
+``dfe_sample[40]``, -189 ps), and that of the small ``dsg_top`` likewise
+(``asym_coef[7]`` to ``dfe_sample[9]``, -233 ps). The worst ``host_clk`` path
+of the large ``dsg_top`` runs from ``paddr``, with the full input budget of
+889 ps, through the address decode into the write data of the zone table's
+macro (-69 ps). The same kind of path meets by 25 ps in the small build. The negative ideal-clock figures of the unit runs either start at an
 input port with its full budget (``dfe_sample`` in the large ``dsg_eq``,
 ``corr`` in ``dsg_tim``, ``cap_req`` and ``dec_rsp`` in ``dsg_sbuf``, ``set``
 in the large ``dsg_wr``, ``paddr`` in the large ``dsg_regs``) or run between
@@ -1586,7 +1588,7 @@ Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
 The netlists of ``dsg_top`` from the ``make synth`` call on commit
-``66d382d`` (see Results) were run in the simulator with the ASAP7 RVT cell
+``9aeb5ce`` (see Results) were run in the simulator with the ASAP7 RVT cell
 models and the RAM macro models, without timing, one run after the other.
 The wall times are those of a shared machine.
 
@@ -1597,11 +1599,11 @@ The wall times are those of a shared machine.
      - Large build
      - Small build
    * - Netlist of ``dsg_top``
-     - 2,354,918 cells, 188 macros, +3 ps by the estimate
-     - 1,350,817 cells, 158 macros, +3 ps by the estimate
+     - 2,356,869 cells, 188 macros, +29 ps by the estimate
+     - 1,351,173 cells, 158 macros, +9 ps by the estimate
    * - ``make gate-x``
-     - passed, 15 s (``GATE_BUILD=large``)
-     - passed, 8 s
+     - passed, 12 s (``GATE_BUILD=large``)
+     - passed, 6 s
    * - ``make gate-top``
      - passed, 156 s (``GATE_BUILD=large``)
      - passed, 79 s
@@ -1625,7 +1627,7 @@ What was not run
 ----------------
 
 - No build of the whole design was laid out. The top netlists of both
-  builds were simulated on the RTL of commit ``66d382d`` and never proved
+  builds were simulated on the RTL of commit ``9aeb5ce`` and never proved
   equal to their RTL as a whole.
 - ``dsg_det`` was laid out only at two engines and by its set, and
   ``dsg_det_engine`` alone was not tried again after it could not be placed

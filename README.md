@@ -213,12 +213,12 @@ from the `dsg_top` step of `make synth`.
 | Line and branch coverage of the RTL, both builds | 90 % | 99.2 % of lines, 98.0 % of branch arms (commit `9279a97`) | `make coverage` after `make test` |
 | Cover points of the test plan, both builds | every point reached or excluded | 94 of 95 reached on commit `9279a97`; the 95th, `fallback_asperity_before_start`, is reached by `top_two_reader_fallbacks` since commit `73f6fde` (that row alone was run with coverage) | `make coverage` after `make test` |
 | Mutant table, 56 rows of deliberate test bugs | each killed, proved equal, or at most two waived | 45 killed, 10 proved equal (M46 and M50 under the servo symbol stage's gate rule, proved by `make formal` at the small build only), 1 waived (M09), on commit `9279a97` | `make mutants` |
-| Large build at 450 MHz, slow corner, synthesis estimate | met | +3 ps (-229 ps with ideal clocks, -143 ps on `host_clk`), 2,354,918 cells, 188 RAM macros; every unit row met (commit `66d382d`) | `make synth` |
-| Small build at 450 MHz, slow corner, synthesis estimate | met | +3 ps (-184 ps with ideal clocks), 1,350,817 cells, 158 RAM macros; every unit row met, `dsg_sbuf` by 0 ps (commit `66d382d`) | `make synth` |
+| Large build at 450 MHz, slow corner, synthesis estimate | met | +29 ps (-189 ps with ideal clocks, -69 ps on `host_clk`), 2,356,869 cells, 188 RAM macros; every unit row met (commit `9aeb5ce`) | `make synth` |
+| Small build at 450 MHz, slow corner, synthesis estimate | met | +9 ps (-233 ps with ideal clocks), 1,351,173 cells, 158 RAM macros; every unit row met, `dsg_sbuf` by 0 ps (commit `9aeb5ce`) | `make synth` |
 | Each sign-off run synthesized alone under the unit constraints, slow corner | not stated | 15 of 15 met by the estimate, the large `dsg_eq` by only 3 ps; no output is reached from an input through logic alone | `make pnr-synth` |
 | Layout of each unit at 450 MHz, WC and BC corners (table below) | routed, no DRC, no negative slack | 15 of the 15 runs met at their first attempt, every net routed with no router DRC and no negative setup, hold, recovery or removal slack at either corner | `make pnr-report` after `make pnr` |
 | The routed netlists against their RTL | proved equal | 15 of the 15 runs proved equal | `make equivalence` |
-| `dsg_top` netlist of each build started from X | every control output known after reset | all 13 known in both builds, `m_axis_tlast` and `srv_valid` included (commit `66d382d`) | `make gate-x` |
+| `dsg_top` netlist of each build started from X | every control output known after reset | all 13 known in both builds, `m_axis_tlast` and `srv_valid` included (commit `9aeb5ce`) | `make gate-x` |
 | `dsg_top` netlist of each build, one servo wedge and one sector | results and records equal to the model's | passed in both builds, with no output difference from the RTL (commit `66d382d`) | `make gate-top`, `make gate-top GATE_BUILD=large` |
 
 Each unit was laid out alone at 450 MHz from its own synthesis, under the
@@ -275,7 +275,7 @@ The `make throughput` rows were measured again on commit `ab8e737`, whose
 RTL differs from release 1.1 only in the servo registers' write decode,
 every figure met and equal to the earlier run on `2f1031e`, with the
 sectors that end without a slot in the small build equal to the schedule
-model's. The `make synth` rows come from commit `66d382d`. The
+model's. The `make synth` rows come from commit `9aeb5ce`. The
 `make acquisition`, `make sync-reads`, `make lock-rate`,
 `make servo-defaults` and `make servo-wedges` rows were measured on the
 models of this release's gate registers and SAM search. The
