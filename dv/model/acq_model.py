@@ -111,18 +111,21 @@ class Correlator:
         self.window = 32 // lanes
         self.port = None
         self.history = [(0, 0, 0, 0)] * self.window
-        self.sums = (0, 0, 0, 0)
+        self.sums = (0, 0, 0, 0, 0, 0)
         self.corr = {"valid": 0, "tone": 0, "in_phase": 0, "quadrature": 0}
 
     def step(self, adc_valid, adc_sample):
         # corr from the window sums
-        i_sum, q_sum, s_sum, valid = self.sums
+        i_sum, q_sum, s_sum, valid, i_newest, q_newest = self.sums
         tone = int(bool(valid and s_sum >= 64 and 4 * (abs(i_sum) + abs(q_sum)) >= 3 * s_sum))
-        new_corr = {"valid": valid, "tone": tone, "in_phase": i_sum, "quadrature": q_sum}
+        new_corr = {"valid": valid, "tone": tone, "in_phase": 2 * i_newest,
+                    "quadrature": 2 * q_newest}
 
-        # Window sums over the history
+        # Window sums over the history, and over its newest half for the measurement
         in_phase, quadrature, magnitude, valid = zip(*self.history)
-        self.sums = (sum(in_phase), sum(quadrature), sum(magnitude), int(all(valid)))
+        half = self.window // 2
+        self.sums = (sum(in_phase), sum(quadrature), sum(magnitude), int(all(valid)),
+                     sum(in_phase[half:]), sum(quadrature[half:]))
 
         # Partial sums of the port register, lanes taken by their place in the 1100 period
         if self.port is not None:

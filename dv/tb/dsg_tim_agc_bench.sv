@@ -179,6 +179,8 @@ module dsg_tim_agc_bench
   int m_win_q;
   int m_win_s;
   bit m_win_v;
+  int m_half_i;
+  int m_half_q;
   bit m_corr_v;
   bit m_corr_t;
   int m_corr_i;
@@ -269,6 +271,8 @@ module dsg_tim_agc_bench
     m_win_q = 0;
     m_win_s = 0;
     m_win_v = 0;
+    m_half_i = 0;
+    m_half_q = 0;
     m_corr_v = 0;
     m_corr_t = 0;
     m_corr_i = 0;
@@ -365,6 +369,8 @@ module dsg_tim_agc_bench
       int sum_q;
       int sum_a;
       bit sum_v;
+      int half_i;
+      int half_q;
       int step;
       int kp;
       int ki;
@@ -613,22 +619,30 @@ module dsg_tim_agc_bench
       m_corr_t = m_win_v && (m_win_s >= 64)
                  && (4 * ((m_win_i < 0 ? -m_win_i : m_win_i) + (m_win_q < 0 ? -m_win_q : m_win_q))
                      >= 3 * m_win_s);
-      m_corr_i = m_win_i;
-      m_corr_q = m_win_q;
+      m_corr_i = 2 * m_half_i;
+      m_corr_q = 2 * m_half_q;
       sum_i = 0;
       sum_q = 0;
       sum_a = 0;
       sum_v = 1;
+      half_i = 0;
+      half_q = 0;
       for (int w = 0; w < W; w++) begin
         sum_i += m_hist_i[w];
         sum_q += m_hist_q[w];
         sum_a += m_hist_a[w];
         sum_v &= m_hist_v[w];
+        if (w < W / 2) begin
+          half_i += m_hist_i[w];
+          half_q += m_hist_q[w];
+        end
       end
       m_win_i = sum_i;
       m_win_q = sum_q;
       m_win_s = sum_a;
       m_win_v = sum_v;
+      m_half_i = half_i;
+      m_half_q = half_q;
       part_i  = 0;
       part_q  = 0;
       part_a  = 0;
@@ -775,7 +789,7 @@ module dsg_tim_agc_bench
   // Step accuracy against the ideal tone, checked from the codes alone
   int step_checks;
 
-  task automatic check_steps(real amp, real theta);
+  task automatic check_steps(real amp, real theta, bit erased);
     int  phase_before;
     int  phase_after;
     int  gain_before;
@@ -793,12 +807,16 @@ module dsg_tim_agc_bench
     next_set.zone.gain_init = 8'd128;
     next_set.zone.tap_init = '0;
     next_set.zone.tap_init[CFG.taps/2-1] = TAP_W'(256);
-    tone_amp = amp;
+    tone_amp = erased ? 0.0 : amp;
     tone_theta = theta;
     noise = 0.0;
     drive_clock(1'b0, 1'b0, 1'b0, 1'b1);
-    repeat (12) drive_clock(1'b0, 1'b0, 1'b0, 1'b0);
-    repeat (3) drive_clock(1'b1, 1'b0, 1'b0, 1'b0);
+
+    // Begin the tone after an erased gap so that only the newest half of the window holds it
+    for (int k = 0; k < 15; k++) begin
+      if (k == 11 - W / 2) tone_amp = amp;
+      drive_clock(k >= 12, 1'b0, 1'b0, 1'b0);
+    end
     drive_clock(1'b1, 1'b1, 1'b0, 1'b0);
     @(negedge clk);
     phase_before = fe_phase;
@@ -884,7 +902,11 @@ module dsg_tim_agc_bench
     // Directed steps over phase and amplitude
     $display("%s: zero-phase start and gain step", NAME);
     for (int i = 0; i < 16; i++) begin
-      check_steps(8.0 + 23.0 * i / 15.0, 2.0 * PI * i / 16.0 + 0.1);
+      check_steps(8.0 + 23.0 * i / 15.0, 2.0 * PI * i / 16.0 + 0.1, 1'b0);
+    end
+    $display("%s: both steps after an erased gap", NAME);
+    for (int i = 0; i < 16; i++) begin
+      check_steps(8.0 + 23.0 * i / 15.0, 2.0 * PI * i / 16.0 + 0.3, 1'b1);
     end
 
     // Random sectors against the model
