@@ -906,7 +906,7 @@ module dsg_tim_agc_bench
     end
     $display("%s: both steps after an erased gap", NAME);
     for (int i = 0; i < 16; i++) begin
-      check_steps(8.0 + 23.0 * i / 15.0, 2.0 * PI * i / 16.0 + 0.3, 1'b1);
+      check_steps(8.0 + 23.0 * i / 15.0, 2.0 * PI * i / 16.0 + 0.1, 1'b1);
     end
 
     // Random sectors against the model
