@@ -513,6 +513,11 @@ def asperity_before_start(plan, name, read):
                          f"does not fall back on an asperity that ended before the start")
 
 
+# Seeds of the adaptive scenario, at which applying a fallback sector's sums changes a later
+# record
+ADAPT_SEED = SEED + 350
+
+
 def fallbacks_adapt(out, cfg):
     """Fallbacks between two-reader sectors with the detector's prediction and level
     adaptation on, so that every fallback sector's sums are withheld from the running set."""
@@ -521,11 +526,12 @@ def fallbacks_adapt(out, cfg):
     zone = two_zone(cfg, 3, (3, 0.25))
     zone.update(ASPERITY)
     plan = top_vectors.Plan(cfg, zone, glb, ZONE_INDEX)
-    plan.read(TwoRead(cfg, zone, glb, ZONE_INDEX, SEED + 50, lead=(3, 0.25)))
+    plan.read(TwoRead(cfg, zone, glb, ZONE_INDEX, ADAPT_SEED, lead=(3, 0.25)))
     for index, case in enumerate(CAUSES):
-        plan.read(TwoRead(cfg, zone, glb, ZONE_INDEX, SEED + 51 + 2 * index, lead=(3, 0.25),
+        plan.read(TwoRead(cfg, zone, glb, ZONE_INDEX, ADAPT_SEED + 1 + 2 * index, lead=(3, 0.25),
                           snr_db=FALLBACK_SNR_DB, **case))
-        plan.read(TwoRead(cfg, zone, glb, ZONE_INDEX, SEED + 52 + 2 * index, lead=(3, 0.25)))
+        plan.read(TwoRead(cfg, zone, glb, ZONE_INDEX, ADAPT_SEED + 2 + 2 * index,
+                          lead=(3, 0.25)))
     fell = {1, 3, 5}
     outcomes, kept = write_two_scenario(out, plan, "fallbacks_adapt",
                                         decoded=set(range(len(plan.reads))),
@@ -648,7 +654,12 @@ def write_one(job):
     """Run one scenario's writer and list its folders; for a worker process."""
     out, name = job
     print(f"two_reader_vectors: running scenario {name} in the closed-loop model", flush=True)
-    names = SCENARIOS[name](out, eq_model.LARGE)
+    try:
+        names = SCENARIOS[name](out, eq_model.LARGE)
+    except SystemExit as error:
+        # Hand the scenario's objection back as an error, to avoid a worker that exits and
+        # leaves the pool waiting for its result
+        raise RuntimeError(str(error)) from None
     names = [names] if isinstance(names, str) else names
     (out / f"{name}_large.txt").write_text("\n".join(names) + "\n")
     return names
