@@ -37,6 +37,12 @@ class Sector(top_vectors.Scenario):
         self.zone = two_reader_zone(self.zone, rd_delay, pri_taps, sec_taps, amp_target)
 
 
+def lock_bits(s):
+    """Bits from the first preamble bit at the port to loop_ctl.locked, None without a lock."""
+    lock = s.model.events.get("lock")
+    return None if lock is None else (lock - s.preamble_clock) * s.cfg["lanes"]
+
+
 def data_samples(cfg, s):
     """FIR windows of both readers, desired levels and output errors of every data-field sample.
 
