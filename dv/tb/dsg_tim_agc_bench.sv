@@ -637,15 +637,15 @@ module dsg_tim_agc_bench
           half_q += m_hist_q[w];
         end
       end
-      m_win_i = sum_i;
-      m_win_q = sum_q;
-      m_win_s = sum_a;
-      m_win_v = sum_v;
+      m_win_i  = sum_i;
+      m_win_q  = sum_q;
+      m_win_s  = sum_a;
+      m_win_v  = sum_v;
       m_half_i = half_i;
       m_half_q = half_q;
-      part_i  = 0;
-      part_q  = 0;
-      part_a  = 0;
+      part_i   = 0;
+      part_q   = 0;
+      part_a   = 0;
       for (int l = 0; l < L; l++) begin
         case (l % 4)
           0: part_i += m_port_x[l];
