@@ -1043,7 +1043,6 @@ module tb_top;
     if (check_records != 0) u_harness.u_sink.load({dir, "/records_", BUILD, ".txt"});
     records_timed = 0;
     clock_zero = -1;
-    record_base = int'(sink_records);
     record_next = 0;
     record_busy = 1'b0;
     loop_fd = $fopen({dir, "/loop_", BUILD, ".txt"}, "r");
@@ -1054,6 +1053,10 @@ module tb_top;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (20) @(posedge host_clk);
+
+    // Take the sink's count only after time has passed, because the load above restarts it
+    // through a continuous assignment that a simulator may update after this process reads it
+    record_base = int'(sink_records);
 
     // Program the zone and let the set become active
     if (!reader_words_cleared) clear_reader_words();
