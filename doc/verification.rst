@@ -1016,6 +1016,23 @@ Tests
        zone and epoch 2, ``WR_COUNT`` reads 2 with ``WR_STATUS`` ``done``,
        and the second sector is read back on the new set
      - ``write_model.py``, ``frontend.py``
+   * - ``top_erased_gap``, ``top_erased_gap_small``
+     - noise-free reads whose preamble follows 48 clocks of DC-erased medium
+       at the ADC port, at gain errors of -6, -4.6, -3, 0, +3, +3.3, +4.6
+       and +6 dB and initial phases across the bit, with the gate on the
+       preamble's first bit or 5 bits before it. Each entry is committed
+       again before each read, so that every read starts from ``gain_init``.
+       In the large build the secondary plays in the one-reader zone too,
+       and a second scenario reads a two-reader zone (``rd_delay`` 3,
+       secondary 3.25 bits ahead) with primary 0 and then primary 1, both
+       readers after the gap. The writer checks that the half window of the
+       start lies in the preamble, each gain step against 32 log2(16 / A)
+       within 2.3 codes and each amplitude of ``LAST_READERS`` (both readers
+       in the large build) against min(M >> 1, 255), where A and M come from
+       those 16 samples as the front-end model gives them from the
+       waveform. It also checks that every read is framed by SM1 and
+       decodes, and ``tb_top`` reads ``LAST_READERS`` after every record
+     - ``frontend.py``, ``code.py``, ``fe_model.py``
 
 Front-end corner cases
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -17,14 +17,17 @@ def lorentzian(t, pw50):
     return 1.0 / (1.0 + (2.0 * t / pw50) ** 2)
 
 
-def noiseless(bits, pw50, freq_ppm=0.0, lead=0.0):
+def noiseless(bits, pw50, freq_ppm=0.0, lead=0.0, erased=0):
     """Response to NRZ bits (1 is +1) with unit isolated-transition peak.
 
     The transition into bit k sits at t = k (1 + freq_ppm 1e-6) - lead bits, rounded
-    to the 1/128-bit grid. The result has OVERSAMPLE samples per bit.
+    to the 1/128-bit grid. The result has OVERSAMPLE samples per bit. The first
+    erased bits carry no magnetization (0), so the first written bit after them
+    starts with half a transition.
     """
     # Hold the first bit for a kernel length before the record
     nrz = 2.0 * np.asarray(bits, dtype=np.float64) - 1.0
+    nrz[:erased] = 0.0
     nrz = np.concatenate([np.full(KERNEL_BITS, nrz[0]), nrz])
     count = nrz.size
     steps = np.zeros(count)
@@ -103,18 +106,19 @@ def amplitude(pw50, gain_ref=128, gain_error_db=0.0):
 
 
 def make(bits, pw50, snr_db=None, gain_ref=128, gain_error_db=0.0, freq_ppm=0.0,
-         asperities=(), asymmetry=0.0, burst=None, seed=1):
+         asperities=(), asymmetry=0.0, burst=None, seed=1, erased=0):
     """Integer waveform for the front-end model.
 
     snr_db is the isolated-transition peak over the RMS noise in the bit bandwidth
     (None for no noise). Each asperity is (start_bit, ratio, rise_bits, decay_bits),
     with a height of ratio times the signal range (twice the isolated peak).
     asymmetry q bends the noiseless signal s into s + q s^2 / peak. A burst
-    (start_bit, bits, ratio) adds noise of RMS ratio times the isolated peak.
+    (start_bit, bits, ratio) adds noise of RMS ratio times the isolated peak. The
+    first erased bits are DC-erased medium.
     """
     rng = np.random.default_rng(seed)
     peak = amplitude(pw50, gain_ref, gain_error_db)
-    wave = peak * noiseless(bits, pw50, freq_ppm)
+    wave = peak * noiseless(bits, pw50, freq_ppm, erased=erased)
     if asymmetry:
         wave = wave + asymmetry * wave * wave / peak
     count = len(bits)
@@ -132,7 +136,8 @@ def make(bits, pw50, snr_db=None, gain_ref=128, gain_error_db=0.0, freq_ppm=0.0,
 
 def make_two_reader(bits, pw50, snr_db=(None, None), neighbour=(0.1, 0.1), lead=(0, 0.0),
                     gain_ref=(128, 128), gain_error_db=(0.0, 0.0), level=(1.0, 1.0),
-                    freq_ppm=0.0, asperities=((), ()), asymmetry=(0.0, 0.0), seed=1):
+                    freq_ppm=0.0, asperities=((), ()), asymmetry=(0.0, 0.0), seed=1,
+                    erased=0):
     """Integer waveforms of the primary and the secondary reader, in that order.
 
     bits is the centre track. The inner and outer tracks are random bits of the
@@ -141,7 +146,8 @@ def make_two_reader(bits, pw50, snr_db=(None, None), neighbour=(0.1, 0.1), lead=
     one. lead (whole bits, fraction) moves every transition of the secondary
     that much earlier. Every other pair holds (primary, secondary) and means
     what it means in make(). level scales a reader's signal, not its noise, so
-    level 0 gives a silent reader whose noise still follows its SNR.
+    level 0 gives a silent reader whose noise still follows its SNR. The first
+    erased bits of every track are DC-erased medium.
     """
     seeds = np.random.SeedSequence(seed).spawn(3)
     count = len(bits)
@@ -155,10 +161,10 @@ def make_two_reader(bits, pw50, snr_db=(None, None), neighbour=(0.1, 0.1), lead=
         # Centre track plus crosstalk, at this reader's offset
         offset = shift if reader else 0.0
         peak = amplitude(pw50, gain_ref[reader], gain_error_db[reader])
-        signal = noiseless(bits, pw50, freq_ppm, offset)
+        signal = noiseless(bits, pw50, freq_ppm, offset, erased)
         if neighbour[reader]:
             signal = signal + neighbour[reader] * noiseless(neighbour_bits, pw50, freq_ppm,
-                                                            offset)
+                                                            offset, erased)
         wave = level[reader] * peak * signal
         if asymmetry[reader]:
             wave = wave + asymmetry[reader] * wave * wave / peak
