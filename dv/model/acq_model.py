@@ -112,20 +112,21 @@ class Correlator:
         self.port = None
         self.history = [(0, 0, 0, 0)] * self.window
         self.sums = (0, 0, 0, 0, 0, 0)
-        self.corr = {"valid": 0, "tone": 0, "in_phase": 0, "quadrature": 0}
+        self.corr = {"valid": 0, "tone": 0, "whole": 0, "in_phase": 0, "quadrature": 0}
 
     def step(self, adc_valid, adc_sample):
         # corr from the window sums
-        i_sum, q_sum, s_sum, valid, i_newest, q_newest = self.sums
+        i_sum, q_sum, s_sum, valid, i_oldest, q_oldest = self.sums
         tone = int(bool(valid and s_sum >= 64 and 4 * (abs(i_sum) + abs(q_sum)) >= 3 * s_sum))
-        new_corr = {"valid": valid, "tone": tone, "in_phase": 2 * i_newest,
-                    "quadrature": 2 * q_newest}
+        spread = abs(self.window * i_oldest - i_sum) + abs(self.window * q_oldest - q_sum)
+        whole = int(bool(valid and 2 * spread <= s_sum))
+        new_corr = {"valid": valid, "tone": tone, "whole": whole, "in_phase": i_sum,
+                    "quadrature": q_sum}
 
-        # Window sums over the history, and over its newest half for the measurement
+        # Window sums over the history, and the oldest partial
         in_phase, quadrature, magnitude, valid = zip(*self.history)
-        half = self.window // 2
         self.sums = (sum(in_phase), sum(quadrature), sum(magnitude), int(all(valid)),
-                     sum(in_phase[half:]), sum(quadrature[half:]))
+                     in_phase[0], quadrature[0])
 
         # Partial sums of the port register, lanes taken by their place in the 1100 period
         if self.port is not None:
@@ -700,9 +701,9 @@ class Acq:
         window = self.sync.window
         closed = self.windows is not None and t >= self.windows.c2 + DECISION_DELAY
 
-        # Tone held over this clock and the W/2 before it
+        # Tone held over this clock and the W/2 before it, with the window whole in this one
         tone_now = int(bool(corr["valid"] and corr["tone"]))
-        held = int(tone_now and all(self.tone_hist))
+        held = int(tone_now and all(self.tone_hist) and corr["whole"])
         self.tone_hist = [tone_now] + self.tone_hist[:-1]
 
         # Sequencer

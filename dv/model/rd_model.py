@@ -114,7 +114,8 @@ class RdCtl:
         self.cfg = cfg
         self.count = readers(cfg)
         self.fallback = 0
-        self.corr_q = [{"valid": 0, "tone": 0, "in_phase": 0, "quadrature": 0}] * self.count
+        self.corr_q = [{"valid": 0, "tone": 0, "whole": 0, "in_phase": 0,
+                        "quadrature": 0}] * self.count
         self.seen = 0
         self.gate_q = 0
         self.info = {"amp0": 0, "amp1": 0, "primary": 0, "two_reader": 0, "fallback": 0}

@@ -154,6 +154,10 @@ module dsg_tim_agc_bench
     return (int'(zone.rd_delay) + L - 1) / L;
   endfunction
 
+  function automatic int magnitude(int v);
+    return (v < 0) ? -v : v;
+  endfunction
+
   function automatic int clamp(int v, int lo, int hi);
     return (v < lo) ? lo : (v > hi) ? hi : v;
   endfunction
@@ -179,10 +183,11 @@ module dsg_tim_agc_bench
   int m_win_q;
   int m_win_s;
   bit m_win_v;
-  int m_half_i;
-  int m_half_q;
+  int m_old_i;
+  int m_old_q;
   bit m_corr_v;
   bit m_corr_t;
+  bit m_corr_w;
   int m_corr_i;
   int m_corr_q;
   int m_zone_tgt_x;
@@ -271,10 +276,11 @@ module dsg_tim_agc_bench
     m_win_q = 0;
     m_win_s = 0;
     m_win_v = 0;
-    m_half_i = 0;
-    m_half_q = 0;
+    m_old_i = 0;
+    m_old_q = 0;
     m_corr_v = 0;
     m_corr_t = 0;
+    m_corr_w = 0;
     m_corr_i = 0;
     m_corr_q = 0;
     m_fold_meas_x = 0;
@@ -369,8 +375,6 @@ module dsg_tim_agc_bench
       int sum_q;
       int sum_a;
       bit sum_v;
-      int half_i;
-      int half_q;
       int step;
       int kp;
       int ki;
@@ -390,16 +394,16 @@ module dsg_tim_agc_bench
 
       // Outputs of this clock
       checked++;
-      if (corr.valid !== m_corr_v || corr.tone !== m_corr_t || $signed(
+      if (corr.valid !== m_corr_v || corr.tone !== m_corr_t || corr.whole !== m_corr_w || $signed(
               corr.in_phase
           ) != m_corr_i || $signed(
               corr.quadrature
           ) != m_corr_q) begin
         errors++;
         if (errors < 10) begin
-          $display("%s: FAIL corr %0d %0d %0d %0d, model %0d %0d %0d %0d", NAME, corr.valid,
-                   corr.tone, $signed(corr.in_phase), $signed(corr.quadrature), m_corr_v, m_corr_t,
-                   m_corr_i, m_corr_q);
+          $display("%s: FAIL corr %0d %0d %0d %0d %0d, model %0d %0d %0d %0d %0d", NAME,
+                   corr.valid, corr.tone, corr.whole, $signed(corr.in_phase),
+                   $signed(corr.quadrature), m_corr_v, m_corr_t, m_corr_w, m_corr_i, m_corr_q);
         end
       end
       if (int'(fe_phase) != (m_phase >> 12)) begin
@@ -619,33 +623,29 @@ module dsg_tim_agc_bench
       m_corr_t = m_win_v && (m_win_s >= 64)
                  && (4 * ((m_win_i < 0 ? -m_win_i : m_win_i) + (m_win_q < 0 ? -m_win_q : m_win_q))
                      >= 3 * m_win_s);
-      m_corr_i = 2 * m_half_i;
-      m_corr_q = 2 * m_half_q;
+      m_corr_w = m_win_v &&
+          (2 * (magnitude(W * m_old_i - m_win_i) + magnitude(W * m_old_q - m_win_q)) <= m_win_s);
+      m_corr_i = m_win_i;
+      m_corr_q = m_win_q;
       sum_i = 0;
       sum_q = 0;
       sum_a = 0;
       sum_v = 1;
-      half_i = 0;
-      half_q = 0;
       for (int w = 0; w < W; w++) begin
         sum_i += m_hist_i[w];
         sum_q += m_hist_q[w];
         sum_a += m_hist_a[w];
         sum_v &= m_hist_v[w];
-        if (w < W / 2) begin
-          half_i += m_hist_i[w];
-          half_q += m_hist_q[w];
-        end
       end
-      m_win_i  = sum_i;
-      m_win_q  = sum_q;
-      m_win_s  = sum_a;
-      m_win_v  = sum_v;
-      m_half_i = half_i;
-      m_half_q = half_q;
-      part_i   = 0;
-      part_q   = 0;
-      part_a   = 0;
+      m_win_i = sum_i;
+      m_win_q = sum_q;
+      m_win_s = sum_a;
+      m_win_v = sum_v;
+      m_old_i = m_hist_i[W-1];
+      m_old_q = m_hist_q[W-1];
+      part_i  = 0;
+      part_q  = 0;
+      part_a  = 0;
       for (int l = 0; l < L; l++) begin
         case (l % 4)
           0: part_i += m_port_x[l];
@@ -812,10 +812,19 @@ module dsg_tim_agc_bench
     noise = 0.0;
     drive_clock(1'b0, 1'b0, 1'b0, 1'b1);
 
-    // Begin the tone after an erased gap so that only the newest half of the window holds it
+    // Begin the tone after an erased gap in the oldest clock of the start's window, and
+    // check that corr.whole rises only with that window
     for (int k = 0; k < 15; k++) begin
-      if (k == 11 - W / 2) tone_amp = amp;
+      if (k == 11 - W) tone_amp = amp;
       drive_clock(k >= 12, 1'b0, 1'b0, 1'b0);
+      if (erased && k >= 13) begin
+        @(negedge clk);
+        if (corr.whole !== (k == 14 && corr.valid)) begin
+          errors++;
+          $display("%s: FAIL corr.whole %0d in the clock %0d before the start (valid %0d)", NAME,
+                   corr.whole, 15 - k, corr.valid);
+        end
+      end
     end
     drive_clock(1'b1, 1'b1, 1'b0, 1'b0);
     @(negedge clk);
