@@ -72,7 +72,9 @@ def one_read(job):
     read = sync_reads.SyncRead(cfg, zone, glb, seed, phase, gain_db).run()
     events = read.model.events
     lock = events.get("lock")
+    start = events.get("start")
     return {"index": index, "seed": seed, "phase": phase, "gain_db": gain_db,
+            "start": None if start is None else start - read.gate_rise,
             "lock_bits": None if lock is None else (lock - read.gate_rise) * lanes,
             "sm2_framed": read.sm2_framed, "placed": read.placement(),
             "end": how_it_ended(read.model)}
@@ -80,10 +82,12 @@ def one_read(job):
 
 def tally(results):
     counts = {"reads": len(results), "locked": 0, "sm1": 0, "sm2": 0, "misplaced": 0,
-              "unfinished": 0, "locks": []}
+              "unfinished": 0, "locks": [], "starts": {}}
     counts.update({end: 0 for end in ENDS})
     counts["reasons"] = {}
     for r in results:
+        if r["start"] is not None:
+            counts["starts"][r["start"]] = counts["starts"].get(r["start"], 0) + 1
         if r["lock_bits"] is not None:
             counts["locked"] += 1
             counts["locks"].append(r["lock_bits"])
@@ -111,11 +115,14 @@ def run_length(pool, build, taps, preamble_len, args):
     counts = tally(results)
     locks = counts["locks"]
     span = f", lock at {min(locks)} to {max(locks)} bits" if locks else ""
+    late = sum(bits > 200 for bits in locks)
+    starts = ", ".join(f"{n} in {clock}" for clock, n in sorted(counts["starts"].items()))
     print(f"lock_rate: {build} preamble_len {preamble_len}: {counts['reads']} reads, locked "
           f"{counts['locked']}, SM1 {counts['sm1']}, SM2 {counts['sm2']}, misplaced "
           f"{counts['misplaced']}, closed at SM2's window {counts['SM2 window']} unlocked and "
           f"{counts['SM2 window after lock']} locked, by lock_timeout {counts['lock_timeout']}, "
-          f"other {counts['other']}{span} ({time.time() - started:.0f} s)", flush=True)
+          f"other {counts['other']}{span}, {late} after 200 bits, starts by clock after the "
+          f"gate's: {starts or 'none'} ({time.time() - started:.0f} s)", flush=True)
     for (limit, state, reason, locked), number in sorted(counts["reasons"].items()):
         print(f"lock_rate: {build} preamble_len {preamble_len}:   {number} closed by {limit} "
               f"from {state} with {reason}{' after lock' if locked else ''}", flush=True)
