@@ -23,8 +23,8 @@ ONE_READER_LEAD = (1, 0.375)
 EARLY_BITS = 5
 
 # The ideal tone is the generator's waveform played open-loop through the front-end model
-# at the codes in force before the start, in the 16 samples of the newest half of the
-# correlator window of the clock before the start. A comes from those samples, not from
+# at the codes in force before the start, in the 32 samples of the correlator window of
+# the clock before the start. A comes from those samples, not from
 # the waveform's peak, because the 1100 pattern at PW50/T 2.5 carries a third harmonic of
 # about 2 % that the samples fold onto the tone, and a noise-free tone can sit on the
 # ADC's rounding boundaries in every sample, which moves the vector of an 8-step tone by
@@ -35,7 +35,7 @@ EARLY_BITS = 5
 # to 0.5 codes (half an interval of its table and the table's own rounding)
 GAIN_TOLERANCE = 2.3
 # Tolerance of a reader's amplitude against min(M >> 1, 255) of the ideal tone, in codes.
-# Both come from the same 16 samples, so the amplitude must be exact.
+# Both come from the same 32 samples, so the amplitude must be exact.
 AMP_TOLERANCE = 0
 
 # Reads of a one-reader zone: gain error of the primary and the secondary in dB, initial
@@ -100,20 +100,20 @@ class ErasedRead:
 
 
 def ideal_vector(wave, read, codes, start):
-    """2 IN and 2 QN of the ideal tone at the ADC, A, and the first sample of the window.
+    """I and Q of the ideal tone at the ADC, A, and the first sample of the window.
 
     codes are the phase, gain and pole codes that the reader's front end holds from
     the play's first clock to the start in clock start. Word k of the play reaches the
     ADC port in clock play_clock + 1 + k.
     """
     lanes = read.cfg["lanes"]
-    half = 32 // lanes // 2
-    first_clock = start - half - 4 - read.play_clock - 1
+    window = 32 // lanes
+    first_clock = start - window - 4 - read.play_clock - 1
     front_end = fe_model.FrontEnd(wave, lanes, read.phase_offset)
-    words = [front_end.step(*codes) for _ in range(first_clock + half)]
+    words = [front_end.step(*codes) for _ in range(first_clock + window)]
     x = np.array([v for word in words[first_clock:] for v in word])
-    in_phase = 2 * int(np.sum(x[0::4]) - np.sum(x[2::4]))
-    quadrature = 2 * int(np.sum(x[3::4]) - np.sum(x[1::4]))
+    in_phase = int(np.sum(x[0::4]) - np.sum(x[2::4]))
+    quadrature = int(np.sum(x[3::4]) - np.sum(x[1::4]))
     return in_phase, quadrature, math.hypot(in_phase, quadrature) / 16, first_clock * lanes
 
 
@@ -122,6 +122,13 @@ def magnitude(in_phase, quadrature):
     a, b = abs(in_phase), abs(quadrature)
     mx, mn = max(a, b), min(a, b)
     return max(mx, mx - (mx >> 3) + (mn >> 1))
+
+
+def expected_start(read):
+    """The start clock counted from the gate's clock: the tone held in the clock whose
+    correlator window begins with the first clock that is preamble in every lane."""
+    lanes = read.cfg["lanes"]
+    return -(-read.early // lanes) + 32 // lanes + 4
 
 
 def read_start(plan, read):
@@ -147,6 +154,9 @@ def check_read(plan, read, index, outcome, tag, two=False):
     print(f"erased_gap_vectors: {name}: gains {read.gains_db} dB, phase {read.phase} codes, "
           f"gate {read.early} bits early, start {offset} clocks after the gate's clock",
           flush=True)
+    if offset != expected_start(read):
+        problems.append(f"start {offset} clocks after the gate's clock, expected "
+                        f"{expected_start(read)}")
 
     # Gain step of each reader that takes one
     primary = rd_model.primary(read.zone, plan.cfg) if two else 0

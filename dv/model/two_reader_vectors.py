@@ -515,7 +515,7 @@ def asperity_before_start(plan, name, read):
 
 # Seeds of the adaptive scenario, at which applying a fallback sector's sums changes a later
 # record
-ADAPT_SEED = SEED + 350
+ADAPT_SEED = SEED + 50
 
 
 def fallbacks_adapt(out, cfg):
