@@ -38,7 +38,7 @@ the first preamble sample reaches the ADC port (clock 0):
    * - Correlator window (port clocks 0 to 3) and its four stages
      - 8
      - window wholly in the preamble in clock 7
-   * - Tone held for W/2 + 1 clocks
+   * - Tone held for W/2 + 1 clocks, with ``corr.whole`` in the last
      - 1 to 3
      - ``start`` in clock 8 to 10
    * - Phase step, gain step and code registers
@@ -57,16 +57,30 @@ the first preamble sample reaches the ADC port (clock 0):
      - 5
      - a mark whose first hit ends in eq clock m is found in clock m+5
 
-The rows after the tone assume the earliest start. The tone test passes on a
-window that is half preamble, so the start waits until the tone has held for
-W/2 + 1 clocks, by which time the window lies wholly in the preamble. The
-sequencer is already waiting by then, so the path of the gate does not
-delay the start when the gate is placed on the preamble's first bit. With a
-preamble of 200 bits, SM1 reaches the slicer from clock 31, so the search has
-at least 9 clocks of margin. The small build takes 24 to 28 clocks (96 to 112
-bits) to lock, because its window is 8 clocks long. The lock clock is the
-earliest possible one, since lock needs every lane of one eq clock within the
-error threshold.
+The rows after the tone assume the earliest start. The tone is held only in
+a clock whose correlator window begins with a clock of preamble
+(``corr.whole``), which is clock 7 at the earliest. After an erased gap the
+start therefore comes in clock 8 in the large build and in clock 12 in the
+small one, whose window is 8 clocks long. The sequencer is already waiting by
+then, so the path of the gate does not delay the start when the gate is
+placed on the preamble's first bit. With a preamble of 200 bits, SM1 reaches
+the slicer from clock 31, so the search has at least 9 clocks of margin. The
+lock clock is the earliest possible one, since lock needs every lane of one
+eq clock within the error threshold.
+
+Noise and the data before the preamble move the start. In ``make lock-rate``
+(21 dB, random data before the preamble) the large build started 36 of 9,000
+reads in clock 7, on a window that still held data, and the others in clocks
+8 to 10 (more than 90 % in clock 9 or 10). The small build started its reads
+in clocks 7 to 16, 98.7 % of them in clocks 12 to 16, and locked them 76 to
+120 bits after the gate's clock from a ``preamble_len`` of 88 bits on.
+
+When the preamble follows an erased gap but begins in a later lane of its
+first clock, ``corr.whole`` can pass on that partly silent clock, and the
+start then comes one clock before the window lies wholly in the preamble. On
+an ideal tone this happens at every phase when 1 to 4 of the clock's 8 lanes
+are silent (1 or 2 of 4 in the small build), and it moves the gain step by
+up to 6.2 codes in the large build and 3 codes in the small one.
 
 Two-reader zones
 ~~~~~~~~~~~~~~~~
@@ -284,8 +298,10 @@ Timing of both steps
 ~~~~~~~~~~~~~~~~~~~~
 
 Both units compute their step in every clock, from ``corr`` of the clock
-before. With ``start`` high in clock s, ``dsg_acq`` saw the tone in ``corr``
-of clock s-1, and both steps come from that value.
+before. With ``start`` high in clock s, ``dsg_acq`` saw the tone held in
+``corr`` of clock s-1, and both steps come from that value. It sums the whole
+correlator window, the port samples of clocks s-W-4 to s-5, so a start in
+clock 8 of the large build measures port clocks 0 to 3.
 
 .. list-table::
    :header-rows: 1
@@ -795,13 +811,14 @@ lock on its preamble when
 
    preamble_len < (g + 9) L - d
 
-The start usually waits for the tone as well, which passes on a correlator
-window whose last 16 samples are preamble and must then hold for W/2 + 1
-clocks, in clock ceil((d + 16) / L) + W/2 + 4 (clock 8 in the large build
-and 12 in the small one for d = 0). That clock is not a bound, because the
-tone test can also pass on a window that still holds bits from before the
-preamble. In ``make lock-rate`` two large-build reads at ``preamble_len`` 96
-started in clock 7 in this way, locked in clock 19 and were framed by SM1.
+The start usually waits for the tone as well, which is held once the
+correlator window begins with a clock that carries the preamble in every
+lane, in clock ceil(d / L) + W + 4 (clock 8 in the large build and 12 in the
+small one for d = 0). That clock is not a bound, because the tone test and
+``corr.whole`` can also pass on a window that still holds bits from before
+the preamble. In ``make lock-rate`` two large-build reads at
+``preamble_len`` 96 started in clock 7 in this way, locked in clock 19 and
+were framed by SM1.
 
 .. list-table:: Bound below which no read can lock on its preamble (gate on the preamble's first bit, early capture)
    :header-rows: 1
@@ -877,8 +894,8 @@ its first beat names.
      - 21
      - 0
      - 499
-     - 21
-     - 464
+     - 20
+     - 466
    * - 72
      - 20
      - 0
@@ -942,7 +959,11 @@ its first beat names.
 
 Every read locked from 144 bits on in the large build and from 72 bits on
 in the small one, and every read was framed by SM1 from 144 and 88 bits on.
-No read of the large build was framed by SM2. A read that was framed by
+No read of the large build was framed by SM2. From 144 bits on, 6 of the
+4,000 large-build reads locked after 200 bits, at 208 bits and one at 216
+bits (``preamble_len`` 200), and each was framed by SM1. From 80 bits on,
+one small-build read locked after 200 bits, at 204 bits with a
+``preamble_len`` of 80, and was framed by neither mark. A read that was framed by
 neither mark was closed with ``END_SYNC_TIMEOUT`` when SM2's window closed,
 from SETTLE when it had not locked and from SEARCH when it had, and
 ``lock_timeout`` never came first. One read of the small build at 64 bits
@@ -953,9 +974,10 @@ bits after the gate's clock, on data bits that matched the 1100 pattern
 after SM2 had passed, and none of them was framed. At 96 bits two reads
 locked at 152 bits (clock 19) and were framed by SM1. In both, the tone
 test passed from clock 4 on, on a correlator window that held one clock of
-preamble and three clocks of the bits before it, so the tone was held when
-the sequencer reached TONE in clock 6 and the start came in clock 7, the
-earliest that the gate's path allows.
+preamble and three clocks of the bits before it, and ``corr.whole`` passed
+in clock 6 on a window whose oldest clock still held those bits. The tone
+was therefore held when the sequencer reached TONE in clock 6, and the start
+came in clock 7, the earliest that the gate's path allows.
 
 SM1 can frame a read at its place only if lock comes no later than the eq
 clock of SM1's last sample, because the search starts at lock. That eq clock

@@ -133,7 +133,7 @@ review of two-reader combining, made on the same terms.
      - Continuous correlation on the port samples, a one-stage phase and gain
        step, lock from the slicer error and an immediate sync search. The RTL
        locks 20 clocks after the gate at the earliest, not 15, because the
-       start waits until the tone has filled half the correlator window.
+       start waits until the correlator window begins with the preamble.
      - ``acquisition`` (CI points); the full sweep is ``make acquisition`` and
        misses at some points (known issues)
    * - 12

@@ -327,9 +327,11 @@ Each sector carries a reader status to the host, in the register
 ``LAST_READERS`` of the :doc:`interface` chapter, which changes with
 ``LAST_STATUS``. The tone amplitude of a reader is ``min(M >> 1, 255)``,
 where M is the magnitude estimate of the section Gain step formed from that
-reader's ``corr`` in the start clock, so a tone of A ADC steps peak reads
-about 8 A. Both amplitudes are reported in a one-reader zone too, because
-every reader's correlator runs. A sector that never started reads 0 in both
+reader's ``corr`` of clock s-1 for a start in clock s. That is the value that
+the steps take (section Timing of both steps of the :doc:`acquisition`
+chapter), summed over the reader's whole correlator window, so a tone of A
+ADC steps peak reads about 8 A. Both amplitudes are reported in a one-reader
+zone too, because every reader's correlator runs. A sector that never started reads 0 in both
 amplitudes and in ``fallback``, while ``primary`` and ``two_reader`` come from
 the active set.
 

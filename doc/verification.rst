@@ -1025,13 +1025,20 @@ Tests
        In the large build the secondary plays in the one-reader zone too,
        and a second scenario reads a two-reader zone (``rd_delay`` 3,
        secondary 3.25 bits ahead) with primary 0 and then primary 1, both
-       readers after the gap. The writer checks that the half window of the
-       start lies in the preamble, each gain step against 32 log2(16 / A)
-       within 2.3 codes and each amplitude of ``LAST_READERS`` (both readers
-       in the large build) against min(M >> 1, 255), where A and M come from
-       those 16 samples as the front-end model gives them from the
-       waveform. It also checks that every read is framed by SM1 and
-       decodes, and ``tb_top`` reads ``LAST_READERS`` after every record
+       readers after the gap. The writer checks that the start comes in the
+       clock whose correlator window begins with the first clock that
+       carries the preamble in every lane (clock 8 in the large build and
+       12 in the small one after the gate's clock with the gate on the
+       preamble's first bit, one clock later with the gate 5 bits early),
+       that the start's window lies in the preamble, each gain step against
+       32 log2(16 / A) within 2.3 codes and each amplitude of
+       ``LAST_READERS`` (both readers in the large build) against
+       min(M >> 1, 255), where A and M come from the 32 samples of that
+       window as the front-end model gives them from the waveform. It also
+       checks that every read is framed by SM1 and decodes, and ``tb_top``
+       reads ``LAST_READERS`` after every record. Both rows are known issues,
+       because the early-gate reads start one clock before their window lies
+       in the preamble
      - ``frontend.py``, ``code.py``, ``fe_model.py``
 
 Front-end corner cases

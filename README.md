@@ -60,7 +60,12 @@ the tests that run the feature (see `dv/tests.list`).
   runaway and tone guards, saved and restored state (`eq`, checked bit for bit
   against the model).
 - Preamble correlator with zero-phase start and one-stage gain step, Mueller-
-  Muller timing loop and gain loop (`tim_agc`), read sequencer with both sync
+  Muller timing loop and gain loop (`tim_agc`), a start that waits until the
+  correlator window begins with the preamble, so that a read after a
+  DC-erased gap takes its steps and reader amplitudes from the preamble
+  (`top_erased_gap`, `top_erased_gap_small`, both known issues because a
+  preamble that begins in a later lane of its clock starts a clock early),
+  read sequencer with both sync
   marks searched at every lane offset on the equalized samples against the
   zone's sync margin, each only inside its window counted from the read gate,
   the best window near the first hit, SM2 searched where SM1 puts it or alone
@@ -198,13 +203,13 @@ from the `dsg_top` step of `make synth`.
 | Failed sectors of the same 200, fixed point without prediction | none stated | 200 (earlier front end) | `make detection-noprediction` |
 | The same on two other sets of 200 sectors | no more than twice floating point | 4 against 3 (met), 3 against 5 (met) | `make detection DETECTION_SEED=193000`, `293000` |
 | Two-reader detection, 200 sectors on three tracks, 0.1 of a neighbour per reader, 18 dB per reader, jitter | no more than half the better reader alone, fixed point no more than twice floating point | 0 failed combined in fixed and floating point, 200 of 200 failed by each reader alone (met) | `make detection-two-reader` |
-| Acquisition within 200 bits, PW50/T 2.5, 21 dB, +/-6 dB, 32 phases | every point | 32 of 32, lock at 168 to 192 bits, each framed by SM1 and equal to the model in every clock (zone taps trained on another sector) | `make acquisition` |
-| The same with the default zone's PR4 taps | not stated | 32 of 32 framed by SM1, one point locks at 216 bits | `make acquisition ACQUISITION_FLAGS=--pr4` |
-| Two-reader acquisition within 200 bits, `rd_delay` 0, 8 and 15, 32 phases, each reader's gain error +/-6 dB, PW50/T 2.5, 21 dB per reader (closed-loop model) | every point | 384 of 384 locked and framed by SM1, lock at 160 to 200 bits (11 points at exactly 200 bits at `rd_delay` 15) | `make acquisition-two-reader` |
+| Acquisition within 200 bits, PW50/T 2.5, 21 dB, +/-6 dB, 32 phases | every point | 32 of 32, lock at 168 to 192 bits, each framed by SM1 and equal to the model in every clock (zone taps trained on another sector; commit `aad8714`) | `make acquisition` |
+| The same with the default zone's PR4 taps | not stated | 32 of 32 framed by SM1, one point locks at 216 bits (commit `e55605b`) | `make acquisition ACQUISITION_FLAGS=--pr4` |
+| Two-reader acquisition within 200 bits, `rd_delay` 0, 8 and 15, 32 phases, each reader's gain error +/-6 dB, PW50/T 2.5, 21 dB per reader (closed-loop model) | every point | 384 of 384 locked and framed by SM1, lock at 160 to 184, 160 to 192 and 176 to 200 bits at `rd_delay` 0, 8 and 15 (11 points at exactly 200 bits at `rd_delay` 15, none later; commit `aad8714`) | `make acquisition-two-reader` |
 | Sync marks over 1,000 reads of each build, 16-bit marks, PW50/T 2.5, 21 dB (zone taps trained on another sector) | no read misses both marks or misplaces its data field, at most 10 miss SM1 | no read misses a mark or misplaces its data field, in either build | `make sync-reads` |
 | The same with the default zone's PR4 taps | not stated | large: 9 miss SM1, 1 misses both, none misplaced; small: 2 miss SM1, none misplaced | `make sync-reads` |
 | A read framed at a wrong place, windowed search, `sync_window` 12, worst `gap_len` from 32 to 1,024, 21 dB (model estimate over every window searched) | not stated | 3.6e-5 a read at `gap_len` 584; each mark missed at its place 1.6e-3 | `make sync-defaults` |
-| Shortest `preamble_len` at which every read locks, 500 reads a length from 64 to 200 bits, PW50/T 2.5, 21 dB, random phase and +/-6 dB | not stated (the acquisition chapter's bound below which no read can lock on its preamble: 96 bits large, 48 small) | 144 bits large, 72 bits small; below 96 bits no large-build read was framed by either mark | `make lock-rate` |
+| Shortest `preamble_len` at which every read locks, 500 reads a length from 64 to 200 bits, PW50/T 2.5, 21 dB, random phase and +/-6 dB | not stated (the acquisition chapter's bound below which no read can lock on its preamble: 96 bits large, 48 small) | 144 bits large, 72 bits small; below 96 bits no large-build read was framed by either mark; from 144 bits on 6 of 4,000 large-build reads locked after 200 bits (at most 216), and from 80 bits on one small-build read (204 bits, framed by neither mark) (commit `e55605b`) | `make lock-rate` |
 | Servo wedges, 1,000 of each build in the model at 21 dB, 4, 16/3, 8 and 16 samples per servo bit, head spread across the track, with 100 inverted and 100 damaged SAMs besides | SAM found in every wedge, wedge number exact, track exact within a quarter track of a centre line and one of the two nearest elsewhere; no wedge ends OK with a wrong track or wedge number | met in both builds; 0 of 1,200 wedges OK with a wrong track or wedge number, every inverted and damaged SAM missed; standard deviation of (A - B) / (A + B) on the centre line 0.022 (large) and 0.026 (small) | `make servo-wedges` |
 | A SAM taken at a wrong place with an OK status, per wedge at 21 dB, default SAM 0x0F31 of 16 symbols, tolerance 1, window 8, `srv_weak` 1024 (model estimate, both builds alike) | a stated figure | below 1e-30 at every rate for the SAM as written, inverted, damaged beyond the tolerance or read with `srv_phase_ofs` off by one or two servo bits, except an inverted SAM read with `srv_phase_ofs` one servo bit high, 4.3e-8 at 4 samples per servo bit; the SAM missed at its place 1.6e-7 at 4 samples per servo bit and below 1e-9 at the other rates | `make servo-defaults` |
 | Equalizer MSE over the Wiener optimum, PW50/T 2.0, 25 dB | within 0.5 dB | 0.23 dB large, 0.25 dB small (zone taps trained on another sector) | `make equalization` |
@@ -274,9 +279,12 @@ RTL differs from release 1.1 only in the servo registers' write decode,
 every figure met and equal to the earlier run on `2f1031e`, with the
 sectors that end without a slot in the small build equal to the schedule
 model's. The `make synth` rows come from commit `66d382d`. The
-`make acquisition`, `make sync-reads`, `make lock-rate`,
-`make servo-defaults` and `make servo-wedges` rows were measured on the
-models of this release's gate registers and SAM search. The
+`make acquisition`, `make acquisition-two-reader` and `make lock-rate` rows
+were measured on the model that takes the start's steps from the whole
+correlator window and holds the tone only with `corr.whole`, on the commits
+that each row names. The `make sync-reads`, `make servo-defaults` and
+`make servo-wedges` rows were measured on the models of this release's gate
+registers and SAM search. The
 `make tone-guard` row was measured on the model of commit `76cebd1`, and the
 `make detection` and `make equalization` rows on the models before the gate
 registers were added, which move the start of each read by one clock; they
