@@ -154,6 +154,10 @@ module dsg_tim_agc_bench
     return (int'(zone.rd_delay) + L - 1) / L;
   endfunction
 
+  function automatic int magnitude(int v);
+    return (v < 0) ? -v : v;
+  endfunction
+
   function automatic int clamp(int v, int lo, int hi);
     return (v < lo) ? lo : (v > hi) ? hi : v;
   endfunction
@@ -179,8 +183,11 @@ module dsg_tim_agc_bench
   int m_win_q;
   int m_win_s;
   bit m_win_v;
+  int m_old_i;
+  int m_old_q;
   bit m_corr_v;
   bit m_corr_t;
+  bit m_corr_w;
   int m_corr_i;
   int m_corr_q;
   int m_zone_tgt_x;
@@ -269,8 +276,11 @@ module dsg_tim_agc_bench
     m_win_q = 0;
     m_win_s = 0;
     m_win_v = 0;
+    m_old_i = 0;
+    m_old_q = 0;
     m_corr_v = 0;
     m_corr_t = 0;
+    m_corr_w = 0;
     m_corr_i = 0;
     m_corr_q = 0;
     m_fold_meas_x = 0;
@@ -384,16 +394,16 @@ module dsg_tim_agc_bench
 
       // Outputs of this clock
       checked++;
-      if (corr.valid !== m_corr_v || corr.tone !== m_corr_t || $signed(
+      if (corr.valid !== m_corr_v || corr.tone !== m_corr_t || corr.whole !== m_corr_w || $signed(
               corr.in_phase
           ) != m_corr_i || $signed(
               corr.quadrature
           ) != m_corr_q) begin
         errors++;
         if (errors < 10) begin
-          $display("%s: FAIL corr %0d %0d %0d %0d, model %0d %0d %0d %0d", NAME, corr.valid,
-                   corr.tone, $signed(corr.in_phase), $signed(corr.quadrature), m_corr_v, m_corr_t,
-                   m_corr_i, m_corr_q);
+          $display("%s: FAIL corr %0d %0d %0d %0d %0d, model %0d %0d %0d %0d %0d", NAME,
+                   corr.valid, corr.tone, corr.whole, $signed(corr.in_phase),
+                   $signed(corr.quadrature), m_corr_v, m_corr_t, m_corr_w, m_corr_i, m_corr_q);
         end
       end
       if (int'(fe_phase) != (m_phase >> 12)) begin
@@ -613,6 +623,8 @@ module dsg_tim_agc_bench
       m_corr_t = m_win_v && (m_win_s >= 64)
                  && (4 * ((m_win_i < 0 ? -m_win_i : m_win_i) + (m_win_q < 0 ? -m_win_q : m_win_q))
                      >= 3 * m_win_s);
+      m_corr_w = m_win_v &&
+          (2 * (magnitude(W * m_old_i - m_win_i) + magnitude(W * m_old_q - m_win_q)) <= m_win_s);
       m_corr_i = m_win_i;
       m_corr_q = m_win_q;
       sum_i = 0;
@@ -629,6 +641,8 @@ module dsg_tim_agc_bench
       m_win_q = sum_q;
       m_win_s = sum_a;
       m_win_v = sum_v;
+      m_old_i = m_hist_i[W-1];
+      m_old_q = m_hist_q[W-1];
       part_i  = 0;
       part_q  = 0;
       part_a  = 0;
@@ -775,7 +789,7 @@ module dsg_tim_agc_bench
   // Step accuracy against the ideal tone, checked from the codes alone
   int step_checks;
 
-  task automatic check_steps(real amp, real theta);
+  task automatic check_steps(real amp, real theta, bit erased);
     int  phase_before;
     int  phase_after;
     int  gain_before;
@@ -793,12 +807,25 @@ module dsg_tim_agc_bench
     next_set.zone.gain_init = 8'd128;
     next_set.zone.tap_init = '0;
     next_set.zone.tap_init[CFG.taps/2-1] = TAP_W'(256);
-    tone_amp = amp;
+    tone_amp = erased ? 0.0 : amp;
     tone_theta = theta;
     noise = 0.0;
     drive_clock(1'b0, 1'b0, 1'b0, 1'b1);
-    repeat (12) drive_clock(1'b0, 1'b0, 1'b0, 1'b0);
-    repeat (3) drive_clock(1'b1, 1'b0, 1'b0, 1'b0);
+
+    // Begin the tone after an erased gap in the oldest clock of the start's window, and
+    // check that corr.whole rises only with that window
+    for (int k = 0; k < 15; k++) begin
+      if (k == 11 - W) tone_amp = amp;
+      drive_clock(k >= 12, 1'b0, 1'b0, 1'b0);
+      if (erased && k >= 13) begin
+        @(negedge clk);
+        if (corr.whole !== (k == 14 && corr.valid)) begin
+          errors++;
+          $display("%s: FAIL corr.whole %0d in the clock %0d before the start (valid %0d)", NAME,
+                   corr.whole, 15 - k, corr.valid);
+        end
+      end
+    end
     drive_clock(1'b1, 1'b1, 1'b0, 1'b0);
     @(negedge clk);
     phase_before = fe_phase;
@@ -884,7 +911,11 @@ module dsg_tim_agc_bench
     // Directed steps over phase and amplitude
     $display("%s: zero-phase start and gain step", NAME);
     for (int i = 0; i < 16; i++) begin
-      check_steps(8.0 + 23.0 * i / 15.0, 2.0 * PI * i / 16.0 + 0.1);
+      check_steps(8.0 + 23.0 * i / 15.0, 2.0 * PI * i / 16.0 + 0.1, 1'b0);
+    end
+    $display("%s: both steps after an erased gap", NAME);
+    for (int i = 0; i < 16; i++) begin
+      check_steps(8.0 + 23.0 * i / 15.0, 2.0 * PI * i / 16.0 + 0.1, 1'b1);
     end
 
     // Random sectors against the model
