@@ -211,7 +211,9 @@ vector, so ``corr.whole`` asks that the oldest clock's vector lie near the
 window's mean. A silent oldest clock makes the left side 2 (|I| + |Q|), at
 least 3/2 S when the tone test passes, so ``corr.whole`` stays low until the
 oldest clock carries the tone as well, and the start waits for both (section
-Sequencer). Both steps then come from a window wholly in the preamble.
+Sequencer). Both steps then come from a window whose every clock carries the
+tone. A first clock that holds the preamble only in its later lanes can pass
+the test (section Overview of one sector).
 
 Zero-phase start
 ----------------
