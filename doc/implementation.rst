@@ -1605,8 +1605,8 @@ The wall times are those of a shared machine.
      - passed, 12 s (``GATE_BUILD=large``)
      - passed, 6 s
    * - ``make gate-top``
-     - passed, 156 s (``GATE_BUILD=large``)
-     - passed, 79 s
+     - passed, 194 s (``GATE_BUILD=large``)
+     - passed, 163 s
 
 ``make gate-x`` started every flop at X, held both resets for 16 clocks, and
 found all 13 listed outputs, ``m_axis_tlast`` and ``srv_valid`` among them,

@@ -224,7 +224,7 @@ from the `dsg_top` step of `make synth`.
 | Layout of each unit at 450 MHz, WC and BC corners (table below) | routed, no DRC, no negative slack | 15 of the 15 runs met at their first attempt, every net routed with no router DRC and no negative setup, hold, recovery or removal slack at either corner | `make pnr-report` after `make pnr` |
 | The routed netlists against their RTL | proved equal | 15 of the 15 runs proved equal | `make equivalence` |
 | `dsg_top` netlist of each build started from X | every control output known after reset | all 13 known in both builds, `m_axis_tlast` and `srv_valid` included (commit `9aeb5ce`) | `make gate-x` |
-| `dsg_top` netlist of each build, one servo wedge and one sector | results and records equal to the model's | passed in both builds, with no output difference from the RTL (commit `66d382d`) | `make gate-top`, `make gate-top GATE_BUILD=large` |
+| `dsg_top` netlist of each build, one servo wedge and one sector | results and records equal to the model's | passed in both builds, with no output difference from the RTL (commit `9aeb5ce`, model of `a85bf35`) | `make gate-top`, `make gate-top GATE_BUILD=large` |
 
 Each unit was laid out alone at 450 MHz from its own synthesis, under the
 unit constraints, at the slow (WC) and fast (BC) corners (`make pnr`, read
@@ -271,7 +271,7 @@ is past the size of one layout, and one engine alone (`dsg_det_engine`)
 could not be placed on the RTL before two-reader combining because its port
 bits did not fit on the edge of its die; it was not tried again. The
 implementation chapter, section Sign-off flow, gives the worst paths. Both
-builds' `dsg_top` netlists, synthesized on `66d382d`, leave reset with every
+builds' `dsg_top` netlists, synthesized on `9aeb5ce`, leave reset with every
 control output known (`make gate-x`) and run one servo wedge and one sector
 through `tb_top`, the wedge's result and the sector's record equal to the
 model's (`make gate-top`). No build of the whole design has been laid out.
