@@ -380,17 +380,43 @@ It adds to release 1.0 the servo demodulator and the windowed sync search.
   of `make ci` and this text; their own time on two cores was not measured.
   The block is laid out unit by unit, not whole.
 
-## After release 1.1
+## Release 1.2
 
-The RTL on this branch has gone past release 1.1: two-reader combining is in
-the RTL of the large build and runs through `dsg_top` in the tests named
-under Features, its figures are in the table of measured results, and the
-reset bridge asserts the host end of the crossings on a host clock edge. On
-this RTL both builds were synthesized whole and unit by unit, every sign-off
-run was laid out under the revised unit constraints and proved equal to its
-RTL, and both `dsg_top` netlists were run at gate level (the layout table
-above and the `make synth`, `make pnr`, `make equivalence`, `make gate-x` and
-`make gate-top` rows). No release 1.2 is stated yet.
+This is release 1.2 of Dashoguz-PRML. Its RTL is that of commit `9aeb5ce`.
+It adds to release 1.1 two-reader combining in the large build, a start that
+takes its gain and phase steps only from a correlator window whose oldest
+clock carries the tone, so that a read after an erased gap is measured on the
+preamble, and a reset bridge that takes a channel reset into the host domain
+on a host clock edge.
+
+- Every feature of the specification is in the RTL and runs through
+  `dsg_top` in the tests named under Features, two-reader combining and the
+  servo demodulator included. Nothing is tied off.
+- Every one of the fifteen sign-off runs meets 450 MHz at the slow and fast
+  corners in setup, hold, recovery and removal, with every net routed and no
+  router DRC, at its first attempt, and every routed netlist is proved equal
+  to its RTL (`make pnr`, `make pnr-report`, `make equivalence`, table
+  above). The unit constraints time the unit reset ports, bound every path
+  between the two clocks to one period and take each output's minimum delay
+  from the hold of the register that reads it. `make synth` meets the
+  estimate in every row of both builds, and both `dsg_top` netlists leave
+  reset with all 13 listed control outputs known and run a servo wedge and a
+  sector equal to the model (`make gate-x`, `make gate-top`).
+- No known issue is a data corruption or a hang. Five listed rows fail. Three
+  are release 1.1's (`top_sync_window` and the two rows of
+  `top_sync_window_short`), reads that miss both marks and end with
+  `END_SYNC_TIMEOUT`, or a read at a 64-bit preamble that is framed by SM1
+  where the row asks for SM2. The other two (`top_erased_gap` and its small
+  row) are reads after an erased gap whose preamble begins in a later lane of
+  its first clock, so the start's window still holds up to five silent
+  samples and its gain step is up to 6 codes off. Each of those reads is
+  framed by SM1 and decoded, and the RTL equals the model in every clock of
+  every listed row. The other entries of `dv/known_issues.list` are thin
+  margins, runs not made and weaknesses found by reasoning.
+- Every target is given in the table of measured results with its make
+  target, and every one is met. The aim of half an hour for `make ci` on
+  two cores is missed (known issues). The block is laid out unit by unit,
+  not whole.
 
 ## Known issues
 
