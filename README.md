@@ -215,9 +215,9 @@ from the `dsg_top` step of `make synth`.
 | Equalizer MSE over the Wiener optimum, PW50/T 2.0, 25 dB | within 0.5 dB | 0.23 dB large, 0.25 dB small (zone taps trained on another sector) | `make equalization` |
 | Two-reader equalizer MSE over the two-input Wiener optimum, same taps per reader and delay, PW50/T 2.0, 25 dB per reader (closed-loop model) | within 0.5 dB | 0.27 dB (`rd_delay` 8, secondary 8.375 bits ahead) | `make equalization-two-reader` |
 | Tone guard on random data, 20 sectors per build, 21 dB | never holds | held in 0 of 92,440 data clocks (large) and 0 of 184,760 (small) | `make tone-guard` |
-| Line and branch coverage of the RTL, both builds | 90 % | 99.2 % of lines, 98.0 % of branch arms (commit `9279a97`) | `make coverage` after `make test` |
-| Cover points of the test plan, both builds | every point reached or excluded | 94 of 95 reached on commit `9279a97`; the 95th, `fallback_asperity_before_start`, is reached by `top_two_reader_fallbacks` since commit `73f6fde` (that row alone was run with coverage) | `make coverage` after `make test` |
-| Mutant table, 56 rows of deliberate test bugs | each killed, proved equal, or at most two waived | 45 killed, 10 proved equal (M46 and M50 under the servo symbol stage's gate rule, proved by `make formal` at the small build only), 1 waived (M09), on commit `9279a97` | `make mutants` |
+| Line and branch coverage of the RTL, both builds | 90 % | 99.2 % of lines, 98.0 % of branch arms (commit `a85bf35`) | `make coverage` after `make test` |
+| Cover points of the test plan, both builds | every point reached or excluded | 95 of 95 reached (commit `a85bf35`) | `make coverage` after `make test` |
+| Mutant table, 56 rows of deliberate test bugs | each killed, proved equal, or at most two waived | 45 killed, 10 proved equal (M46 and M50 under the servo symbol stage's gate rule, proved by `make formal` at the small build only), 1 waived (M09), on commit `a85bf35` | `make mutants` |
 | Large build at 450 MHz, slow corner, synthesis estimate | met | +29 ps (-189 ps with ideal clocks, -69 ps on `host_clk`), 2,356,869 cells, 188 RAM macros; every unit row met (commit `9aeb5ce`) | `make synth` |
 | Small build at 450 MHz, slow corner, synthesis estimate | met | +9 ps (-233 ps with ideal clocks), 1,351,173 cells, 158 RAM macros; every unit row met, `dsg_sbuf` by 0 ps (commit `9aeb5ce`) | `make synth` |
 | Each sign-off run synthesized alone under the unit constraints, slow corner | not stated | 15 of 15 met by the estimate, the large `dsg_eq` by only 3 ps; no output is reached from an input through logic alone | `make pnr-synth` |
