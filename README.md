@@ -415,7 +415,9 @@ on a host clock edge.
   margins, runs not made and weaknesses found by reasoning.
 - Every target is given in the table of measured results with its make
   target, and every one is met. The aim of half an hour for `make ci` on
-  two cores is missed (known issues). The block is laid out unit by unit,
+  two cores is missed (known issues). On a fresh clone of commit `a85bf35`
+  with an empty HOME, `.ci/run` passed in 26 minutes on eight cores (294
+  runs passed, 10 listed KNOWN); its two-core time was not measured. The block is laid out unit by unit,
   not whole.
 
 ## Known issues
