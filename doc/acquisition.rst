@@ -58,12 +58,14 @@ the first preamble sample reaches the ADC port (clock 0):
      - a mark whose first hit ends in eq clock m is found in clock m+5
 
 The rows after the tone assume the earliest start. The tone is held only in
-a clock whose correlator window begins with a clock of preamble
-(``corr.whole``), which is clock 7 at the earliest. After an erased gap the
-start therefore comes in clock 8 in the large build and in clock 12 in the
-small one, whose window is 8 clocks long. The sequencer is already waiting by
-then, so the path of the gate does not delay the start when the gate is
-placed on the preamble's first bit. With a preamble of 200 bits, SM1 reaches
+a clock whose correlator window begins with a clock of preamble and follows
+samples that carry signal (``corr.whole``), which is clock 7 at the earliest.
+After an erased gap the start therefore comes in clock 8 or 9 in the large
+build and in clock 12 or 13 in the small one, whose window is 8 clocks long.
+It comes in the later clock when the four samples before the preamble's
+first bit hold too little of its leading edge. The sequencer is already
+waiting by then, so the path of the gate does not delay the start when the
+gate is placed on the preamble's first bit. With a preamble of 200 bits, SM1 reaches
 the slicer from clock 31, so the search has at least 9 clocks of margin. The
 lock clock is the earliest possible one, since lock needs every lane of one
 eq clock within the error threshold.
@@ -75,12 +77,10 @@ reads in clock 7, on a window that still held data, and the others in clocks
 in clocks 7 to 16, 98.7 % of them in clocks 12 to 16, and locked them 76 to
 120 bits after the gate's clock from a ``preamble_len`` of 88 bits on.
 
-When the preamble follows an erased gap but begins in a later lane of its
-first clock, ``corr.whole`` can pass on that partly silent clock, and the
-start then comes one clock before the window lies wholly in the preamble. On
-an ideal tone this happens at every phase when 1 to 4 of the clock's 8 lanes
-are silent (1 or 2 of 4 in the small build), and it moves the gain step by
-up to 6.2 codes in the large build and 3 codes in the small one.
+When the preamble follows an erased gap and begins in a later lane of its
+first clock, the window of that clock is not taken, because the samples
+before it are silent. The start waits for the next clock, whose window lies
+wholly in the preamble.
 
 Two-reader zones
 ~~~~~~~~~~~~~~~~
@@ -178,7 +178,7 @@ multiple of four samples, so lane l always sits at quarter phase l mod 4.
    * - n+1
      - port register
    * - n+2
-     - partial sums of the clock, registered into a W-deep history
+     - partial sums of the clock, registered into a history of W + 1 clocks
    * - n+3
      - window sums over the history, registered
    * - n+4
@@ -189,16 +189,20 @@ multiple of four samples, so lane l always sits at quarter phase l mod 4.
    pi = sum(x_l, l mod 4 = 0) - sum(x_l, l mod 4 = 2)
    pq = sum(x_l, l mod 4 = 3) - sum(x_l, l mod 4 = 1)
    pa = sum(|x_l|)
+   pg = sum(|x_l|, l >= L - 4)
    I, Q, S = pi, pq, pa summed over the last W partials
    IO, QO  = pi, pq of the oldest of those partials
+   G       = pg of the clock before that oldest partial
    valid   = adc_valid in all W of those clocks
    corr.in_phase   = I
    corr.quadrature = Q
    corr.valid      = valid
    corr.tone       = valid and S >= 64 and 4 (|I| + |Q|) >= 3 S
-   corr.whole      = valid and 2 (|W IO - I| + |W QO - Q|) <= S
+   corr.whole      = valid and 2 (|W IO - I| + |W QO - Q|) <= S and 64 G >= 3 S
 
-So ``corr`` in clock c covers the port samples of clocks c-W-3 to c-4. For a
+So ``corr`` in clock c covers the port samples of clocks c-W-3 to c-4, and G
+comes from the last four lanes of clock c-W-4. The history starts from zero
+at reset, so G is 0 until W + 1 clocks have passed the port register. For a
 sampled tone x_k = A cos(pi k / 2 + theta), I = 16 A cos(theta) and
 Q = 16 A sin(theta), and |I| + |Q| equals S exactly, which is why the tone
 test needs no threshold register. Random data at PW50/T 2.5 gives a ratio
@@ -206,14 +210,24 @@ between about 0.2 and 0.5.
 
 The tone test cannot tell how much of its window is preamble. After an erased
 gap the older clocks add nothing to I, Q or S, so the test passes as soon as
-one clock of tone gives S >= 64. Every clock of a tone gives the same partial
-vector, so ``corr.whole`` asks that the oldest clock's vector lie near the
-window's mean. A silent oldest clock makes the left side 2 (|I| + |Q|), at
-least 3/2 S when the tone test passes, so ``corr.whole`` stays low until the
-oldest clock carries the tone as well, and the start waits for both (section
-Sequencer). Both steps then come from a window whose every clock carries the
-tone. A first clock that holds the preamble only in its later lanes can pass
-the test (section Overview of one sector).
+one clock of tone gives S >= 64. ``corr.whole`` holds the start back with two
+tests, and the start waits for both (section Sequencer).
+
+Every clock of a tone gives the same partial vector, so the first test asks
+that the oldest clock's vector lie near the window's mean. A silent oldest
+clock makes the left side 2 (|I| + |Q|), at least 3/2 S when the tone test
+passes, so the first test fails until the oldest clock carries the tone.
+This test cannot see a few silent lanes at the start of the oldest clock.
+
+The second test asks that the four samples just before the window carry at
+least 3/8 of the window's mean magnitude over four samples (S / 8). Written
+data or tone there passes it. An erased gap fails it until the window begins
+inside the preamble, because the readback of the preamble's first transition
+reaches only a few bits ahead of it, at a fraction of the tone. A window that
+begins on the preamble's first bit can fail it too, and then the start comes
+one clock later, on a window that begins a clock into the preamble. Noise in
+a gap adds to G, and at low SNR it can pass the test before the window
+begins in the preamble, leaving the first test to bound the error.
 
 Zero-phase start
 ----------------
@@ -816,9 +830,10 @@ lock on its preamble when
 The start usually waits for the tone as well, which is held once the
 correlator window begins with a clock that carries the preamble in every
 lane, in clock ceil(d / L) + W + 4 (clock 8 in the large build and 12 in the
-small one for d = 0). That clock is not a bound, because the tone test and
-``corr.whole`` can also pass on a window that still holds bits from before
-the preamble. In ``make lock-rate`` two large-build reads at
+small one for d = 0), or one clock later after an erased gap (section
+Correlator and tone detector). That clock is not a bound, because the tone
+test and ``corr.whole`` can also pass on a window that still holds written
+bits from before the preamble. In ``make lock-rate`` two large-build reads at
 ``preamble_len`` 96 started in clock 7 in this way, locked in clock 19 and
 were framed by SM1.
 
