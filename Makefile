@@ -163,10 +163,11 @@ synth:
 # dsg_det+engines=2 or a sub-unit such as dsg_det_engine (outside CI). The
 # detector is taken at two engines and by its set, because the whole of it is
 # too large to lay out flat. The small build's servo unit is the same logic at
-# four lanes, so only the large build's is laid out.
+# four lanes, so only the large build's is laid out. The correlator's window is
+# twice as deep in the small build, so both builds' correlators are laid out.
 PNR_LARGE ?= dsg_reset_bridge dsg_regs dsg_dfe dsg_eq dsg_tim dsg_agc dsg_acq dsg_sbuf \
-             dsg_det+engines=2 dsg_det_set dsg_ldpc dsg_fmt dsg_wr dsg_srv
-PNR_SMALL ?= dsg_eq
+             dsg_det+engines=2 dsg_det_set dsg_ldpc dsg_fmt dsg_wr dsg_srv dsg_tone_corr
+PNR_SMALL ?= dsg_eq dsg_tone_corr
 PNR_RUNS  ?= $(addprefix large:,$(PNR_LARGE)) $(addprefix small:,$(PNR_SMALL))
 PNR_CORES ?= 2
 RUN_BUILD  = $${run%%:*}
