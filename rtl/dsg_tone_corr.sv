@@ -23,6 +23,8 @@ module dsg_tone_corr
   localparam int unsigned TONE_FLOOR = 64;
   localparam int unsigned WINDOW_LOG = $clog2(WINDOW);
   localparam int unsigned DEV_W = SUM_W + 4;
+  localparam int unsigned GUARD_LANES = 4;
+  localparam int unsigned GUARD_W = ADC_W + 2;
 
   // Port register
   logic [LANES-1:0][ADC_W-1:0] port_sample;
@@ -39,14 +41,16 @@ module dsg_tone_corr
   end
 
   // Partial sums of one clock
-  logic signed [PART_W-1:0] part_in_phase;
-  logic signed [PART_W-1:0] part_quadrature;
-  logic        [PART_W-1:0] part_abs;
+  logic signed [ PART_W-1:0] part_in_phase;
+  logic signed [ PART_W-1:0] part_quadrature;
+  logic        [ PART_W-1:0] part_abs;
+  logic        [GUARD_W-1:0] part_guard;
 
   always_comb begin
     part_in_phase   = '0;
     part_quadrature = '0;
     part_abs        = '0;
+    part_guard      = '0;
     for (int l = 0; l < LANES; l++) begin
       logic signed [PART_W-1:0] x;
       x = PART_W'($signed(port_sample[l]));
@@ -57,14 +61,16 @@ module dsg_tone_corr
         default: part_quadrature = part_quadrature + x;
       endcase
       part_abs = part_abs + (x < 0 ? PART_W'(-x) : PART_W'(x));
+      if (l + GUARD_LANES >= LANES) part_guard = part_guard + GUARD_W'(x < 0 ? -x : x);
     end
   end
 
-  // Window history
-  logic signed [WINDOW-1:0][PART_W-1:0] hist_in_phase;
-  logic signed [WINDOW-1:0][PART_W-1:0] hist_quadrature;
-  logic        [WINDOW-1:0][PART_W-1:0] hist_abs;
-  logic        [WINDOW-1:0]             hist_valid;
+  // Window history, one clock deeper for the guard samples
+  logic signed [WINDOW-1:0][ PART_W-1:0] hist_in_phase;
+  logic signed [WINDOW-1:0][ PART_W-1:0] hist_quadrature;
+  logic        [WINDOW-1:0][ PART_W-1:0] hist_abs;
+  logic        [WINDOW-1:0]              hist_valid;
+  logic        [  WINDOW:0][GUARD_W-1:0] hist_guard;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -72,28 +78,33 @@ module dsg_tone_corr
       hist_quadrature <= '0;
       hist_abs        <= '0;
       hist_valid      <= '0;
+      hist_guard      <= '0;
     end else begin
       hist_in_phase[0]   <= part_in_phase;
       hist_quadrature[0] <= part_quadrature;
       hist_abs[0]        <= part_abs;
       hist_valid[0]      <= port_valid;
+      hist_guard[0]      <= part_guard;
       for (int w = 1; w < WINDOW; w++) begin
         hist_in_phase[w]   <= hist_in_phase[w-1];
         hist_quadrature[w] <= hist_quadrature[w-1];
         hist_abs[w]        <= hist_abs[w-1];
         hist_valid[w]      <= hist_valid[w-1];
+        hist_guard[w]      <= hist_guard[w-1];
       end
+      hist_guard[WINDOW] <= hist_guard[WINDOW-1];
     end
   end
 
-  // Window sums, and the oldest partial of the window
-  logic signed [ SUM_W-1:0] win_in_phase;
-  logic signed [ SUM_W-1:0] win_quadrature;
-  logic        [ SUM_W-1:0] win_abs;
-  logic        [ SUM_W-1:0] win_abs3;
-  logic                     win_valid;
-  logic signed [PART_W-1:0] old_in_phase;
-  logic signed [PART_W-1:0] old_quadrature;
+  // Window sums, the oldest partial and the guard before it
+  logic signed [  SUM_W-1:0] win_in_phase;
+  logic signed [  SUM_W-1:0] win_quadrature;
+  logic        [  SUM_W-1:0] win_abs;
+  logic        [  SUM_W-1:0] win_abs3;
+  logic                      win_valid;
+  logic signed [ PART_W-1:0] old_in_phase;
+  logic signed [ PART_W-1:0] old_quadrature;
+  logic        [GUARD_W-1:0] old_guard;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -104,6 +115,7 @@ module dsg_tone_corr
       win_valid      <= 1'b0;
       old_in_phase   <= '0;
       old_quadrature <= '0;
+      old_guard      <= '0;
     end else begin
       logic signed [SUM_W-1:0] sum_i;
       logic signed [SUM_W-1:0] sum_q;
@@ -126,12 +138,15 @@ module dsg_tone_corr
       win_valid      <= &hist_valid;
       old_in_phase   <= hist_in_phase[WINDOW-1];
       old_quadrature <= hist_quadrature[WINDOW-1];
+      old_guard      <= hist_guard[WINDOW];
     end
   end
 
-  // Test that the oldest clock of the window carries the window's tone
+  // Test the oldest clock of the window and the samples before it
   // After an erased gap the tone test passes with one clock of tone, so the start also
   // asks that the oldest partial lie near the window's mean vector before it measures.
+  // That test misses a preamble that begins in a later lane of the oldest clock, so the
+  // four samples before the window must also carry 3/8 of the window's mean magnitude.
   logic signed [DEV_W-1:0] dev_in_phase;
   logic signed [DEV_W-1:0] dev_quadrature;
   logic        [DEV_W-1:0] deviation;
@@ -142,7 +157,7 @@ module dsg_tone_corr
     dev_quadrature = (DEV_W'(old_quadrature) <<< WINDOW_LOG) - DEV_W'(win_quadrature);
     deviation = (dev_in_phase < 0 ? -dev_in_phase : dev_in_phase)
         + (dev_quadrature < 0 ? -dev_quadrature : dev_quadrature);
-    window_whole = {deviation, 1'b0} <= (DEV_W + 1)'(win_abs);
+    window_whole = ({deviation, 1'b0} <= (DEV_W + 1)'(win_abs)) && ({old_guard, 6'b0} >= win_abs3);
   end
 
   // Tone test and result register
@@ -175,6 +190,12 @@ module dsg_tone_corr
   a_tone_valid :
   assert property (@(posedge clk) disable iff (!rst_n) corr.tone |-> corr.valid)
   else $error("tone without a valid window");
+
+  a_whole_guard :
+  assert property (@(posedge clk) disable iff (!rst_n) corr.whole && corr.tone |-> |$past(
+      old_guard
+  ))
+  else $error("whole tone window after silent guard samples");
 
   a_window_valid :
   assert property (@(posedge clk) disable iff (!rst_n) corr.valid |-> $past(&hist_valid, 2))
