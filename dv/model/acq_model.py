@@ -110,23 +110,23 @@ class Correlator:
         self.lanes = lanes
         self.window = 32 // lanes
         self.port = None
-        self.history = [(0, 0, 0, 0)] * self.window
-        self.sums = (0, 0, 0, 0, 0, 0)
+        self.history = [(0, 0, 0, 0, 0)] * (self.window + 1)
+        self.sums = (0, 0, 0, 0, 0, 0, 0)
         self.corr = {"valid": 0, "tone": 0, "whole": 0, "in_phase": 0, "quadrature": 0}
 
     def step(self, adc_valid, adc_sample):
         # corr from the window sums
-        i_sum, q_sum, s_sum, valid, i_oldest, q_oldest = self.sums
+        i_sum, q_sum, s_sum, valid, i_oldest, q_oldest, guard = self.sums
         tone = int(bool(valid and s_sum >= 64 and 4 * (abs(i_sum) + abs(q_sum)) >= 3 * s_sum))
         spread = abs(self.window * i_oldest - i_sum) + abs(self.window * q_oldest - q_sum)
-        whole = int(bool(valid and 2 * spread <= s_sum))
+        whole = int(bool(valid and 2 * spread <= s_sum and 64 * guard >= 3 * s_sum))
         new_corr = {"valid": valid, "tone": tone, "whole": whole, "in_phase": i_sum,
                     "quadrature": q_sum}
 
-        # Window sums over the history, and the oldest partial
-        in_phase, quadrature, magnitude, valid = zip(*self.history)
+        # Window sums over the last W partials, their oldest, and the edge of the clock before
+        in_phase, quadrature, magnitude, _, valid = zip(*self.history[1:])
         self.sums = (sum(in_phase), sum(quadrature), sum(magnitude), int(all(valid)),
-                     in_phase[0], quadrature[0])
+                     in_phase[0], quadrature[0], self.history[0][3])
 
         # Partial sums of the port register, lanes taken by their place in the 1100 period
         if self.port is not None:
@@ -134,7 +134,8 @@ class Correlator:
             pi = sum(x[0::4]) - sum(x[2::4])
             pq = sum(x[3::4]) - sum(x[1::4])
             pa = sum(abs(s) for s in x)
-            self.history = self.history[1:] + [(pi, pq, pa, v)]
+            pg = sum(abs(s) for s in x[-4:])
+            self.history = self.history[1:] + [(pi, pq, pa, pg, v)]
         self.port = (adc_valid, list(adc_sample))
         self.corr = new_corr
 

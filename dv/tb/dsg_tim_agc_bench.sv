@@ -173,18 +173,20 @@ module dsg_tim_agc_bench
   bit m_gate_q;
   bit m_started;
   int m_gear;
-  int m_port_x        [L];
+  int m_port_x        [  L];
   bit m_port_v;
-  int m_hist_i        [W];
-  int m_hist_q        [W];
-  int m_hist_a        [W];
-  bit m_hist_v        [W];
+  int m_hist_i        [  W];
+  int m_hist_q        [  W];
+  int m_hist_a        [  W];
+  bit m_hist_v        [  W];
+  int m_hist_g        [W+1];
   int m_win_i;
   int m_win_q;
   int m_win_s;
   bit m_win_v;
   int m_old_i;
   int m_old_q;
+  int m_guard;
   bit m_corr_v;
   bit m_corr_t;
   bit m_corr_w;
@@ -206,15 +208,15 @@ module dsg_tim_agc_bench
   int m_phi_ref;
   bit m_start_q;
   bit m_start_qq;
-  int m_ted_y         [L];
-  int m_ted_r         [L];
-  int m_ted_m         [L];
+  int m_ted_y         [  L];
+  int m_ted_r         [  L];
+  int m_ted_m         [  L];
   int m_prev_y;
   int m_prev_r;
   int m_prev_m;
   bit m_en1;
   bit m_trk1;
-  int m_prod          [L];
+  int m_prod          [  L];
   bit m_en2;
   bit m_trk2;
   int m_ted;
@@ -228,7 +230,7 @@ module dsg_tim_agc_bench
   int m_mn;
   int m_mag;
   int m_gstep;
-  int m_lane_err      [L];
+  int m_lane_err      [  L];
   bit m_gen1;
   bit m_gtrk1;
   int m_esum;
@@ -242,9 +244,9 @@ module dsg_tim_agc_bench
   int s_gstep;
   bit s_stp_q;
   bit s_stp_qq;
-  int s_own           [4] [L];
-  bit s_own_mark      [4] [L];
-  int s_amp_err       [L];
+  int s_own           [  4] [L];
+  bit s_own_mark      [  4] [L];
+  int s_amp_err       [  L];
   bit s_en1;
   int s_asum;
   bit s_en2;
@@ -278,6 +280,7 @@ module dsg_tim_agc_bench
     m_win_v = 0;
     m_old_i = 0;
     m_old_q = 0;
+    m_guard = 0;
     m_corr_v = 0;
     m_corr_t = 0;
     m_corr_w = 0;
@@ -357,6 +360,7 @@ module dsg_tim_agc_bench
       m_hist_a[w] = 0;
       m_hist_v[w] = 0;
     end
+    for (int w = 0; w <= W; w++) m_hist_g[w] = 0;
   endtask
 
   // Compare the outputs of clock t, then advance the model with the inputs of clock t
@@ -371,6 +375,7 @@ module dsg_tim_agc_bench
       int part_i;
       int part_q;
       int part_a;
+      int part_g;
       int sum_i;
       int sum_q;
       int sum_a;
@@ -624,7 +629,8 @@ module dsg_tim_agc_bench
                  && (4 * ((m_win_i < 0 ? -m_win_i : m_win_i) + (m_win_q < 0 ? -m_win_q : m_win_q))
                      >= 3 * m_win_s);
       m_corr_w = m_win_v &&
-          (2 * (magnitude(W * m_old_i - m_win_i) + magnitude(W * m_old_q - m_win_q)) <= m_win_s);
+          (2 * (magnitude(W * m_old_i - m_win_i) + magnitude(W * m_old_q - m_win_q)) <= m_win_s) &&
+          (64 * m_guard >= 3 * m_win_s);
       m_corr_i = m_win_i;
       m_corr_q = m_win_q;
       sum_i = 0;
@@ -643,9 +649,11 @@ module dsg_tim_agc_bench
       m_win_v = sum_v;
       m_old_i = m_hist_i[W-1];
       m_old_q = m_hist_q[W-1];
+      m_guard = m_hist_g[W];
       part_i  = 0;
       part_q  = 0;
       part_a  = 0;
+      part_g  = 0;
       for (int l = 0; l < L; l++) begin
         case (l % 4)
           0: part_i += m_port_x[l];
@@ -654,6 +662,7 @@ module dsg_tim_agc_bench
           default: part_q += m_port_x[l];
         endcase
         part_a += (m_port_x[l] < 0) ? -m_port_x[l] : m_port_x[l];
+        if (l >= L - 4) part_g += (m_port_x[l] < 0) ? -m_port_x[l] : m_port_x[l];
       end
       for (int w = W - 1; w > 0; w--) begin
         m_hist_i[w] = m_hist_i[w-1];
@@ -661,10 +670,12 @@ module dsg_tim_agc_bench
         m_hist_a[w] = m_hist_a[w-1];
         m_hist_v[w] = m_hist_v[w-1];
       end
+      for (int w = W; w > 0; w--) m_hist_g[w] = m_hist_g[w-1];
       m_hist_i[0] = part_i;
       m_hist_q[0] = part_q;
       m_hist_a[0] = part_a;
       m_hist_v[0] = m_port_v;
+      m_hist_g[0] = part_g;
       for (int l = 0; l < L; l++) m_port_x[l] = $signed(adc_sample[l]);
       m_port_v = adc_valid;
 
@@ -812,12 +823,13 @@ module dsg_tim_agc_bench
     noise = 0.0;
     drive_clock(1'b0, 1'b0, 1'b0, 1'b1);
 
-    // Begin the tone after an erased gap in the oldest clock of the start's window, and
-    // check that corr.whole rises only with that window
+    // Begin the tone after an erased gap one clock before the start's window
     for (int k = 0; k < 15; k++) begin
-      if (k == 11 - W) tone_amp = amp;
+      if (k == 10 - W) tone_amp = amp;
       drive_clock(k >= 12, 1'b0, 1'b0, 1'b0);
-      if (erased && k >= 13) begin
+
+      // Expect corr.whole low while the window or the four samples before it hold the gap
+      if (erased && k >= 12) begin
         @(negedge clk);
         if (corr.whole !== (k == 14 && corr.valid)) begin
           errors++;
