@@ -1047,12 +1047,16 @@ Tests
        carries the preamble in every lane (clock 8 in the large build and
        12 in the small one after the gate's clock with the gate on the
        preamble's first bit, one clock later with the gate 5 bits early),
-       that the start's window lies in the preamble, each gain step against
-       32 log2(16 / A) within 2.3 codes and each amplitude of
-       ``LAST_READERS`` (both readers in the large build) against
-       min(M >> 1, 255), where A and M come from the 32 samples of that
-       window as the front-end model gives them from the waveform. It also
-       checks that every read is framed by SM1 and decodes, and ``tb_top``
+       or in the clock after it when the four samples before that window
+       fail 64 G >= 3 S (acquisition chapter, section Correlator and tone
+       detector). G and S are taken from the primary's samples at the ADC,
+       which the front-end model gives from the waveform at the codes held
+       before the start. It also checks that the start's window lies
+       in the preamble, each gain step against 32 log2(16 / A) within 2.3
+       codes and each amplitude of ``LAST_READERS`` (both readers in the
+       large build) against min(M >> 1, 255), where A and M come from the 32
+       samples of that window as the front-end model gives them from the
+       waveform. Every read must be framed by SM1 and decode, and ``tb_top``
        reads ``LAST_READERS`` after every record. Both rows are known issues,
        because the early-gate reads start one clock before their window lies
        in the preamble

@@ -99,18 +99,26 @@ class ErasedRead:
         self.play_clocks = (bits.size - self.start_bit) // lanes
 
 
+def adc_words(wave, read, codes, count):
+    """The first count words of the play at the ADC, at the codes held before the start.
+
+    Word k of the play reaches the ADC port in clock play_clock + 1 + k, and word
+    preamble_offset - 1 in the gate's clock.
+    """
+    front_end = fe_model.FrontEnd(wave, read.cfg["lanes"], read.phase_offset)
+    return [front_end.step(*codes) for _ in range(count)]
+
+
 def ideal_vector(wave, read, codes, start):
     """I and Q of the ideal tone at the ADC, A, and the first sample of the window.
 
     codes are the phase, gain and pole codes that the reader's front end holds from
-    the play's first clock to the start in clock start. Word k of the play reaches the
-    ADC port in clock play_clock + 1 + k.
+    the play's first clock to the start in clock start.
     """
     lanes = read.cfg["lanes"]
     window = 32 // lanes
     first_clock = start - window - 4 - read.play_clock - 1
-    front_end = fe_model.FrontEnd(wave, lanes, read.phase_offset)
-    words = [front_end.step(*codes) for _ in range(first_clock + window)]
+    words = adc_words(wave, read, codes, first_clock + window)
     x = np.array([v for word in words[first_clock:] for v in word])
     in_phase = int(np.sum(x[0::4]) - np.sum(x[2::4]))
     quadrature = int(np.sum(x[3::4]) - np.sum(x[1::4]))
@@ -124,11 +132,23 @@ def magnitude(in_phase, quadrature):
     return max(mx, mx - (mx >> 3) + (mn >> 1))
 
 
-def expected_start(read):
-    """The start clock counted from the gate's clock: the tone held in the clock whose
-    correlator window begins with the first clock that is preamble in every lane."""
+def expected_start(read, wave, codes):
+    """The start clock counted from the gate's clock, whether the edge test moved it, and
+    the edge sum G and the window's magnitude S that decide it.
+
+    The start follows the clock whose correlator window begins with the first clock
+    that is preamble in every lane, or comes one clock later when the four samples
+    before that window fail 64 G >= 3 S.
+    """
     lanes = read.cfg["lanes"]
-    return -(-read.early // lanes) + 32 // lanes + 4
+    window = 32 // lanes
+    whole = -(-read.early // lanes)
+    first = read.preamble_offset - 1 + whole
+    words = adc_words(wave, read, codes, first + window)
+    edge = sum(abs(v) for v in words[first - 1][-4:])
+    total = sum(abs(v) for word in words[first:] for v in word)
+    later = int(64 * edge < 3 * total)
+    return whole + window + 4 + later, later, edge, total
 
 
 def read_start(plan, read):
@@ -151,31 +171,42 @@ def check_read(plan, read, index, outcome, tag, two=False):
     played = plan.records[read.play_clock:s + 2]
     if len({(r["fe_phase"], str(r.get("fe_gain_rd", r["fe_gain"]))) for r in played}) != 1:
         problems.append("the front end's codes moved before the start")
-    print(f"erased_gap_vectors: {name}: gains {read.gains_db} dB, phase {read.phase} codes, "
-          f"gate {read.early} bits early, start {offset} clocks after the gate's clock",
-          flush=True)
-    if offset != expected_start(read):
-        problems.append(f"start {offset} clocks after the gate's clock, expected "
-                        f"{expected_start(read)}")
 
-    # Gain step of each reader that takes one
+    # Codes that each reader's front end holds up to the start
     primary = rd_model.primary(read.zone, plan.cfg) if two else 0
     roles = [(0, primary)]
     if two:
         roles.append((1, 1 - primary))
+    first_rec = plan.records[read.play_clock]
+    codes = {}
+    for role, reader in roles:
+        if two:
+            codes[role] = (first_rec["fe_phase"], first_rec["fe_gain_rd"][reader],
+                           first_rec["fe_pole_rd"][reader])
+        else:
+            codes[role] = (first_rec["fe_phase"], first_rec["fe_gain"], first_rec["fe_pole"])
+
+    # Start clock from the primary's samples at the ADC
+    expected, read.later, edge, total = expected_start(read, read.roles[0], codes[0])
+    print(f"erased_gap_vectors: {name}: gains {read.gains_db} dB, phase {read.phase} codes, "
+          f"gate {read.early} bits early, start {offset} clocks after the gate's clock, "
+          f"expected {expected} (G {edge}, S {total}"
+          f"{', one clock late on the edge test' if read.later else ''})",
+          flush=True)
+    if offset != expected:
+        problems.append(f"start {offset} clocks after the gate's clock, expected {expected}")
+
+    # Gain step of each reader that takes one
     after_rec = plan.records[s + 3]
     takes_step = {0: True, 1: bool(two and rd_model.two_reader(read.zone, plan.cfg))}
     amps = {}
     for role, reader in roles:
-        first_rec = plan.records[read.play_clock]
+        before = codes[role][1]
         if two:
-            before = first_rec["fe_gain_rd"][reader]
             after = after_rec["fe_gain_rd"][reader]
-            codes = (first_rec["fe_phase"], before, first_rec["fe_pole_rd"][reader])
         else:
-            before, after = first_rec["fe_gain"], after_rec["fe_gain"]
-            codes = (first_rec["fe_phase"], before, first_rec["fe_pole"])
-        in_phase, quadrature, peak, first = ideal_vector(read.roles[role], read, codes, s)
+            after = after_rec["fe_gain"]
+        in_phase, quadrature, peak, first = ideal_vector(read.roles[role], read, codes[role], s)
         if first < read.preamble_at - read.start_bit:
             problems.append(f"reader {reader}: the measurement begins "
                             f"{read.preamble_at - read.start_bit - first} samples before the "
@@ -216,6 +247,13 @@ def check_read(plan, read, index, outcome, tag, two=False):
     verdict = "; ".join(problems) if problems else "steps, amplitudes, SM1 and data ok"
     print(f"erased_gap_vectors: {name}: {verdict}", flush=True)
     return [f"{name}: {p}" for p in problems]
+
+
+def later_reads(plan, name, build):
+    """Print the reads whose start the edge test moved one clock later."""
+    later = [index for index, read in enumerate(plan.reads) if getattr(read, "later", 0)]
+    print(f"erased_gap_vectors: {name} {build}: start one clock later on the edge test in "
+          f"{len(later)} of {len(plan.reads)} reads {later}", flush=True)
 
 
 def reload_before(plan, zone, glb, zone_index, epochs):
@@ -276,6 +314,7 @@ def one_reader(out, cfg):
     failures = []
     for index, (read, outcome) in enumerate(zip(plan.reads, outcomes)):
         failures += check_read(plan, read, index, outcome, name, two=two)
+    later_reads(plan, name, build)
     asperity_vectors.model_failures(out, plan, name, failures)
     return failures
 
@@ -306,6 +345,7 @@ def two_reader(out, cfg):
                   flush=True)
             failures.append(f"{name} read {index}: fell back to one reader")
         failures += check_read(plan, read, index, outcome, name, two=True)
+    later_reads(plan, name, "large")
     asperity_vectors.model_failures(out, plan, name, failures)
     return failures
 
