@@ -1057,9 +1057,7 @@ Tests
        large build) against min(M >> 1, 255), where A and M come from the 32
        samples of that window as the front-end model gives them from the
        waveform. Every read must be framed by SM1 and decode, and ``tb_top``
-       reads ``LAST_READERS`` after every record. Both rows are known issues,
-       because the early-gate reads start one clock before their window lies
-       in the preamble
+       reads ``LAST_READERS`` after every record
      - ``frontend.py``, ``code.py``, ``fe_model.py``
 
 Front-end corner cases
