@@ -19,7 +19,7 @@ fi
 names=("$@")
 if [ ${#names[@]} -eq 0 ]; then
   names=(dsg_top dsg_reset_bridge dsg_regs dsg_dfe dsg_eq dsg_tim dsg_agc dsg_acq
-         dsg_sbuf dsg_det dsg_ldpc dsg_fmt dsg_wr dsg_srv)
+         dsg_sbuf dsg_det dsg_ldpc dsg_fmt dsg_wr dsg_srv dsg_tone_corr)
 fi
 
 root=$(cd "$(dirname "$0")/.." && pwd)
