@@ -71,10 +71,10 @@ lock clock is the earliest possible one, since lock needs every lane of one
 eq clock within the error threshold.
 
 Noise and the data before the preamble move the start. In ``make lock-rate``
-(21 dB, random data before the preamble) the large build started 36 of 9,000
+(21 dB, random data before the preamble) the large build started 35 of 9,000
 reads in clock 7, on a window that still held data, and the others in clocks
 8 to 10 (more than 90 % in clock 9 or 10). The small build started its reads
-in clocks 7 to 16, 98.7 % of them in clocks 12 to 16, and locked them 76 to
+in clocks 7 to 16, 98.8 % of them in clocks 12 to 16, and locked them 76 to
 120 bits after the gate's clock from a ``preamble_len`` of 88 bits on.
 
 When the preamble follows an erased gap and begins in a later lane of its
@@ -944,8 +944,8 @@ its first beat names.
      - 500
      - 0
    * - 112
-     - 172
-     - 155
+     - 171
+     - 154
      - 500
      - 500
      - 0

@@ -251,10 +251,10 @@ Results
 -------
 
 Both builds were synthesized by one ``make synth`` call on commit
-``9aeb5ce``, whole and unit by unit: ``dsg_top`` and each of the thirteen
-units of each build, under the constraints of the Constraints section. The
-call took 14 minutes on two threads, one build after the other, beside other
-work on a shared machine. Slacks are in picoseconds at the slow corner. The
+``e60465c``, whole and unit by unit: ``dsg_top``, each of the thirteen units
+and the correlator ``dsg_tone_corr`` of each build, under the constraints of
+the Constraints section. The call took 17 minutes on two threads, one build
+after the other, beside other work on a shared machine. Slacks are in picoseconds at the slow corner. The
 estimate is the figure that the target checks. The ideal-clock columns give
 the worst path of each clock as timed with ideal clocks and no buffering.
 Every array of more than 4,096 bits was placed in macros in every run.
@@ -273,13 +273,13 @@ Large build:
      - ``clk``, ideal
      - ``host_clk``, ideal
    * - ``dsg_top``
-     - 2,356,869
-     - 431,403
-     - 716,304
+     - 2,358,120
+     - 431,499
+     - 716,466
      - 188
-     - +29
-     - -189
-     - -69
+     - +13
+     - -222
+     - -98
    * - ``dsg_reset_bridge``
      - 31
      - 14
@@ -384,6 +384,14 @@ Large build:
      - +122
      - +125
      - -
+   * - ``dsg_tone_corr``
+     - 1,055
+     - 284
+     - 189
+     - 0
+     - +377
+     - +503
+     - -
 
 Small build:
 
@@ -399,13 +407,13 @@ Small build:
      - ``clk``, ideal
      - ``host_clk``, ideal
    * - ``dsg_top``
-     - 1,351,173
-     - 254,653
-     - 503,072
+     - 1,351,679
+     - 254,669
+     - 503,106
      - 158
-     - +9
-     - -233
-     - +25
+     - +5
+     - -126
+     - +29
    * - ``dsg_reset_bridge``
      - 31
      - 14
@@ -510,23 +518,33 @@ Small build:
      - +72
      - +37
      - -
+   * - ``dsg_tone_corr``
+     - 1,094
+     - 306
+     - 197
+     - 0
+     - +374
+     - +503
+     - -
 
 Every run of both builds meets 450 MHz by the estimate, so ``make synth``
 passes on both builds. The margins are thin: the large top meets the estimate
-by 29 ps, the small top by 9 ps and the small build's ``dsg_sbuf`` by 0 ps.
+by 13 ps, the small top by 5 ps and the small build's ``dsg_sbuf`` by 0 ps.
 The latest path of both tops by the estimate runs from an engine's merge flag
-into its statistics sums (``u_det.g_engine[13].u_engine.u_stats`` large,
-``g_engine[3]`` small). On the RTL before ``corr.whole`` (commit
-``b823c94``) the large top missed the estimate by 8 ps on the same kind of
-path, which shows how little separates a met and a missed estimate there.
+into its statistics sums (``u_det.g_engine[5].u_engine.u_stats`` in both
+builds). On the RTL before ``corr.whole`` (commit ``b823c94``) the large top
+missed the estimate by 8 ps on the same kind of path, which shows how little
+separates a met and a missed estimate there.
 
 With ideal clocks the worst ``clk`` path of the large ``dsg_top`` runs inside
 the first reader's ``dsg_dfe`` (``g_reader[0].u_dfe.asym_coef[1]`` to
-``dfe_sample[40]``, -189 ps), and that of the small ``dsg_top`` likewise
-(``asym_coef[7]`` to ``dfe_sample[9]``, -233 ps). The worst ``host_clk`` path
-of the large ``dsg_top`` runs from ``paddr``, with the full input budget of
-889 ps, through the address decode into the write data of the zone table's
-macro (-69 ps). The same kind of path meets by 25 ps in the small build. The negative ideal-clock figures of the unit runs either start at an
+``dfe_sample[25]``, -222 ps), and that of the small ``dsg_top`` inside
+``dsg_tim`` (``u_tim.int_shift[1]`` to ``u_tim.freq[0]``, -126 ps). The
+worst ``host_clk`` path of the large ``dsg_top`` runs from ``paddr``, with
+the full input budget of 889 ps, through the address decode into the write
+data of the zone table's macro (-98 ps). The same kind of path meets by
+29 ps in the small build. These figures of the tops move by tens of
+picoseconds between runs whose RTL differs only in the correlator. The negative ideal-clock figures of the unit runs either start at an
 input port with its full budget (``dfe_sample`` in the large ``dsg_eq``,
 ``corr`` in ``dsg_tim``, ``cap_req`` and ``dec_rsp`` in ``dsg_sbuf``, ``set``
 in the large ``dsg_wr``, ``paddr`` in the large ``dsg_regs``) or run between
@@ -1004,10 +1022,11 @@ Sign-off flow
 Each unit is laid out alone from its own synthesis, under the unit
 constraints and at 450 MHz, and then proved equal to its RTL. A run is named
 ``<build>:<unit>``, and each run works in its own folder. The list
-``PNR_RUNS`` holds fifteen runs: every unit that ``make synth``
+``PNR_RUNS`` holds seventeen runs: every unit that ``make synth``
 synthesizes for the large build, with ``dsg_det`` taken at two engines
-(``large:dsg_det+engines=2``), the detector's set (``large:dsg_det_set``)
-and the sign-sign equalizer of the small build (``small:dsg_eq``). The
+(``large:dsg_det+engines=2``), the detector's set (``large:dsg_det_set``),
+the sign-sign equalizer of the small build (``small:dsg_eq``) and the small
+build's correlator (``small:dsg_tone_corr``). The
 section How each unit is taken below gives the reason for the detector and
 for the small build's servo unit. To take a part of the list, name the runs:
 
@@ -1149,8 +1168,11 @@ value. Synthesize the top first with ``bash tools/synth.sh small dsg_top``
 How each unit is taken
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Every unit of the large build and the small build's ``dsg_eq`` is laid out
-whole from its own synthesis, except ``dsg_det``. The small build's
+Every unit of the large build, the small build's ``dsg_eq`` and the
+correlator ``dsg_tone_corr`` of both builds are laid out whole from their own
+synthesis, except ``dsg_det``. ``dsg_tone_corr`` sits in ``dsg_top`` beside
+the units, one per reader, and its window is twice as deep in the small
+build. The small build's
 ``dsg_srv`` has no run of its own. It differs from the large build's only
 in the stages that take one sample of each lane (the sample registers, the
 lane positions, the DFT products and the symbol sums), which are half as
@@ -1178,11 +1200,14 @@ waited for the new reset bridge (``dsg_reset_bridge``, ``dsg_regs``,
 ``dsg_fmt`` and ``dsg_wr``) were made on ``66d382d``, which adds the bridge
 that asserts the host end of the crossings on a host clock edge. The three
 units that take the correlator's result (``dsg_tim``, ``dsg_agc`` and
-``dsg_acq``) were made again on ``9aeb5ce``, which adds ``corr.whole``. Each
-of these commits changes no other unit's logic, and ``make pnr-synth`` on
-them gives the same netlists for the other runs as those laid out. Two runs
-were taken at a time, largest first, on a shared machine. The first eleven
-took 21 minutes, the four 2 minutes and the three 2 minutes. Slacks are in picoseconds at
+``dsg_acq``) were made again on ``9aeb5ce``, which adds ``corr.whole``. The
+two runs of ``dsg_tone_corr`` were made on ``e82af82``, which adds the edge
+test to ``corr.whole`` and changes no port. Each of these commits changes no
+other unit's logic, and ``make pnr-synth`` on them gives the same netlists
+for the other runs as those laid out. Two runs were taken at a time, largest
+first, on a shared machine. The first eleven took 21 minutes, the four 2
+minutes, the three 2 minutes and the two correlators 1 minute, with their
+synthesis and proofs. Slacks are in picoseconds at
 450 MHz. The insertion delay is the latest arrival of the clock's rising edge
 at the run's reference pin, at WC and at BC, given for each clock where a
 unit has two. The layout and proof times are only a guide.
@@ -1377,6 +1402,28 @@ unit has two. The layout and proof times are only a guide.
      - equivalent (8 s)
      - 58 s
      - ``b0d1221``
+   * - ``large:dsg_tone_corr``
+     - +509.1
+     - +8.1
+     - +11.7
+     - +1,229.5/+1,283.8
+     - +63.5/+38.9
+     - 72/38
+     - all 1,437 routed, 0
+     - equivalent (3 s)
+     - 27 s
+     - ``e82af82``
+   * - ``small:dsg_tone_corr``
+     - +505.6
+     - +9.3
+     - +13.7
+     - +1,213.6/+1,275.0
+     - +62.2/+39.7
+     - 74/40
+     - all 1,450 routed, 0
+     - equivalent (2 s)
+     - 29 s
+     - ``e82af82``
 
 Every run meets 450 MHz at its first attempt, with every net routed, no
 router DRC and no negative setup, hold, recovery or removal slack at WC or
@@ -1451,6 +1498,14 @@ worst paths, from ``6_signoff_paths.rpt`` of each layout, are the following:
      - ``step[2]`` to ``u_nco.lane_step[214]``
      - ``dfe_sample[16]`` to ``sample_reg[16]`` (BC)
      - ``rst_n`` to ``u_sym.weak_piece[42]``
+   * - ``large:dsg_tone_corr``
+     - ``corr[25]`` to the output ``corr[26]``
+     - ``adc_sample[23]`` to ``port_sample[23]`` (WC)
+     - ``rst_n`` to ``port_sample[18]``
+   * - ``small:dsg_tone_corr``
+     - ``corr[25]`` to the output ``corr[30]``
+     - ``adc_sample[23]`` to ``port_sample[23]`` (WC)
+     - ``rst_n`` to ``hist_guard[15]``
 
 The reset ports of the units are timed, and in every unit but the reset
 bridge the worst recovery and removal paths start at a reset port. Removal
@@ -1568,6 +1623,18 @@ Every synthesis of a run finished and meets the estimate:
      - +122
      - +125
      - ``u_cordic.stage[527]`` to ``u_cordic.stage[635]``
+   * - ``large:dsg_tone_corr``
+     - 1,055
+     - 0
+     - +377
+     - +503
+     - ``corr[9]`` to the output ``corr[10]``
+   * - ``small:dsg_tone_corr``
+     - 1,094
+     - 0
+     - +374
+     - +503
+     - ``corr[9]`` to the output ``corr[10]``
 
 The negative ideal-clock figures start at an input port with its full budget
 (``paddr``, ``dfe_sample``, ``corr``, ``cap_req``, ``desc``, ``set``) or run
@@ -1588,7 +1655,7 @@ Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
 The netlists of ``dsg_top`` from the ``make synth`` call on commit
-``9aeb5ce`` (see Results) were run in the simulator with the ASAP7 RVT cell
+``e60465c`` (see Results) were run in the simulator with the ASAP7 RVT cell
 models and the RAM macro models, without timing, one run after the other.
 The wall times are those of a shared machine.
 
@@ -1599,14 +1666,14 @@ The wall times are those of a shared machine.
      - Large build
      - Small build
    * - Netlist of ``dsg_top``
-     - 2,356,869 cells, 188 macros, +29 ps by the estimate
-     - 1,351,173 cells, 158 macros, +9 ps by the estimate
+     - 2,358,120 cells, 188 macros, +13 ps by the estimate
+     - 1,351,679 cells, 158 macros, +5 ps by the estimate
    * - ``make gate-x``
      - passed, 12 s (``GATE_BUILD=large``)
-     - passed, 6 s
+     - passed, 7 s
    * - ``make gate-top``
-     - passed, 194 s (``GATE_BUILD=large``)
-     - passed, 163 s
+     - passed, 140 s (``GATE_BUILD=large``)
+     - passed, 94 s
 
 ``make gate-x`` started every flop at X, held both resets for 16 clocks, and
 found all 13 listed outputs, ``m_axis_tlast`` and ``srv_valid`` among them,
@@ -1627,7 +1694,7 @@ What was not run
 ----------------
 
 - No build of the whole design was laid out. The top netlists of both
-  builds were simulated on the RTL of commit ``9aeb5ce`` and never proved
+  builds were simulated on the RTL of commit ``e60465c`` and never proved
   equal to their RTL as a whole.
 - ``dsg_det`` was laid out only at two engines and by its set, and
   ``dsg_det_engine`` alone was not tried again after it could not be placed

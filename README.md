@@ -61,10 +61,10 @@ the tests that run the feature (see `dv/tests.list`).
   against the model).
 - Preamble correlator with zero-phase start and one-stage gain step, Mueller-
   Muller timing loop and gain loop (`tim_agc`), a start that waits until the
-  correlator window begins with the preamble, so that a read after a
-  DC-erased gap takes its steps and reader amplitudes from the preamble
-  (`top_erased_gap`, `top_erased_gap_small`, both known issues because a
-  preamble that begins in a later lane of its clock starts a clock early),
+  correlator window begins with the preamble and the four samples before it
+  carry signal, so that a read after a DC-erased gap takes its steps and
+  reader amplitudes from a window wholly in the preamble, wherever in a clock
+  the preamble begins (`top_erased_gap`, `top_erased_gap_small`),
   read sequencer with both sync
   marks searched at every lane offset on the equalized samples against the
   zone's sync margin, each only inside its window counted from the read gate,
@@ -203,13 +203,13 @@ from the `dsg_top` step of `make synth`.
 | Failed sectors of the same 200, fixed point without prediction | none stated | 200 (earlier front end) | `make detection-noprediction` |
 | The same on two other sets of 200 sectors | no more than twice floating point | 4 against 3 (met), 3 against 5 (met) | `make detection DETECTION_SEED=193000`, `293000` |
 | Two-reader detection, 200 sectors on three tracks, 0.1 of a neighbour per reader, 18 dB per reader, jitter | no more than half the better reader alone, fixed point no more than twice floating point | 0 failed combined in fixed and floating point, 200 of 200 failed by each reader alone (met) | `make detection-two-reader` |
-| Acquisition within 200 bits, PW50/T 2.5, 21 dB, +/-6 dB, 32 phases | every point | 32 of 32, lock at 168 to 192 bits, each framed by SM1 and equal to the model in every clock (zone taps trained on another sector; commit `aad8714`) | `make acquisition` |
+| Acquisition within 200 bits, PW50/T 2.5, 21 dB, +/-6 dB, 32 phases | every point | 32 of 32, lock at 168 to 192 bits, each framed by SM1 and equal to the model in every clock (zone taps trained on another sector; commit `e60465c`) | `make acquisition` |
 | The same with the default zone's PR4 taps | not stated | 32 of 32 framed by SM1, one point locks at 216 bits (commit `e55605b`) | `make acquisition ACQUISITION_FLAGS=--pr4` |
-| Two-reader acquisition within 200 bits, `rd_delay` 0, 8 and 15, 32 phases, each reader's gain error +/-6 dB, PW50/T 2.5, 21 dB per reader (closed-loop model) | every point | 384 of 384 locked and framed by SM1, lock at 160 to 184, 160 to 192 and 176 to 200 bits at `rd_delay` 0, 8 and 15 (11 points at exactly 200 bits at `rd_delay` 15, none later; commit `aad8714`) | `make acquisition-two-reader` |
+| Two-reader acquisition within 200 bits, `rd_delay` 0, 8 and 15, 32 phases, each reader's gain error +/-6 dB, PW50/T 2.5, 21 dB per reader (closed-loop model) | every point | 384 of 384 locked and framed by SM1, lock at 160 to 184, 160 to 192 and 176 to 200 bits at `rd_delay` 0, 8 and 15 (11 points at exactly 200 bits at `rd_delay` 15, none later; commit `e60465c`) | `make acquisition-two-reader` |
 | Sync marks over 1,000 reads of each build, 16-bit marks, PW50/T 2.5, 21 dB (zone taps trained on another sector) | no read misses both marks or misplaces its data field, at most 10 miss SM1 | no read misses a mark or misplaces its data field, in either build | `make sync-reads` |
 | The same with the default zone's PR4 taps | not stated | large: 9 miss SM1, 1 misses both, none misplaced; small: 2 miss SM1, none misplaced | `make sync-reads` |
 | A read framed at a wrong place, windowed search, `sync_window` 12, worst `gap_len` from 32 to 1,024, 21 dB (model estimate over every window searched) | not stated | 3.6e-5 a read at `gap_len` 584; each mark missed at its place 1.6e-3 | `make sync-defaults` |
-| Shortest `preamble_len` at which every read locks, 500 reads a length from 64 to 200 bits, PW50/T 2.5, 21 dB, random phase and +/-6 dB | not stated (the acquisition chapter's bound below which no read can lock on its preamble: 96 bits large, 48 small) | 144 bits large, 72 bits small; below 96 bits no large-build read was framed by either mark; from 144 bits on 6 of 4,000 large-build reads locked after 200 bits (at most 216), and from 80 bits on one small-build read (204 bits, framed by neither mark) (commit `e55605b`) | `make lock-rate` |
+| Shortest `preamble_len` at which every read locks, 500 reads a length from 64 to 200 bits, PW50/T 2.5, 21 dB, random phase and +/-6 dB | not stated (the acquisition chapter's bound below which no read can lock on its preamble: 96 bits large, 48 small) | 144 bits large, 72 bits small; below 96 bits no large-build read was framed by either mark; from 144 bits on 6 of 4,000 large-build reads locked after 200 bits (at most 216), and from 80 bits on one small-build read (204 bits, framed by neither mark) (commit `e60465c`) | `make lock-rate` |
 | Servo wedges, 1,000 of each build in the model at 21 dB, 4, 16/3, 8 and 16 samples per servo bit, head spread across the track, with 100 inverted and 100 damaged SAMs besides | SAM found in every wedge, wedge number exact, track exact within a quarter track of a centre line and one of the two nearest elsewhere; no wedge ends OK with a wrong track or wedge number | met in both builds; 0 of 1,200 wedges OK with a wrong track or wedge number, every inverted and damaged SAM missed; standard deviation of (A - B) / (A + B) on the centre line 0.022 (large) and 0.026 (small) | `make servo-wedges` |
 | A SAM taken at a wrong place with an OK status, per wedge at 21 dB, default SAM 0x0F31 of 16 symbols, tolerance 1, window 8, `srv_weak` 1024 (model estimate, both builds alike) | a stated figure | below 1e-30 at every rate for the SAM as written, inverted, damaged beyond the tolerance or read with `srv_phase_ofs` off by one or two servo bits, except an inverted SAM read with `srv_phase_ofs` one servo bit high, 4.3e-8 at 4 samples per servo bit; the SAM missed at its place 1.6e-7 at 4 samples per servo bit and below 1e-9 at the other rates | `make servo-defaults` |
 | Equalizer MSE over the Wiener optimum, PW50/T 2.0, 25 dB | within 0.5 dB | 0.23 dB large, 0.25 dB small (zone taps trained on another sector) | `make equalization` |
@@ -218,13 +218,13 @@ from the `dsg_top` step of `make synth`.
 | Line and branch coverage of the RTL, both builds | 90 % | 99.2 % of lines, 98.0 % of branch arms (commit `a85bf35`) | `make coverage` after `make test` |
 | Cover points of the test plan, both builds | every point reached or excluded | 95 of 95 reached (commit `a85bf35`) | `make coverage` after `make test` |
 | Mutant table, 56 rows of deliberate test bugs | each killed, proved equal, or at most two waived | 45 killed, 10 proved equal (M46 and M50 under the servo symbol stage's gate rule, proved by `make formal` at the small build only), 1 waived (M09), on commit `a85bf35` | `make mutants` |
-| Large build at 450 MHz, slow corner, synthesis estimate | met | +29 ps (-189 ps with ideal clocks, -69 ps on `host_clk`), 2,356,869 cells, 188 RAM macros; every unit row met (commit `9aeb5ce`) | `make synth` |
-| Small build at 450 MHz, slow corner, synthesis estimate | met | +9 ps (-233 ps with ideal clocks), 1,351,173 cells, 158 RAM macros; every unit row met, `dsg_sbuf` by 0 ps (commit `9aeb5ce`) | `make synth` |
-| Each sign-off run synthesized alone under the unit constraints, slow corner | not stated | 15 of 15 met by the estimate, the large `dsg_eq` by only 3 ps; no output is reached from an input through logic alone | `make pnr-synth` |
-| Layout of each unit at 450 MHz, WC and BC corners (table below) | routed, no DRC, no negative slack | 15 of the 15 runs met at their first attempt, every net routed with no router DRC and no negative setup, hold, recovery or removal slack at either corner | `make pnr-report` after `make pnr` |
-| The routed netlists against their RTL | proved equal | 15 of the 15 runs proved equal | `make equivalence` |
-| `dsg_top` netlist of each build started from X | every control output known after reset | all 13 known in both builds, `m_axis_tlast` and `srv_valid` included (commit `9aeb5ce`) | `make gate-x` |
-| `dsg_top` netlist of each build, one servo wedge and one sector | results and records equal to the model's | passed in both builds, with no output difference from the RTL (commit `9aeb5ce`, model of `a85bf35`) | `make gate-top`, `make gate-top GATE_BUILD=large` |
+| Large build at 450 MHz, slow corner, synthesis estimate | met | +13 ps (-222 ps with ideal clocks, -98 ps on `host_clk`), 2,358,120 cells, 188 RAM macros; every unit row met (commit `e60465c`) | `make synth` |
+| Small build at 450 MHz, slow corner, synthesis estimate | met | +5 ps (-126 ps with ideal clocks), 1,351,679 cells, 158 RAM macros; every unit row met, `dsg_sbuf` by 0 ps (commit `e60465c`) | `make synth` |
+| Each sign-off run synthesized alone under the unit constraints, slow corner | not stated | 17 of 17 met by the estimate, the large `dsg_eq` by only 3 ps; no output is reached from an input through logic alone | `make pnr-synth` |
+| Layout of each unit at 450 MHz, WC and BC corners (table below) | routed, no DRC, no negative slack | 17 of the 17 runs met at their first attempt, every net routed with no router DRC and no negative setup, hold, recovery or removal slack at either corner | `make pnr-report` after `make pnr` |
+| The routed netlists against their RTL | proved equal | 17 of the 17 runs proved equal | `make equivalence` |
+| `dsg_top` netlist of each build started from X | every control output known after reset | all 13 known in both builds, `m_axis_tlast` and `srv_valid` included (commit `e60465c`) | `make gate-x` |
+| `dsg_top` netlist of each build, one servo wedge and one sector | results and records equal to the model's | passed in both builds, with no output difference from the RTL (commit `e60465c`) | `make gate-top`, `make gate-top GATE_BUILD=large` |
 
 Each unit was laid out alone at 450 MHz from its own synthesis, under the
 unit constraints, at the slow (WC) and fast (BC) corners (`make pnr`, read
@@ -239,8 +239,10 @@ waited for the new reset bridge, `dsg_reset_bridge`, `dsg_regs`, `dsg_fmt`
 and `dsg_wr`, were laid out on `66d382d`, which adds the bridge that asserts
 the host end of the crossings on a host clock edge, and `dsg_tim`, `dsg_agc`
 and `dsg_acq` again on `9aeb5ce`, which adds the correlator's whole-window
-test. Synthesis of each run on the later commits gives netlists identical to
-those laid out. Slacks and the clock's
+test. The correlator `dsg_tone_corr`, which sits in `dsg_top` beside the
+units, was laid out in both builds on `e82af82`, which adds the edge test to
+that window test. Synthesis of each run on the later commits gives netlists
+identical to those laid out. Slacks and the clock's
 insertion delay at the reference pin of the port delays are in ps.
 
 | Run | Setup, WC | Hold, WC | Hold, BC | Recovery, WC/BC | Removal, WC/BC | Reference insertion, WC/BC | Signal nets, router DRC | Proof | Layout time | RTL |
@@ -261,6 +263,8 @@ insertion delay at the reference pin of the port delays are in ps.
 | `large:dsg_fmt` | +270.7 | +25.2 | +17.4 | +1,116.3/+1,222.9 | +30.5/+22.1 | clk 98/60; host_clk 75/42 | all 7,414 routed, 0 | equivalent (1 s) | 31 s | `66d382d` |
 | `large:dsg_wr` | +134.4 | +13.1 | +13.0 | +1,055.8/+1,203.5 | +16.6/+14.5 | clk 166/103; host_clk 87/54 | all 47,381 routed, 0 | equivalent (9 s) | 69 s | `66d382d` |
 | `large:dsg_srv` | +378.2 | +22.0 | +15.9 | +690.8/+1,003.1 | +43.7/+32.2 | 157/96 | all 32,026 routed, 0 | equivalent (8 s) | 58 s | `b0d1221` |
+| `large:dsg_tone_corr` | +509.1 | +8.1 | +11.7 | +1,229.5/+1,283.8 | +63.5/+38.9 | 72/38 | all 1,437 routed, 0 | equivalent (3 s) | 27 s | `e82af82` |
+| `small:dsg_tone_corr` | +505.6 | +9.3 | +13.7 | +1,213.6/+1,275.0 | +62.2/+39.7 | 74/40 | all 1,450 routed, 0 | equivalent (2 s) | 29 s | `e82af82` |
 
 Every net of every run is routed with no router DRC, and every run meets
 setup, hold, recovery and removal at both corners at its first attempt. The
@@ -271,7 +275,7 @@ is past the size of one layout, and one engine alone (`dsg_det_engine`)
 could not be placed on the RTL before two-reader combining because its port
 bits did not fit on the edge of its die; it was not tried again. The
 implementation chapter, section Sign-off flow, gives the worst paths. Both
-builds' `dsg_top` netlists, synthesized on `9aeb5ce`, leave reset with every
+builds' `dsg_top` netlists, synthesized on `e60465c`, leave reset with every
 control output known (`make gate-x`) and run one servo wedge and one sector
 through `tb_top`, the wedge's result and the sector's record equal to the
 model's (`make gate-top`). No build of the whole design has been laid out.
@@ -280,11 +284,10 @@ The `make throughput` rows were measured again on commit `ab8e737`, whose
 RTL differs from release 1.1 only in the servo registers' write decode,
 every figure met and equal to the earlier run on `2f1031e`, with the
 sectors that end without a slot in the small build equal to the schedule
-model's. The `make synth` rows come from commit `9aeb5ce`. The
+model's. The `make synth` rows come from commit `e60465c`. The
 `make acquisition`, `make acquisition-two-reader` and `make lock-rate` rows
-were measured on the model that takes the start's steps from the whole
-correlator window and holds the tone only with `corr.whole`, on the commits
-that each row names. The `make sync-reads`, `make servo-defaults` and
+were measured on commit `e60465c`, whose model and RTL hold the tone only
+with `corr.whole` and its edge test. The `make sync-reads`, `make servo-defaults` and
 `make servo-wedges` rows were measured on the models of this release's gate
 registers and SAM search. The
 `make tone-guard` row was measured on the model of commit `76cebd1`, and the
@@ -382,17 +385,17 @@ It adds to release 1.0 the servo demodulator and the windowed sync search.
 
 ## Release 1.2
 
-This is release 1.2 of Dashoguz-PRML. Its RTL is that of commit `9aeb5ce`.
+This is release 1.2 of Dashoguz-PRML. Its RTL is that of commit `e82af82`.
 It adds to release 1.1 two-reader combining in the large build, a start that
-takes its gain and phase steps only from a correlator window whose oldest
-clock carries the tone, so that a read after an erased gap is measured on the
-preamble, and a reset bridge that takes a channel reset into the host domain
-on a host clock edge.
+takes its gain and phase steps only from a correlator window that lies wholly
+in the preamble, so that a read after an erased gap is measured on the
+preamble wherever in a clock the preamble begins, and a reset bridge that
+takes a channel reset into the host domain on a host clock edge.
 
 - Every feature of the specification is in the RTL and runs through
   `dsg_top` in the tests named under Features, two-reader combining and the
   servo demodulator included. Nothing is tied off.
-- Every one of the fifteen sign-off runs meets 450 MHz at the slow and fast
+- Every one of the seventeen sign-off runs meets 450 MHz at the slow and fast
   corners in setup, hold, recovery and removal, with every net routed and no
   router DRC, at its first attempt, and every routed netlist is proved equal
   to its RTL (`make pnr`, `make pnr-report`, `make equivalence`, table
@@ -402,17 +405,14 @@ on a host clock edge.
   estimate in every row of both builds, and both `dsg_top` netlists leave
   reset with all 13 listed control outputs known and run a servo wedge and a
   sector equal to the model (`make gate-x`, `make gate-top`).
-- No known issue is a data corruption or a hang. Five listed rows fail. Three
-  are release 1.1's (`top_sync_window` and the two rows of
-  `top_sync_window_short`), reads that miss both marks and end with
+- No known issue is a data corruption or a hang. Three listed rows fail, all
+  of them release 1.1's (`top_sync_window` and the two rows of
+  `top_sync_window_short`): reads that miss both marks and end with
   `END_SYNC_TIMEOUT`, or a read at a 64-bit preamble that is framed by SM1
-  where the row asks for SM2. The other two (`top_erased_gap` and its small
-  row) are reads after an erased gap whose preamble begins in a later lane of
-  its first clock, so the start's window still holds up to five silent
-  samples and its gain step is up to 6 codes off. Each of those reads is
-  framed by SM1 and decoded, and the RTL equals the model in every clock of
+  where the row asks for SM2. The RTL equals the model in every clock of
   every listed row. The other entries of `dv/known_issues.list` are thin
-  margins, runs not made and weaknesses found by reasoning.
+  margins, runs not made and weaknesses found by reasoning, among them that
+  no row reads an erased gap with noise in it.
 - Every target is given in the table of measured results with its make
   target, and every one is met. The aim of half an hour for `make ci` on
   two cores is missed (known issues). On a fresh clone of commit `a85bf35`
