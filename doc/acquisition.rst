@@ -220,14 +220,17 @@ passes, so the first test fails until the oldest clock carries the tone.
 This test cannot see a few silent lanes at the start of the oldest clock.
 
 The second test asks that the four samples just before the window carry at
-least 3/8 of the window's mean magnitude over four samples (S / 8). Written
-data or tone there passes it. An erased gap fails it until the window begins
-inside the preamble, because the readback of the preamble's first transition
-reaches only a few bits ahead of it, at a fraction of the tone. A window that
-begins on the preamble's first bit can fail it too, and then the start comes
-one clock later, on a window that begins a clock into the preamble. Noise in
-a gap adds to G, and at low SNR it can pass the test before the window
-begins in the preamble, leaving the first test to bound the error.
+least 3/8 of the window's mean magnitude over four samples (S / 8). Tone
+there passes it, and written data usually does. Data with too little signal
+in those four samples delays the start by one clock, as at one of the 32
+points of ``make acquisition`` (point 24, which still locks at 176 bits). An
+erased gap fails the test until the window begins inside the preamble,
+because the readback of the preamble's first transition reaches only a few
+bits ahead of it, at a fraction of the tone. A window that begins on the
+preamble's first bit can fail it too, and then the start comes one clock
+later, on a window that begins a clock into the preamble. Noise in a gap
+adds to G, and at low SNR it can pass the test before the window begins in
+the preamble, leaving the first test to bound the error.
 
 Zero-phase start
 ----------------
