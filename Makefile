@@ -113,6 +113,12 @@ LOCK_RATE_JOBS ?= 2
 lock-rate:
 	$(PYTHON) dv/model/lock_rate.py --reads 500 --lengths 64:200:8 --jobs $(LOCK_RATE_JOBS)
 
+# Measure the start window after a noisy erased gap, 500 reads a build and SNR (outside CI)
+ERASED_GAP_NOISE_JOBS ?= 3
+.PHONY: erased-gap-noise
+erased-gap-noise:
+	$(PYTHON) dv/model/erased_gap_noise.py --reads 500 --jobs $(ERASED_GAP_NOISE_JOBS)
+
 # Choose the default SAM, its length, tolerance and window and srv_weak, and write
 # dv/model/srv_defaults.py (outside CI)
 SERVO_DEFAULTS_JOBS ?= 3
