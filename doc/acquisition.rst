@@ -60,8 +60,9 @@ the first preamble sample reaches the ADC port (clock 0):
 The rows after the tone assume the earliest start. The tone is held only in
 a clock whose correlator window begins with a clock of preamble and follows
 samples that carry signal (``corr.whole``), which is clock 7 at the earliest.
-After an erased gap the start therefore comes in clock 8 or 9 in the large
-build and in clock 12 or 13 in the small one, whose window is 8 clocks long.
+After a noise-free erased gap the start therefore comes in clock 8 or 9 in
+the large build and in clock 12 or 13 in the small one, whose window is 8
+clocks long.
 It comes in the later clock when the four samples before the preamble's
 first bit hold too little of its leading edge. The sequencer is already
 waiting by then, so the path of the gate does not delay the start when the
@@ -229,8 +230,12 @@ because the readback of the preamble's first transition reaches only a few
 bits ahead of it, at a fraction of the tone. A window that begins on the
 preamble's first bit can fail it too, and then the start comes one clock
 later, on a window that begins a clock into the preamble. Noise in a gap
-adds to G, and at low SNR it can pass the test before the window begins in
-the preamble, leaving the first test to bound the error.
+adds to G, and it can pass the test before the window begins in the
+preamble, leaving the first test to bound the error. In the model at 21 dB,
+1 of 500 large-build starts and 8 of 500 small-build starts after an erased
+gap measured a window that begins one sample before the preamble, and at
+18 dB 16 large-build starts did, by up to 5 samples
+(``make erased-gap-noise``).
 
 Zero-phase start
 ----------------

@@ -206,6 +206,7 @@ from the `dsg_top` step of `make synth`.
 | Acquisition within 200 bits, PW50/T 2.5, 21 dB, +/-6 dB, 32 phases | every point | 32 of 32, lock at 168 to 192 bits, each framed by SM1 and equal to the model in every clock (zone taps trained on another sector; commit `e60465c`) | `make acquisition` |
 | The same with the default zone's PR4 taps | not stated | 32 of 32 framed by SM1, one point locks at 216 bits (commit `e55605b`) | `make acquisition ACQUISITION_FLAGS=--pr4` |
 | Two-reader acquisition within 200 bits, `rd_delay` 0, 8 and 15, 32 phases, each reader's gain error +/-6 dB, PW50/T 2.5, 21 dB per reader (closed-loop model) | every point | 384 of 384 locked and framed by SM1, lock at 160 to 184, 160 to 192 and 176 to 200 bits at `rd_delay` 0, 8 and 15 (11 points at exactly 200 bits at `rd_delay` 15, none later; commit `e60465c`) | `make acquisition-two-reader` |
+| Start after a DC-erased gap with noise in it, 500 reads of each build at 21 and 18 dB, gain error within 6 dB, the preamble's first bit at a random lane (model) | not stated (without noise, never a window that begins before the preamble) | at 21 dB 1 large-build and 8 small-build starts on a window that begins 1 sample before the preamble, gain step at most 3 codes from the window one clock later; at 18 dB 16 large-build starts up to 5 samples early, up to 8 codes off; none without noise (commit `53d95f1`) | `make erased-gap-noise` |
 | Sync marks over 1,000 reads of each build, 16-bit marks, PW50/T 2.5, 21 dB (zone taps trained on another sector) | no read misses both marks or misplaces its data field, at most 10 miss SM1 | no read misses a mark or misplaces its data field, in either build | `make sync-reads` |
 | The same with the default zone's PR4 taps | not stated | large: 9 miss SM1, 1 misses both, none misplaced; small: 2 miss SM1, none misplaced | `make sync-reads` |
 | A read framed at a wrong place, windowed search, `sync_window` 12, worst `gap_len` from 32 to 1,024, 21 dB (model estimate over every window searched) | not stated | 3.6e-5 a read at `gap_len` 584; each mark missed at its place 1.6e-3 | `make sync-defaults` |
@@ -454,6 +455,6 @@ limit while the rows share the machine.
 `make equivalence`, `make gate-x`, `make gate-top`, `make detection`,
 `make detection-float`,
 `make detection-noprediction`, `make detection-training`, `make throughput`, `make acquisition`,
-`make sync-reads`, `make sync-defaults`, `make lock-rate`, `make servo-wedges`, `make servo-defaults`, `make asperity-seeds` and `make equalization` run outside
+`make sync-reads`, `make sync-defaults`, `make lock-rate`, `make erased-gap-noise`, `make servo-wedges`, `make servo-defaults`, `make asperity-seeds` and `make equalization` run outside
 CI. The house tools
 behind these steps are described in `tools/README.rst`.
