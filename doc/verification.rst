@@ -2217,7 +2217,7 @@ Measured coverage
 ~~~~~~~~~~~~~~~~~
 
 The figures below were measured by ``make coverage`` after ``make test`` on
-seed 1, on commit ``a85bf35``.
+seed 1, on commit ``3639451``.
 
 .. list-table::
    :header-rows: 1

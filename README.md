@@ -216,9 +216,9 @@ from the `dsg_top` step of `make synth`.
 | Equalizer MSE over the Wiener optimum, PW50/T 2.0, 25 dB | within 0.5 dB | 0.23 dB large, 0.25 dB small (zone taps trained on another sector) | `make equalization` |
 | Two-reader equalizer MSE over the two-input Wiener optimum, same taps per reader and delay, PW50/T 2.0, 25 dB per reader (closed-loop model) | within 0.5 dB | 0.27 dB (`rd_delay` 8, secondary 8.375 bits ahead) | `make equalization-two-reader` |
 | Tone guard on random data, 20 sectors per build, 21 dB | never holds | held in 0 of 92,440 data clocks (large) and 0 of 184,760 (small) | `make tone-guard` |
-| Line and branch coverage of the RTL, both builds | 90 % | 99.2 % of lines, 98.0 % of branch arms (commit `a85bf35`) | `make coverage` after `make test` |
-| Cover points of the test plan, both builds | every point reached or excluded | 95 of 95 reached (commit `a85bf35`) | `make coverage` after `make test` |
-| Mutant table, 56 rows of deliberate test bugs | each killed, proved equal, or at most two waived | 45 killed, 10 proved equal (M46 and M50 under the servo symbol stage's gate rule, proved by `make formal` at the small build only), 1 waived (M09), on commit `a85bf35` | `make mutants` |
+| Line and branch coverage of the RTL, both builds | 90 % | 99.2 % of lines, 98.0 % of branch arms (commit `3639451`) | `make coverage` after `make test` |
+| Cover points of the test plan, both builds | every point reached or excluded | 95 of 95 reached (commit `3639451`) | `make coverage` after `make test` |
+| Mutant table, 56 rows of deliberate test bugs | each killed, proved equal, or at most two waived | 45 killed, 10 proved equal (M46 and M50 under the servo symbol stage's gate rule, proved by `make formal` at the small build only), 1 waived (M09), on commit `3639451` | `make mutants` |
 | Large build at 450 MHz, slow corner, synthesis estimate | met | +13 ps (-222 ps with ideal clocks, -98 ps on `host_clk`), 2,358,120 cells, 188 RAM macros; every unit row met (commit `e60465c`) | `make synth` |
 | Small build at 450 MHz, slow corner, synthesis estimate | met | +5 ps (-126 ps with ideal clocks), 1,351,679 cells, 158 RAM macros; every unit row met, `dsg_sbuf` by 0 ps (commit `e60465c`) | `make synth` |
 | Each sign-off run synthesized alone under the unit constraints, slow corner | not stated | 17 of 17 met by the estimate, the large `dsg_eq` by only 3 ps; no output is reached from an input through logic alone | `make pnr-synth` |
@@ -416,10 +416,13 @@ takes a channel reset into the host domain on a host clock edge.
   no row reads an erased gap with noise in it.
 - Every target is given in the table of measured results with its make
   target, and every one is met. The aim of half an hour for `make ci` on
-  two cores is missed (known issues). On a fresh clone of commit `a85bf35`
-  with an empty HOME, `.ci/run` passed in 26 minutes on eight cores (294
-  runs passed, 10 listed KNOWN); its two-core time was not measured. The block is laid out unit by unit,
-  not whole.
+  two cores is missed (known issues). On a fresh clone of commit `3639451`
+  with an empty HOME, `.ci/run` passed in 25 minutes on eight cores (298
+  runs passed and 6 listed KNOWN, coverage 99.2 % of lines and 98.0 % of
+  branch arms with 95 of 95 cover points, 17 proofs, 45 mutants killed and
+  10 proved equal); its two-core time was not measured. The later commits
+  add `make erased-gap-noise`, which runs outside CI, and documents. The
+  block is laid out unit by unit, not whole.
 
 ## Known issues
 
