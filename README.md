@@ -136,8 +136,8 @@ the tests that run the feature (see `dv/tests.list`).
 - Proofs with SymbiYosys (`make formal`, chapter `doc/formal.rst`) and a
   mutant table of deliberate test bugs (`make mutants`, `dv/mutants/`). A
   mutant that changes no output of its unit is proved equal to the original
-  with eqy and listed in `dv/mutants/equivalent.list`. Of the 46 rows,
-  37 are killed, 7 proved equivalent and 2 waived (section Mutant table of
+  with eqy and listed in `dv/mutants/equivalent.list`. Of the 56 rows,
+  45 are killed, 10 proved equivalent and 1 waived (section Mutant table of
   the verification chapter).
 - Servo demodulator: NCO at 4 to 16 samples per servo bit, whole or not,
   preamble DFT and one shared CORDIC, a delay line of the DFT-to-phase
