@@ -40,7 +40,8 @@ the first preamble sample reaches the ADC port (clock 0):
      - window wholly in the preamble in clock 7
    * - Tone held for W/2 + 1 clocks, with ``corr.whole`` in the last
      - 1 to 3
-     - ``start`` in clock 8 to 10
+     - ``start`` in clock 8 to 10, or in clock 7 when written data before
+       the preamble passes both tests
    * - Phase step, gain step and code registers
      - 3
      - ``fe_phase`` moves in clock 10, ``fe_gain`` in clock 11
@@ -57,9 +58,11 @@ the first preamble sample reaches the ADC port (clock 0):
      - 5
      - a mark whose first hit ends in eq clock m is found in clock m+5
 
-The rows after the tone assume the earliest start. The tone is held only in
-a clock whose correlator window begins with a clock of preamble and follows
-samples that carry signal (``corr.whole``), which is clock 7 at the earliest.
+The rows after the tone assume the earliest start. After an erased gap the
+tone is held only in a clock whose correlator window begins with a clock of
+preamble and follows samples that carry signal (``corr.whole``), which is
+clock 7 at the earliest. Written data before the preamble can pass both tests
+earlier, and its bits then count in both steps.
 After a noise-free erased gap the start therefore comes in clock 8 or 9 in
 the large build and in clock 12 or 13 in the small one, whose window is 8
 clocks long.
