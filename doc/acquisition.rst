@@ -208,7 +208,7 @@ So ``corr`` in clock c covers the port samples of clocks c-W-3 to c-4, and G
 comes from the last four lanes of clock c-W-4. The history starts from zero
 at reset, so G is 0 until W + 1 clocks have passed the port register. For a
 sampled tone x_k = A cos(pi k / 2 + theta), I = 16 A cos(theta) and
-Q = 16 A sin(theta), and |I| + |Q| equals S exactly, which is why the tone
+Q = 16 A sin(theta), and ``|I| + |Q|`` equals S exactly, which is why the tone
 test needs no threshold register. Random data at PW50/T 2.5 gives a ratio
 between about 0.2 and 0.5.
 
@@ -219,7 +219,7 @@ tests, and the start waits for both (section Sequencer).
 
 Every clock of a tone gives the same partial vector, so the first test asks
 that the oldest clock's vector lie near the window's mean. A silent oldest
-clock makes the left side 2 (|I| + |Q|), at least 3/2 S when the tone test
+clock makes the left side ``2 (|I| + |Q|)``, at least 3/2 S when the tone test
 passes, so the first test fails until the oldest clock carries the tone.
 This test cannot see a few silent lanes at the start of the oldest clock.
 
@@ -270,7 +270,7 @@ Phase of a vector
 ~~~~~~~~~~~~~~~~~
 
 ``PHI(X, Y)`` maps a signed vector to its angle modulo 90 degrees in codes
-(0 to 127). With ax = |X| and ay = |Y|, the quadrant is folded first:
+(0 to 127). With ``ax = |X|`` and ``ay = |Y|``, the quadrant is folded first:
 
 .. code-block:: none
 

@@ -767,7 +767,7 @@ The sync search takes ``sync_margin`` and ``sync_tol``, which the
 Acquisition chapter describes in section Sync search. ``sync_margin`` is
 unsigned, in sample steps, 0 to 15. A mark position whose equalized sample
 lies farther than ``sync_margin`` from its expected value
-(|``eq_sample`` - expected| > ``sync_margin``) is an error, and a window with
+(``|eq_sample - expected| > sync_margin``) is an error, and a window with
 at most ``sync_tol`` errors is a hit.
 
 ``sync_window`` is unsigned, in bits, 0 to 63. Each mark is searched at end
