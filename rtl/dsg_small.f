@@ -70,4 +70,5 @@ dsg_srv_sym.sv
 dsg_srv_burst.sv
 dsg_srv_result.sv
 dsg_srv.sv
+dsg_front.sv
 dsg_top.sv

@@ -58,7 +58,6 @@ module dsg_top
   // The testbench reads these internal signals, which the netlist no longer names,
   // so they are taken from the RTL shadow that runs beside it
   dsg_cap_req_t                                     cap_req;
-  dsg_loop_ctl_t                                    loop_ctl;
   logic            [      LANES-1:0][       EQ_W:0] cap_sample;
 
   logic            [    PHASE_W-1:0]                rtl_fe_phase;
@@ -162,7 +161,6 @@ module dsg_top
   );
 
   assign cap_req    = u_rtl.cap_req;
-  assign loop_ctl   = u_rtl.loop_ctl;
   assign cap_sample = u_rtl.cap_sample;
 
   // Give the harness's host-edge check the shadow's crossing reset, because a netlist need not
@@ -170,10 +168,14 @@ module dsg_top
   logic host_xing_rst_n;
   assign host_xing_rst_n = u_rtl.host_xing_rst_n;
 
-  // Known levels of each eq output, under the equalizer's name in the RTL
-  if (1) begin : u_eq
-    logic [LANES-1:0] known;
-    assign known = u_rtl.u_eq.known;
+  // Loop controls and the known levels of each eq output, under their names in the RTL
+  if (1) begin : u_front
+    dsg_loop_ctl_t loop_ctl;
+    assign loop_ctl = u_rtl.u_front.loop_ctl;
+    if (1) begin : u_eq
+      logic [LANES-1:0] known;
+      assign known = u_rtl.u_front.u_eq.known;
+    end
   end
 
   // Flag an output where the netlist differs from a known RTL value

@@ -307,13 +307,13 @@ bind dsg_top dsg_cover_top #(
     .zone_busy      (zone_busy),
     .read_gate_sync (read_gate_sync),
     .write_gate_sync(write_gate_sync),
-    .ta_active      (ta_active),
-    .loop_ctl       (loop_ctl),
+    .ta_active      (u_front.ta_active),
+    .loop_ctl       (u_front.loop_ctl),
     .cap_req        (cap_req),
     .cap_rsp        (cap_rsp),
     .det_req        (det_req),
-    .rd_corr        (u_rd_ctl.corr),
-    .ta_active_rd   (u_rd_ctl.ta_active_rd),
-    .fallback_start (u_rd_ctl.fallback_start),
-    .fallback       (u_rd_ctl.fallback)
+    .rd_corr        (u_front.u_rd_ctl.corr),
+    .ta_active_rd   (u_front.u_rd_ctl.ta_active_rd),
+    .fallback_start (u_front.u_rd_ctl.fallback_start),
+    .fallback       (u_front.u_rd_ctl.fallback)
 );

@@ -873,12 +873,12 @@ module tb_top;
     if (masked) for (int i = 0; i < 3; i++) got[i] = expected[i];
     got[8] = u_harness.u_dut.cap_req.close ? int'(u_harness.u_dut.cap_req.reason) : expected[8];
     got[9] = u_harness.u_dut.cap_req.first ? int'(u_harness.u_dut.cap_req.sm2_framed) : expected[9];
-    got[10] = int'(u_harness.u_dut.loop_ctl.locked);
-    got[11] = int'(u_harness.u_dut.loop_ctl.gate);
-    got[12] = int'(u_harness.u_dut.loop_ctl.start);
-    got[13] = int'(u_harness.u_dut.loop_ctl.data_field);
-    got[14] = int'(u_harness.u_dut.loop_ctl.restore);
-    got[15] = int'(u_harness.u_dut.u_eq.known);
+    got[10] = int'(u_harness.u_dut.u_front.loop_ctl.locked);
+    got[11] = int'(u_harness.u_dut.u_front.loop_ctl.gate);
+    got[12] = int'(u_harness.u_dut.u_front.loop_ctl.start);
+    got[13] = int'(u_harness.u_dut.u_front.loop_ctl.data_field);
+    got[14] = int'(u_harness.u_dut.u_front.loop_ctl.restore);
+    got[15] = int'(u_harness.u_dut.u_front.u_eq.known);
     for (int l = 0; l < LANES; l++) begin
       got[LOOP_FIELDS+l] = u_harness.u_dut.cap_req.beat ? int'(u_harness.u_dut.cap_sample[l])
           : expected[LOOP_FIELDS+l];
@@ -1082,7 +1082,7 @@ module tb_top;
       drive_plan(cycle, masked, quiet);
       compare_clock(cycle, masked, quiet);
       start_record_script();
-      if (lock_clock < 0 && u_harness.u_dut.loop_ctl.locked) lock_clock = cycle;
+      if (lock_clock < 0 && u_harness.u_dut.u_front.loop_ctl.locked) lock_clock = cycle;
       if (first_clock < 0 && u_harness.u_dut.cap_req.first) begin
         first_clock = cycle;
         first_sm2   = int'(u_harness.u_dut.cap_req.sm2_framed);
