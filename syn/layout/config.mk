@@ -19,17 +19,21 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-# A second attempt at a unit may set its own utilization and density
-# dsg_agc has 1,378 port bits on 1,265 cells, and at 25% its die edge holds
-# only 1,256 pin positions, so its core is placed at 18%.
-ifeq ($(LAYOUT_UNIT),dsg_agc)
-CORE_UTILIZATION ?= 18
-endif
-CORE_UTILIZATION ?= 45
-PLACE_DENSITY    ?= 0.60
-export CORE_UTILIZATION
-export CORE_ASPECT_RATIO = 1
+# A unit is placed at 45% utilization unless its port bits need a longer die
+# edge than that core gives, as in dsg_agc, dsg_agc_sec and dsg_rd_ctl, whose
+# zone set port alone has over 1,100 bits. Such a core is made larger until its
+# edge holds the pins, and a core is never under 10 um a side. A second attempt
+# at a unit may set its own utilization and density.
 export CORE_MARGIN       = 2
+export CORE_ASPECT_RATIO = 1
+ifeq ($(origin CORE_UTILIZATION),undefined)
+CORE_UTILIZATION := $(shell python3 $(LAYOUT_ROOT)/syn/layout/floorplan.py $(SYNTH_NETLIST_FILES) $(LAYOUT_UNIT) $(CORE_MARGIN))
+ifeq ($(CORE_UTILIZATION),)
+$(error no core utilization for $(LAYOUT_UNIT), see the message of syn/layout/floorplan.py above)
+endif
+endif
+PLACE_DENSITY ?= 0.60
+export CORE_UTILIZATION
 export PLACE_DENSITY
 
 # RAM macros, where the unit has any
