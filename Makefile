@@ -160,24 +160,33 @@ asperity-seeds:
 	$(PYTHON) dv/model/asperity_21db_vectors.py build/asperity_$(ASPERITY_SEED) \
 	  --seed $(ASPERITY_SEED) --model-only
 
-# Synthesize both builds, whole and unit by unit (outside CI)
-synth:
-	$(call SYNTHESIZE,large)
-	$(call SYNTHESIZE,small)
-
 # Sign-off runs, each BUILD:UNIT, where UNIT may name a reduced size such as
-# dsg_det+engines=2 or a sub-unit such as dsg_det_engine (outside CI). The
-# detector is taken at two engines and by its set, because the whole of it is
-# too large to lay out flat. The small build's servo unit is the same logic at
-# four lanes, so only the large build's is laid out. The correlator's window is
-# twice as deep in the small build, so both builds' correlators are laid out.
-PNR_LARGE ?= dsg_reset_bridge dsg_regs dsg_dfe dsg_eq dsg_tim dsg_agc dsg_acq dsg_sbuf \
-             dsg_det+engines=2 dsg_det_set dsg_ldpc dsg_fmt dsg_wr dsg_srv dsg_tone_corr
-PNR_SMALL ?= dsg_eq dsg_tone_corr
+# dsg_det+engines=2 (outside CI). The detector is taken at two engines and by
+# its set, because the whole of it is too large to lay out flat. dsg_front
+# holds the glue between the readers and the loops (dsg_rd_ctl, dsg_rd_delay
+# and the role selection), whose ports pass logic from one unit to the next,
+# and the gate synchronizer at the width that the top gives it, so these are
+# laid out inside it. The runs are listed largest first, so that parallel jobs
+# end close together.
+PNR_LARGE ?= dsg_det+engines=2 dsg_ldpc dsg_front dsg_sbuf dsg_eq dsg_det_set dsg_wr dsg_acq \
+             dsg_srv dsg_regs dsg_tim dsg_fmt dsg_dfe dsg_agc_sec dsg_agc dsg_tone_corr \
+             dsg_reset_bridge
+PNR_SMALL ?= dsg_det+engines=2 dsg_ldpc dsg_front dsg_sbuf dsg_eq dsg_det_set dsg_wr dsg_acq \
+             dsg_srv dsg_regs dsg_tim dsg_fmt dsg_dfe dsg_agc dsg_tone_corr dsg_reset_bridge
 PNR_RUNS  ?= $(addprefix large:,$(PNR_LARGE)) $(addprefix small:,$(PNR_SMALL))
 PNR_CORES ?= 2
+PNR_JOBS  ?= $(shell jobs=$$(( $$(nproc) / $(PNR_CORES) )); [ $$jobs -gt 4 ] && jobs=4; \
+               [ $$jobs -lt 1 ] && jobs=1; echo $$jobs)
+PNR_GATE  ?= $(BUILDS)
+PNR_INDEXES := $(shell seq 1 $(words $(PNR_RUNS)))
 RUN_BUILD  = $${run%%:*}
 RUN_UNIT   = $${run\#*:}
+
+# Synthesize both builds: the top, the whole detector and every sign-off run
+# (outside CI)
+synth:
+	$(call SYNTHESIZE,large dsg_top dsg_det $(PNR_LARGE))
+	$(call SYNTHESIZE,small dsg_top dsg_det $(PNR_SMALL))
 
 # Synthesize each sign-off run alone. Every run is taken, and the target fails
 # at the end if a run stopped or its build's summary failed, so that a unit
@@ -188,12 +197,50 @@ pnr-synth:
 	done; \
 	echo "pnr-synth: synthesis or the summary of its build failed after:$${failed:- none}"; test -z "$$failed"
 
-# Lay out each sign-off run in turn, each in its own folder
+# Sign off every run and both tops (outside CI). Each run is synthesized
+# unless make synth left a netlist newer than every source, laid out, checked
+# against the clock at both corners and proved equal to its RTL, PNR_JOBS runs
+# at a time on PNR_CORES threads each. Both dsg_top netlists then leave reset
+# from X and run a wedge and a sector. The target fails if any step fails.
 pnr:
-	@failed=""; for run in $(PNR_RUNS); do \
-	  NUM_CORES=$(PNR_CORES) $(call LAYOUT,$(RUN_UNIT),$(RUN_BUILD)) || failed="$$failed $$run"; \
-	done; \
-	echo "pnr: failed:$${failed:- none}"; test -z "$$failed"
+	@rm -rf build/pnr; mkdir -p build/pnr
+	@echo "pnr: $(words $(PNR_RUNS)) runs, $(PNR_JOBS) at a time on $(PNR_CORES) threads each"
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-run-,$(PNR_INDEXES)) || true
+	@$(PYTHON) syn/layout/signoff_summary.py $(PNR_RUNS) | tee build/pnr/signoff.txt || true
+	@for build in $(PNR_GATE); do \
+	  echo "pnr: dsg_top ($$build) netlist from X and with a wedge and a sector, log in build/pnr/gate_$$build.log"; \
+	  $(MAKE) --no-print-directory pnr-gate-$$build > build/pnr/gate_$$build.log 2>&1 \
+	    && echo pass > build/pnr/gate_$$build.status || echo failed > build/pnr/gate_$$build.status; \
+	done
+	@$(PYTHON) syn/layout/pnr_result.py $(PNR_GATE) -- $(PNR_RUNS)
+
+# One sign-off run, by its place in PNR_RUNS. The flow's own make must not
+# inherit the job server and -k of this one.
+pnr-run-%:
+	@run=$(word $*,$(PNR_RUNS)); log=build/pnr/$*.log; start=$$(date +%s); \
+	echo "pnr: $$run started, log in $$log"; \
+	step=synthesis; \
+	{ $(PYTHON) syn/netlist_current.py $(RUN_UNIT) $(RUN_BUILD) \
+	    || $(call SYNTHESIZE,$(RUN_BUILD) $(RUN_UNIT)) \
+	    || $(PYTHON) syn/netlist_current.py $(RUN_UNIT) $(RUN_BUILD); } > $$log 2>&1 \
+	&& step=layout && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL NUM_CORES=$(PNR_CORES) \
+	     $(call LAYOUT,$(RUN_UNIT),$(RUN_BUILD)) >> $$log 2>&1 \
+	&& step=sign-off && $(PYTHON) syn/layout/signoff_summary.py $$run >> $$log 2>&1 \
+	&& step=proof && $(call PROVE_ROUTED,$(RUN_UNIT),$(RUN_BUILD)) >> $$log 2>&1 \
+	&& step=pass; \
+	echo $$step > build/pnr/$*.status; \
+	if [ $$step = pass ]; then \
+	  echo "pnr: $$run met at both corners and proved equal in $$(( $$(date +%s) - start )) s"; \
+	else \
+	  echo "pnr: $$run FAILED at $$step after $$(( $$(date +%s) - start )) s, see $$log"; \
+	fi
+
+# Gate-level runs of one build's top netlist, synthesized first unless current
+pnr-gate-%:
+	$(PYTHON) syn/netlist_current.py dsg_top $* || $(call SYNTHESIZE,$* dsg_top) \
+	  || $(PYTHON) syn/netlist_current.py dsg_top $*
+	$(MAKE) --no-print-directory gate-x GATE_BUILD=$*
+	$(MAKE) --no-print-directory gate-top GATE_BUILD=$*
 
 # Print routing, DRC and slack of each laid-out run at 450 MHz
 pnr-report:
