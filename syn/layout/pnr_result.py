@@ -24,8 +24,7 @@ def main():
         step = status(index)
         if step != "pass":
             failed.append(f"{run} at {step}")
-    print(f"pnr: {len(runs) - len([f for f in failed])} of {len(runs)} runs met at both corners "
-          f"and proved equal")
+    print(f"pnr: {len(runs) - len(failed)} of {len(runs)} runs met at both corners and proved equal")
 
     # Gate-level runs of the tops
     if not builds:
