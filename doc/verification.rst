@@ -1673,7 +1673,7 @@ Cover points
 The cover points of the test plan are ``cover property`` statements in
 modules of their own (``dv/tb/dsg_cover_*.sv``), which ``bind`` places in the
 units that they watch. They read only unit ports and the nets between the
-units in ``dsg_top``, never a unit's internal state, and no point lives in
+units in ``dsg_top`` and ``dsg_front``, never a unit's internal state, and no point lives in
 the RTL. Every testbench file list carries the modules of the units that it
 elaborates, so each point is counted wherever its unit runs, in the
 simulator and in Verilator alike. ``make coverage`` sums each point over its
