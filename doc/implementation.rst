@@ -92,7 +92,7 @@ bounds the paths between them as the top level does. Every port of a unit
 with both clocks takes the clock of the registers behind it: an input the
 clock of the registers whose data or reset pins it reaches, an output the
 clock of the registers from which its paths start. Synthesis and the router
-look these registers up when they read the constraints. In the four units
+look these registers up when they read the constraints. In the five runs
 with both clocks, the ports fall into the domains below.
 
 .. list-table::
@@ -122,6 +122,11 @@ with both clocks, the ports fall into the domains below.
    * - ``dsg_reset_bridge``
      - ``host_core_rst_n``, ``host_xing_rst_n``, ``host_chan_reset``
      - ``chan_rst_n``, ``chan_xing_rst_n``
+   * - ``dsg_front``
+     - ``host_rst_n``, ``host_xing_rst_n``, ``host_chan_reset``, APB4,
+       ``irq``, ``stat_valid``, ``stat``, ``stat_rd_info``, ``srv_valid``,
+       ``srv_result``
+     - every other port, the gates at the pins among them
 
 In these units a port that reaches no register, such as a bit of the zone
 set that the unit does not read or ``pprot``, gets no delay, and the
@@ -250,11 +255,11 @@ described under Sign-off flow below.
 Results
 -------
 
-Both builds were synthesized by one ``make synth`` call on commit
-``e60465c``, whole and unit by unit: ``dsg_top``, each of the thirteen units
-and the correlator ``dsg_tone_corr`` of each build, under the constraints of
-the Constraints section. The call took 17 minutes on two threads, one build
-after the other, beside other work on a shared machine. Slacks are in picoseconds at the slow corner. The
+Both builds were synthesized by one ``make synth`` call on a fresh clone of
+commit ``2aae60d``: for each build ``dsg_top``, the whole ``dsg_det`` and
+every sign-off run, under the constraints of the Constraints section. The
+call took 38 minutes on two threads, one build after the other, beside a
+run of the test suite. Slacks are in picoseconds at the slow corner. The
 estimate is the figure that the target checks. The ideal-clock columns give
 the worst path of each clock as timed with ideal clocks and no buffering.
 Every array of more than 4,096 bits was placed in macros in every run.
@@ -288,6 +293,14 @@ Large build:
      - +453
      - +553
      - +558
+   * - ``dsg_front``
+     - 145,567
+     - 23,482
+     - 23,611
+     - 3
+     - +22
+     - -108
+     - +81
    * - ``dsg_regs``
      - 22,277
      - 6,723
@@ -303,6 +316,22 @@ Large build:
      - 0
      - +43
      - -26
+     - -
+   * - ``dsg_tone_corr``
+     - 1,055
+     - 284
+     - 189
+     - 0
+     - +377
+     - +503
+     - -
+   * - ``dsg_agc_sec``
+     - 1,775
+     - 496
+     - 314
+     - 0
+     - +238
+     - +189
      - -
    * - ``dsg_eq``
      - 76,215
@@ -352,6 +381,22 @@ Large build:
      - +23
      - -34
      - -
+   * - ``dsg_det+engines=2``
+     - 313,796
+     - 61,343
+     - 45,247
+     - 0
+     - +12
+     - -79
+     - -
+   * - ``dsg_det_set``
+     - 96,618
+     - 19,580
+     - 13,685
+     - 0
+     - +58
+     - -102
+     - -
    * - ``dsg_ldpc``
      - 227,424
      - 41,962
@@ -384,14 +429,6 @@ Large build:
      - +122
      - +125
      - -
-   * - ``dsg_tone_corr``
-     - 1,055
-     - 284
-     - 189
-     - 0
-     - +377
-     - +503
-     - -
 
 Small build:
 
@@ -422,6 +459,14 @@ Small build:
      - +453
      - +553
      - +558
+   * - ``dsg_front``
+     - 57,298
+     - 12,135
+     - 9,895
+     - 2
+     - +3
+     - -65
+     - +10
    * - ``dsg_regs``
      - 19,459
      - 5,759
@@ -437,6 +482,14 @@ Small build:
      - 0
      - +43
      - -26
+     - -
+   * - ``dsg_tone_corr``
+     - 1,094
+     - 306
+     - 197
+     - 0
+     - +374
+     - +503
      - -
    * - ``dsg_eq``
      - 12,773
@@ -475,7 +528,7 @@ Small build:
      - 6,249
      - 162,813
      - 63
-     - +0
+     - 0
      - -161
      - -
    * - ``dsg_det``
@@ -485,6 +538,22 @@ Small build:
      - 0
      - +4
      - -145
+     - -
+   * - ``dsg_det+engines=2``
+     - 309,265
+     - 59,919
+     - 44,508
+     - 0
+     - +9
+     - -168
+     - -
+   * - ``dsg_det_set``
+     - 91,835
+     - 18,156
+     - 12,940
+     - 0
+     - +33
+     - -133
      - -
    * - ``dsg_ldpc``
      - 227,424
@@ -518,28 +587,23 @@ Small build:
      - +72
      - +37
      - -
-   * - ``dsg_tone_corr``
-     - 1,094
-     - 306
-     - 197
-     - 0
-     - +374
-     - +503
-     - -
 
 Every run of both builds meets 450 MHz by the estimate, so ``make synth``
 passes on both builds. The margins are thin: the large top meets the estimate
-by 13 ps, the small top by 5 ps and the small build's ``dsg_sbuf`` by 0 ps.
-The latest path of both tops by the estimate runs from an engine's merge flag
-into its statistics sums (``u_det.g_engine[5].u_engine.u_stats`` in both
-builds). On the RTL before ``corr.whole`` (commit ``b823c94``) the large top
+by 13 ps, the small top by 5 ps, the small ``dsg_front`` by 3 ps and the
+small build's ``dsg_sbuf`` by 0 ps. The figures of both tops are those of
+commit ``e60465c``, whose RTL differs only in the hierarchy of ``dsg_front``.
+On that commit the latest path of both tops by the estimate ran from an
+engine's merge flag into its statistics sums
+(``u_det.g_engine[5].u_engine.u_stats`` in both builds). On the RTL before ``corr.whole`` (commit ``b823c94``) the large top
 missed the estimate by 8 ps on the same kind of path, which shows how little
 separates a met and a missed estimate there.
 
 With ideal clocks the worst ``clk`` path of the large ``dsg_top`` runs inside
-the first reader's ``dsg_dfe`` (``g_reader[0].u_dfe.asym_coef[1]`` to
-``dfe_sample[25]``, -222 ps), and that of the small ``dsg_top`` inside
-``dsg_tim`` (``u_tim.int_shift[1]`` to ``u_tim.freq[0]``, -126 ps). The
+the first reader's ``dsg_dfe`` (``u_front.g_reader[0].u_dfe.asym_coef[1]``
+to ``dfe_sample[25]``, -222 ps), and that of the small ``dsg_top`` inside
+``dsg_tim`` (``u_front.u_tim.int_shift[1]`` to ``u_front.u_tim.freq[0]``,
+-126 ps). The
 worst ``host_clk`` path of the large ``dsg_top`` runs from ``paddr``, with
 the full input budget of 889 ps, through the address decode into the write
 data of the zone table's macro (-98 ps). The same kind of path meets by
@@ -1022,20 +1086,23 @@ Sign-off flow
 Each unit is laid out alone from its own synthesis, under the unit
 constraints and at 450 MHz, and then proved equal to its RTL. A run is named
 ``<build>:<unit>``, and each run works in its own folder. The list
-``PNR_RUNS`` holds seventeen runs: every unit that ``make synth``
-synthesizes for the large build, with ``dsg_det`` taken at two engines
-(``large:dsg_det+engines=2``), the detector's set (``large:dsg_det_set``),
-the sign-sign equalizer of the small build (``small:dsg_eq``) and the small
-build's correlator (``small:dsg_tone_corr``). The
-section How each unit is taken below gives the reason for the detector and
-for the small build's servo unit. To take a part of the list, name the runs:
+``PNR_RUNS`` holds 33 runs, 17 of the large build and 16 of the small:
+every unit that ``dsg_top`` instantiates, with the detector taken at two
+engines (``dsg_det+engines=2``) and by its set (``dsg_det_set``), and with
+the reader glue and the gate synchronizer taken inside ``dsg_front``. The
+small build has no ``dsg_agc_sec``. The section How each unit is taken below
+gives the reasons. Run everything with::
+
+   make synth
+   make pnr
+
+``make pnr`` also runs alone, and synthesizes what ``make synth`` has not
+left. To take a part of the list, name the runs, and leave out the
+gate-level runs of the tops with an empty ``PNR_GATE``:
 
 .. code-block:: sh
 
-   make pnr-synth pnr pnr-report equivalence PNR_RUNS="large:dsg_agc large:dsg_dfe"
-
-Use ``make -k`` to lay out and prove the runs whose synthesis misses the
-estimate as well.
+   make pnr PNR_RUNS="large:dsg_agc small:dsg_dfe" PNR_GATE=
 
 .. list-table::
    :header-rows: 1
@@ -1043,16 +1110,29 @@ estimate as well.
    * - Target
      - Step
      - Output
+   * - ``make synth``
+     - Synthesizes the top, the whole detector and every sign-off run of
+       both builds, and fails if a run stops or misses the estimate.
+     - ``build/syn/<build>/<name>/``
+   * - ``make pnr``
+     - Takes each run through four steps, ``PNR_JOBS`` runs at a time (half
+       the cores, at most 4) on ``PNR_CORES`` threads each (2 by default):
+       synthesis, unless a netlist newer than every source of the RTL, the
+       constraints and the synthesis scripts is in place; layout from the
+       floorplan to the merged GDS; the sign-off check of ``make
+       pnr-report``; and the proof of ``make equivalence``. It then prints
+       the sign-off table of every run and runs ``make gate-x`` and ``make
+       gate-top`` on the top netlist of each build in ``PNR_GATE`` (both by
+       default), synthesizing the top first unless its netlist is current.
+       It fails if any step of any run or any gate-level run fails, and
+       names each with the step it stopped at.
+     - ``build/pnr/`` (a log and a status per run, the sign-off table and
+       the gate-level logs), ``build/syn/layout/<name>_<build>/``
    * - ``make pnr-synth``
      - Synthesizes each run alone and keeps the inner stages that guide the
        proof. It takes every run and fails at the end if a run stopped or
        the summary of its build failed.
      - ``build/syn/<build>/<name>/``
-   * - ``make pnr``
-     - Lays out each run in turn, from the floorplan to the merged GDS, on
-       ``PNR_CORES`` threads (2 by default), and fails at the end if a run
-       did not finish.
-     - ``build/syn/layout/<name>_<build>/``
    * - ``make pnr-report``
      - Prints one line per run: whether every net is routed, the router's DRC
        count, the worst setup slack at WC and the worst hold slack at WC and
@@ -1092,8 +1172,20 @@ so they are timed with the same model at both corners. The SDC is
 ``syn/dsg_unit.sdc``, with a maximum and a minimum delay on every port that
 reaches a register. A second attempt at a unit can set its own
 ``CORE_UTILIZATION`` and ``PLACE_DENSITY`` in the environment of the layout
-step. ``dsg_agc`` is placed at 18% utilization, because its 1,378 port bits
-need more pin positions than the edge of its die holds at 25% (1,256).
+step.
+
+A unit with a wide port and little logic needs a longer die edge than a 45%
+core gives, because the router places its pins about 9.5 to a micrometre of
+edge. ``syn/layout/floorplan.py`` therefore lowers the utilization of such a
+unit until the edge gives each port bit 1/8 µm, and keeps every core at
+least 10 µm a side, which the power straps need. The zone set port alone has
+1,195 bits in the large build. In the runs of commit ``2aae60d`` this placed
+``dsg_agc`` at 12.5% (large) and 11.4% (small), ``dsg_agc_sec`` at 22.3%,
+``dsg_det_set`` at 32.9% and 31.1%, ``dsg_dfe`` at 40.3% and the small
+``dsg_tim`` at 43.1%, and ``dsg_reset_bridge`` at 6.2% on its 10 µm core.
+Every other run is at 45%. The script reads the port bits from the netlist
+and the cell area from the synthesis results, and the layout stops if
+either is missing.
 
 After the flow's final report, ``syn/layout/signoff_report.tcl`` writes
 ``6_signoff.rpt`` into the run's reports. It counts the signal nets with two
@@ -1168,49 +1260,58 @@ value. Synthesize the top first with ``bash tools/synth.sh small dsg_top``
 How each unit is taken
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Every unit of the large build, the small build's ``dsg_eq`` and the
-correlator ``dsg_tone_corr`` of both builds are laid out whole from their own
-synthesis, except ``dsg_det``. ``dsg_tone_corr`` sits in ``dsg_top`` beside
-the units, one per reader, and its window is twice as deep in the small
-build. The small build's
-``dsg_srv`` has no run of its own. It differs from the large build's only
-in the stages that take one sample of each lane (the sample registers, the
-lane positions, the DFT products and the symbol sums), which are half as
-wide, and every other
-stage is the same in both builds. A flat layout of the whole
-detector (1,877,513 cells) is not planned. It is taken at a reduced size of
-the same RTL, ``large:dsg_det+engines=2`` (two engines in place of sixteen,
-313,796 cells), which holds the set, the update and two complete engines,
-and its set alone, ``large:dsg_det_set``. The sixteen engines are copies of
+Every unit that ``dsg_top`` instantiates is laid out in both builds, each
+from its own synthesis at the build's configuration. Most are laid out
+whole and alone. Three kinds are taken otherwise.
+
+The detector is too large for one flat layout (1,877,513 cells in the large
+build). It is taken at a reduced size of the same RTL,
+``dsg_det+engines=2`` (two engines in place of sixteen or eight, 313,796
+cells in the large build), which holds the set, the update and two complete
+engines, and by its set alone, ``dsg_det_set``. The engines are copies of
 one module, so the two-engine run times every path of an engine and of the
-set. ``large:dsg_det_engine`` (one engine alone) could not be placed on the
-RTL before two-reader combining, and it was not tried again: its 14,440 port
-bits needed more pin positions than the 7,912 on the edge of its die at 45%
-utilization.
+set. One engine alone (``large:dsg_det_engine``) could not be placed on the
+RTL before two-reader combining, because its 14,440 port bits needed more
+pin positions than the 7,912 on the edge of its die at 45% utilization, and
+it is not a run.
+
+The reader glue, ``dsg_rd_ctl`` and ``dsg_rd_delay``, passes logic from its
+inputs to its outputs: the joined asperity flags, the fallback at the start
+and the reader status from the loop controls and the roles, and the delayed
+secondary samples, whose newest clock is the input itself. Each such path
+runs from a register of one unit to a register of another. Under the unit
+budgets, which leave 60% of the period behind an input and 30% ahead of an
+output, a path from an input port to an output port of one run fails
+whatever its length, and the role selection and gain select in the top level
+are the same kind of path. These units and that selection are therefore
+laid out inside ``dsg_front``, with the register file, the gate synchronizer
+at the width that the top gives it, both readers' correlators and front
+ends, ``dsg_agc_sec``, the equalizer, the loops and the sequencer. Every path
+through the glue then starts and ends at a register of the run, and
+``dsg_front`` has no path from an input to an output. Laid out alone under
+the same settings, on the RTL of commit ``8da7541``, ``large:dsg_rd_ctl``
+missed setup by 354.8 ps at WC (from ``ta_active_rd`` to
+``fallback_start``) and ``large:dsg_rd_delay`` by 531.5 ps (from the delay
+field of the zone set to ``sample_out``), each on a path between its ports.
+
+The units of ``dsg_front`` are also laid out alone, apart from the reader
+glue and the gate synchronizer, so a path inside one of them is timed under
+the unit budgets as well.
 
 Layout results
 ~~~~~~~~~~~~~~
 
-Every run was synthesized with ``make pnr-synth``, laid out with
-``make pnr PNR_CORES=2``, read back with ``make pnr-report`` and proved with
-``make equivalence``, each with ``PNR_RUNS=<run>``, under the constraints of
-the Constraints section and the layout settings of ``syn/layout/config.mk``.
-Eight runs were made on the RTL of commit ``b0d1221``. The four runs that
-waited for the new reset bridge (``dsg_reset_bridge``, ``dsg_regs``,
-``dsg_fmt`` and ``dsg_wr``) were made on ``66d382d``, which adds the bridge
-that asserts the host end of the crossings on a host clock edge. The three
-units that take the correlator's result (``dsg_tim``, ``dsg_agc`` and
-``dsg_acq``) were made again on ``9aeb5ce``, which adds ``corr.whole``. The
-two runs of ``dsg_tone_corr`` were made on ``e82af82``, which adds the edge
-test to ``corr.whole`` and changes no port. Each of these commits changes no
-other unit's logic, and ``make pnr-synth`` on them gives the same netlists
-for the other runs as those laid out. Two runs were taken at a time, largest
-first, on a shared machine. The first eleven took 21 minutes, the four 2
-minutes, the three 2 minutes and the two correlators 1 minute, with their
-synthesis and proofs. Slacks are in picoseconds at
-450 MHz. The insertion delay is the latest arrival of the clock's rising edge
-at the run's reference pin, at WC and at BC, given for each clock where a
-unit has two. The layout and proof times are only a guide.
+Every run was made by one plain ``make pnr`` on a fresh clone of commit
+``2aae60d``, after ``make synth`` on the same clone, under the constraints
+of the Constraints section and the layout settings of
+``syn/layout/config.mk``. ``make synth`` left every netlist current, so
+``make pnr`` synthesized nothing again. Four runs went at a time on two
+threads each, beside a run of ``.ci/run`` on the same eight-core machine,
+and the whole target took 74 minutes, the gate-level runs of both tops
+included. Slacks are in picoseconds at 450 MHz. The insertion delay is the
+latest arrival of the clock's rising edge at the run's reference pin, at WC
+and at BC, given for each clock where a unit has two. The layout and proof
+times are only a guide.
 
 .. list-table::
    :header-rows: 1
@@ -1226,105 +1327,6 @@ unit has two. The layout and proof times are only a guide.
      - Proof
      - Layout time
      - RTL
-   * - ``large:dsg_reset_bridge``
-     - +513.4
-     - +66.6
-     - +30.9
-     - +2,141.9/+2,186.0
-     - +64.1/+24.3
-     - clk 28/14; host_clk 28/14
-     - all 48 routed, 0
-     - equivalent (1 s)
-     - 23 s
-     - ``66d382d``
-   * - ``large:dsg_regs``
-     - +164.4
-     - +22.8
-     - +15.6
-     - +923.7/+1,133.2
-     - +29.6/+25.6
-     - clk 146/92; host_clk 155/96
-     - all 26,169 routed, 0
-     - equivalent (3 s)
-     - 46 s
-     - ``66d382d``
-   * - ``large:dsg_dfe``
-     - +354.5
-     - +11.8
-     - +13.6
-     - +1,201.9/+1,256.1
-     - +57.9/+35.4
-     - 83/51
-     - all 5,383 routed, 0
-     - equivalent (3 s)
-     - 26 s
-     - ``b0d1221``
-   * - ``large:dsg_eq``
-     - +129.2
-     - +21.7
-     - +17.9
-     - +587.0/+964.8
-     - +144.8/+85.4
-     - 212/123
-     - all 103,827 routed, 0
-     - equivalent (29 s)
-     - 128 s
-     - ``b0d1221``
-   * - ``small:dsg_eq``
-     - +208.8
-     - +18.6
-     - +16.8
-     - +929.7/+1,133.2
-     - +52.9/+34.0
-     - 124/74
-     - all 16,087 routed, 0
-     - equivalent (7 s)
-     - 34 s
-     - ``b0d1221``
-   * - ``large:dsg_tim``
-     - +146.4
-     - +19.7
-     - +17.4
-     - +1,126.2/+1,233.5
-     - +54.3/+37.0
-     - 87/53
-     - all 7,996 routed, 0
-     - equivalent (6 s)
-     - 28 s
-     - ``9aeb5ce``
-   * - ``large:dsg_agc``
-     - +420.2
-     - +10.9
-     - +13.9
-     - +1,248.3/+1,290.6
-     - +51.6/+36.3
-     - 69/38
-     - all 1,883 routed, 0
-     - equivalent (1 s)
-     - 22 s
-     - ``9aeb5ce``
-   * - ``large:dsg_acq``
-     - +443.4
-     - +11.1
-     - +12.0
-     - +714.7/+1,030.3
-     - +23.4/+19.6
-     - 158/99
-     - all 27,289 routed, 0
-     - equivalent (8 s)
-     - 64 s
-     - ``9aeb5ce``
-   * - ``large:dsg_sbuf``
-     - +155.1
-     - +15.7
-     - +17.0
-     - +346.2/+833.2
-     - +192.8/+84.2
-     - 889/513
-     - all 95,024 routed, 0
-     - equivalent (10 s)
-     - 371 s
-     - ``b0d1221``
    * - ``large:dsg_det+engines=2``
      - +406.6
      - +13.5
@@ -1333,53 +1335,64 @@ unit has two. The layout and proof times are only a guide.
      - +252.3/+139.2
      - 394/238
      - all 375,581 routed, 0
-     - equivalent (155 s)
-     - 414 s
-     - ``b0d1221``
-   * - ``large:dsg_det_set``
-     - +246.2
-     - +16.9
-     - +10.4
-     - +884.3/+1,108.9
-     - +42.2/+27.5
-     - 217/132
-     - all 122,186 routed, 0
-     - equivalent (28 s)
-     - 156 s
-     - ``b0d1221``
-   * - ``large:dsg_det_engine``
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not placed
-     - not run
-     - -
-     - -
+     - equivalent (319 s)
+     - 1644 s
+     - ``2aae60d``
    * - ``large:dsg_ldpc``
      - +295.6
      - +24.0
      - +2.7
      - +533.8/+943.3
      - +259.7/+143.9
-     - 496/298
+     - 496/297
      - all 315,972 routed, 0
-     - equivalent (112 s)
-     - 611 s
-     - ``b0d1221``
-   * - ``large:dsg_fmt``
-     - +270.7
-     - +25.2
-     - +17.4
-     - +1,116.3/+1,222.9
-     - +30.5/+22.1
-     - clk 98/60; host_clk 75/42
-     - all 7,414 routed, 0
-     - equivalent (1 s)
-     - 31 s
-     - ``66d382d``
+     - equivalent (350 s)
+     - 2279 s
+     - ``2aae60d``
+   * - ``large:dsg_front``
+     - +179.0
+     - +12.3
+     - +12.2
+     - +421.0/+870.0
+     - +36.9/+26.4
+     - clk 339/206; host_clk 315/174
+     - all 183,115 routed, 0
+     - equivalent (227 s)
+     - 1048 s
+     - ``2aae60d``
+   * - ``large:dsg_sbuf``
+     - +155.1
+     - +15.7
+     - +17.0
+     - +346.2/+833.2
+     - +192.8/+84.2
+     - 889/512
+     - all 95,024 routed, 0
+     - equivalent (18 s)
+     - 1477 s
+     - ``2aae60d``
+   * - ``large:dsg_eq``
+     - +129.2
+     - +21.7
+     - +17.9
+     - +587.0/+964.8
+     - +144.8/+85.4
+     - 212/123
+     - all 103,827 routed, 0
+     - equivalent (121 s)
+     - 452 s
+     - ``2aae60d``
+   * - ``large:dsg_det_set``
+     - +262.7
+     - +16.7
+     - +13.9
+     - +959.0/+1,147.3
+     - +58.7/+34.4
+     - 287/179
+     - all 123,509 routed, 0
+     - equivalent (69 s)
+     - 583 s
+     - ``2aae60d``
    * - ``large:dsg_wr``
      - +134.4
      - +13.1
@@ -1388,9 +1401,20 @@ unit has two. The layout and proof times are only a guide.
      - +16.6/+14.5
      - clk 166/103; host_clk 87/54
      - all 47,381 routed, 0
-     - equivalent (9 s)
-     - 69 s
-     - ``66d382d``
+     - equivalent (26 s)
+     - 325 s
+     - ``2aae60d``
+   * - ``large:dsg_acq``
+     - +443.4
+     - +11.1
+     - +12.0
+     - +714.7/+1,030.3
+     - +23.4/+19.6
+     - 158/98
+     - all 27,289 routed, 0
+     - equivalent (23 s)
+     - 250 s
+     - ``2aae60d``
    * - ``large:dsg_srv``
      - +378.2
      - +22.0
@@ -1399,9 +1423,75 @@ unit has two. The layout and proof times are only a guide.
      - +43.7/+32.2
      - 157/96
      - all 32,026 routed, 0
+     - equivalent (15 s)
+     - 181 s
+     - ``2aae60d``
+   * - ``large:dsg_regs``
+     - +164.4
+     - +22.8
+     - +15.6
+     - +923.7/+1,133.2
+     - +29.6/+25.6
+     - clk 146/92; host_clk 155/96
+     - all 26,169 routed, 0
+     - equivalent (6 s)
+     - 169 s
+     - ``2aae60d``
+   * - ``large:dsg_tim``
+     - +146.4
+     - +19.7
+     - +17.4
+     - +1,126.2/+1,233.5
+     - +54.3/+37.0
+     - 87/53
+     - all 7,996 routed, 0
+     - equivalent (17 s)
+     - 106 s
+     - ``2aae60d``
+   * - ``large:dsg_fmt``
+     - +270.7
+     - +25.2
+     - +17.4
+     - +1,116.3/+1,222.9
+     - +30.5/+22.1
+     - clk 97/60; host_clk 75/42
+     - all 7,414 routed, 0
      - equivalent (8 s)
-     - 58 s
-     - ``b0d1221``
+     - 157 s
+     - ``2aae60d``
+   * - ``large:dsg_dfe``
+     - +370.4
+     - +11.8
+     - +12.2
+     - +1,072.0/+1,201.1
+     - +41.2/+30.8
+     - 81/49
+     - all 5,396 routed, 0
+     - equivalent (17 s)
+     - 149 s
+     - ``2aae60d``
+   * - ``large:dsg_agc_sec``
+     - +462.9
+     - +7.3
+     - +11.5
+     - +1,181.4/+1,260.4
+     - +102.2/+60.3
+     - 84/46
+     - all 2,335 routed, 0
+     - equivalent (4 s)
+     - 158 s
+     - ``2aae60d``
+   * - ``large:dsg_agc``
+     - +417.5
+     - +12.3
+     - +14.3
+     - +1,242.5/+1,289.2
+     - +59.5/+38.6
+     - 71/39
+     - all 1,872 routed, 0
+     - equivalent (2 s)
+     - 105 s
+     - ``2aae60d``
    * - ``large:dsg_tone_corr``
      - +509.1
      - +8.1
@@ -1410,9 +1500,174 @@ unit has two. The layout and proof times are only a guide.
      - +63.5/+38.9
      - 72/38
      - all 1,437 routed, 0
+     - equivalent (4 s)
+     - 91 s
+     - ``2aae60d``
+   * - ``large:dsg_reset_bridge``
+     - +513.4
+     - +67.3
+     - +31.2
+     - +2,142.6/+2,186.3
+     - +63.6/+24.1
+     - clk 28/14; host_clk 29/15
+     - all 48 routed, 0
+     - equivalent (1 s)
+     - 82 s
+     - ``2aae60d``
+   * - ``small:dsg_det+engines=2``
+     - +352.6
+     - +22.2
+     - +15.3
+     - +672.0/+1,003.8
+     - +54.5/+34.9
+     - 365/218
+     - all 370,966 routed, 0
+     - equivalent (157 s)
+     - 820 s
+     - ``2aae60d``
+   * - ``small:dsg_ldpc``
+     - +295.6
+     - +24.0
+     - +2.7
+     - +533.8/+943.3
+     - +259.7/+143.9
+     - 496/297
+     - all 315,972 routed, 0
+     - equivalent (158 s)
+     - 1140 s
+     - ``2aae60d``
+   * - ``small:dsg_front``
+     - +315.4
+     - +11.1
+     - +11.3
+     - +558.0/+952.2
+     - +32.7/+19.1
+     - clk 218/134; host_clk 220/131
+     - all 68,004 routed, 0
+     - equivalent (42 s)
+     - 215 s
+     - ``2aae60d``
+   * - ``small:dsg_sbuf``
+     - +126.1
+     - +10.2
+     - +15.8
+     - +551.6/+938.4
+     - +135.7/+80.7
+     - 772/457
+     - all 76,740 routed, 0
+     - equivalent (13 s)
+     - 398 s
+     - ``2aae60d``
+   * - ``small:dsg_eq``
+     - +208.8
+     - +18.6
+     - +16.8
+     - +929.7/+1,133.2
+     - +52.9/+34.0
+     - 124/74
+     - all 16,087 routed, 0
+     - equivalent (15 s)
+     - 91 s
+     - ``2aae60d``
+   * - ``small:dsg_det_set``
+     - +217.2
+     - +15.9
+     - +10.7
+     - +929.2/+1,141.3
+     - +41.2/+32.4
+     - 285/179
+     - all 118,266 routed, 0
+     - equivalent (35 s)
+     - 295 s
+     - ``2aae60d``
+   * - ``small:dsg_wr``
+     - +266.8
+     - +27.0
+     - +19.8
+     - +1,080.4/+1,208.0
+     - +19.0/+15.3
+     - clk 165/101; host_clk 90/59
+     - all 47,206 routed, 0
+     - equivalent (20 s)
+     - 177 s
+     - ``2aae60d``
+   * - ``small:dsg_acq``
+     - +472.3
+     - +14.2
+     - +13.3
+     - +806.7/+1,074.5
+     - +39.5/+29.2
+     - 139/85
+     - all 19,044 routed, 0
+     - equivalent (13 s)
+     - 114 s
+     - ``2aae60d``
+   * - ``small:dsg_srv``
+     - +433.1
+     - +20.2
+     - +16.0
+     - +886.8/+1,118.8
+     - +34.0/+28.8
+     - 146/90
+     - all 23,225 routed, 0
+     - equivalent (10 s)
+     - 96 s
+     - ``2aae60d``
+   * - ``small:dsg_regs``
+     - +301.6
+     - +24.8
+     - +16.1
+     - +948.3/+1,143.9
+     - +39.5/+29.1
+     - clk 133/83; host_clk 152/93
+     - all 22,758 routed, 0
+     - equivalent (6 s)
+     - 111 s
+     - ``2aae60d``
+   * - ``small:dsg_tim``
+     - +168.4
+     - +16.1
+     - +16.8
+     - +1,097.7/+1,221.7
+     - +87.4/+53.6
+     - 89/49
+     - all 5,847 routed, 0
+     - equivalent (10 s)
+     - 73 s
+     - ``2aae60d``
+   * - ``small:dsg_fmt``
+     - +271.9
+     - +21.6
+     - +17.5
+     - +1,129.3/+1,226.9
+     - +34.3/+24.8
+     - clk 92/56; host_clk 42/28
+     - all 6,584 routed, 0
      - equivalent (3 s)
-     - 27 s
-     - ``e82af82``
+     - 90 s
+     - ``2aae60d``
+   * - ``small:dsg_dfe``
+     - +370.4
+     - +11.8
+     - +12.2
+     - +1,072.0/+1,201.1
+     - +41.2/+30.8
+     - 81/49
+     - all 5,396 routed, 0
+     - equivalent (5 s)
+     - 82 s
+     - ``2aae60d``
+   * - ``small:dsg_agc``
+     - +392.7
+     - +10.9
+     - +14.8
+     - +1,228.1/+1,282.8
+     - +56.0/+36.0
+     - 70/38
+     - all 1,478 routed, 0
+     - equivalent (2 s)
+     - 50 s
+     - ``2aae60d``
    * - ``small:dsg_tone_corr``
      - +505.6
      - +9.3
@@ -1421,15 +1676,29 @@ unit has two. The layout and proof times are only a guide.
      - +62.2/+39.7
      - 74/40
      - all 1,450 routed, 0
-     - equivalent (2 s)
-     - 29 s
-     - ``e82af82``
+     - equivalent (3 s)
+     - 50 s
+     - ``2aae60d``
+   * - ``small:dsg_reset_bridge``
+     - +513.4
+     - +67.3
+     - +31.2
+     - +2,142.6/+2,186.3
+     - +63.6/+24.1
+     - clk 28/14; host_clk 29/15
+     - all 48 routed, 0
+     - equivalent (1 s)
+     - 45 s
+     - ``2aae60d``
 
 Every run meets 450 MHz at its first attempt, with every net routed, no
 router DRC and no negative setup, hold, recovery or removal slack at WC or
 BC, and every routed netlist is proved equal to its RTL, the RAM macros of
-``dsg_regs``, ``dsg_sbuf`` and ``dsg_ldpc`` compared at their pins. The
-worst paths, from ``6_signoff_paths.rpt`` of each layout, are the following:
+``dsg_front``, ``dsg_sbuf`` and ``dsg_ldpc`` compared at their pins. The
+small build's ``dsg_ldpc`` gives the same figures as the large build's,
+because the decoder uses no field of the build configuration. The worst
+paths, from ``6_signoff_paths.rpt`` of each layout, are the following (a
+RAM macro is named without its pin):
 
 .. list-table::
    :header-rows: 1
@@ -1438,91 +1707,156 @@ worst paths, from ``6_signoff_paths.rpt`` of each layout, are the following:
      - Worst setup path, WC
      - Worst hold path (corner)
      - Worst removal path, BC
-   * - ``large:dsg_reset_bridge``
-     - ``u_chan_core.chain[1]`` to ``chan_rst_n``
-     - ``u_host_core.chain[0]`` to ``u_host_core.chain[1]`` (BC)
-     - ``u_host_core.chain[1]`` to ``host_chan_reset``
-   * - ``large:dsg_regs``
-     - ``stat_valid`` to ``u_host.error_count[30]``
-     - ``srv_res[30]`` to ``u_srv_xing.hold[30]`` (BC)
-     - ``host_xing_rst_n`` to ``u_srv_xing.ack_toggle``
-   * - ``large:dsg_dfe``
-     - ``adc_sample[12]`` to ``port_clips[2]``
-     - ``adc_sample[14]`` to ``port_sample[14]`` (WC)
-     - ``rst_n`` to ``port_square[29]``
-   * - ``large:dsg_eq``
-     - ``dfe_sample[9]`` to ``u_fir.product[988]``
-     - ``loop_ctl[3]`` to ``u_guard.over_field_1`` (BC)
-     - ``rst_n`` to ``u_primary_taps.update[32]``
-   * - ``small:dsg_eq``
-     - ``dfe_sample[8]`` to ``u_fir.product[484]``
-     - ``set[1032]`` to ``u_primary_taps.acc[63]`` (BC)
-     - ``rst_n`` to ``u_guard.over_valid_1``
-   * - ``large:dsg_tim``
-     - ``set_load`` to ``phase_acc[18]``
-     - ``set[900]`` to ``saved_freq[13]`` (BC)
-     - ``rst_n`` to ``prod_diff[0]``
-   * - ``large:dsg_agc``
-     - ``servo_on`` to ``fe_gain[4]``
-     - ``set[274]`` to ``servo_gain[2]`` (WC)
-     - ``rst_n`` to ``lane_err[68]``
-   * - ``large:dsg_acq``
-     - ``u_sync.sync_closed`` to ``ref_preamble``
-     - ``eq_sample[13]`` to ``delay_line[0][14]`` (WC)
-     - ``rst_n`` to ``u_sync.err[1][5][9]``
-   * - ``large:dsg_sbuf``
-     - ``u_recq.take_seq[3]`` to ``rec[35]``
-     - ``cap_sample[2]`` to ``u_mem.assembly[130]`` (WC)
-     - ``rst_n`` to ``u_mem.pend``
    * - ``large:dsg_det+engines=2``
      - ``slot_q[0]`` to ``ext_rd[8]``
      - ``req[98]`` to ``u_set.desc_q[98]`` (BC)
      - ``rst_n`` to ``g_engine[0].u_engine.tag_q[9][9]``
-   * - ``large:dsg_det_set``
-     - ``desc[48]`` to ``seed_norm_q[18]``
-     - ``sums[1443]`` to ``sums_q[1443]`` (BC)
-     - ``rst_n`` to ``desc_q[93]``
    * - ``large:dsg_ldpc``
      - ``state[0]`` to ``chn_rd[10]``
-     - ``u_cnu.fin[251]`` to a RAM macro of ``u_cmp`` (BC)
+     - ``u_cnu.fin[251]`` to ``u_cmp.g_bank[0].u_ram.g_macro.g_row[0].g_col[0].g_64x256.u_macro`` (BC)
      - ``rst_n`` to ``rd3[18]``
-   * - ``large:dsg_fmt``
-     - ``u_credit_sync.q[4]`` to ``rec_release``
-     - ``rec[40]`` to ``u_chan.cur[40]`` (BC)
-     - ``rst_n`` to ``u_chan.cur[33]``
+   * - ``large:dsg_front``
+     - ``paddr[10]`` to ``u_regs.u_host.u_ext.g_table.u_table.g_macro.g_row[0].g_col[0].g_256x32.u_macro``
+     - ``adc_sample[13]`` to ``g_reader[0].u_tone_corr.port_sample[13]`` (BC)
+     - ``host_rst_n`` to ``u_regs.u_host.sm_len[4]``
+   * - ``large:dsg_sbuf``
+     - ``u_recq.take_seq[3]`` to ``rec[35]``
+     - ``cap_sample[2]`` to ``u_mem.assembly[130]`` (WC)
+     - ``rst_n`` to ``u_mem.pend``
+   * - ``large:dsg_eq``
+     - ``dfe_sample[9]`` to ``u_fir.product[988]``
+     - ``loop_ctl[3]`` to ``u_guard.over_field_1`` (BC)
+     - ``rst_n`` to ``u_primary_taps.update[32]``
+   * - ``large:dsg_det_set``
+     - ``desc[49]`` to ``seed_norm_q[18]``
+     - ``desc[30]`` to ``desc_q[30]`` (BC)
+     - ``rst_n`` to ``desc_q[116]``
    * - ``large:dsg_wr``
      - ``set[1160]`` to ``u_frame.data_word[18]``
      - ``read_gate`` to ``u_frame.read_gate_reg`` (BC)
      - ``host_rst_n`` to ``host_in_sector``
+   * - ``large:dsg_acq``
+     - ``set[1148]`` to ``u_sync.gap_newer[1]``
+     - ``eq_sample[55]`` to ``delay_line[0][62]`` (WC)
+     - ``rst_n`` to ``delay_line[0][39]``
    * - ``large:dsg_srv``
      - ``step[2]`` to ``u_nco.lane_step[214]``
      - ``dfe_sample[16]`` to ``sample_reg[16]`` (BC)
      - ``rst_n`` to ``u_sym.weak_piece[42]``
+   * - ``large:dsg_regs``
+     - ``stat_valid`` to ``u_host.error_count[30]``
+     - ``srv_res[30]`` to ``u_srv_xing.hold[30]`` (BC)
+     - ``host_xing_rst_n`` to ``u_srv_xing.ack_toggle``
+   * - ``large:dsg_tim``
+     - ``set_load`` to ``phase_acc[16]``
+     - ``loop_ctl[5]`` to ``start_q`` (BC)
+     - ``rst_n`` to ``u_track.gear_count[12]``
+   * - ``large:dsg_fmt``
+     - ``u_credit_sync.q[4]`` to ``rec_release``
+     - ``rec[40]`` to ``u_chan.cur[40]`` (BC)
+     - ``rst_n`` to ``u_chan.cur[33]``
+   * - ``large:dsg_dfe``
+     - ``adc_sample[0]`` to ``port_clips[2]``
+     - ``adc_sample[38]`` to ``port_sample[38]`` (WC)
+     - ``rst_n`` to ``port_sum[0]``
+   * - ``large:dsg_agc_sec``
+     - ``corr[18]`` to ``legs[14]``
+     - ``sec_sample[3]`` to ``own_sample[3]`` (WC)
+     - ``rst_n`` to ``amp_err[52]``
+   * - ``large:dsg_agc``
+     - ``servo_on`` to ``fe_gain[1]``
+     - ``loop_ctl[6]`` to ``u_track.gate_q`` (WC)
+     - ``rst_n`` to ``legs[16]``
    * - ``large:dsg_tone_corr``
-     - ``corr[25]`` to the output ``corr[26]``
+     - ``corr[25]`` to ``corr[26]``
      - ``adc_sample[23]`` to ``port_sample[23]`` (WC)
      - ``rst_n`` to ``port_sample[18]``
+   * - ``large:dsg_reset_bridge``
+     - ``u_chan_core.chain[1]`` to ``chan_rst_n``
+     - ``u_chan_core.chain[0]`` to ``u_chan_core.chain[1]`` (BC)
+     - ``u_host_core.chain[1]`` to ``host_chan_reset``
+   * - ``small:dsg_det+engines=2``
+     - ``u_set.sums_q[334]`` to ``u_set.step_q[162]``
+     - ``smp_data[36]`` to ``g_engine[1].u_engine.smp_shift_q[28]`` (BC)
+     - ``rst_n`` to ``go_q[1]``
+   * - ``small:dsg_ldpc``
+     - ``state[0]`` to ``chn_rd[10]``
+     - ``u_cnu.fin[251]`` to ``u_cmp.g_bank[0].u_ram.g_macro.g_row[0].g_col[0].g_64x256.u_macro`` (BC)
+     - ``rst_n`` to ``rd3[18]``
+   * - ``small:dsg_front``
+     - ``u_tim.u_track.started`` to ``u_tim.phase_acc[18]``
+     - ``adc_sample[22]`` to ``g_reader[0].u_tone_corr.port_sample[22]`` (WC)
+     - ``host_xing_rst_n`` to ``u_regs.u_srv_xing.u_req_sync.meta``
+   * - ``small:dsg_sbuf``
+     - ``u_recq.take_seq[2]`` to ``rec[52]``
+     - ``set[737]`` to ``u_sched.open_desc[33]`` (WC)
+     - ``rst_n`` to ``u_recq.stage_rec[62]``
+   * - ``small:dsg_eq``
+     - ``dfe_sample[8]`` to ``u_fir.product[484]``
+     - ``set[1032]`` to ``u_primary_taps.acc[63]`` (BC)
+     - ``rst_n`` to ``u_guard.over_valid_1``
+   * - ``small:dsg_det_set``
+     - ``desc[47]`` to ``seed_norm_q[19]``
+     - ``sums[4220]`` to ``sums_q[4220]`` (BC)
+     - ``rst_n`` to ``desc_q[105]``
+   * - ``small:dsg_wr``
+     - ``set[1154]`` to ``u_enc.buf_count[4]``
+     - ``write_gate`` to ``u_frame.write_gate_reg`` (BC)
+     - ``host_rst_n`` to ``host_in_sector``
+   * - ``small:dsg_acq``
+     - ``u_sync.sync_closed`` to ``ref_preamble``
+     - ``set[1125]`` to ``u_sync.window[3]`` (BC)
+     - ``rst_n`` to ``u_sync.count_q[21]``
+   * - ``small:dsg_srv``
+     - ``step[1]`` to ``u_nco.lane_step[100]``
+     - ``reader`` to ``u_result.res[194]`` (BC)
+     - ``rst_n`` to ``srv_gate_reg``
+   * - ``small:dsg_regs``
+     - ``stat_valid`` to ``u_host.error_count[31]``
+     - ``stat[7]`` to ``u_host.last_status[7]`` (BC)
+     - ``host_xing_rst_n`` to ``u_srv_xing.u_req_sync.meta``
+   * - ``small:dsg_tim``
+     - ``corr[17]`` to ``meas_fold[1]``
+     - ``loop_ctl[6]`` to ``u_track.gate_q`` (WC)
+     - ``rst_n`` to ``freq[5]``
+   * - ``small:dsg_fmt``
+     - ``u_credit_sync.q[4]`` to ``rec_release``
+     - ``rec[42]`` to ``u_chan.cur[42]`` (BC)
+     - ``rst_n`` to ``u_chan.cur[40]``
+   * - ``small:dsg_dfe``
+     - ``adc_sample[0]`` to ``port_clips[2]``
+     - ``adc_sample[38]`` to ``port_sample[38]`` (WC)
+     - ``rst_n`` to ``port_sum[0]``
+   * - ``small:dsg_agc``
+     - ``servo_on`` to ``fe_gain[5]``
+     - ``set[279]`` to ``servo_gain[7]`` (WC)
+     - ``rst_n`` to ``lane_err[14]``
    * - ``small:dsg_tone_corr``
-     - ``corr[25]`` to the output ``corr[30]``
+     - ``corr[25]`` to ``corr[30]``
      - ``adc_sample[23]`` to ``port_sample[23]`` (WC)
      - ``rst_n`` to ``hist_guard[15]``
+   * - ``small:dsg_reset_bridge``
+     - ``u_chan_core.chain[1]`` to ``chan_rst_n``
+     - ``u_chan_core.chain[0]`` to ``u_chan_core.chain[1]`` (BC)
+     - ``u_host_core.chain[1]`` to ``host_chan_reset``
 
 The reset ports of the units are timed, and in every unit but the reset
 bridge the worst recovery and removal paths start at a reset port. Removal
 is the closest of the four checks in several units, because a reset port
-reaches its registers through few buffers: +14.5 ps at BC in ``dsg_wr``, from
-``host_rst_n`` into the write stream's sector flag, and +22.1 ps in
-``dsg_fmt``. The bounded paths between the clocks meet with room to spare.
-Their worst slack at WC is +1,855.4 ps in ``dsg_wr``, +1,885.1 ps in
-``dsg_fmt``, +1,992.6 ps in ``dsg_regs`` and +2,070.0 ps in
+reaches its registers through few buffers: +14.5 ps at BC in the large
+``dsg_wr``, from ``host_rst_n`` into the write stream's sector flag, and
++22.1 ps in the large ``dsg_fmt``. The bounded paths between the clocks meet
+with room to spare. Their worst slack at WC is +1,824.0 ps in the small
+``dsg_wr``, +1,855.4 ps in the large ``dsg_wr``, +1,882.3 ps and
++1,885.1 ps in ``dsg_fmt``, +1,954.5 ps and +1,966.5 ps in ``dsg_front``,
++1,992.6 ps and +1,998.4 ps in ``dsg_regs`` and +2,071.4 ps in
 ``dsg_reset_bridge``, because each of these paths runs from one register
 through a few gates to the next. The closest hold of all runs, +2.7 ps at BC
 in ``dsg_ldpc``, ends at a RAM macro pin, which is timed with the platform's
-one macro model at both corners. No worst hold path ends at an output port,
-so every unit output holds its value for 20 ps after the clock at the
-reference pin, the hold of the register that reads it.
+one macro model at both corners.
 
-Every synthesis of a run finished and meets the estimate:
+Every synthesis of a run in the ``make synth`` call of the Results section
+finished and meets the estimate:
 
 .. list-table::
    :header-rows: 1
@@ -1533,113 +1867,211 @@ Every synthesis of a run finished and meets the estimate:
      - Estimate
      - Ideal clocks
      - Worst path with ideal clocks
-   * - ``large:dsg_reset_bridge``
-     - 31
-     - 0
-     - +453
-     - +553
-     - ``u_chan_core.chain[1]`` to ``chan_rst_n``
-   * - ``large:dsg_regs``
-     - 22,277
-     - 3
-     - +29
-     - -104 (``host_clk``)
-     - ``paddr[10]`` to the write data of the zone table macro
-   * - ``large:dsg_dfe``
-     - 4,025
-     - 0
-     - +43
-     - -26
-     - ``asym_coef[7]`` to ``dfe_sample[16]``
-   * - ``large:dsg_eq``
-     - 76,215
-     - 0
-     - +3
-     - -184
-     - ``dfe_sample[1]`` to ``u_fir.product[16]``
-   * - ``small:dsg_eq``
-     - 12,773
-     - 0
-     - +96
-     - +106
-     - ``u_primary_taps.acc[120]`` to ``u_primary_taps.acc[135]``
-   * - ``large:dsg_tim``
-     - 6,047
-     - 0
-     - +15
-     - -128
-     - ``corr[17]`` to ``meas_fold[14]``
-   * - ``large:dsg_agc``
-     - 1,265
-     - 0
-     - +180
-     - +164
-     - ``gain_shift[1]`` to ``gain_acc[18]``
-   * - ``large:dsg_acq``
-     - 22,926
-     - 0
-     - +14
-     - -106
-     - ``state[1]`` to ``ref_level[20]``
-   * - ``large:dsg_sbuf``
-     - 30,486
-     - 92
-     - +16
-     - -82
-     - ``cap_req[28]`` to ``u_sched.slot_state[1]``
    * - ``large:dsg_det+engines=2``
      - 313,796
      - 0
      - +12
      - -79
      - ``u_set.sums_q[593]`` to ``u_set.step_q[288]``
-   * - ``large:dsg_det_set``
-     - 96,618
-     - 0
-     - +58
-     - -102
-     - ``desc[48]`` to ``seed_norm_q[18]``
    * - ``large:dsg_ldpc``
      - 227,424
      - 93
      - +5
      - +16
      - ``req[144]`` to ``u_issue.issue_edge[5]``
-   * - ``large:dsg_fmt``
-     - 6,381
+   * - ``large:dsg_front``
+     - 145,567
+     - 3
+     - +22
+     - -108 (``clk``)
+     - ``u_eq.u_primary_taps.acc[50]`` to ``u_eq.u_primary_taps.acc[48]``
+   * - ``large:dsg_sbuf``
+     - 30,486
+     - 92
+     - +16
+     - -82
+     - ``cap_req[28]`` to ``u_sched.slot_state[1]``
+   * - ``large:dsg_eq``
+     - 76,215
      - 0
-     - +52
-     - +153
-     - ``u_chan.sub[0]`` to ``u_chan.crc[16]``
+     - +3
+     - -184
+     - ``dfe_sample[1]`` to ``u_fir.product[16]``
+   * - ``large:dsg_det_set``
+     - 96,618
+     - 0
+     - +58
+     - -102
+     - ``desc[48]`` to ``seed_norm_q[18]``
    * - ``large:dsg_wr``
      - 44,249
      - 0
      - +7
-     - -90
+     - -90 (``clk``)
      - ``set[1160]`` to ``u_frame.data_word[14]``
+   * - ``large:dsg_acq``
+     - 22,950
+     - 0
+     - +14
+     - -115
+     - ``state[1]`` to ``ref_level[8]``
    * - ``large:dsg_srv``
      - 26,574
      - 0
      - +122
      - +125
      - ``u_cordic.stage[527]`` to ``u_cordic.stage[635]``
+   * - ``large:dsg_regs``
+     - 22,277
+     - 3
+     - +29
+     - -104 (``host_clk``)
+     - ``paddr[10]`` to the write data of the zone table macro
+   * - ``large:dsg_tim``
+     - 6,047
+     - 0
+     - +16
+     - -134
+     - ``corr[1]`` to ``meas_fold[3]``
+   * - ``large:dsg_fmt``
+     - 6,381
+     - 0
+     - +52
+     - +153 (``clk``)
+     - ``u_chan.sub[0]`` to ``u_chan.crc[16]``
+   * - ``large:dsg_dfe``
+     - 4,025
+     - 0
+     - +43
+     - -26
+     - ``asym_coef[7]`` to ``dfe_sample[16]``
+   * - ``large:dsg_agc_sec``
+     - 1,775
+     - 0
+     - +238
+     - +189
+     - ``amp_shift[1]`` to ``gain_acc[19]``
+   * - ``large:dsg_agc``
+     - 1,265
+     - 0
+     - +178
+     - +166
+     - ``gain_shift[1]`` to ``gain_acc[18]``
    * - ``large:dsg_tone_corr``
      - 1,055
      - 0
      - +377
      - +503
-     - ``corr[9]`` to the output ``corr[10]``
+     - ``corr[9]`` to ``corr[10]``
+   * - ``large:dsg_reset_bridge``
+     - 31
+     - 0
+     - +453
+     - +553 (``clk``)
+     - ``u_chan_core.chain[1]`` to ``chan_rst_n``
+   * - ``small:dsg_det+engines=2``
+     - 309,265
+     - 0
+     - +9
+     - -168
+     - ``u_set.sums_q[815]`` to ``u_set.step_q[396]``
+   * - ``small:dsg_ldpc``
+     - 227,424
+     - 93
+     - +5
+     - +16
+     - ``req[144]`` to ``u_issue.issue_edge[5]``
+   * - ``small:dsg_front``
+     - 57,298
+     - 2
+     - +3
+     - -65 (``clk``)
+     - ``u_acq.loop_ctl[6]`` to ``u_tim.phase_acc[17]``
+   * - ``small:dsg_sbuf``
+     - 27,308
+     - 63
+     - 0
+     - -161
+     - ``dec_rsp[6]`` to ``u_recq.stage_rec[108]``
+   * - ``small:dsg_eq``
+     - 12,773
+     - 0
+     - +96
+     - +106
+     - ``u_primary_taps.acc[120]`` to ``u_primary_taps.acc[135]``
+   * - ``small:dsg_det_set``
+     - 91,835
+     - 0
+     - +33
+     - -133
+     - ``desc[48]`` to ``seed_norm_q[19]``
+   * - ``small:dsg_wr``
+     - 44,146
+     - 0
+     - +23
+     - +25 (``clk``)
+     - ``set[1154]`` to ``u_enc.buf_count[4]``
+   * - ``small:dsg_acq``
+     - 15,989
+     - 0
+     - +8
+     - -68
+     - ``state[1]`` to ``ref_level[8]``
+   * - ``small:dsg_srv``
+     - 19,228
+     - 0
+     - +72
+     - +37
+     - ``u_cordic.stage[1007]`` to ``u_cordic.stage[1115]``
+   * - ``small:dsg_regs``
+     - 19,459
+     - 2
+     - +64
+     - +26 (``host_clk``)
+     - ``stat_valid`` to ``u_host.error_count[31]``
+   * - ``small:dsg_tim``
+     - 4,566
+     - 0
+     - +12
+     - -143
+     - ``corr[1]`` to ``meas_fold[3]``
+   * - ``small:dsg_fmt``
+     - 5,624
+     - 0
+     - +51
+     - +208 (``clk``)
+     - ``u_chan.sub[1]`` to ``u_chan.crc[25]``
+   * - ``small:dsg_dfe``
+     - 4,025
+     - 0
+     - +43
+     - -26
+     - ``asym_coef[7]`` to ``dfe_sample[16]``
+   * - ``small:dsg_agc``
+     - 1,051
+     - 0
+     - +273
+     - +183
+     - ``corr[18]`` to ``legs[1]``
    * - ``small:dsg_tone_corr``
      - 1,094
      - 0
      - +374
      - +503
-     - ``corr[9]`` to the output ``corr[10]``
+     - ``corr[9]`` to ``corr[10]``
+   * - ``small:dsg_reset_bridge``
+     - 31
+     - 0
+     - +453
+     - +553 (``clk``)
+     - ``u_chan_core.chain[1]`` to ``chan_rst_n``
 
 The negative ideal-clock figures start at an input port with its full budget
-(``paddr``, ``dfe_sample``, ``corr``, ``cap_req``, ``desc``, ``set``) or run
-between registers (``dsg_dfe``, ``dsg_acq`` and the detector's sums), and
-every one of these runs meets at both corners after layout.
+(``paddr``, ``dfe_sample``, ``corr``, ``cap_req``, ``dec_rsp``, ``desc``,
+``set``) or run between registers (``dsg_dfe``, ``dsg_acq``, the detector's
+sums, and in ``dsg_front`` the tap accumulators of the large equalizer and
+the loop controls into the small build's timing loop), and every one of
+these runs meets at both corners after layout.
 
 Servo unit
 ~~~~~~~~~~
@@ -1647,17 +2079,21 @@ Servo unit
 ``large:dsg_srv`` is laid out whole (26,574 cells, no macros). Its zone set
 port carries the servo format with ``srv_weak``, and its gate input
 ``srv_gate`` is timed like any other channel input. The small build's unit
-has no layout of its own (section How each unit is taken). It meets the
-estimate by 72 ps in synthesis, with its worst ideal-clock path inside the
-CORDIC stages (``u_cordic.stage[1007]`` to ``u_cordic.stage[1115]``, +37 ps).
+(19,228 cells) is laid out as well. It meets the estimate by 72 ps in
+synthesis, with its worst ideal-clock path inside the CORDIC stages
+(``u_cordic.stage[1007]`` to ``u_cordic.stage[1115]``, +37 ps), and its
+layout meets by +433.1 ps in setup at WC.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
 The netlists of ``dsg_top`` from the ``make synth`` call on commit
-``e60465c`` (see Results) were run in the simulator with the ASAP7 RVT cell
-models and the RAM macro models, without timing, one run after the other.
-The wall times are those of a shared machine.
+``2aae60d`` (see Results) were run by ``make pnr`` in the simulator with the
+ASAP7 RVT cell models and the RAM macro models, without timing, one run
+after the other. The wall times below are those of the earlier runs on
+commit ``e60465c``, whose top netlists had the same cell counts. Under
+``make pnr`` both steps of a build took about 5 minutes (large) and 3
+minutes (small) beside other work, and every figure below was the same.
 
 .. list-table::
    :header-rows: 1
@@ -1694,12 +2130,13 @@ What was not run
 ----------------
 
 - No build of the whole design was laid out. The top netlists of both
-  builds were simulated on the RTL of commit ``e60465c`` and never proved
+  builds were simulated on the RTL of commit ``2aae60d`` and never proved
   equal to their RTL as a whole.
 - ``dsg_det`` was laid out only at two engines and by its set, and
   ``dsg_det_engine`` alone was not tried again after it could not be placed
-  on the RTL before two-reader combining. The small build's ``dsg_srv`` was
-  synthesized but not laid out or proved.
+  on the RTL before two-reader combining. ``dsg_rd_ctl``, ``dsg_rd_delay``
+  and the gate synchronizer at the top's width were laid out only inside
+  ``dsg_front``.
 - Equivalence was proved unit by unit on the routed netlists, never on the
   top-level netlist. The proofs check neither clock-domain crossings nor
   glitches on clocks and resets. Gate-level simulation runs without timing.
