@@ -27,6 +27,10 @@ configuration struct.
                      +----- active zone set <==bundle=====     |  zone table
 ```
 
+`dsg_front` holds the register file, the gate synchronizers and the read
+front end from the DFE of each reader to the sequencer, with the reader
+glue (`dsg_rd_ctl`, `dsg_rd_delay`) that joins the two readers.
+
 ## Builds
 
 | Parameter | Large | Small |
@@ -219,73 +223,87 @@ from the `dsg_top` step of `make synth`.
 | Line and branch coverage of the RTL, both builds | 90 % | 99.2 % of lines, 98.0 % of branch arms (commit `3639451`) | `make coverage` after `make test` |
 | Cover points of the test plan, both builds | every point reached or excluded | 95 of 95 reached (commit `3639451`) | `make coverage` after `make test` |
 | Mutant table, 56 rows of deliberate test bugs | each killed, proved equal, or at most two waived | 45 killed, 10 proved equal (M46 and M50 under the servo symbol stage's gate rule, proved by `make formal` at the small build only), 1 waived (M09), on commit `3639451` | `make mutants` |
-| Large build at 450 MHz, slow corner, synthesis estimate | met | +13 ps (-222 ps with ideal clocks, -98 ps on `host_clk`), 2,358,120 cells, 188 RAM macros; every unit row met (commit `e60465c`) | `make synth` |
-| Small build at 450 MHz, slow corner, synthesis estimate | met | +5 ps (-126 ps with ideal clocks), 1,351,679 cells, 158 RAM macros; every unit row met, `dsg_sbuf` by 0 ps (commit `e60465c`) | `make synth` |
-| Each sign-off run synthesized alone under the unit constraints, slow corner | not stated | 17 of 17 met by the estimate, the large `dsg_eq` by only 3 ps; no output is reached from an input through logic alone | `make pnr-synth` |
-| Layout of each unit at 450 MHz, WC and BC corners (table below) | routed, no DRC, no negative slack | 17 of the 17 runs met at their first attempt, every net routed with no router DRC and no negative setup, hold, recovery or removal slack at either corner | `make pnr-report` after `make pnr` |
-| The routed netlists against their RTL | proved equal | 17 of the 17 runs proved equal | `make equivalence` |
-| `dsg_top` netlist of each build started from X | every control output known after reset | all 13 known in both builds, `m_axis_tlast` and `srv_valid` included (commit `e60465c`) | `make gate-x` |
-| `dsg_top` netlist of each build, one servo wedge and one sector | results and records equal to the model's | passed in both builds, with no output difference from the RTL (commit `e60465c`) | `make gate-top`, `make gate-top GATE_BUILD=large` |
+| Large build at 450 MHz, slow corner, synthesis estimate | met | +13 ps (-222 ps with ideal clocks, -98 ps on `host_clk`), 2,358,120 cells, 188 RAM macros; every unit row met (commit `2aae60d`) | `make synth` |
+| Small build at 450 MHz, slow corner, synthesis estimate | met | +5 ps (-126 ps with ideal clocks), 1,351,679 cells, 158 RAM macros; every unit row met, `dsg_front` by 3 ps and `dsg_sbuf` by 0 ps (commit `2aae60d`) | `make synth` |
+| Each sign-off run synthesized alone under the unit constraints, slow corner | not stated | 33 of 33 met by the estimate, the large `dsg_eq` by only 3 ps, the small `dsg_front` by 3 ps and the small `dsg_sbuf` by 0 ps; no output is reached from an input through logic alone (commit `2aae60d`) | `make synth` |
+| Layout of every unit of both builds at 450 MHz, WC and BC corners (table below) | routed, no DRC, no negative slack | 33 of the 33 runs met at their first attempt, every net routed with no router DRC and no negative setup, hold, recovery or removal slack at either corner (commit `2aae60d`) | `make pnr` |
+| The routed netlists against their RTL | proved equal | 33 of the 33 runs proved equal (commit `2aae60d`) | `make pnr` |
+| `dsg_top` netlist of each build started from X | every control output known after reset | all 13 known in both builds, `m_axis_tlast` and `srv_valid` included (commit `2aae60d`) | `make pnr` (`make gate-x`) |
+| `dsg_top` netlist of each build, one servo wedge and one sector | results and records equal to the model's | passed in both builds, with no output difference from the RTL (commit `2aae60d`) | `make pnr` (`make gate-top`) |
 
-Each unit was laid out alone at 450 MHz from its own synthesis, under the
-unit constraints, at the slow (WC) and fast (BC) corners (`make pnr`, read
-back by `make pnr-report`), and its routed netlist was proved equal to its
-RTL (`make equivalence`). The constraints take each unit port's clock from
-the registers behind it, time the reset ports of every unit but the reset
-bridge, bound every path between `clk` and `host_clk` to one period of the
-capturing clock, and ask every output to hold for the 20 ps hold time of the
-register that reads it (`doc/implementation.rst`, section Constraints).
-Eight runs were laid out on the RTL of commit `b0d1221`. The four that
-waited for the new reset bridge, `dsg_reset_bridge`, `dsg_regs`, `dsg_fmt`
-and `dsg_wr`, were laid out on `66d382d`, which adds the bridge that asserts
-the host end of the crossings on a host clock edge, and `dsg_tim`, `dsg_agc`
-and `dsg_acq` again on `9aeb5ce`, which adds the correlator's whole-window
-test. The correlator `dsg_tone_corr`, which sits in `dsg_top` beside the
-units, was laid out in both builds on `e82af82`, which adds the edge test to
-that window test. Synthesis of each run on the later commits gives netlists
-identical to those laid out. Slacks and the clock's
-insertion delay at the reference pin of the port delays are in ps.
+Every unit of both builds was laid out alone at 450 MHz from its own
+synthesis, under the unit constraints, at the slow (WC) and fast (BC)
+corners, and its routed netlist was proved equal to its RTL, by one plain
+`make pnr` after `make synth` on a fresh clone of commit `2aae60d`. The
+constraints take each unit port's clock from the registers behind it, time
+the reset ports of every unit but the reset bridge, bound every path between
+`clk` and `host_clk` to one period of the capturing clock, and ask every
+output to hold for the 20 ps hold time of the register that reads it
+(`doc/implementation.rst`, section Constraints). `make synth` took 38
+minutes and `make pnr` 74, four runs at a time on eight cores beside a run
+of `.ci/run`. Slacks and the clock's insertion delay at the reference pin of
+the port delays are in ps.
 
 | Run | Setup, WC | Hold, WC | Hold, BC | Recovery, WC/BC | Removal, WC/BC | Reference insertion, WC/BC | Signal nets, router DRC | Proof | Layout time | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `large:dsg_reset_bridge` | +513.4 | +66.6 | +30.9 | +2,141.9/+2,186.0 | +64.1/+24.3 | clk 28/14; host_clk 28/14 | all 48 routed, 0 | equivalent (1 s) | 23 s | `66d382d` |
-| `large:dsg_regs` | +164.4 | +22.8 | +15.6 | +923.7/+1,133.2 | +29.6/+25.6 | clk 146/92; host_clk 155/96 | all 26,169 routed, 0 | equivalent (3 s) | 46 s | `66d382d` |
-| `large:dsg_dfe` | +354.5 | +11.8 | +13.6 | +1,201.9/+1,256.1 | +57.9/+35.4 | 83/51 | all 5,383 routed, 0 | equivalent (3 s) | 26 s | `b0d1221` |
-| `large:dsg_eq` | +129.2 | +21.7 | +17.9 | +587.0/+964.8 | +144.8/+85.4 | 212/123 | all 103,827 routed, 0 | equivalent (29 s) | 128 s | `b0d1221` |
-| `small:dsg_eq` | +208.8 | +18.6 | +16.8 | +929.7/+1,133.2 | +52.9/+34.0 | 124/74 | all 16,087 routed, 0 | equivalent (7 s) | 34 s | `b0d1221` |
-| `large:dsg_tim` | +146.4 | +19.7 | +17.4 | +1,126.2/+1,233.5 | +54.3/+37.0 | 87/53 | all 7,996 routed, 0 | equivalent (6 s) | 28 s | `9aeb5ce` |
-| `large:dsg_agc` | +420.2 | +10.9 | +13.9 | +1,248.3/+1,290.6 | +51.6/+36.3 | 69/38 | all 1,883 routed, 0 | equivalent (1 s) | 22 s | `9aeb5ce` |
-| `large:dsg_acq` | +443.4 | +11.1 | +12.0 | +714.7/+1,030.3 | +23.4/+19.6 | 158/99 | all 27,289 routed, 0 | equivalent (8 s) | 64 s | `9aeb5ce` |
-| `large:dsg_sbuf` | +155.1 | +15.7 | +17.0 | +346.2/+833.2 | +192.8/+84.2 | 889/513 | all 95,024 routed, 0 | equivalent (10 s) | 371 s | `b0d1221` |
-| `large:dsg_det+engines=2` | +406.6 | +13.5 | +10.0 | +495.5/+910.0 | +252.3/+139.2 | 394/238 | all 375,581 routed, 0 | equivalent (155 s) | 414 s | `b0d1221` |
-| `large:dsg_det_set` | +246.2 | +16.9 | +10.4 | +884.3/+1,108.9 | +42.2/+27.5 | 217/132 | all 122,186 routed, 0 | equivalent (28 s) | 156 s | `b0d1221` |
-| `large:dsg_det_engine` | - | - | - | - | - | - | not placed | not run | - | - |
-| `large:dsg_ldpc` | +295.6 | +24.0 | +2.7 | +533.8/+943.3 | +259.7/+143.9 | 496/298 | all 315,972 routed, 0 | equivalent (112 s) | 611 s | `b0d1221` |
-| `large:dsg_fmt` | +270.7 | +25.2 | +17.4 | +1,116.3/+1,222.9 | +30.5/+22.1 | clk 98/60; host_clk 75/42 | all 7,414 routed, 0 | equivalent (1 s) | 31 s | `66d382d` |
-| `large:dsg_wr` | +134.4 | +13.1 | +13.0 | +1,055.8/+1,203.5 | +16.6/+14.5 | clk 166/103; host_clk 87/54 | all 47,381 routed, 0 | equivalent (9 s) | 69 s | `66d382d` |
-| `large:dsg_srv` | +378.2 | +22.0 | +15.9 | +690.8/+1,003.1 | +43.7/+32.2 | 157/96 | all 32,026 routed, 0 | equivalent (8 s) | 58 s | `b0d1221` |
-| `large:dsg_tone_corr` | +509.1 | +8.1 | +11.7 | +1,229.5/+1,283.8 | +63.5/+38.9 | 72/38 | all 1,437 routed, 0 | equivalent (3 s) | 27 s | `e82af82` |
-| `small:dsg_tone_corr` | +505.6 | +9.3 | +13.7 | +1,213.6/+1,275.0 | +62.2/+39.7 | 74/40 | all 1,450 routed, 0 | equivalent (2 s) | 29 s | `e82af82` |
+| `large:dsg_det+engines=2` | +406.6 | +13.5 | +10.0 | +495.5/+910.0 | +252.3/+139.2 | 394/238 | all 375,581 routed, 0 | equivalent (319 s) | 1644 s | `2aae60d` |
+| `large:dsg_ldpc` | +295.6 | +24.0 | +2.7 | +533.8/+943.3 | +259.7/+143.9 | 496/297 | all 315,972 routed, 0 | equivalent (350 s) | 2279 s | `2aae60d` |
+| `large:dsg_front` | +179.0 | +12.3 | +12.2 | +421.0/+870.0 | +36.9/+26.4 | clk 339/206; host_clk 315/174 | all 183,115 routed, 0 | equivalent (227 s) | 1048 s | `2aae60d` |
+| `large:dsg_sbuf` | +155.1 | +15.7 | +17.0 | +346.2/+833.2 | +192.8/+84.2 | 889/512 | all 95,024 routed, 0 | equivalent (18 s) | 1477 s | `2aae60d` |
+| `large:dsg_eq` | +129.2 | +21.7 | +17.9 | +587.0/+964.8 | +144.8/+85.4 | 212/123 | all 103,827 routed, 0 | equivalent (121 s) | 452 s | `2aae60d` |
+| `large:dsg_det_set` | +262.7 | +16.7 | +13.9 | +959.0/+1,147.3 | +58.7/+34.4 | 287/179 | all 123,509 routed, 0 | equivalent (69 s) | 583 s | `2aae60d` |
+| `large:dsg_wr` | +134.4 | +13.1 | +13.0 | +1,055.8/+1,203.5 | +16.6/+14.5 | clk 166/103; host_clk 87/54 | all 47,381 routed, 0 | equivalent (26 s) | 325 s | `2aae60d` |
+| `large:dsg_acq` | +443.4 | +11.1 | +12.0 | +714.7/+1,030.3 | +23.4/+19.6 | 158/98 | all 27,289 routed, 0 | equivalent (23 s) | 250 s | `2aae60d` |
+| `large:dsg_srv` | +378.2 | +22.0 | +15.9 | +690.8/+1,003.1 | +43.7/+32.2 | 157/96 | all 32,026 routed, 0 | equivalent (15 s) | 181 s | `2aae60d` |
+| `large:dsg_regs` | +164.4 | +22.8 | +15.6 | +923.7/+1,133.2 | +29.6/+25.6 | clk 146/92; host_clk 155/96 | all 26,169 routed, 0 | equivalent (6 s) | 169 s | `2aae60d` |
+| `large:dsg_tim` | +146.4 | +19.7 | +17.4 | +1,126.2/+1,233.5 | +54.3/+37.0 | 87/53 | all 7,996 routed, 0 | equivalent (17 s) | 106 s | `2aae60d` |
+| `large:dsg_fmt` | +270.7 | +25.2 | +17.4 | +1,116.3/+1,222.9 | +30.5/+22.1 | clk 97/60; host_clk 75/42 | all 7,414 routed, 0 | equivalent (8 s) | 157 s | `2aae60d` |
+| `large:dsg_dfe` | +370.4 | +11.8 | +12.2 | +1,072.0/+1,201.1 | +41.2/+30.8 | 81/49 | all 5,396 routed, 0 | equivalent (17 s) | 149 s | `2aae60d` |
+| `large:dsg_agc_sec` | +462.9 | +7.3 | +11.5 | +1,181.4/+1,260.4 | +102.2/+60.3 | 84/46 | all 2,335 routed, 0 | equivalent (4 s) | 158 s | `2aae60d` |
+| `large:dsg_agc` | +417.5 | +12.3 | +14.3 | +1,242.5/+1,289.2 | +59.5/+38.6 | 71/39 | all 1,872 routed, 0 | equivalent (2 s) | 105 s | `2aae60d` |
+| `large:dsg_tone_corr` | +509.1 | +8.1 | +11.7 | +1,229.5/+1,283.8 | +63.5/+38.9 | 72/38 | all 1,437 routed, 0 | equivalent (4 s) | 91 s | `2aae60d` |
+| `large:dsg_reset_bridge` | +513.4 | +67.3 | +31.2 | +2,142.6/+2,186.3 | +63.6/+24.1 | clk 28/14; host_clk 29/15 | all 48 routed, 0 | equivalent (1 s) | 82 s | `2aae60d` |
+| `small:dsg_det+engines=2` | +352.6 | +22.2 | +15.3 | +672.0/+1,003.8 | +54.5/+34.9 | 365/218 | all 370,966 routed, 0 | equivalent (157 s) | 820 s | `2aae60d` |
+| `small:dsg_ldpc` | +295.6 | +24.0 | +2.7 | +533.8/+943.3 | +259.7/+143.9 | 496/297 | all 315,972 routed, 0 | equivalent (158 s) | 1140 s | `2aae60d` |
+| `small:dsg_front` | +315.4 | +11.1 | +11.3 | +558.0/+952.2 | +32.7/+19.1 | clk 218/134; host_clk 220/131 | all 68,004 routed, 0 | equivalent (42 s) | 215 s | `2aae60d` |
+| `small:dsg_sbuf` | +126.1 | +10.2 | +15.8 | +551.6/+938.4 | +135.7/+80.7 | 772/457 | all 76,740 routed, 0 | equivalent (13 s) | 398 s | `2aae60d` |
+| `small:dsg_eq` | +208.8 | +18.6 | +16.8 | +929.7/+1,133.2 | +52.9/+34.0 | 124/74 | all 16,087 routed, 0 | equivalent (15 s) | 91 s | `2aae60d` |
+| `small:dsg_det_set` | +217.2 | +15.9 | +10.7 | +929.2/+1,141.3 | +41.2/+32.4 | 285/179 | all 118,266 routed, 0 | equivalent (35 s) | 295 s | `2aae60d` |
+| `small:dsg_wr` | +266.8 | +27.0 | +19.8 | +1,080.4/+1,208.0 | +19.0/+15.3 | clk 165/101; host_clk 90/59 | all 47,206 routed, 0 | equivalent (20 s) | 177 s | `2aae60d` |
+| `small:dsg_acq` | +472.3 | +14.2 | +13.3 | +806.7/+1,074.5 | +39.5/+29.2 | 139/85 | all 19,044 routed, 0 | equivalent (13 s) | 114 s | `2aae60d` |
+| `small:dsg_srv` | +433.1 | +20.2 | +16.0 | +886.8/+1,118.8 | +34.0/+28.8 | 146/90 | all 23,225 routed, 0 | equivalent (10 s) | 96 s | `2aae60d` |
+| `small:dsg_regs` | +301.6 | +24.8 | +16.1 | +948.3/+1,143.9 | +39.5/+29.1 | clk 133/83; host_clk 152/93 | all 22,758 routed, 0 | equivalent (6 s) | 111 s | `2aae60d` |
+| `small:dsg_tim` | +168.4 | +16.1 | +16.8 | +1,097.7/+1,221.7 | +87.4/+53.6 | 89/49 | all 5,847 routed, 0 | equivalent (10 s) | 73 s | `2aae60d` |
+| `small:dsg_fmt` | +271.9 | +21.6 | +17.5 | +1,129.3/+1,226.9 | +34.3/+24.8 | clk 92/56; host_clk 42/28 | all 6,584 routed, 0 | equivalent (3 s) | 90 s | `2aae60d` |
+| `small:dsg_dfe` | +370.4 | +11.8 | +12.2 | +1,072.0/+1,201.1 | +41.2/+30.8 | 81/49 | all 5,396 routed, 0 | equivalent (5 s) | 82 s | `2aae60d` |
+| `small:dsg_agc` | +392.7 | +10.9 | +14.8 | +1,228.1/+1,282.8 | +56.0/+36.0 | 70/38 | all 1,478 routed, 0 | equivalent (2 s) | 50 s | `2aae60d` |
+| `small:dsg_tone_corr` | +505.6 | +9.3 | +13.7 | +1,213.6/+1,275.0 | +62.2/+39.7 | 74/40 | all 1,450 routed, 0 | equivalent (3 s) | 50 s | `2aae60d` |
+| `small:dsg_reset_bridge` | +513.4 | +67.3 | +31.2 | +2,142.6/+2,186.3 | +63.6/+24.1 | clk 28/14; host_clk 29/15 | all 48 routed, 0 | equivalent (1 s) | 45 s | `2aae60d` |
 
 Every net of every run is routed with no router DRC, and every run meets
 setup, hold, recovery and removal at both corners at its first attempt. The
 closest figures are a hold of +2.7 ps at BC in `dsg_ldpc`, at a RAM macro
-pin, and a removal of +14.5 ps at BC in `dsg_wr`, from the `host_rst_n` port.
+pin, a removal of +14.5 ps at BC in the large `dsg_wr`, from the
+`host_rst_n` port, and a hold of +7.3 ps at WC in `dsg_agc_sec`.
 `dsg_det` is laid out at two engines and by its set, because the whole unit
-is past the size of one layout, and one engine alone (`dsg_det_engine`)
-could not be placed on the RTL before two-reader combining because its port
-bits did not fit on the edge of its die; it was not tried again. The
-implementation chapter, section Sign-off flow, gives the worst paths. Both
-builds' `dsg_top` netlists, synthesized on `e60465c`, leave reset with every
-control output known (`make gate-x`) and run one servo wedge and one sector
-through `tb_top`, the wedge's result and the sector's record equal to the
-model's (`make gate-top`). No build of the whole design has been laid out.
+is past the size of one layout. `dsg_front` holds the reader glue
+(`dsg_rd_ctl`, `dsg_rd_delay` and the role selection), which passes logic
+from one unit's register to another's and so cannot meet the unit budgets
+alone: laid out alone, `dsg_rd_ctl` missed setup by 354.8 ps and
+`dsg_rd_delay` by 531.5 ps, each on a path between its ports. In
+`dsg_front` every such path runs from a register to a register of the run.
+The implementation chapter, section Sign-off flow, gives the worst paths and
+how each unit is taken. Both builds' `dsg_top` netlists leave reset with
+every control output known (`make gate-x`) and run one servo wedge and one
+sector through `tb_top`, the wedge's result and the sector's record equal to
+the model's (`make gate-top`), both run by `make pnr`. No build of the whole
+design has been laid out.
 
 The `make throughput` rows were measured again on commit `ab8e737`, whose
 RTL differs from release 1.1 only in the servo registers' write decode,
 every figure met and equal to the earlier run on `2f1031e`, with the
 sectors that end without a slot in the small build equal to the schedule
-model's. The `make synth` rows come from commit `e60465c`. The
+model's. The `make synth` rows come from commit `2aae60d`. The
 `make acquisition`, `make acquisition-two-reader` and `make lock-rate` rows
 were measured on commit `e60465c`, whose model and RTL hold the tone only
 with `corr.whole` and its edge test. The `make sync-reads`, `make servo-defaults` and
@@ -424,6 +442,18 @@ takes a channel reset into the host domain on a host clock edge.
   add `make erased-gap-noise`, which runs outside CI, and documents. The
   block is laid out unit by unit, not whole.
 
+The commits after release 1.2 change no logic. They gather the register
+file, the gate synchronizers, both readers' front ends, the reader glue, the
+equalizer, the loops and the sequencer into `dsg_front`, so that the glue
+between the readers is laid out, and they make `make synth` followed by
+`make pnr` the whole sign-off: all 33 runs of both builds met and were
+proved equal on commit `2aae60d`, and both top netlists passed their
+gate-level runs. On a fresh clone of `2aae60d` with an empty HOME,
+`.ci/run` passed in 72 minutes on eight cores shared with that `make synth`
+and `make pnr` (298 runs passed and 6 listed KNOWN, coverage 99.2 % of lines
+and 98.1 % of branch arms with 95 of 95 cover points, 17 proofs, 45 mutants
+killed and 10 proved equal, M09 waived).
+
 ## Known issues
 
 `dv/known_issues.list` is the one list of failing tests, missed targets and
@@ -461,3 +491,19 @@ limit while the rows share the machine.
 `make sync-reads`, `make sync-defaults`, `make lock-rate`, `make erased-gap-noise`, `make servo-wedges`, `make servo-defaults`, `make asperity-seeds` and `make equalization` run outside
 CI. The house tools
 behind these steps are described in `tools/README.rst`.
+
+The sign-off of a release is two commands:
+
+```
+make synth
+make pnr
+```
+
+`make synth` synthesizes both builds' tops, the whole detector and every
+sign-off run. `make pnr` lays out each of the 33 runs, on two threads each and
+as many at a time as half the cores allow (at most four), checks it against
+450 MHz at both corners, proves it equal to
+its RTL, and runs both top netlists from X and through a wedge and a sector.
+It synthesizes any run that `make synth` has not left current, and it fails
+if any step fails. `doc/implementation.rst`, section Sign-off flow, says how
+each unit is taken.
